@@ -1,0 +1,591 @@
+Kyllini-LDPC interface
+======================
+
+The block decodes the codewords that firmware submits as jobs, writes the corrected user data and
+metadata to host memory and returns exactly one completion for every admitted job. All ports are
+synchronous to ``clk`` (400 MHz). ``rst_n`` is an active-low asynchronous reset, released
+synchronously to ``clk`` by the integrator. Field types are those of the package ``kyl_pkg``.
+Algorithms referred to here are specified in the algorithms document.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - the block's only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 slave control
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``apb_pwdata``, ``apb_prdata``
+     - in, out
+     - 32 each
+     - APB4 data
+   * - ``apb_pstrb``, ``apb_pprot``
+     - in
+     - 4, 3
+     - accepted and ignored; every write is a whole word
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1 each
+     - APB4 response
+   * - ``sub_valid``, ``sub_ready``, ``sub_data``
+     - in, out, in
+     - ``kyl_sub_t``
+     - submission port
+   * - ``cpl_valid``, ``cpl_ready``, ``cpl_data``
+     - out, in, out
+     - ``kyl_cpl_t``
+     - completion port
+   * - ``sreq_valid``, ``sreq_ready``, ``sreq_data``
+     - out, in, out
+     - ``kyl_sense_req_t``
+     - sense request port to the channel sequencers
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1 each
+     - AXI4-Stream ingest
+   * - ``s_axis_tdata``
+     - in
+     - 512
+     - sense data, codeword bit 512·k + i in bit i of beat k
+   * - ``s_axis_tuser``
+     - in
+     - ``kyl_beat_tag_t``
+     - slot, sense index, sequence, epoch and read-failure flag of the beat
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a packet
+   * - ``m_axi_aw*``
+     - out/in
+     - id 4, addr 64, len 8, size 3, burst 2, cache 4, prot 3
+     - AXI4 write address channel
+   * - ``m_axi_w*``
+     - out/in
+     - data 512, strb 64, last
+     - AXI4 write data channel
+   * - ``m_axi_b*``
+     - in/out
+     - id 4, resp 2
+     - AXI4 write response channel
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled status bit is set
+
+The top level ``kyl_top`` takes the submission, completion and sense request types as type parameters
+(``sub_t``, ``cpl_t``, ``sreq_t``) and one configuration parameter ``CFG`` of type ``kyl_cfg_t``. The
+shipped build uses the package's types and ``KYL_CFG_DEFAULT``.
+
+The block never issues read transactions, so it has no AXI read channels. Every AXI write uses
+``awsize`` 6 (64 bytes), ``awburst`` INCR, ``awcache`` 0011 and ``awprot`` 000.
+
+Reset
+-----
+
+While ``rst_n`` is low every ready and valid output is low: no port accepts or offers a transfer.
+Every job, slot, table, counter, register and bank is cleared. Firmware must reload the profiles,
+LLR maps and retry lists after a reset and should write a new epoch before it submits work, so that
+packets requested before the reset are dropped. The block accepts a transfer on any port, APB
+included, in the first cycle after ``rst_n`` rises. Register reset values are given in the register
+table. The scheduling table resets to the defaults listed under Scheduling table.
+
+Submission
+----------
+
+A submission is one ``kyl_sub_t`` transfer. ``sub_ready`` is high whenever the block is out of
+reset, so one job can be submitted every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``job``
+     - 7
+     - job id, the table index; chosen by firmware
+   * - ``job_class``
+     - 2
+     - 0 host read, 1 deep retry, 2 relocation, 3 scan
+   * - ``tag``
+     - 16
+     - returned unchanged in the completion
+   * - ``profile``
+     - 2
+     - code profile
+   * - ``llr_map``
+     - 3
+     - LLR map of the soft steps
+   * - ``retry_list``
+     - 3
+     - retry list of the re-read steps
+   * - ``deadline``
+     - 32
+     - cycles from admission; the election key of host jobs
+   * - ``buf_addr``
+     - 64
+     - host buffer of user data and metadata, 64-byte aligned
+   * - ``die``, ``page``
+     - 8, 24
+     - NAND address, returned in every sense request
+   * - ``start_step``
+     - 5
+     - first step of the ladder: 0 first read, 1 to 15 re-read, 16 soft attempt
+   * - ``iter_budget``
+     - 5
+     - soft-decoder iterations, 1 to 30
+
+Admission checks the descriptor in this order. A submission whose ``job`` is live (admitted and not
+yet completed) is a protocol error: it is dropped, ``ERR_STATUS.DUP_ID`` is set, ``ERR_JOB`` records
+the id, ``CNT_DUP_ID`` counts it, and no completion is made. Otherwise the job is rejected, and
+completes at once with status rejected and no sense request, when any of these holds:
+
+* the current bank of its profile is not valid;
+* ``iter_budget`` is 0 or above 30;
+* ``buf_addr`` bits 5:0 are not zero;
+* ``start_step`` is above 16, or ``start_step`` is in 1 to 15 and above the length of its retry list
+  in the current retry bank.
+
+A rejected job holds its id until its completion enters the completion queue, exactly like any other
+job. An admitted job binds to the current bank and generation of its profile, of the LLR-map table
+and of the retry table, and raises the reference count of each.
+
+Completion
+----------
+
+Every admitted job gets exactly one ``kyl_cpl_t``. The record enters the completion queue when the
+job ends, and in that same cycle its id, slots and bank references are released. The id can
+therefore be submitted again from the cycle after the completion is seen on ``cpl_valid`` and
+``cpl_ready``, or in the ring, and such a submission is admitted normally.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``job``, ``tag``, ``job_class``
+     - 7, 16, 2
+     - from the submission
+   * - ``status``
+     - 4
+     - 0 ok, 1 uncorrectable, 2 rejected, 3 read error, 4 DMA error, 5 aborted
+   * - ``decoder``
+     - 2
+     - decoder of the last decode: 0 none, 1 hard, 2 soft
+   * - ``final_step``
+     - 5
+     - ladder step of the last decode, or of the failed read
+   * - ``iterations``
+     - 5
+     - sweeps or iterations of the last decode
+   * - ``syndrome_weight``
+     - 13
+     - unsatisfied checks after the last decode; 0 on success
+   * - ``corr_0to1``, ``corr_1to0``
+     - 16 each
+     - decided bits that differ from the sense-0 read bits, by direction, over all N bits
+   * - ``miscorrections``
+     - 4
+     - zero-syndrome decodes of this job whose CRC failed, saturating
+   * - ``wait_cycles``, ``exec_cycles``
+     - 32 each
+     - saturating totals, defined under Time accounting
+
+Status ok means that the user data and metadata of the last step are in the host buffer and every
+write of them has had an OKAY response. For any other status the buffer content is undefined.
+
+A completion with status read error is made when a packet of the job's step is short, long, or
+flagged as a read failure. DMA error is made when any write of the step's data gets a SLVERR or
+DECERR response. Uncorrectable is made when the last step of the ladder fails, with the syndrome
+weight of its last decode. Aborted is made for a job aborted through the ``ABORT`` register.
+
+Completion ring
+~~~~~~~~~~~~~~~
+
+With ``CTRL.RING_EN`` set, every record is also written to host memory at
+``RING_BASE + 64 · (tail mod RING_SIZE)`` as one 64-byte AXI burst of one beat, and ``RING_TAIL``
+advances when its B response is OKAY. Bytes 0 to 19 of the record hold ``kyl_cpl_t`` as a packed
+little-endian integer (``job`` in the top bits of the 154-bit value), bytes 20 to 62 are zero and bit
+7 of byte 63 is the phase bit, which starts at 1 and inverts each time the tail wraps to entry 0.
+The ring is full when ``RING_TAIL − RING_HEAD`` equals ``RING_SIZE``. While it is full, the head of
+the completion queue waits, and so does the completion port.
+
+The head record of the queue is offered on the completion port and, with the ring enabled and not
+stopped, written to the ring. It leaves the queue when both have taken it, in either order. A ring
+write with a SLVERR or DECERR response stops the ring: ``RING_STATUS.STOPPED`` is set,
+``RING_STATUS.ENTRY`` records the entry index, ``ERR_STATUS.RING`` and the error interrupt are set,
+and the record leaves the queue as if written. No record is written again and no job completes a
+second time. Clearing ``CTRL.RING_EN`` clears the stop.
+
+Sense requests and ingest
+-------------------------
+
+The block reserves a slot of the sense buffer before it asks for any data. Each request names one
+packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``job``, ``die``, ``page``
+     - 7, 8, 24
+     - job and its NAND address
+   * - ``offset_idx``
+     - 8
+     - read-level offset of the retry list entry; 0 for a first read
+   * - ``sense_idx``
+     - 2
+     - 0 for hard reads; 0, 1 and 2 for the three sensings of a soft attempt
+   * - ``transfer_only``
+     - 1
+     - 1 for the first read of attempt 0, whose page was sensed before submission
+   * - ``beats``
+     - 7
+     - packet length, ceil(N / 512)
+   * - ``slot``, ``seq``, ``epoch``
+     - 6, 4, 8
+     - tag that every beat of the packet must echo
+
+The sequencer returns each request as one packet of exactly ``beats`` beats, with ``tuser`` equal to
+the request's slot, sense index, sequence number and epoch. Bits of the last beat past N are
+ignored. Packets for different slots may interleave beat by beat. ``s_axis_tready`` is high out of
+reset except for a cycle in which the beat's sense-buffer bank is taken, which never lasts more than
+one cycle per beat.
+
+A beat is accepted into its slot when the slot has an open request and the beat's sequence number,
+sense index and epoch match it. Any other beat is dropped and counted in ``CNT_TAG_DROPS``. This
+covers data for an aborted job, data requested before a reset, and the tail of an over-long packet.
+A packet ends at its ``tlast`` or at the beat after its expected length, whichever comes first. It
+fails the step with status read error when it is short (``tlast`` before ``beats`` beats), long (no
+``tlast`` on beat ``beats``), or has ``read_fail`` set on any beat. After a long packet the slot's
+request is closed at once, so the rest of the packet is dropped by its tag.
+
+Registers
+---------
+
+APB accesses complete with ``pready`` high within 4 cycles. An access to an undefined address, a
+write to a read-only register, or a write that the register refuses completes with ``pslverr`` high
+and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4B594C01
+     - block identifier and version
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - bit 0 ``RING_EN``
+   * - 0x008
+     - ``EPOCH``
+     - RW
+     - 0
+     - 7:0 epoch of new sense requests
+   * - 0x00C
+     - ``TIME``
+     - RO
+     - 0
+     - free-running cycle counter, the time base of deadlines
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - bit 0 ``CPL``, bit 1 ``ERROR``, bit 2 ``DRAIN``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits
+   * - 0x018
+     - ``IRQ_COAL_COUNT``
+     - RW
+     - 1
+     - 7:0 completions that set ``CPL``; 0 acts as 1
+   * - 0x01C
+     - ``IRQ_COAL_TIMER``
+     - RW
+     - 0
+     - 23:0 cycles after the first uncounted completion that set ``CPL``; 0 disables
+   * - 0x020
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - bit 0 ``DUP_ID``, bit 1 ``RING``
+   * - 0x024
+     - ``ERR_JOB``
+     - RO
+     - 0
+     - 6:0 id of the last duplicate submission
+   * - 0x030
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - 31:6 ring base; bits 5:0 read as zero
+   * - 0x034
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - 63:32 of the ring base
+   * - 0x038
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - 16:0 entries, a power of two from 2 to 65,536
+   * - 0x03C
+     - ``RING_HEAD``
+     - RW
+     - 0
+     - 16:0 consumer index, written by firmware
+   * - 0x040
+     - ``RING_TAIL``
+     - RO
+     - 0
+     - 16:0 producer index
+   * - 0x044
+     - ``RING_STATUS``
+     - RO
+     - 0
+     - bit 0 ``STOPPED``, 31:16 ``ENTRY``
+   * - 0x050
+     - ``SLOT_QUOTA``
+     - RW
+     - 48
+     - 6:0 slots that background jobs may hold together, 3 to 64
+   * - 0x054
+     - ``SLOT_STATUS``
+     - RO
+     - 64
+     - 6:0 free slots, 22:16 slots held by background jobs
+   * - 0x060
+     - ``TBL_ADDR``
+     - RW
+     - 0
+     - 9:0 word index, bit 12 bank, 18:16 table
+   * - 0x064
+     - ``TBL_DATA0``
+     - RW
+     - 0
+     - 31:0 of the table word
+   * - 0x068
+     - ``TBL_DATA1``
+     - RW
+     - 0
+     - 63:32 of the table word
+   * - 0x06C
+     - ``TBL_DATA2``
+     - RW
+     - 0
+     - 7:0 are bits 71:64; a write stores the word and advances ``TBL_ADDR`` index
+   * - 0x070
+     - ``COMMIT``
+     - WO
+     - n/a
+     - 2:0 table whose other bank becomes current
+   * - 0x074
+     - ``BANK_STATUS``
+     - RO
+     - 0
+     - bit t is the current bank of table t; bits 11:8 current bank valid of profiles 0 to 3
+   * - 0x078
+     - ``REFCOUNT``
+     - RO
+     - 0
+     - 7:0 reference count of the table and bank named in ``TBL_ADDR``
+   * - 0x080
+     - ``CORE_ENABLE``
+     - RW
+     - 0xFF
+     - bits 5:0 hard cores, 7:6 soft cores; clearing a bit drains that core
+   * - 0x084
+     - ``CORE_STATUS``
+     - RO
+     - 0x00FF
+     - 7:0 online, 15:8 draining
+   * - 0x090
+     - ``ABORT``
+     - WO
+     - n/a
+     - 6:0 job id to abort
+   * - 0x0A0
+     - ``CNT_COMPLETIONS``
+     - RC
+     - 0
+     - records entered into the completion queue
+   * - 0x0A4
+     - ``CNT_REJECTED``
+     - RC
+     - 0
+     - rejected submissions
+   * - 0x0A8
+     - ``CNT_DUP_ID``
+     - RC
+     - 0
+     - dropped duplicate submissions
+   * - 0x0AC
+     - ``CNT_TAG_DROPS``
+     - RC
+     - 0
+     - ingest beats dropped by their tag
+   * - 0x0B0
+     - ``CNT_READ_ERRORS``
+     - RC
+     - 0
+     - failed packets
+   * - 0x0B4
+     - ``CNT_MISCORRECTIONS``
+     - RC
+     - 0
+     - zero-syndrome decodes with a bad CRC
+   * - 0x0B8
+     - ``CNT_DMA_ERRORS``
+     - RC
+     - 0
+     - data writes with an error response
+   * - 0x0BC
+     - ``CNT_UNCORRECTABLE``
+     - RC
+     - 0
+     - uncorrectable completions
+   * - 0x0C0
+     - ``CNT_HARD_DECODES``
+     - RC
+     - 0
+     - hard-core decodes started
+   * - 0x0C4
+     - ``CNT_HARD_FAILS``
+     - RC
+     - 0
+     - hard-core decodes that reached the sweep limit
+   * - 0x0C8
+     - ``CNT_SENSE_REQS``
+     - RC
+     - 0
+     - sense requests issued
+
+Counters are 32-bit, saturate, and clear when read (RC). ``SLOT_QUOTA`` refuses a value below 3 or
+above 64, because a background soft attempt must be able to hold three slots. ``RING_BASE_LO``,
+``RING_BASE_HI`` and ``RING_SIZE`` refuse writes while ``CTRL.RING_EN`` is set, and ``RING_SIZE``
+refuses a value that is not a power of two from 2 to 65,536. ``ABORT`` refuses an id that is not
+live. ``CORE_ENABLE`` refuses a write that would leave no hard core enabled.
+
+``IRQ_STATUS.CPL`` is set when the completions entered since it was last cleared reach
+``IRQ_COAL_COUNT``, or when ``IRQ_COAL_TIMER`` is nonzero and that many cycles have passed since
+the first of them. ``ERROR`` is set with any ``ERR_STATUS`` bit. ``DRAIN`` is set when a draining
+core goes offline. ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``.
+
+Table window
+------------
+
+Tables are written one 72-bit word at a time: ``TBL_ADDR`` names the table, bank and word index,
+``TBL_DATA0`` and ``TBL_DATA1`` hold the low 64 bits, and a write of ``TBL_DATA2`` stores the word
+and advances the index by one. The store is refused with ``pslverr`` when the bank is the current
+bank of its table, or when its reference count is not zero, or when the index is outside the
+table. Refused writes change nothing, not even the index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Id
+     - Words
+     - Content
+   * - profile 0 to 3
+     - 0 to 3
+     - 1,024
+     - words 0 and 1 header, 64 to 319 soft list, 512 to 1,023 hard list
+   * - LLR maps
+     - 4
+     - 8
+     - word m is ``kyl_llr_map_t`` of map m
+   * - retry lists
+     - 5
+     - 16
+     - word 2l bits 3:0 list length, bits 67:4 offsets 0 to 7; word 2l+1 bits 55:0 offsets 8 to 14
+   * - scheduling
+     - 6
+     - 2
+     - ``kyl_sched_word0_t`` and ``kyl_sched_word1_t``
+
+The header, soft-list and hard-list words are ``kyl_prof_hdr0_t``, ``kyl_prof_hdr1_t``,
+``kyl_soft_word_t`` and ``kyl_hard_word_t``; their meaning is in the algorithms document.
+
+A write of ``COMMIT`` makes the other bank of the named table current. For a profile the commit
+validates the header of the bank being committed and is refused with ``pslverr`` when any of these
+holds: Z select above 2, mb of 0 or above 20, nb of 0 or above 160, nb · Z above 38,912, kb of 0 or
+not below nb, soft count of 0 or above 1,024, hard words of 0 or above 512, sweep limit of 0 or
+above 16, any threshold of 0, or (kb · Z) / 8 below user bytes + meta bytes + 4. A committed
+profile bank is valid until its table is next committed away from it and rewritten. The LLR, retry
+and scheduling tables are not validated. Every commit of a bank increments that bank's 8-bit
+generation.
+
+Requests that meet on one resource resolve as follows.
+
+* A submission in the cycle of a commit binds to the bank that was current before the commit.
+* A table write and a commit in the same cycle cannot happen, because both come from the APB.
+* A commit back to a bank with a nonzero reference count is allowed; the bank was not rewritten.
+* A reference count that falls to zero in the cycle of a refused table write does not change the
+  refusal.
+
+Scheduling table
+~~~~~~~~~~~~~~~~
+
+Word 0 holds the four class weights (byte c for class c), the soft share in 256ths, the credit
+window in iterations and the aging shift. Word 1 holds a 4-bit class mask for each core (core c in
+bits 4c+3:4c, bit k allowing class k). After reset both banks hold weights of 0, a share of 64, a
+window of 16, an aging shift of 4 and masks of all ones. The scheduling table is swapped whole at
+commit and no job binds to it.
+
+Cores and drains
+----------------
+
+Clearing a bit of ``CORE_ENABLE`` drains that core: it takes part in no further election, finishes
+the work it holds, then goes offline, clears its ``CORE_STATUS`` draining bit and sets
+``IRQ_STATUS.DRAIN``. Setting the bit again puts the core back online at once, also while it
+drains. A hard core finishes both of its buffers, including a load in progress.
+
+Abort
+-----
+
+A write of ``ABORT`` marks a live job. The job completes with status aborted at its next step
+boundary: when it is eligible and waiting for a core it completes at once; when a read of it is
+outstanding it completes once every packet it requested has ended; when a core holds it, it
+completes when that core's decode, and any output of it, is done. A job whose completion is already
+decided at that boundary completes with that status instead.
+
+Time accounting
+---------------
+
+Wait cycles count every cycle in which the job is eligible for a core and not held by one. Execution
+cycles count every cycle from the dispatch of a step to its decode result or, for a successful
+decode, to the end of its output. Cycles in which the job waits for sense data count in neither.
+Both totals are 32-bit and saturate.

@@ -1,0 +1,197 @@
+Kyllini-LDPC units
+==================
+
+This document fixes the connections between the units of ``kyl_top``. Every handshake is
+valid/ready: a transfer happens in a cycle where both are high, valid never waits for ready, and
+data is stable while valid waits. Types are those of ``kyl_pkg``. Every unit has ``clk`` and
+``rst_n`` and takes ``CFG`` of type ``kyl_cfg_t`` where it needs a size.
+
+Dataflow
+--------
+
+.. code-block:: text
+
+   submission -> job_table -> sched (hard dispatch) -> job_table -> hard_loader -> hard_core x6
+   job_table -> recovery -> sense request port;  ingest -> sense_buf;  ingest -> recovery -> job_table
+   hard_core -> out_arb -> post_check -> dma -> job_table (out done) -> cpl -> completion port, ring
+   hard_core -> job_table (failed decode result)
+   regs <-> cfg_mgr <-> profile_store -> fill bus -> hard cores
+
+Common cells
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Ports
+   * - ``kyl_fifo``
+     - ``type T``, ``DEPTH``
+     - ``push_valid``, ``push_ready``, ``push_data``, ``pop_valid``, ``pop_ready``, ``pop_data``,
+       ``level``; registered output, no bypass
+   * - ``kyl_skid``
+     - ``type T``
+     - ``in_valid``, ``in_ready``, ``in_data``, ``out_valid``, ``out_ready``, ``out_data``; both
+       directions registered
+   * - ``kyl_rr_arb``
+     - ``N``
+     - ``request[N]``, ``advance``, ``grant[N]`` (one-hot, combinational), ``grant_index``,
+       ``grant_valid``; the pointer moves past the granted requester when ``advance`` is high
+   * - ``kyl_ram_1p``
+     - ``WIDTH``, ``DEPTH``
+     - ``enable``, ``write``, ``address``, ``write_data``, ``read_data``; read data one cycle after
+       an enabled read
+   * - ``kyl_ram_2p``
+     - ``WIDTH``, ``DEPTH``
+     - ``write_enable``, ``write_address``, ``write_data``, ``read_enable``, ``read_address``,
+       ``read_data``; read data one cycle after the read; a read of the address written in the
+       same cycle returns the old data
+
+RAM contents are not reset. Above 4,096 bits the wrappers are built from the platform's macros in
+synthesis and from behavioural models in simulation.
+
+Job table
+---------
+
+``kyl_job_table`` holds the 128 entries. Election fields are in flops, the payload (submission
+fields, binding, slots and the results so far) in a ``kyl_ram_2p``. A free-running 32-bit counter
+``now`` is kept here and exported to every unit that needs time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Direction
+     - Signals
+   * - submission
+     - in
+     - ``sub_valid``, ``sub_ready``, ``sub_data`` (``kyl_sub_t``)
+   * - binding
+     - in, out
+     - ``cur_bank``, ``cur_gen``, ``prof_valid`` from ``kyl_cfg_mgr``; ``ref_inc`` and ``ref_dec``
+       pulses with ``kyl_binding_t`` and profile to ``kyl_cfg_mgr``; retry list length lookup
+   * - elections
+     - out
+     - ``hard_eligible[128]``, ``job_class[128]``, ``job_deadline[128]``, ``job_since[128]``,
+       ``now``
+   * - dispatch
+     - in
+     - ``hard_dispatch_valid``, ``hard_dispatch_job``, ``hard_dispatch_core`` from ``kyl_sched``;
+       always accepted
+   * - launch
+     - out
+     - ``launch_valid``, ``launch_ready``, ``launch_data`` (``kyl_hard_launch_t``) to
+       ``kyl_hard_loader``
+   * - reads
+     - out, in
+     - ``read_req`` (``kyl_read_req_t``) to ``kyl_recovery``; ``read_done`` (``kyl_read_done_t``)
+       and ``slot_release`` back
+   * - results
+     - in
+     - ``hard_result`` (``kyl_dec_result_t``) valid/ready from each hard core, for failed decodes;
+       ``out_done`` (``kyl_out_done_t``) valid/ready from ``kyl_dma``
+   * - completion
+     - out
+     - ``cpl_valid``, ``cpl_ready``, ``cpl_data`` (``kyl_cpl_t``) to ``kyl_cpl``
+   * - control
+     - in, out
+     - ``abort_valid``, ``abort_job``, ``abort_refused``; counters' event pulses; ``dup_valid``,
+       ``dup_job``
+
+A successful hard decode sends no result to the job table. The core streams its decisions and the
+step ends with ``out_done``. A failed decode (sweep limit) sends ``hard_result`` and no data.
+
+Scheduler
+---------
+
+``kyl_sched`` runs the hard-pool election. Inputs are the election vectors of the job table, the
+current scheduling table from ``kyl_cfg_mgr`` (class weights, aging shift, class masks), and per
+hard core ``core_free`` (a buffer can take a load), ``core_load_start`` (the loader began a load
+into it) and ``core_enabled``. It keeps a per-core pending bit from dispatch to load start, so that
+a core is not dispatched twice for one buffer. Output is one dispatch per cycle per pool at most,
+each of a job that is eligible in that cycle. The soft-pool election, share credit and preemption
+enter here later.
+
+Recovery, ingest and sense buffer
+---------------------------------
+
+``kyl_recovery`` takes ``read_req``, reserves slots, arms the slots in ``kyl_ingest``
+(``kyl_slot_arm_t``), issues the sense requests on the top-level port and returns ``read_done`` when
+every packet of the read has ended (``kyl_slot_done_t`` from ingest). ``slot_release`` from the job
+table names a job's slots; a slot is freed once its packets have ended. Inputs from registers are the
+epoch and the background quota.
+
+``kyl_ingest`` is the AXI4-Stream slave. It checks each beat's tag against the slot's open request,
+writes accepted beats to ``kyl_sense_buf`` through requester port 0 and reports the end of each
+armed packet. It counts dropped beats.
+
+``kyl_sense_buf`` has four requester ports, each ``req_valid``, ``req_ready``, ``req``
+(``kyl_sb_req_t``), ``rsp_valid``, ``rsp_data``. Port 0 is ingest, port 1 the hard loader, port 2
+the LLR generator and port 3 the post-decode check. Read data returns exactly two cycles after the
+request is accepted, in request order per port. Word w of slot s is at address 76·s + w, in bank
+address mod 8. A bank serves one request per cycle, port 0 first, then the others in rotation.
+
+Hard pool
+---------
+
+``kyl_hard_loader`` takes ``launch`` descriptors, reads the slot's ceil(N / 512) words from port 1 of
+the sense buffer and streams them to the named core: ``load_valid[6]``, ``load_ready[6]``,
+``load_data`` (512 bits, shared), ``load_last``, ``load_desc`` (``kyl_hard_load_t``, stable from the
+first beat to the last). It pulses ``core_load_start[c]`` when it takes a launch for core c, and
+needs the header of every profile bank (``prof_hdr[4][2]`` from the profile store) for N.
+
+``kyl_hard_core`` has:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Signals
+   * - load
+     - ``load_valid``, ``load_ready``, ``load_data``, ``load_last``, ``load_desc``
+   * - status
+     - ``core_free`` (a buffer is free and no load is in progress), ``idle`` (no buffer holds work)
+   * - fill
+     - ``fill_req_valid``, ``fill_req_ready``, ``fill_req`` (``kyl_fill_req_t``); ``fill_word_valid``
+       and ``fill_word`` (``kyl_fill_word_t``, broadcast, taken when ``dest`` is the core's id)
+   * - invalidate
+     - ``commit_valid``, ``commit_profile``, ``commit_bank``: a cache tagged with that profile and
+       bank is dropped
+   * - result
+     - ``result_valid``, ``result_ready``, ``result`` (``kyl_dec_result_t``), failed decodes only
+   * - output
+     - ``out_valid``, ``out_ready``, ``out_data`` (512 bits), ``out_last``, ``out_hdr``
+       (``kyl_dec_hdr_t``); all words of x after a successful decode
+   * - identity
+     - ``CORE_ID`` parameter
+
+The schedule cache of a buffer is tagged with profile, bank and generation. When a load's tag differs
+the core requests a fill, and the fill bus delivers header words 0 and 1 and then the hard list. A
+core decodes only with a complete cache of the right tag.
+
+``kyl_profile_store`` holds the profile RAM (``kyl_ram_1p``, 8,192 words of 72 bits), the LLR-map and
+retry tables in flops, and copies of every profile header in flops (``prof_hdr``). It serves table
+writes from ``kyl_cfg_mgr`` and fill requests, host soft fills first, then in rotation. It also
+answers retry lookups (``retry_bank``, ``retry_list``, ``retry_index`` to ``retry_offset`` and
+``retry_length``, combinational).
+
+``kyl_cfg_mgr`` holds the current bank, validity, generation and reference count of every table
+bank, the scheduling table, and the online and draining state of every core. It checks table writes
+and commits from ``kyl_regs`` and answers them with accept or refuse. It broadcasts
+``commit_valid`` with the profile and bank, and raises ``drain_done``.
+
+Output path
+-----------
+
+``kyl_out_arb`` grants the output stream to one core at a time, in rotation, and holds the grant
+until ``out_last``. ``kyl_post_check`` takes the stream, reads the slot's sense-0 words through port
+3 of the sense buffer in step, computes the CRC and the correction counts, and passes the user and
+metadata beats to ``kyl_dma`` with ``kyl_check_t`` on the last beat. ``kyl_dma`` writes them at
+``buf_addr`` and, once every B response of the step is in, sends ``out_done`` to the job table. It
+also takes ring writes from ``kyl_cpl`` (address and 512-bit record) and returns their responses.
+Data writes use AXI ID 0 and ring writes ID 1.
+
+``kyl_cpl`` is the completion queue. It takes ``kyl_cpl_t`` from the job table, offers it on the
+completion port and to the ring, and keeps the ring pointers and stop state. ``kyl_regs`` is the
+APB slave with the register map of the interface document.
