@@ -432,4 +432,15 @@ package kyl_pkg;
     endcase
   endfunction
 
+  // words of a codeword in a slot, ceil(nb * Z / 512)
+  function automatic logic [BEAT_IDX_W:0] beats_of(kyl_prof_hdr0_t hdr);
+    logic [COL_W:0] columns;
+    columns = {1'b0, hdr.nb};
+    case (hdr.z_sel)
+      Z_64:    return (BEAT_IDX_W + 1)'((columns + 9'd7) >> 3);
+      Z_128:   return (BEAT_IDX_W + 1)'((columns + 9'd3) >> 2);
+      default: return (BEAT_IDX_W + 1)'((columns + 9'd1) >> 1);
+    endcase
+  endfunction
+
 endpackage
