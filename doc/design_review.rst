@@ -1,0 +1,158 @@
+Kyllini-LDPC design review
+==========================
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan,
+and a second time later by reading the plan and the requirements alone. Each finding below is a case
+that failed on the plan, the fix now in the specification, and the test or run that covers it. A
+covering test named here exists in the testbench; "not built" means the part of the block it needs is
+not in the RTL yet, and the case is in the test plan.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A saturated soft-pool credit stops preemption on both soft cores, and an escalated host job
+       waits about 8,000 cycles.
+     - high
+     - The credit grows only while background work waits and protects one core's background
+       context at most; every other one yields at its next iteration boundary.
+     - not built (soft pool)
+   * - R2
+     - A hard sweep where each column sees every earlier flip needs rotation, match, count and
+       compare in one cycle, or stalls that miss the throughput target.
+     - high
+     - Flips reach the syndrome exactly D = 6 words later; the model and the core share the rule.
+     - hard-core unit tests; hard sweep model run
+   * - R3
+     - Slots held through the sense time cannot sustain one codeword per 113 cycles, and background
+       soft attempts can take nearly every slot.
+     - high
+     - First reads are transfers of pages sensed before submission; a background slot quota keeps
+       a host floor.
+     - top-level throughput and quota tests
+   * - R4
+     - A stale packet, from before a reset or the tail of an over-long one, lands in a re-armed
+       slot and decodes as another page.
+     - high
+     - Every request and beat carries slot, sequence number and epoch; mismatching beats are
+       dropped and counted.
+     - top-level stale-tag, aborted-job and long-packet tests
+   * - R5
+     - A suspended background job is elected by the other soft core and decoded twice; a drain
+       returns a loading host job that the core still switches to; a mask swap strands a suspended
+       job.
+     - high
+     - Loading and suspended jobs belong to their core and context and take part in no election;
+       a drain invalidates a context before returning its job; masks apply to elections only.
+     - protocol model; not built (soft pool)
+   * - R6
+     - Firmware resubmits an id as soon as the completion port shows it and finds it still live;
+       a failed ring write completes a job twice.
+     - medium
+     - Entry, bank references and slots are freed as the record enters the completion queue; a
+       ring write error stops the ring without a second completion.
+     - top-level resubmission and ring-error tests
+   * - R7
+     - A stale host winner in the pipelined election lets a free hard core take background work
+       while host jobs wait.
+     - medium
+     - Per-class counts of eligible jobs; a core that may serve host work takes no background job
+       while the host count is nonzero.
+     - scheduler assertion; top-level host-priority test
+   * - R8
+     - Under sustained host reads a three-slot request never sees three free slots at once.
+     - medium
+     - One three-slot request gathers at a time and takes freed slots until it holds three.
+     - not built (soft attempt)
+   * - R9
+     - Per-cycle wait and execution counters for 128 jobs need one write per job per cycle.
+     - medium
+     - A timestamp per job and one update per event.
+     - top-level time-accounting test
+   * - R10
+     - Decisions banked by column parity collide when a column takes two words.
+     - medium
+     - Decisions in 1R1W memory.
+     - hard-core unit test with columns of weight 5 to 8
+   * - R11
+     - An escalated host job waits for a background LLR load and then a whole iteration.
+     - medium
+     - Host loads have priority and cancel a background load.
+     - not built (soft pool)
+   * - R12
+     - Background jobs at their last iteration run the count pass and delay a host job again.
+     - medium
+     - The start of the count pass is a preemption point.
+     - not built (soft pool)
+   * - R13
+     - With a 1,024-circulant background profile an iteration exceeds 1,000 cycles, so no
+       boundary scheme meets the bound.
+     - medium
+     - The bound is stated for the production profile, as a formula of the background job's
+       iteration length (Soft pool, Start bound).
+     - specification; not built (soft pool)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - With a background quota of 4, a background three-slot request that is held by the quota
+       blocks every host single-slot grant until two other background jobs finish; with a quota
+       below 3 it can never complete and later reads hang.
+     - high
+     - While the quota holds back a background gathering request, host single-slot grants go on;
+       the quota register refuses values below 3.
+     - register refusal test; not built (soft attempt)
+   * - S2
+     - The class-count rule never compares a scan job's age with relocation traffic, so the scan
+       job starves; on the soft pool a steady host queue keeps background off free contexts even
+       with positive credit.
+     - medium
+     - The count rule applies only between host and background; background classes compete by
+       weight plus age; on the soft pool positive credit suspends the count rule.
+     - top-level aging test (hard pool); not built (soft pool)
+   * - S3
+     - A host job placed beside the protected background context cannot start until the credit
+       runs out, while the other core could have switched within one iteration.
+     - high
+     - Host work goes first to an idle core, then to a core with an unprotected background context.
+     - not built (soft pool)
+   * - S4
+     - A hard core stops on a zero syndrome while a wrong flip is still on its way to the syndrome,
+       and reports success with one wrong bit.
+     - high
+     - A zero syndrome counts only when no flip is pending, also at the sweep limit; the model
+       follows the same rule.
+     - hard-core unit stop-rule test
+   * - S5
+     - Draining a soft core sends a loaded host job back to the table, and it restarts on the other
+       core after the start bound.
+     - medium
+     - A loading or loaded host context on a draining core takes over at the next preemption point
+       and finishes there; only background contexts go back.
+     - not built (soft pool)
+   * - S6
+     - Two host soft-cache fills after a bank swap take 1,146 cycles on a one-entry-per-cycle fill
+       bus, past the start bound.
+     - medium
+     - Four soft entries per profile-store word, host soft fills first on the bus, and the fill in
+       the start bound.
+     - specification; not built (soft pool)

@@ -1,0 +1,91 @@
+Kyllini-LDPC soft pool
+======================
+
+The soft pool is two layered min-sum cores with two resident contexts each. This section fixes how
+jobs are placed on them, when a host job preempts a background one, and the start bound of an
+escalated host job. The soft cores and the LLR generator are not yet in the RTL; the rules below are
+what they and the scheduler must implement, and what the tests of the soft pool check.
+
+Contexts
+--------
+
+Each context has its own posterior, message and schedule-cache memories, so a switch between the
+two contexts of a core costs no cycle and a suspended job resumes bit-exactly. A core holds at most
+one background context, so its other context can always load host work. A job that is loading into
+a context, or suspended in one, belongs to that core and context. It takes part in no election and
+only its own core resumes it. Class masks apply to elections only, so a mask swap never strands a
+suspended job.
+
+A core switches between contexts only at a preemption point: the end of an iteration, and the start
+of the count pass that follows the last iteration. When a host context is loading at a preemption
+point of a background job that must yield, the core waits for the load to finish instead of running
+another background iteration.
+
+Share credit
+------------
+
+The scheduler keeps a signed credit C in units of 1/256 iteration. Let s be the soft share of the
+scheduling table (0 to 255, in 256ths) and W its credit window in iterations.
+
+* Every host iteration completed while an eligible background job waits for the soft pool adds s.
+* Every background iteration completed subtracts 256 − s.
+* C is held within −256 · W and 256 · W.
+
+While C is positive, a background winner takes a free soft context ahead of a host winner, so the
+host-count rule of the hard pool does not apply to the soft pool then. While C is zero or negative,
+a host winner takes a free context first. Among the background classes the winner is chosen by
+class weight plus age, as on the hard pool.
+
+While C is positive the background context of at most one core is protected from preemption: the
+core with the lowest number that runs a background job when C becomes positive, kept until that job
+leaves the core or C falls to zero. Every other background context yields to a host job loaded beside
+it at its next preemption point.
+
+Placement
+---------
+
+A host winner is placed on a core that has a free context, chosen in this order: an idle core, then
+a core whose background context is not protected, then the protected core. A host job is never placed
+beside the protected context while another core has a free context, because it could not start there
+before the credit runs out or the background job ends. A background winner is placed on a core that
+has no background context and a free context, lowest number first.
+
+Loads
+-----
+
+The LLR generator serves host loads first. A host load that finds it busy with a background load
+cancels that load: the background context is invalidated and the job goes back to the table as
+eligible. Schedule-cache fills of host soft contexts take the fill bus ahead of every other fill when
+the current fill ends. The profile store keeps four soft-list entries per word, so the production
+profile's soft list of 573 circulants fills in 2 + 144 cycles.
+
+Drains
+------
+
+Draining a soft core stops its elections. A running host job finishes on the core. A host context
+that is loading or loaded but not running also stays, takes over at the next preemption point and
+finishes there, because sending it back to the table would restart its load on the other core and
+can break the start bound. A running background job stops at its next preemption point and goes back
+to the table, and so does every background context that is not running. Each such context is first
+invalidated, cancelling any load into it, and only then is its job handed back, to restart on another
+core from its channel LLRs with its iteration count reset. When no context holds work the core goes
+offline and raises the drain interrupt.
+
+Start bound
+-----------
+
+Let T_it be the iteration length of the background job that the host job waits for, T_llr the host
+load (ceil(N / 512) words for one sensing, three times that for the soft attempt, plus the
+generator's pipeline), T_fill the host schedule-cache fill (2 + ceil(soft_count / 4) words, plus the
+rest of a fill already on the bus, at most 2 + 256 words) and E the election and placement latency.
+The first preemption point of the background job comes at most T_it after the host job is placed,
+and the core then waits for the load and fill of the host context. An escalated host job therefore
+starts within
+
+   B = E + max(T_it, T_llr, T_fill)
+
+cycles of becoming eligible, because it is placed beside an unprotected background context or on an
+idle core, and at most one core is protected. For the production profile T_it stays under 760
+cycles, T_llr under 230 and T_fill under 404, so B stays under 1,000 with E up to 240 cycles. A profile whose iteration length exceeds
+1,000 − E cycles cannot meet the bound by preemption at iteration boundaries, so the bound is
+stated for the production profile.
