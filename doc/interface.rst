@@ -274,12 +274,14 @@ reset except for a cycle in which the beat's sense-buffer bank is taken, which n
 one cycle per beat.
 
 A beat is accepted into its slot when the slot has an open request and the beat's sequence number,
-sense index and epoch match it. Any other beat is dropped and counted in ``CNT_TAG_DROPS``. This
-covers data for an aborted job, data requested before a reset, and the tail of an over-long packet.
-A packet ends at its ``tlast`` or at the beat after its expected length, whichever comes first. It
-fails the step with status read error when it is short (``tlast`` before ``beats`` beats), long (no
-``tlast`` on beat ``beats``), or has ``read_fail`` set on any beat. After a long packet the slot's
-request is closed at once, so the rest of the packet is dropped by its tag.
+sense index and epoch match it. The epoch compared is the one sent in the request, so a write of
+``EPOCH`` while reads are outstanding does not affect them. Any other beat is dropped and counted in
+``CNT_TAG_DROPS``. This covers data for an aborted job, data requested before a reset, and the tail
+of an over-long packet. A packet ends at its ``tlast`` or at its beat number ``beats``, whichever
+comes first. It fails the step with status read error when it is short (``tlast`` before ``beats``
+beats), long (no ``tlast`` on beat ``beats``), or has ``read_fail`` set on any beat. A long packet
+closes the slot's request at beat ``beats``, so every later beat of it is dropped by its tag and
+counted.
 
 Registers
 ---------

@@ -373,6 +373,7 @@ package kyl_pkg;
   typedef struct packed {
     slot_t                   slot;
     logic [SEQ_W-1:0]        seq;
+    logic [EPOCH_W-1:0]      epoch;
     logic [1:0]              sense_idx;
     logic [BEAT_IDX_W:0]     beats;
   } kyl_slot_arm_t;
@@ -383,7 +384,14 @@ package kyl_pkg;
     logic                    read_error;
   } kyl_slot_done_t;
 
-  // sense buffer requester port
+  // sense buffer requester ports
+  localparam int unsigned SB_PORTS          = 4;
+  localparam int unsigned SB_PORT_INGEST    = 0;
+  localparam int unsigned SB_PORT_HARD_LOAD = 1;
+  localparam int unsigned SB_PORT_LLR       = 2;
+  localparam int unsigned SB_PORT_CHECK     = 3;
+
+  // sense buffer request
   typedef struct packed {
     logic                    write;
     slot_t                   slot;
@@ -433,6 +441,8 @@ package kyl_pkg;
   endfunction
 
   // words of a codeword in a slot, ceil(nb * Z / 512)
+  // verilator lint_off UNUSEDSIGNAL
+  // only z_sel and nb of the header are needed
   function automatic logic [BEAT_IDX_W:0] beats_of(kyl_prof_hdr0_t hdr);
     logic [COL_W:0] columns;
     columns = {1'b0, hdr.nb};
@@ -442,5 +452,6 @@ package kyl_pkg;
       default: return (BEAT_IDX_W + 1)'((columns + 9'd1) >> 1);
     endcase
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage
