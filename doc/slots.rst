@@ -1,0 +1,226 @@
+Kyllini-LDPC slots, ingest and sense buffer
+===========================================
+
+Sense data reaches the decoders through 64 slots of the sense buffer. ``kyl_recovery`` reserves the
+slots of each read and issues its sense requests, ``kyl_ingest`` checks every beat against the open
+request of its slot and writes accepted beats into ``kyl_sense_buf``, and the hard loader, the LLR
+generator and the post-decode check read the slots back. This section fixes the microarchitecture of
+the three units. The rules that firmware and the sequencers see are in the interface document
+(Sense requests and ingest) and the allocation rules in the algorithms document (Slots).
+
+Slot states
+-----------
+
+Every slot is in one of four states, kept in flops in ``kyl_recovery_alloc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Left by
+   * - free
+     - in the free bitmap and counted in ``SLOT_STATUS`` free slots
+     - a grant, which arms it
+   * - armed
+     - held by a job, one packet requested and not yet ended
+     - the end of the packet
+   * - held
+     - held by a job, no packet outstanding
+     - a release, or a re-read that arms it again
+   * - release pending
+     - released while its packet was still outstanding
+     - the end of the packet, which frees it
+
+A slot granted to a background job is counted in ``SLOT_STATUS`` background slots from its grant to
+the cycle it becomes free again, whatever its state in between. A slot is never free while a packet
+into it is outstanding.
+
+Each slot also has a 4-bit sequence number. It increments every time the slot is armed, by a grant
+or by a re-read, and the new value goes into both the arm message to ingest and the sense request.
+It resets to 0, so the first packet after reset carries sequence number 1.
+
+Allocator
+---------
+
+A read request (``kyl_read_req_t``) is always accepted in the cycle it is offered, and joins one of
+four queues in order of arrival.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Takes
+     - Depth
+   * - re-read
+     - requests with ``holds_slot``, which arm the job's own slot
+     - 64
+   * - gather
+     - ``three_sense`` requests, host and background together
+     - 128
+   * - host
+     - single-slot host requests
+     - 128
+   * - background
+     - single-slot requests of the other three classes
+     - 128
+
+Because a job has at most one read outstanding and holds a slot while it re-reads, no queue can
+overflow. The head of the gather queue is the gathering request.
+
+Every cycle at most one packet is issued, chosen in this order:
+
+#. the head of the re-read queue;
+#. the gathering request, when a slot is free and it is a host request or B < Q;
+#. the head of the host queue, when a slot is free and either the gather queue is empty or its head
+   is a background request with B ≥ Q;
+#. the head of the background queue, under the same condition and B < Q.
+
+Here B is the background slot count and Q is ``SLOT_QUOTA``. A granted slot is the lowest numbered
+free slot, found by a two-level priority encoder over the free bitmap. The gathering request takes
+one slot per cycle and sense indices 0, 1 and 2 in that order, and leaves its queue with the third.
+Each of its three packets is requested as soon as its slot is granted.
+
+Nothing is issued while the sense request FIFO (``sense_req_fifo_depth`` entries, 8 in the shipped
+build) together with the packet in the issue stage would fill it. Back-pressure on the sense request
+port therefore stops new grants only. Releases, packet ends and read completions go on.
+
+A grant in cycle t reads the request's fields from a payload memory indexed by job, arms the slot in
+ingest and pushes the sense request in cycle t + 1. The request is offered on ``sreq_valid`` from
+cycle t + 2. A read request accepted in cycle t can be granted in cycle t + 1 at the earliest.
+
+Read completion
+---------------
+
+At acceptance a read counts the packets it will request, one or three. Each ``kyl_slot_done_t`` from
+ingest names its slot, the slot names the job that armed it last, and the job's count falls by one.
+When it reaches zero the job is queued for ``read_done`` (a 64-entry FIFO and a skid register, in
+order of completion), with ``read_error`` set when any of its packets failed.
+
+``read_done.slots`` holds the slot of sense index k in entry k. For a single read entries 1 and 2
+are zero. The last beat of a read in cycle t gives ``read_done_valid`` in cycle t + 4 when the port
+is free.
+
+Release
+-------
+
+``slot_release`` names one to three slots in a cycle (``count`` and ``slots``). A named slot that
+has no packet outstanding, or whose packet ends in that same cycle, is free from the next cycle. A
+named slot whose packet is still outstanding becomes release pending and is freed in the cycle after
+its packet ends. The read that the packet belongs to still completes with ``read_done``. The job
+table must name only slots that its job holds, each once.
+
+Ingest
+------
+
+Ingest is a three-stage pipeline with one beat per stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - input
+     - registers ``tdata``, ``tuser`` and ``tlast``
+   * - check
+     - reads the slot's state, compares the tag and updates the beat count
+   * - write
+     - offers the accepted beat to sense-buffer port 0 and reports a packet end to recovery
+
+The state of each slot is an open bit, the sequence number, epoch and sense index of the open
+request, the expected beats, the beats accepted so far and a failure flag. An arm opens the slot and
+clears the count and flag. A beat is accepted when the slot is open and its sequence number, epoch
+and sense index match the open request. It is written at word = beats accepted
+before it. Every other beat is dropped and pulses ``evt_tag_drop``.
+
+An accepted beat ends the packet as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - ``tlast``
+     - Result
+   * - before the last expected
+     - 0
+     - packet continues
+   * - before the last expected
+     - 1
+     - short: ends with an error
+   * - last expected
+     - 1
+     - ends, with an error if ``read_fail`` was set on any of its beats
+   * - last expected
+     - 0
+     - long: ends with an error at once, so later beats of the packet are dropped by their tag
+
+A beat with ``read_fail`` set is still written. Every packet end gives one ``kyl_slot_done_t`` and
+every packet that ends with an error also pulses ``evt_read_error``.
+
+``s_axis_tready`` is low in reset and otherwise low only in a cycle where the write stage holds a
+beat that port 0 refuses. Port 0 has priority in every bank, so this never happens in the shipped
+build, and an assertion checks it. The epoch of the open request is the one recovery put into the
+sense request, so a write of ``EPOCH`` while packets are outstanding does not drop them.
+
+Sense buffer
+------------
+
+Word w of slot s has the address a = 76 · s + w. Its bank is a mod 8 (the low three bits of a) and
+its row in the bank is a / 8 (the bits above), so no divider is needed. Each bank is a one-port
+``kyl_ram_1p`` of 608 words of 512 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Requester
+     - Access
+   * - 0
+     - ingest
+     - writes, first in every bank
+   * - 1
+     - hard loader
+     - reads
+   * - 2
+     - LLR generator
+     - reads
+   * - 3
+     - post-decode check
+     - reads
+
+Each bank serves one request per cycle. Port 0 takes its bank whenever it asks. Ports 1 to 3 that
+ask for the same bank are served in rotation, and the pointer of a bank moves past the port it has
+served. A request is accepted (``req_ready``) in the cycle its bank is given to it, and its data is
+on ``rsp_data`` with ``rsp_valid`` exactly two cycles later, so responses of each port come in
+request order. Only port 0 may write.
+
+A reader streaming a slot walks the banks in turn, so two readers that meet on a bank separate
+after one lost cycle, and a write from ingest costs a reader at most one cycle per beat.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - a re-read and a grant both ready
+     - the re-read is issued, the grant waits a cycle
+   * - a release and a grant in the same cycle
+     - the grant chooses among slots free at the start of the cycle, and the released slot can be
+       granted from the next cycle
+   * - a release and the end of that slot's packet in the same cycle
+     - the slot is free from the next cycle
+   * - ``SLOT_QUOTA`` written below the background count
+     - no slot is taken back, and background grants wait until B < Q
+   * - a background gathering request held back by the quota
+     - host single-slot grants continue, background single-slot grants wait
+   * - a host gathering request with no free slot
+     - every single-slot grant waits, and each freed slot goes to the gathering request
+   * - an arm and a beat for the same slot in the same cycle
+     - the beat is checked against the state before the arm, so it is dropped
+   * - the tail of a long packet after its slot was armed again
+     - dropped, because its sequence number is the old one
+   * - port 0 and a reader on the same bank
+     - port 0 is served, the reader waits a cycle

@@ -1,0 +1,167 @@
+module kyl_ingest
+  import kyl_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         s_axis_tvalid,
+    output logic                         s_axis_tready,
+    input  beat_t                        s_axis_tdata,
+    input  kyl_beat_tag_t                s_axis_tuser,
+    input  logic                         s_axis_tlast,
+    input  logic                         arm_valid,
+    input  kyl_slot_arm_t                arm,
+    output logic                         done_valid,
+    output kyl_slot_done_t               done,
+    output logic                         sb_req_valid,
+    input  logic                         sb_req_ready,
+    output kyl_sb_req_t                  sb_req,
+    output logic                         evt_tag_drop,
+    output logic                         evt_read_error
+);
+
+  typedef logic [BEAT_IDX_W:0] beat_count_t;
+
+  typedef struct packed {
+    logic             open;
+    logic [SEQ_W-1:0]   seq;
+    logic [EPOCH_W-1:0] epoch;
+    logic [1:0]         sense_idx;
+    beat_count_t      beats;
+    beat_idx_t        count;
+    logic             failed;
+  } slot_state_t;
+
+  // the whole pipe stops only when the buffer refuses a write
+  logic stall;
+  logic advance;
+
+  assign stall = sb_req_valid && !sb_req_ready;
+  assign advance = !stall;
+  assign s_axis_tready = rst_n && advance;
+
+  // input register
+  logic          beat_valid;
+  beat_t         beat_data;
+  kyl_beat_tag_t beat_tag;
+  logic          beat_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat_valid <= 1'b0;
+    else if (advance) beat_valid <= s_axis_tvalid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && s_axis_tvalid) begin
+      beat_data <= s_axis_tdata;
+      beat_tag  <= s_axis_tuser;
+      beat_last <= s_axis_tlast;
+    end
+  end
+
+  // tag check against the slot's open request
+  slot_state_t slot_state    [NUM_SLOTS];
+  slot_state_t current;
+  logic        match;
+  logic        last_expected;
+  logic        packet_end;
+  logic        packet_error;
+  logic        update;
+
+  assign current = slot_state[beat_tag.slot];
+
+  assign match = beat_valid && current.open && (current.seq == beat_tag.seq) &&
+      (current.sense_idx == beat_tag.sense_idx) && (beat_tag.epoch == current.epoch);
+
+  assign last_expected = ({1'b0, current.count} + 1'b1) == current.beats;
+  assign packet_end = beat_last || last_expected;
+
+  // short, long or flagged
+  assign packet_error = (beat_last != last_expected) || current.failed || beat_tag.read_fail;
+
+  assign update = advance && match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) slot_state[s] <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (arm_valid && (arm.slot == slot_t'(s))) begin
+          slot_state[s].open      <= 1'b1;
+          slot_state[s].seq       <= arm.seq;
+          slot_state[s].epoch     <= arm.epoch;
+          slot_state[s].sense_idx <= arm.sense_idx;
+          slot_state[s].beats     <= arm.beats;
+          slot_state[s].count     <= '0;
+          slot_state[s].failed    <= 1'b0;
+        end else if (update && (beat_tag.slot == slot_t'(s))) begin
+          slot_state[s].open   <= !packet_end;
+          slot_state[s].count  <= current.count + 1'b1;
+          slot_state[s].failed <= current.failed || beat_tag.read_fail;
+        end
+      end
+    end
+  end
+
+  // buffer write and packet report
+  logic write_valid;
+  logic end_valid;
+  logic drop_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+      end_valid   <= 1'b0;
+      drop_valid  <= 1'b0;
+      done        <= '0;
+    end else if (advance) begin
+      write_valid <= match;
+      end_valid <= match && packet_end;
+      drop_valid <= beat_valid && !match;
+      done.slot <= beat_tag.slot;
+      done.read_error <= packet_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update) begin
+      sb_req.write <= 1'b1;
+      sb_req.slot  <= beat_tag.slot;
+      sb_req.word  <= current.count;
+      sb_req.wdata <= beat_data;
+    end
+  end
+
+  assign sb_req_valid = write_valid;
+  assign done_valid = end_valid && advance;
+  assign evt_read_error = end_valid && advance && done.read_error;
+  assign evt_tag_drop = drop_valid && advance;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // handshakes and invariants
+  a_write_taken :
+  assert property (sb_req_valid |-> sb_req_ready);
+
+  a_arm_closed_slot :
+  assert property (arm_valid |-> !slot_state[arm.slot].open);
+
+  a_arm_length :
+  assert property (arm_valid |-> arm.beats != '0 && arm.beats <= beat_count_t'(SLOT_BEATS));
+
+  a_arm_not_beside_beat :
+  assert property (arm_valid && update |-> arm.slot != beat_tag.slot);
+
+  a_count_in_range :
+  assert property (update |-> {1'b0, current.count} < current.beats);
+
+  a_write_held :
+  assert property (sb_req_valid && !sb_req_ready |=> sb_req_valid && $stable(sb_req));
+
+  a_end_with_write :
+  assert property (done_valid |-> sb_req_valid);
+`endif
+
+endmodule

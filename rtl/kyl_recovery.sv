@@ -1,0 +1,307 @@
+module kyl_recovery
+  import kyl_pkg::*;
+#(
+    parameter kyl_cfg_t CFG = KYL_CFG_DEFAULT,
+    parameter type sreq_t = kyl_sense_req_t,
+    localparam int unsigned COUNT_W = $clog2(NUM_SLOTS + 1)
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         read_req_valid,
+    output logic                         read_req_ready,
+    input  kyl_read_req_t                read_req,
+    output logic                         read_done_valid,
+    input  logic                         read_done_ready,
+    output kyl_read_done_t               read_done,
+    input  logic                         slot_release_valid,
+    input  logic           [        1:0] slot_release_count,
+    input  slot_t          [        2:0] slot_release_slots,
+    output logic                         arm_valid,
+    output kyl_slot_arm_t                arm,
+    input  logic                         slot_done_valid,
+    input  kyl_slot_done_t               slot_done,
+    output logic                         sreq_valid,
+    input  logic                         sreq_ready,
+    output sreq_t                        sreq_data,
+    input  logic           [EPOCH_W-1:0] epoch,
+    input  logic           [COUNT_W-1:0] slot_quota,
+    output logic           [COUNT_W-1:0] free_count,
+    output logic           [COUNT_W-1:0] background_count,
+    output logic                         evt_sense_req
+);
+
+  localparam int unsigned SREQ_DEPTH = int'(CFG.sense_req_fifo_depth);
+  localparam int unsigned SREQ_COUNT_W = $clog2(SREQ_DEPTH + 1);
+
+  typedef struct packed {
+    logic [DIE_W-1:0]    die;
+    logic [PAGE_W-1:0]   page;
+    logic [OFFSET_W-1:0] offset_idx;
+    logic                transfer_only;
+    logic [BEAT_IDX_W:0] beats;
+  } read_payload_t;
+
+  // intake
+  logic          intake;
+  logic          intake_ready;
+  read_payload_t intake_payload;
+
+  assign read_req_ready = intake_ready;
+  assign intake = read_req_valid && read_req_ready;
+
+  assign intake_payload = '{
+          die: read_req.die,
+          page: read_req.page,
+          offset_idx: read_req.offset_idx,
+          transfer_only: read_req.transfer_only,
+          beats: read_req.beats
+      };
+
+  // slot allocation
+  logic                issue_room;
+  logic                issue_valid;
+  job_id_t             issue_job;
+  slot_t               issue_slot;
+  logic    [SEQ_W-1:0] issue_seq;
+  logic    [      1:0] issue_sense_idx;
+  job_id_t             end_job;
+
+  kyl_recovery_alloc u_alloc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .intake_valid     (read_req_valid),
+      .intake_ready     (intake_ready),
+      .intake_job       (read_req.job),
+      .intake_background(read_req.job_class != CLASS_HOST),
+      .intake_three     (read_req.three_sense),
+      .intake_holds_slot(read_req.holds_slot),
+      .intake_slot      (read_req.slot),
+      .release_valid    (slot_release_valid),
+      .release_count    (slot_release_count),
+      .release_slots    (slot_release_slots),
+      .end_valid        (slot_done_valid),
+      .end_slot         (slot_done.slot),
+      .end_job          (end_job),
+      .quota            (slot_quota),
+      .issue_room       (issue_room),
+      .issue_valid      (issue_valid),
+      .issue_job        (issue_job),
+      .issue_slot       (issue_slot),
+      .issue_seq        (issue_seq),
+      .issue_sense_idx  (issue_sense_idx),
+      .free_count       (free_count),
+      .background_count (background_count)
+  );
+
+  // request fields by job
+  read_payload_t payload;
+
+  kyl_ram_2p #(
+      .WIDTH($bits(read_payload_t)),
+      .DEPTH(NUM_JOBS)
+  ) u_payload (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_enable (intake),
+      .write_address(read_req.job),
+      .write_data   (intake_payload),
+      .read_enable  (issue_valid),
+      .read_address (issue_job),
+      .read_data    (payload)
+  );
+
+  // issue stage, one cycle behind the grant for the payload read
+  logic                stage_valid;
+  job_id_t             stage_job;
+  slot_t               stage_slot;
+  logic    [SEQ_W-1:0] stage_seq;
+  logic    [      1:0] stage_sense_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_valid <= 1'b0;
+    else stage_valid <= issue_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      stage_job       <= issue_job;
+      stage_slot      <= issue_slot;
+      stage_seq       <= issue_seq;
+      stage_sense_idx <= issue_sense_idx;
+    end
+  end
+
+  assign arm_valid = stage_valid;
+  assign arm = '{
+          slot: stage_slot,
+          seq: stage_seq,
+          epoch: epoch,
+          sense_idx: stage_sense_idx,
+          beats: payload.beats
+      };
+
+  // sense requests
+  sreq_t                    request;
+  logic  [SREQ_COUNT_W-1:0] sreq_level;
+
+  // push side readiness feeds only the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     sreq_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    request               = '0;
+    request.job           = stage_job;
+    request.die           = payload.die;
+    request.page          = payload.page;
+    request.offset_idx    = payload.offset_idx;
+    request.sense_idx     = stage_sense_idx;
+    request.transfer_only = payload.transfer_only;
+    request.beats         = payload.beats;
+    request.slot          = stage_slot;
+    request.seq           = stage_seq;
+    request.epoch         = epoch;
+  end
+
+  kyl_fifo #(
+      .T    (sreq_t),
+      .DEPTH(SREQ_DEPTH)
+  ) u_sreq_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(stage_valid),
+      .push_ready(sreq_push_ready),
+      .push_data (request),
+      .pop_valid (sreq_valid),
+      .pop_ready (sreq_ready),
+      .pop_data  (sreq_data),
+      .level     (sreq_level)
+  );
+
+  // a grant counts on the entry its stage will fill, so the stage never waits
+  assign issue_room = ({1'b0, sreq_level} + (SREQ_COUNT_W + 1)'(stage_valid)) <
+      (SREQ_COUNT_W + 1)'(SREQ_DEPTH);
+  assign evt_sense_req = sreq_valid && sreq_ready;
+
+  // read progress by job
+  logic  [1:0] job_left [NUM_JOBS];
+  logic        job_error[NUM_JOBS];
+  slot_t [2:0] job_slots[NUM_JOBS];
+  logic        read_end;
+
+  assign read_end = slot_done_valid && (job_left[end_job] == 2'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        job_left[j]  <= '0;
+        job_error[j] <= 1'b0;
+        job_slots[j] <= '0;
+      end
+    end else begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (intake && read_req.job == job_id_t'(j)) begin
+          job_left[j] <= read_req.three_sense ? 2'd3 : 2'd1;
+          job_error[j] <= 1'b0;
+          job_slots[j] <= {
+            slot_t'(0), slot_t'(0), read_req.holds_slot ? read_req.slot : slot_t'(0)
+          };
+        end else begin
+          if (slot_done_valid && end_job == job_id_t'(j)) begin
+            job_left[j]  <= job_left[j] - 1'b1;
+            job_error[j] <= job_error[j] || slot_done.read_error;
+          end
+          if (issue_valid && issue_job == job_id_t'(j)) job_slots[j][issue_sense_idx] <= issue_slot;
+        end
+      end
+    end
+  end
+
+  // finished reads
+  logic                                     done_pending;
+  logic                                     done_take;
+  job_id_t                                  done_job;
+  kyl_read_done_t                           done_record;
+
+  // the pending done fifo reports its state only to the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     done_push_ready;
+  logic           [$clog2(NUM_SLOTS+1)-1:0] done_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kyl_fifo #(
+      .T    (job_id_t),
+      .DEPTH(NUM_SLOTS)
+  ) u_done_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(read_end),
+      .push_ready(done_push_ready),
+      .push_data (end_job),
+      .pop_valid (done_pending),
+      .pop_ready (done_take),
+      .pop_data  (done_job),
+      .level     (done_level)
+  );
+
+  assign done_record = '{
+          job: done_job,
+          read_error: job_error[done_job],
+          slots: job_slots[done_job]
+      };
+
+  kyl_skid #(
+      .T(kyl_read_done_t)
+  ) u_done_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (done_pending),
+      .in_ready (done_take),
+      .in_data  (done_record),
+      .out_valid(read_done_valid),
+      .out_ready(read_done_ready),
+      .out_data (read_done)
+  );
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // handshakes and invariants
+  a_read_req_held :
+  assert property (read_req_valid && !read_req_ready |=> read_req_valid && $stable(read_req));
+
+  a_read_done_held :
+  assert property (read_done_valid && !read_done_ready |=> read_done_valid && $stable(read_done));
+
+  a_sreq_held :
+  assert property (sreq_valid && !sreq_ready |=> sreq_valid && $stable(sreq_data));
+
+  a_one_read_per_job :
+  assert property (intake |-> job_left[read_req.job] == '0);
+
+  a_reread_single :
+  assert property (intake |-> !(read_req.holds_slot && read_req.three_sense));
+
+  a_read_length :
+  assert property (intake |-> read_req.beats != '0 &&
+                   read_req.beats <= (BEAT_IDX_W + 1)'(SLOT_BEATS));
+
+  a_end_expected :
+  assert property (slot_done_valid |-> job_left[end_job] != '0);
+
+  a_sreq_fifo_room :
+  assert property (stage_valid |-> sreq_push_ready);
+
+  a_done_fifo_room :
+  assert property (read_end |-> done_push_ready);
+
+  a_done_level :
+  assert property (done_pending == (done_level != '0));
+
+  a_quota_range :
+  assert property (slot_quota >= COUNT_W'(3) && slot_quota <= COUNT_W'(NUM_SLOTS));
+`endif
+
+endmodule

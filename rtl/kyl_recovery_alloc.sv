@@ -1,0 +1,420 @@
+module kyl_recovery_alloc
+  import kyl_pkg::*;
+#(
+    localparam int unsigned COUNT_W = $clog2(NUM_SLOTS + 1)
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  intake_valid,
+    output logic                  intake_ready,
+    input  job_id_t               intake_job,
+    input  logic                  intake_background,
+    input  logic                  intake_three,
+    input  logic                  intake_holds_slot,
+    input  slot_t                 intake_slot,
+    input  logic                  release_valid,
+    input  logic    [        1:0] release_count,
+    input  slot_t   [        2:0] release_slots,
+    input  logic                  end_valid,
+    input  slot_t                 end_slot,
+    output job_id_t               end_job,
+    input  logic    [COUNT_W-1:0] quota,
+    input  logic                  issue_room,
+    output logic                  issue_valid,
+    output job_id_t               issue_job,
+    output slot_t                 issue_slot,
+    output logic    [  SEQ_W-1:0] issue_seq,
+    output logic    [        1:0] issue_sense_idx,
+    output logic    [COUNT_W-1:0] free_count,
+    output logic    [COUNT_W-1:0] background_count
+);
+
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = NUM_SLOTS / GROUP;
+  localparam int unsigned GROUP_W = $clog2(GROUP);
+  localparam logic [1:0] LAST_GATHER = 2'd2;
+
+  typedef struct packed {
+    job_id_t job;
+    logic    background;
+  } gather_entry_t;
+
+  typedef struct packed {
+    job_id_t job;
+    slot_t   slot;
+  } reread_entry_t;
+
+  typedef enum logic [2:0] {
+    PICK_NONE,
+    PICK_REREAD,
+    PICK_GATHER,
+    PICK_HOST,
+    PICK_BACKGROUND
+  } pick_e;
+
+  function automatic logic [GROUP_W-1:0] first_of_group(input logic [GROUP-1:0] bits);
+    first_of_group = '0;
+    for (int i = GROUP - 1; i >= 0; i--) begin
+      if (bits[i]) first_of_group = GROUP_W'(i);
+    end
+  endfunction
+
+  // request queues
+  logic                                    host_push;
+  logic                                    host_push_ready;
+  logic                                    host_valid;
+  logic                                    host_pop;
+  job_id_t                                 host_job;
+
+  logic                                    background_push;
+  logic                                    background_push_ready;
+  logic                                    background_valid;
+  logic                                    background_pop;
+  job_id_t                                 background_job;
+
+  logic                                    gather_push;
+  logic                                    gather_push_ready;
+  logic                                    gather_valid;
+  logic                                    gather_pop;
+  gather_entry_t                           gather_head;
+
+  logic                                    reread_push;
+  logic                                    reread_push_ready;
+  logic                                    reread_valid;
+  logic                                    reread_pop;
+  reread_entry_t                           reread_head;
+
+  // queue levels feed only the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [ $clog2(NUM_JOBS+1)-1:0] host_level;
+  logic          [ $clog2(NUM_JOBS+1)-1:0] background_level;
+  logic          [ $clog2(NUM_JOBS+1)-1:0] gather_level;
+  logic          [$clog2(NUM_SLOTS+1)-1:0] reread_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gather_entry_t                           gather_entry;
+  reread_entry_t                           reread_entry;
+
+  assign gather_entry = '{job: intake_job, background: intake_background};
+  assign reread_entry = '{job: intake_job, slot: intake_slot};
+
+  assign intake_ready = host_push_ready && background_push_ready &&
+      gather_push_ready && reread_push_ready;
+
+  assign reread_push = intake_valid && intake_ready && intake_holds_slot;
+  assign gather_push = intake_valid && intake_ready && !intake_holds_slot && intake_three;
+  assign host_push = intake_valid && intake_ready && !intake_holds_slot && !intake_three &&
+      !intake_background;
+  assign background_push = intake_valid && intake_ready && !intake_holds_slot && !intake_three &&
+      intake_background;
+
+  kyl_fifo #(
+      .T    (job_id_t),
+      .DEPTH(NUM_JOBS)
+  ) u_host_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(host_push),
+      .push_ready(host_push_ready),
+      .push_data (intake_job),
+      .pop_valid (host_valid),
+      .pop_ready (host_pop),
+      .pop_data  (host_job),
+      .level     (host_level)
+  );
+
+  kyl_fifo #(
+      .T    (job_id_t),
+      .DEPTH(NUM_JOBS)
+  ) u_background_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(background_push),
+      .push_ready(background_push_ready),
+      .push_data (intake_job),
+      .pop_valid (background_valid),
+      .pop_ready (background_pop),
+      .pop_data  (background_job),
+      .level     (background_level)
+  );
+
+  kyl_fifo #(
+      .T    (gather_entry_t),
+      .DEPTH(NUM_JOBS)
+  ) u_gather_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(gather_push),
+      .push_ready(gather_push_ready),
+      .push_data (gather_entry),
+      .pop_valid (gather_valid),
+      .pop_ready (gather_pop),
+      .pop_data  (gather_head),
+      .level     (gather_level)
+  );
+
+  kyl_fifo #(
+      .T    (reread_entry_t),
+      .DEPTH(NUM_SLOTS)
+  ) u_reread_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(reread_push),
+      .push_ready(reread_push_ready),
+      .push_data (reread_entry),
+      .pop_valid (reread_valid),
+      .pop_ready (reread_pop),
+      .pop_data  (reread_head),
+      .level     (reread_level)
+  );
+
+  // slot state
+  logic    [NUM_SLOTS-1:0] slot_free;
+  logic    [NUM_SLOTS-1:0] slot_background;
+  logic    [NUM_SLOTS-1:0] slot_busy;
+  logic    [NUM_SLOTS-1:0] slot_release_wait;
+  logic    [    SEQ_W-1:0] slot_seq          [NUM_SLOTS];
+  job_id_t                 slot_owner        [NUM_SLOTS];
+  logic    [  COUNT_W-1:0] free_total;
+  logic    [  COUNT_W-1:0] background_total;
+  logic    [          1:0] gather_taken;
+
+  assign free_count = free_total;
+  assign background_count = background_total;
+  assign end_job = slot_owner[end_slot];
+
+  // lowest free slot, eight groups of eight
+  logic  [ GROUPS-1:0] group_any;
+  logic  [GROUP_W-1:0] group_pick;
+  logic  [GROUP_W-1:0] member_pick;
+  slot_t               free_slot;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) group_any[g] = |slot_free[g*GROUP+:GROUP];
+    group_pick  = first_of_group(group_any);
+    member_pick = first_of_group(slot_free[group_pick*GROUP+:GROUP]);
+    free_slot   = {group_pick, member_pick};
+  end
+
+  // grant rules
+  logic  any_free;
+  logic  below_quota;
+  logic  gather_go;
+  logic  singles_open;
+  logic  host_go;
+  logic  background_go;
+  pick_e pick;
+
+  assign any_free = free_total != '0;
+  assign below_quota = background_total < quota;
+  assign gather_go = gather_valid && any_free && (!gather_head.background || below_quota);
+  assign singles_open = !gather_valid || (gather_head.background && !below_quota);
+  assign host_go = host_valid && any_free && singles_open;
+  assign background_go = background_valid && any_free && singles_open && below_quota;
+
+  always_comb begin
+    pick = PICK_NONE;
+    if (issue_room) begin
+      if (reread_valid) pick = PICK_REREAD;
+      else if (gather_go) pick = PICK_GATHER;
+      else if (host_go) pick = PICK_HOST;
+      else if (background_go) pick = PICK_BACKGROUND;
+    end
+  end
+
+  logic grant;
+  logic grant_background;
+
+  assign grant = (pick == PICK_GATHER) || (pick == PICK_HOST) || (pick == PICK_BACKGROUND);
+  assign grant_background = (pick == PICK_BACKGROUND) ||
+      ((pick == PICK_GATHER) && gather_head.background);
+
+  assign reread_pop = pick == PICK_REREAD;
+  assign gather_pop = (pick == PICK_GATHER) && (gather_taken == LAST_GATHER);
+  assign host_pop = pick == PICK_HOST;
+  assign background_pop = pick == PICK_BACKGROUND;
+
+  always_comb begin
+    issue_valid     = pick != PICK_NONE;
+    issue_slot      = free_slot;
+    issue_sense_idx = '0;
+    case (pick)
+      PICK_REREAD: begin
+        issue_job  = reread_head.job;
+        issue_slot = reread_head.slot;
+      end
+      PICK_GATHER: begin
+        issue_job       = gather_head.job;
+        issue_sense_idx = gather_taken;
+      end
+      PICK_HOST:       issue_job = host_job;
+      PICK_BACKGROUND: issue_job = background_job;
+      default:         issue_job = host_job;
+    endcase
+    issue_seq = slot_seq[issue_slot] + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gather_taken <= '0;
+    else if (pick == PICK_GATHER) gather_taken <= gather_pop ? '0 : gather_taken + 1'b1;
+  end
+
+  // releases take effect at once unless a packet into the slot is still due
+  logic [2:0] release_named;
+  logic [2:0] release_now;
+  logic [2:0] release_now_background;
+  logic       end_frees;
+  logic       end_frees_background;
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      release_named[k] = release_valid && (release_count > 2'(k));
+      release_now[k] = release_named[k] && !(slot_busy[release_slots[k]] &&
+          !(end_valid && end_slot == release_slots[k]));
+      release_now_background[k] = release_now[k] && slot_background[release_slots[k]];
+    end
+  end
+
+  assign end_frees = end_valid && slot_release_wait[end_slot];
+  assign end_frees_background = end_frees && slot_background[end_slot];
+
+  logic [NUM_SLOTS-1:0] slot_named;
+  logic [NUM_SLOTS-1:0] slot_freed;
+  logic [NUM_SLOTS-1:0] slot_armed;
+  logic [NUM_SLOTS-1:0] slot_ended;
+
+  always_comb begin
+    slot_named = '0;
+    slot_freed = '0;
+    for (int k = 0; k < 3; k++) begin
+      slot_named[release_slots[k]] |= release_named[k];
+      slot_freed[release_slots[k]] |= release_now[k];
+    end
+    slot_ended = '0;
+    slot_ended[end_slot] = end_valid;
+    slot_freed |= slot_ended & slot_release_wait;
+    slot_armed = '0;
+    slot_armed[issue_slot] = issue_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free         <= '1;
+      slot_background   <= '0;
+      slot_busy         <= '0;
+      slot_release_wait <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        slot_seq[s]   <= '0;
+        slot_owner[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slot_freed[s]) begin
+          slot_free[s]       <= 1'b1;
+          slot_background[s] <= 1'b0;
+        end else if (grant && slot_armed[s]) begin
+          slot_free[s]       <= 1'b0;
+          slot_background[s] <= grant_background;
+        end
+
+        if (slot_armed[s]) begin
+          slot_busy[s]  <= 1'b1;
+          slot_seq[s]   <= issue_seq;
+          slot_owner[s] <= issue_job;
+        end else if (slot_ended[s]) begin
+          slot_busy[s] <= 1'b0;
+        end
+
+        if (slot_freed[s]) slot_release_wait[s] <= 1'b0;
+        else if (slot_named[s]) slot_release_wait[s] <= 1'b1;
+      end
+    end
+  end
+
+  // free and background counts
+  logic [2:0] freed_sum;
+  logic [2:0] freed_background_sum;
+
+  always_comb begin
+    freed_sum = 3'(end_frees);
+    freed_background_sum = 3'(end_frees_background);
+    for (int k = 0; k < 3; k++) begin
+      freed_sum += 3'(release_now[k]);
+      freed_background_sum += 3'(release_now_background[k]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_total       <= COUNT_W'(NUM_SLOTS);
+      background_total <= '0;
+    end else begin
+      free_total <= free_total + COUNT_W'(freed_sum) - COUNT_W'(grant);
+      background_total <= background_total + COUNT_W'(grant_background) -
+          COUNT_W'(freed_background_sum);
+    end
+  end
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // handshakes and invariants
+  a_intake_never_waits :
+  assert property (intake_valid |-> intake_ready);
+
+  a_free_count :
+  assert property (free_total == COUNT_W'($countones(slot_free)));
+
+  a_background_count :
+  assert property (background_total == COUNT_W'($countones(slot_background)));
+
+  a_grant_free_slot :
+  assert property (grant |-> slot_free[issue_slot]);
+
+  a_grant_once :
+  assert property (grant |=> !slot_free[$past(issue_slot)]);
+
+  a_quota_kept :
+  assert property (grant_background |-> background_total < quota);
+
+  a_gather_alone :
+  assert property (pick == PICK_HOST || pick == PICK_BACKGROUND |->
+                   !gather_valid || (gather_head.background && !below_quota));
+
+  a_reread_slot_held :
+  assert property (pick == PICK_REREAD |-> !slot_free[issue_slot] && !slot_busy[issue_slot] &&
+                   !slot_release_wait[issue_slot]);
+
+  a_end_of_busy_slot :
+  assert property (end_valid |-> slot_busy[end_slot]);
+
+  a_arm_not_beside_end :
+  assert property (issue_valid && end_valid |-> issue_slot != end_slot);
+
+  a_arm_not_beside_release :
+  assert property (issue_valid |-> !slot_named[issue_slot]);
+
+  for (genvar k = 0; k < 3; k++) begin : g_release
+    a_held :
+    assert property (release_named[k] |->
+                     !slot_free[release_slots[k]] && !slot_release_wait[release_slots[k]]);
+    for (genvar m = k + 1; m < 3; m++) begin : g_distinct
+      a_distinct :
+      assert property (release_named[m] |-> release_slots[k] != release_slots[m]);
+    end
+  end
+
+  a_free_slot_idle :
+  assert property ((slot_free & (slot_busy | slot_release_wait | slot_background)) == '0);
+
+  a_queued_reads :
+  assert property (32'(host_level) + 32'(background_level) + 32'(gather_level) +
+                   32'(reread_level) <= NUM_JOBS);
+
+  a_release_count :
+  assert property (release_valid |-> release_count != '0);
+`endif
+
+endmodule
