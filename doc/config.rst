@@ -1,0 +1,334 @@
+Kyllini-LDPC configuration path
+===============================
+
+Firmware reaches the block through ``kyl_regs``, the APB4 slave. Registers that only hold a value
+or a status live there. Requests that another unit may refuse (table writes, commits and aborts)
+are passed to the unit that owns the state, which accepts or refuses them. ``kyl_cfg_mgr`` owns
+the banks, generations, reference counts, the scheduling table and the core states.
+``kyl_profile_store`` holds the table contents and serves the fill bus that loads the schedule
+caches of the cores. The register map, reset values and refusal rules are those of the interface
+specification (Registers, Table window, Cores and drains). This document gives the cycle behaviour
+behind them.
+
+Register access
+---------------
+
+The slave decodes an access in its setup phase. An access to a register held in ``kyl_regs``
+completes with ``pready`` in the first access cycle. An access that needs an owner raises the
+owner's request at the end of the setup phase and completes in the cycle after the owner answers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Owner
+     - ``pready`` in access cycle
+   * - read of any register, write of a local register, any refused or undefined access
+     - none
+     - 1
+   * - ``TBL_DATA2`` write
+     - ``kyl_cfg_mgr``
+     - 2
+   * - ``COMMIT`` write
+     - ``kyl_cfg_mgr``
+     - 2, or up to 4 while a table word is settling
+   * - ``ABORT`` write
+     - ``kyl_job_table``
+     - 2 to 4
+
+A request to an owner is a level ``valid`` with its data, held until the owner answers. The answer
+is ``ack`` together with ``refused``. A request is done in the cycle in which ``valid`` and ``ack``
+are both high, and ``valid`` falls at the edge that ends that cycle. The owner may drive ``ack``
+combinationally from ``valid``, and must answer no later than the third cycle in which ``valid`` is
+high so that the access ends within four cycles. A refused request completes with ``pslverr`` and
+changes nothing in the registers. An accepted ``TBL_DATA2`` write stores ``TBL_DATA2`` and advances
+the index of ``TBL_ADDR`` at the edge that ends the answer cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Signals
+   * - table word
+     - ``tbl_req_valid``, ``tbl_req`` (``kyl_tbl_write_t``), ``tbl_req_ack``, ``tbl_req_refused``
+   * - commit
+     - ``commit_req_valid``, ``commit_req_table`` (3 bits), ``commit_req_ack``,
+       ``commit_req_refused``
+   * - abort
+     - ``abort_valid``, ``abort_job``, ``abort_ack``, ``abort_refused``
+
+Register fields are written from the bits that the register table names, and other bits of the
+write are ignored. Range rules (``SLOT_QUOTA``, ``RING_SIZE``, ``CORE_ENABLE``) are applied to
+those field bits only. A read of ``COMMIT`` or ``ABORT`` returns zero without an error. A write to
+a counter is a write to a read-only register and is refused.
+
+Events and counters
+~~~~~~~~~~~~~~~~~~~
+
+Other units report events as one-cycle pulses. ``evt_hard_decode`` and ``evt_hard_fail`` have one
+bit per hard core, and every set bit counts. Each pulse is registered once before it reaches its
+counter, so a counter shows an event two cycles after the pulse. A read that clears a counter
+returns the value before any event still on its way, and such an event is counted after the clear,
+so no event is lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Source
+     - Register
+   * - ``evt_completion``
+     - completion queue, as a record enters it
+     - ``CNT_COMPLETIONS``, ``IRQ_STATUS.CPL``
+   * - ``evt_rejected``, ``evt_dup`` with ``dup_job``
+     - job table
+     - ``CNT_REJECTED``, ``CNT_DUP_ID``, ``ERR_STATUS.DUP_ID``, ``ERR_JOB``
+   * - ``evt_tag_drop``, ``evt_read_error``
+     - ingest
+     - ``CNT_TAG_DROPS``, ``CNT_READ_ERRORS``
+   * - ``evt_miscorrection``
+     - post-decode check
+     - ``CNT_MISCORRECTIONS``
+   * - ``evt_dma_error``
+     - DMA
+     - ``CNT_DMA_ERRORS``
+   * - ``evt_uncorrectable``
+     - job table
+     - ``CNT_UNCORRECTABLE``
+   * - ``evt_hard_decode``, ``evt_hard_fail``
+     - hard cores
+     - ``CNT_HARD_DECODES``, ``CNT_HARD_FAILS``
+   * - ``evt_sense_req``
+     - recovery
+     - ``CNT_SENSE_REQS``
+   * - ``ring_error`` with ``ring_error_entry``
+     - completion queue
+     - ``ERR_STATUS.RING``, ``RING_STATUS.ENTRY``
+   * - ``ring_tail``, ``ring_stopped``
+     - completion queue
+     - ``RING_TAIL``, ``RING_STATUS.STOPPED``
+   * - ``free_slots``, ``background_slots``
+     - recovery
+     - ``SLOT_STATUS``
+   * - ``now``
+     - job table
+     - ``TIME``
+
+Interrupt status
+~~~~~~~~~~~~~~~~
+
+Status bits are set at the edge that ends the cycle of their event, and ``irq`` follows the status
+bits in the same cycle. ``IRQ_STATUS.CPL`` counts the completion pulses since it was last cleared.
+It is set at the edge that ends the cycle of the pulse that brings the count to
+``IRQ_COAL_COUNT``. With ``IRQ_COAL_TIMER`` at T above zero, a first pulse in cycle c also sets it
+at the edge that ends cycle c + T − 1, so it reads as set from cycle c + T. A write of one to
+``CPL`` restarts the count and the timer. ``ERROR`` is set in the cycle of a duplicate submission or
+a ring error, and ``DRAIN`` in the cycle of any ``drain_done``. A write of one to ``IRQ_STATUS`` or
+``ERR_STATUS`` clears in the first access cycle of the write. Where that is the cycle in which the
+bit is set again, the bit stays set, and a completion in that cycle is the first of the new count.
+
+Banks and generations
+---------------------
+
+Every table has a current bank, bit t of ``cur_bank`` for table t. Each profile bank also has a
+validity bit and an 8-bit generation. The job table samples ``cur_bank``, ``cur_gen`` (the
+generation of the current bank of each profile) and ``prof_valid`` (the validity of that bank) when
+it admits a job, and binds the job to them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Reset
+     - Changed by
+   * - current bank of each table
+     - 0
+     - an accepted commit of the table, which selects the other bank
+   * - profile bank valid
+     - 0
+     - set by an accepted commit of the bank, cleared by an accepted write into it
+   * - profile bank generation
+     - 0
+     - incremented by every accepted commit of the bank, wrapping at 256
+
+A commit takes effect at the edge that ends the cycle in which it is answered. An admission that
+samples the banks in that cycle therefore binds to the old bank, and every later admission to the
+new one. The LLR, retry and scheduling tables carry no generation, because no cache holds them.
+
+Reference counts
+~~~~~~~~~~~~~~~~
+
+Each profile bank, each LLR bank and each retry bank has an 8-bit count. ``ref_inc`` carries the
+profile and the ``kyl_binding_t`` of an admitted job and raises the count of its profile bank, its
+LLR bank and its retry bank. ``ref_dec`` carries the same binding when the job's record enters the
+completion queue. A rejected job is never counted. An increment and a decrement of one bank in the
+same cycle leave its count unchanged. The job table must raise ``ref_inc`` in the cycle in which it
+samples ``cur_bank`` or in the next cycle. A table write into a bank that has just stopped being
+current is checked at least three cycles after the commit, so a reference on its way is always
+counted before that check.
+
+Table writes
+~~~~~~~~~~~~
+
+The configuration manager checks a table word in the cycle of its request, against the current
+bank and the count as they are in that cycle. A count that falls to zero in that cycle therefore
+does not change the answer. The refusal rules are those of the interface specification. An
+accepted profile, LLR or retry word is passed to the profile store one cycle later. A scheduling
+word stays in the configuration manager.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Held in
+     - Stored as
+   * - profiles
+     - profile RAM, 8,192 words of 72 bits at {profile, bank, index}
+     - every word, and header words 0 and 1 also in the header copies ``prof_hdr``
+   * - LLR maps
+     - flops of the profile store
+     - ``kyl_llr_map_t`` with its reserved bits cleared
+   * - retry lists
+     - flops of the profile store
+     - a length and fifteen offsets per list and bank
+   * - scheduling
+     - flops of the configuration manager
+     - the fields of both words, per bank
+
+The retry lookup (``retry_bank``, ``retry_list``, ``retry_index`` to ``retry_offset`` and
+``retry_length``) is combinational from these flops. An index of 15 returns offset zero.
+
+Commit
+~~~~~~
+
+A commit of profile p validates the header copy of the bank that is not current, with the rules of
+the interface specification. The check of each header copy is registered, and the header copy is
+written two cycles after the table word is accepted. A commit is therefore held, without an
+answer, during the two cycles after an accepted table word. A commit of table 7 is refused. The
+LLR, retry and scheduling tables are committed without a check.
+
+An accepted profile commit is broadcast to the schedule caches on ``commit_valid``,
+``commit_profile`` and ``commit_bank`` in the cycle after the commit, and every cache tagged with
+that profile and bank is dropped. The new generation also differs from the tag of any cache filled
+before the bank was rewritten, so a stale cache misses on either rule. A commit back to a bank that
+still has references is accepted, increments its generation and drops its caches, which then refill
+with the same content.
+
+Scheduling table
+~~~~~~~~~~~~~~~~
+
+Both banks of the scheduling table are kept in flops, and the fields of the current bank go to the
+scheduler. A commit swaps all of them at one edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Width
+     - Reset
+   * - ``class_weight``
+     - 4 × 8
+     - 0
+   * - ``aging_shift``
+     - 4
+     - 4
+   * - ``soft_share``
+     - 8
+     - 64
+   * - ``credit_window``
+     - 8
+     - 16
+   * - ``class_mask``
+     - 8 × 4
+     - all ones
+
+Core drains
+-----------
+
+``core_enabled`` to the scheduler is ``CORE_ENABLE`` itself, so elections for a core stop in the
+first cycle in which its bit reads as zero. A hard core has finished its work in a cycle in which
+all of these hold:
+
+* the core reports ``idle``;
+* the scheduler has no dispatch pending to it (``dispatch_pending``), from the edge after a dispatch
+  to the load start;
+* the hard loader holds no launch for it (``load_pending``), from the acceptance of the launch to
+  the last beat taken by the core.
+
+The core must hold ``idle`` low from the edge after the first beat of a load until the decode and
+any output of it are done, so that the three inputs leave no gap. The scheduler must not dispatch
+to a core in a cycle in which its ``core_enabled`` bit is low.
+
+In every cycle in which a core's enable bit is low and the core is online, the configuration
+manager either takes it offline, when the core has finished, or marks it draining. Going offline
+clears the online and draining bits of ``CORE_STATUS`` and pulses ``drain_done`` at the same edge.
+A core whose bit is set again is online from the next cycle, its draining bit clears and no
+``drain_done`` is made. The soft cores (bits 7 and 6) hold no work yet and go offline at the edge
+after their bit clears.
+
+Fill bus
+--------
+
+Each core requests a fill of its schedule cache with ``fill_req_valid`` and ``kyl_fill_req_t``,
+held until ``fill_req_ready`` pulses. Requesters 0 to 5 are the hard cores and 6 and 7 the soft
+cores. The profile store serves one fill at a time. When it is idle, it grants a requester whose
+request has both ``soft_list`` and ``host`` set, if there is one, and otherwise any requester, in
+both cases in rotation from the requester after the last one granted.
+
+A fill streams header words 0 and 1 and then the list that it names, from the header copy of the
+requested profile bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - List
+     - Indices
+     - Words
+   * - hard
+     - from 512
+     - ``hard_words``, at most 512
+   * - soft
+     - from 64
+     - ceil(``soft_count`` / 4), at most 256
+
+The store reads one word per cycle from the profile RAM and broadcasts it two cycles after the read
+as ``kyl_fill_word_t``, with ``dest`` the requester, the word's index and ``last`` on the final word.
+The next fill is granted in the cycle after the last read of the previous one. A table word for the
+profile RAM takes the RAM in the cycle in which it arrives, and the fill read of that cycle moves
+to the next one, so ``fill_word_valid`` can drop between words of a fill. Because table words
+arrive at most once in three cycles, a fill always proceeds at two thirds of a word per cycle or
+faster, and a table word never waits. A fill never names a bank that can be written, because the
+requesting core holds a job bound to that bank.
+
+When requests meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - admission in the cycle of a commit
+     - the job binds to the bank that was current before the commit
+   * - ``ref_inc`` and ``ref_dec`` of one bank in one cycle
+     - the count is unchanged
+   * - a count falls to zero in the cycle of a table word check
+     - the check sees the count before the change
+   * - table word and commit
+     - cannot meet, because both come from the APB
+   * - commit right after a table word
+     - the commit waits until the header copy and its check include the word
+   * - commit back to a bank with references
+     - accepted, generation incremented, caches of that bank dropped
+   * - table word during a fill
+     - the word takes the RAM and the fill resumes in the next cycle
+   * - host soft fill and other fill requests
+     - the host soft fill is granted first
+   * - enable bit set while the core drains
+     - online from the next cycle, no ``drain_done``
+   * - enable bit cleared while the core has finished
+     - offline at the next edge with ``drain_done``
+   * - status bit cleared and set in one cycle
+     - the bit stays set
+   * - counter read and event in one cycle
+     - the read returns the count without the event, which is counted after the clear

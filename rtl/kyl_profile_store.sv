@@ -1,0 +1,308 @@
+module kyl_profile_store
+  import kyl_pkg::*;
+#(
+    localparam int unsigned RETRY_IDX_W = 4,
+    localparam int unsigned RETRY_LEN_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // checked table writes
+    input logic           store_valid,
+    input kyl_tbl_write_t store,
+
+    // tables in flops
+    output kyl_prof_hdr_t [NUM_PROFILES-1:0][ NUM_BANKS-1:0] prof_hdr,
+    output kyl_llr_map_t  [   NUM_BANKS-1:0][NUM_LLR_MAPS-1:0] llr_map,
+
+    // retry lookup
+    input  logic                   retry_bank,
+    input  logic [    RETRY_W-1:0] retry_list,
+    input  logic [RETRY_IDX_W-1:0] retry_index,
+    output logic [   OFFSET_W-1:0] retry_offset,
+    output logic [RETRY_LEN_W-1:0] retry_length,
+
+    // fill bus
+    input  logic           [NUM_CORES-1:0] fill_req_valid,
+    output logic           [NUM_CORES-1:0] fill_req_ready,
+    input  kyl_fill_req_t  [NUM_CORES-1:0] fill_req,
+    output logic                           fill_word_valid,
+    output kyl_fill_word_t                 fill_word
+);
+
+  localparam int unsigned PS_DEPTH = NUM_PROFILES * NUM_BANKS * PS_WORDS_PER_REGION;
+  localparam int unsigned SOFT_PER_WORD = 4;
+  localparam int unsigned MAX_SOFT_WORDS = MAX_CIRC / SOFT_PER_WORD;
+  localparam int unsigned HEADER_WORDS = 2;
+  localparam int unsigned FILL_COUNT_W = PS_INDEX_W + 1;
+  localparam int unsigned LENGTH_LSB = 0;
+  localparam int unsigned FIRST_OFFSETS = 8;
+  localparam int unsigned LATER_OFFSETS = MAX_REREADS - FIRST_OFFSETS;
+  localparam logic [PS_INDEX_W-1:0] HEADER_LAST = PS_INDEX_W'(HEADER_WORDS - 1);
+
+  logic store_ram;
+  logic [NUM_RETRY-1:0][RETRY_LEN_W-1:0] retry_len_bank[NUM_BANKS];
+  logic [NUM_RETRY-1:0][MAX_REREADS-1:0][OFFSET_W-1:0] retry_offsets_bank[NUM_BANKS];
+  prof_idx_t store_profile;
+  logic [RETRY_W-1:0] store_list;
+  kyl_llr_map_t store_map;
+
+  // fill engine
+  logic fill_active;
+  core_id_t fill_core;
+  prof_idx_t fill_profile;
+  logic fill_bank;
+  logic [PS_INDEX_W-1:0] fill_index;
+  logic [PS_INDEX_W-1:0] fill_list_base;
+  logic [FILL_COUNT_W-1:0] fill_remaining;
+  logic fill_issue;
+  logic fill_last;
+  logic [NUM_CORES-1:0] host_soft;
+  logic [NUM_CORES-1:0] arb_request;
+  logic [NUM_CORES-1:0] arb_grant;
+  core_id_t arb_index;
+  logic arb_valid;
+  logic start_fill;
+  kyl_fill_req_t start_req;
+  logic [NUM_PROFILES-1:0][NUM_BANKS-1:0][FILL_COUNT_W-1:0] soft_length;
+  logic [NUM_PROFILES-1:0][NUM_BANKS-1:0][FILL_COUNT_W-1:0] hard_length;
+  logic [FILL_COUNT_W-1:0] start_words;
+  logic unused_fields;
+
+  // ram port
+  logic ram_enable;
+  logic [PS_ADDR_W-1:0] ram_address;
+  ps_word_t ram_read_data;
+  logic read_valid;
+  core_id_t read_core;
+  logic [PS_INDEX_W-1:0] read_index;
+  logic read_last;
+
+  assign store_profile = store.table_id[PROF_W-1:0];
+  assign store_ram = store_valid && (store.table_id <= TABLE_PROFILE3);
+  assign store_list = store.index[RETRY_W:1];
+
+  // header copies
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prof_hdr <= '0;
+    end else if (store_ram && (store.index == PS_INDEX_W'(0))) begin
+      prof_hdr[store_profile][store.bank].hdr0 <= kyl_prof_hdr0_t'(store.data);
+    end else if (store_ram && (store.index == PS_INDEX_W'(1))) begin
+      prof_hdr[store_profile][store.bank].hdr1 <= kyl_prof_hdr1_t'(store.data);
+    end
+  end
+
+  // llr maps
+  always_comb begin
+    store_map          = kyl_llr_map_t'(store.data);
+    store_map.reserved = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_map <= '0;
+    end else if (store_valid && (store.table_id == TABLE_LLR)) begin
+      llr_map[store.bank][store.index[LLR_MAP_W-1:0]] <= store_map;
+    end
+  end
+
+  // retry lists: even word holds the length and offsets 0 to 7, odd word offsets 8 to 14
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        retry_len_bank[b]     <= '0;
+        retry_offsets_bank[b] <= '0;
+      end
+    end else if (store_valid && (store.table_id == TABLE_RETRY)) begin
+      if (!store.index[0]) begin
+        retry_len_bank[store.bank][store_list] <= store.data[LENGTH_LSB+:RETRY_LEN_W];
+        for (int k = 0; k < FIRST_OFFSETS; k++) begin
+          retry_offsets_bank[store.bank][store_list][k] <=
+              store.data[RETRY_LEN_W+k*OFFSET_W+:OFFSET_W];
+        end
+      end else begin
+        for (int k = 0; k < LATER_OFFSETS; k++) begin
+          retry_offsets_bank[store.bank][store_list][FIRST_OFFSETS+k] <=
+              store.data[k*OFFSET_W+:OFFSET_W];
+        end
+      end
+    end
+  end
+
+  assign retry_length = retry_len_bank[retry_bank][retry_list];
+  assign retry_offset = (retry_index < RETRY_IDX_W'(MAX_REREADS)) ?
+      retry_offsets_bank[retry_bank][retry_list][retry_index] : '0;
+
+  // fill arbitration: host soft fills first, then rotation
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_host_soft
+    assign host_soft[c] = fill_req_valid[c] && fill_req[c].soft_list && fill_req[c].host;
+  end
+
+  assign arb_request = (host_soft != '0) ? host_soft : fill_req_valid;
+  assign start_fill  = rst_n && arb_valid && !fill_active;
+
+  kyl_rr_arb #(
+      .N(NUM_CORES)
+  ) u_fill_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (arb_request),
+      .advance    (start_fill),
+      .grant      (arb_grant),
+      .grant_index(arb_index),
+      .grant_valid(arb_valid)
+  );
+
+  assign fill_req_ready = start_fill ? arb_grant : '0;
+  assign start_req = fill_req[arb_index];
+  assign unused_fields = start_req.host;
+
+  // fill lengths per bank, header words included, registered off the arbitration path
+  for (genvar p = 0; p < NUM_PROFILES; p++) begin : g_length
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      kyl_prof_hdr0_t                    header;
+      logic           [FILL_COUNT_W-1:0] soft_words;
+      logic           [FILL_COUNT_W-1:0] hard_words;
+      logic                              unused_header;
+
+      assign header = prof_hdr[p][b].hdr0;
+      assign unused_header = ^{header.reserved, header.meta_bytes, header.user_bytes, header.kb,
+                               header.nb, header.mb, header.z_sel};
+
+      // clamped to the list region, so an unchecked header cannot run past it
+      assign soft_words = FILL_COUNT_W'((header.soft_count + 11'd3) >> 2);
+      assign hard_words = FILL_COUNT_W'(header.hard_words);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          soft_length[p][b] <= '0;
+          hard_length[p][b] <= '0;
+        end else begin
+          soft_length[p][b] <= FILL_COUNT_W'(HEADER_WORDS) +
+              ((soft_words > FILL_COUNT_W'(MAX_SOFT_WORDS)) ? FILL_COUNT_W'(MAX_SOFT_WORDS) :
+               soft_words);
+          hard_length[p][b] <= FILL_COUNT_W'(HEADER_WORDS) +
+              ((hard_words > FILL_COUNT_W'(MAX_HARD_WORDS)) ? FILL_COUNT_W'(MAX_HARD_WORDS) :
+               hard_words);
+        end
+      end
+    end
+  end
+
+  assign start_words = start_req.soft_list ? soft_length[start_req.profile][start_req.bank] :
+      hard_length[start_req.profile][start_req.bank];
+
+  // a table write takes the ram for its cycle and the fill resumes after it
+  assign fill_issue = fill_active && !store_ram;
+  assign fill_last = (fill_remaining == FILL_COUNT_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_active    <= 1'b0;
+      fill_core      <= '0;
+      fill_profile   <= '0;
+      fill_bank      <= 1'b0;
+      fill_index     <= '0;
+      fill_list_base <= '0;
+      fill_remaining <= '0;
+    end else if (start_fill) begin
+      fill_active <= 1'b1;
+      fill_core <= arb_index;
+      fill_profile <= start_req.profile;
+      fill_bank <= start_req.bank;
+      fill_index <= PS_INDEX_W'(PS_HDR_BASE);
+      fill_list_base <= start_req.soft_list ? PS_INDEX_W'(PS_SOFT_BASE) : PS_INDEX_W'(PS_HARD_BASE);
+      fill_remaining <= start_words;
+    end else if (fill_issue) begin
+      fill_active    <= !fill_last;
+      fill_index     <= (fill_index == HEADER_LAST) ? fill_list_base : fill_index + 1'b1;
+      fill_remaining <= fill_remaining - 1'b1;
+    end
+  end
+
+  // profile ram
+  assign ram_enable = store_ram || fill_issue;
+  assign ram_address = store_ram ? {store_profile, store.bank, store.index} :
+      {fill_profile, fill_bank, fill_index};
+
+  kyl_ram_1p #(
+      .WIDTH(PS_WORD_W),
+      .DEPTH(PS_DEPTH)
+  ) u_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (ram_enable),
+      .write     (store_ram),
+      .address   (ram_address),
+      .write_data(store.data),
+      .read_data (ram_read_data)
+  );
+
+  // read data registered once more before the broadcast
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid      <= 1'b0;
+      read_core       <= '0;
+      read_index      <= '0;
+      read_last       <= 1'b0;
+      fill_word_valid <= 1'b0;
+    end else begin
+      read_valid      <= fill_issue;
+      fill_word_valid <= read_valid;
+      if (fill_issue) begin
+        read_core  <= fill_core;
+        read_index <= fill_index;
+        read_last  <= fill_last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      fill_word.dest  <= read_core;
+      fill_word.index <= read_index;
+      fill_word.last  <= read_last;
+      fill_word.data  <= ram_read_data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_valid |-> (store.table_id != TABLE_SCHED) && !$isunknown(
+      store.index
+  ))
+  else $error("kyl_profile_store: scheduling word or unknown index in a table write");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_valid && (store.table_id == TABLE_LLR) |-> store.index < PS_INDEX_W'(NUM_LLR_MAPS))
+  else $error("kyl_profile_store: llr map index out of range");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_valid && (store.table_id == TABLE_RETRY) |-> store.index < PS_INDEX_W'(2 * NUM_RETRY))
+  else $error("kyl_profile_store: retry word index out of range");
+
+  // fill requests hold until granted, one fill at a time
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_fill_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fill_req_valid[c] && !fill_req_ready[c] |=> fill_req_valid[c] && $stable(
+        fill_req[c]
+    ))
+    else $error("kyl_profile_store: fill request %0d dropped before its grant", c);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_req_ready))
+  else $error("kyl_profile_store: two fills granted at once");
+  assert property (@(posedge clk) disable iff (!rst_n) fill_active |-> fill_req_ready == '0)
+  else $error("kyl_profile_store: fill granted while another streams");
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_req_ready & ~fill_req_valid) == '0)
+  else $error("kyl_profile_store: fill granted without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) fill_active |-> fill_remaining != '0)
+  else $error("kyl_profile_store: fill active with no words left");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (host_soft != '0) && start_fill |-> (fill_req_ready & host_soft) != '0)
+  else $error("kyl_profile_store: host soft fill passed over");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {store_valid, fill_req_valid, fill_word_valid}
+  ))
+  else $error("kyl_profile_store: unknown control");
+`endif
+
+endmodule
