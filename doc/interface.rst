@@ -494,7 +494,9 @@ and changes nothing.
      - 0
      - sense requests issued
 
-Counters are 32-bit, saturate, and clear when read (RC). ``SLOT_QUOTA`` refuses a value below 3 or
+Counters are 32-bit, saturate, and clear when read (RC); a write to a counter is refused. A read of a
+write-only register (``COMMIT``, ``ABORT``) returns 0 without error. A counter shows an event at
+most two cycles after it happens. ``SLOT_QUOTA`` refuses a value below 3 or
 above 64, because a background soft attempt must be able to hold three slots. ``RING_BASE_LO``,
 ``RING_BASE_HI`` and ``RING_SIZE`` refuse writes while ``CTRL.RING_EN`` is set, and ``RING_SIZE``
 refuses a value that is not a power of two from 2 to 65,536. ``ABORT`` refuses an id that is not
@@ -547,7 +549,7 @@ holds: Z select above 2, mb of 0 or above 20, nb of 0 or above 160, nb · Z abov
 not below nb, soft count of 0 or above 1,024, hard words of 0 or above 512, sweep limit of 0 or
 above 16, any threshold of 0, or (kb · Z) / 8 below user bytes + meta bytes + 4. A committed
 profile bank is valid until its table is next committed away from it and rewritten. The LLR, retry
-and scheduling tables are not validated. Every commit of a bank increments that bank's 8-bit
+and scheduling tables are not validated. Every commit of a profile bank increments that bank's 8-bit
 generation.
 
 Requests that meet on one resource resolve as follows.
