@@ -1,0 +1,392 @@
+Job table and hard-pool scheduler
+=================================
+
+The job table ``kyl_job_table`` holds the 128 jobs, indexed by job id. The fields that elections
+read every cycle are kept in flops: the job state, class, absolute deadline, the ``since`` time and
+the abort mark. All other fields are kept in a payload RAM (``kyl_ram_2p``, 128 words), which is
+accessed by a three-stage event pipeline. The scheduler ``kyl_sched`` reads the election fields,
+elects one job per class for the hard pool and dispatches at most one job per cycle to the lowest
+free hard core that can take it. The build described here has no soft cores.
+
+Ports
+-----
+
+.. list-table:: ``kyl_job_table``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Function
+   * - ``sub_valid``, ``sub_ready``, ``sub_data``
+     - in, out, in
+     - ``kyl_sub_t``
+     - submission
+   * - ``cur_profile_bank``, ``cur_profile_gen``, ``prof_valid``
+     - in
+     - 4, 4 × 8, 4
+     - current bank, generation and validity of each profile
+   * - ``cur_llr_bank``, ``cur_retry_bank``
+     - in
+     - 1 each
+     - current LLR-map and retry bank
+   * - ``ref_inc_valid``, ``ref_inc_profile``, ``ref_inc_binding``
+     - out
+     - 1, 2, ``kyl_binding_t``
+     - references raised by an admission
+   * - ``ref_dec_valid``, ``ref_dec_profile``, ``ref_dec_binding``
+     - out
+     - 1, 2, ``kyl_binding_t``
+     - references released with a completion
+   * - ``retry_bank``, ``retry_list``, ``retry_index``
+     - out
+     - 1, 3, 4
+     - retry lookup
+   * - ``retry_offset``, ``retry_length``
+     - in
+     - 8, 4
+     - answer of the retry lookup in the same cycle
+   * - ``prof_hdr``
+     - in
+     - ``kyl_prof_hdr_t`` [4][2]
+     - profile headers, for the packet length
+   * - ``hard_eligible``, ``job_class``, ``job_deadline``, ``job_since``
+     - out
+     - [128] each
+     - election fields
+   * - ``now``
+     - out
+     - 32
+     - free-running cycle count
+   * - ``hard_dispatch_valid``, ``hard_dispatch_job``, ``hard_dispatch_core``
+     - in
+     - 1, 7, 3
+     - dispatch, always taken
+   * - ``launch_valid``, ``launch_ready``, ``launch_data``
+     - out, in, out
+     - ``kyl_hard_launch_t``
+     - launch to the hard loader
+   * - ``read_req_valid``, ``read_req_ready``, ``read_req``
+     - out, in, out
+     - ``kyl_read_req_t``
+     - read of a step
+   * - ``read_done_valid``, ``read_done_ready``, ``read_done``
+     - in, out, in
+     - ``kyl_read_done_t``
+     - read of a step ended
+   * - ``slot_release_valid``, ``slot_release_count``, ``slot_release_slots``
+     - out
+     - 1, 2, 3 × 6
+     - slots of a completed job
+   * - ``hard_result_valid``, ``hard_result_ready``, ``hard_result``
+     - in, out, in
+     - [6], ``kyl_dec_result_t``
+     - failed decode of each hard core
+   * - ``out_done_valid``, ``out_done_ready``, ``out_done``
+     - in, out, in
+     - ``kyl_out_done_t``
+     - output of a step written
+   * - ``cpl_valid``, ``cpl_ready``, ``cpl_data``
+     - out, in, out
+     - ``kyl_cpl_t``
+     - completion record to the completion queue
+   * - ``abort_valid``, ``abort_job``, ``abort_ack``, ``abort_refused``
+     - in, in, out, out
+     - 1, 7, 1, 1
+     - abort request
+   * - ``evt_dup``, ``dup_job``
+     - out
+     - 1, 7
+     - duplicate submission
+   * - ``evt_rejected``, ``evt_miscorrection``, ``evt_uncorrectable``, ``evt_completion``
+     - out
+     - 1 each
+     - counter events
+   * - ``evt_hard_decode``, ``evt_hard_fail``
+     - out
+     - 6 each
+     - counter events by hard core
+
+.. list-table:: ``kyl_sched``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Function
+   * - ``now``, ``hard_eligible``, ``job_class``, ``job_deadline``, ``job_since``
+     - in
+     - as the job table
+     - election fields
+   * - ``class_weight``, ``aging_shift``, ``class_mask``
+     - in
+     - 4 × 8, 4, 8 × 4
+     - current scheduling table
+   * - ``core_free``, ``core_enabled``, ``core_load_start``
+     - in
+     - 6 each
+     - hard core status and load starts
+   * - ``hard_dispatch_valid``, ``hard_dispatch_job``, ``hard_dispatch_core``
+     - out
+     - 1, 7, 3
+     - dispatch
+
+Every port is synchronous to ``clk``, and ``rst_n`` is the asynchronous reset of both modules.
+
+Job states
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Left by
+   * - free
+     - the id is not live
+     - a submission that is not a duplicate
+   * - queued
+     - the read of the current step, or the job's rejection, waits in the read queue
+     - the read event
+   * - reading
+     - a read request is out and ``read_done`` has not been taken
+     - the read-done event
+   * - ready
+     - the read is in and the job is eligible for the hard pool (``hard_eligible``)
+     - a dispatch, or an abort
+   * - core
+     - a hard core holds the step, from its dispatch to its failed result or ``out_done``
+     - the result or out-done event
+   * - aborting
+     - the job was aborted while ready and its completion waits in the abort queue
+     - the abort event
+   * - done
+     - the completion record waits in the completion queue of the table
+     - ``kyl_cpl`` taking the record
+
+A job is live in every state except free. The state changes to queued in the cycle after the
+submission is taken, to core in the cycle after the dispatch, and to free in the cycle after the
+record is taken.
+
+Payload
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Written by
+   * - tag, class, profile, LLR map, retry list, buffer address bits 63:6, die, page, iteration
+       budget
+     - the submission
+   * - binding (profile bank and generation, LLR bank, retry bank), rejected flag, retry list
+       length, step
+     - the submission
+   * - slot count and slots
+     - the read-done event
+   * - decoder, iterations, syndrome weight, correction counts, miscorrections
+     - the result and out-done events
+   * - wait and execution totals, timestamp
+     - the read-done, dispatch, result and out-done events
+
+The retry list length is looked up once at admission, in the bound retry bank. Later steps use the
+stored length, and a re-read looks up its offset in the bound bank. Both are stable because the bank
+keeps a nonzero reference count while the job is live.
+
+Event pipeline
+--------------
+
+Stage 0 takes one event and reads its payload entry. A submission that is not a duplicate takes the
+stage in its cycle, so ``sub_ready`` is high out of reset. In any other cycle the sources below are
+served in rotation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Event
+     - Queue that must have room
+   * - dispatch queue (8 entries)
+     - dispatch
+     - launch queue
+   * - abort queue (128 entries)
+     - abort of a ready job
+     - completion queue
+   * - read queue (128 entries)
+     - read of a step, or completion of a job that never reads
+     - completion queue and read request queue
+   * - ``read_done``
+     - read done
+     - completion queue
+   * - ``out_done``
+     - out done
+     - completion queue
+   * - ``hard_result`` of core 0 to 5
+     - failed hard decode
+     - completion queue
+
+An event issues only if each output queue it may fill has a free entry for it after the events
+already in stages 1 and 2. The completion and read request queues hold 4 entries and the launch
+queue 8. The dispatch queue never fills, because a core has at most one dispatch waiting for its
+load start. The abort and read queues never fill, because a job waits in at most one of them.
+
+Stage 1 decides the outcome from the event and the entry. It drives the retry lookup, computes the
+packet length from the profile header of the bound bank and subtracts the timestamp from the event
+time. Stage 2 adds the elapsed time to the wait or execution total with saturation, writes the entry
+back, updates the job state and pushes the read request, launch or completion record.
+
+The read of stage 0 and the write of stage 2 share no port, so the payload RAM serves one event per
+cycle with no stall. A read in the cycle of a write to the same address returns the old word, so an
+event must not issue while an earlier event of the same job is in stage 1 or 2. This cannot happen,
+because each event of a job answers an output of the previous one that has passed through a
+registered queue. An assertion checks it.
+
+Ladder
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Condition
+     - Outcome
+   * - submission
+     - any
+     - binds, checks the descriptor, stores the entry, queues the job
+   * - read
+     - rejected
+     - completion, status rejected
+   * - read
+     - step 16
+     - completion, status uncorrectable, syndrome weight of the last hard decode or 0
+   * - read
+     - otherwise
+     - read request, state reading
+   * - read done
+     - read error
+     - completion, status read error
+   * - read done
+     - otherwise
+     - state ready
+   * - dispatch
+     - any
+     - launch to the hard loader, wait total updated
+   * - failed hard decode
+     - step below the retry list length
+     - step + 1, queued for its re-read
+   * - failed hard decode
+     - otherwise
+     - completion, status uncorrectable, with the decode's syndrome weight
+   * - out done
+     - DMA error
+     - completion, status DMA error
+   * - out done
+     - CRC good
+     - completion, status ok
+   * - out done
+     - CRC bad
+     - miscorrection counted, then as a failed hard decode with syndrome weight 0
+   * - abort
+     - any
+     - completion, status aborted
+
+The read request of step 0 has ``transfer_only`` set and offset 0. A request at step s of 1 to 15
+carries offset ``offsets[s − 1]`` of the bound retry bank, and it has ``holds_slot`` set once the
+job has a slot. The final step of a record is the step of its last decode or failed read, and the
+start step for a job that never read. A failed hard decode clears the correction counts, because
+the core sends no data for it.
+
+Admission and completion
+------------------------
+
+A submission whose id is live is dropped. ``evt_dup`` pulses with ``dup_job`` in the next cycle.
+Any other submission binds to the current profile bank and generation, LLR bank and retry bank of
+its cycle. Its descriptor is checked in the next cycle, in stage 1. For a job that passes,
+``ref_inc`` names the profile and binding in that cycle. For a job that fails, ``evt_rejected``
+pulses instead, and the job holds no references. The absolute deadline is the submission cycle plus
+``deadline``.
+
+The record is built in stage 2 and waits in the completion queue of the table. In the cycle that
+``kyl_cpl`` takes it, the state returns to free, ``ref_dec`` names the profile and binding unless
+the job was rejected, and ``slot_release`` names the job's slots if it holds any. The counter events
+``evt_completion`` and ``evt_uncorrectable`` pulse in the next cycle. ``evt_hard_decode`` pulses for
+the dispatched core in the cycle after the dispatch, and ``evt_hard_fail`` and ``evt_miscorrection``
+in the cycle after stage 2 of their event.
+
+Time accounting
+---------------
+
+``now`` counts cycles from 0 after reset and wraps at 2^32. The totals use one timestamp per job.
+For each step, the wait total grows by the number of cycles in which ``hard_eligible`` of the job
+is high, the dispatch cycle included. A job aborted while ready adds the cycles up to and including
+the abort cycle. The execution total grows, for each dispatched step, by the cycle in which its
+result or ``out_done`` is taken minus the dispatch cycle. Backpressure on those ports therefore
+counts as execution. Both totals saturate at 2^32 − 1.
+
+Abort
+-----
+
+``abort_ack`` is high in every cycle in which ``abort_valid`` is high. ``abort_refused`` is high
+when the id is not live. A live job is marked. If it is ready and not dispatched in that cycle, it
+leaves the ready state at once and its completion goes through the abort queue. Otherwise the mark
+is read at the next step boundary: the read event, the read-done event, or the result or out-done
+event. There the job completes with status aborted, unless its status was already decided (rejected,
+uncorrectable, read error, DMA error or ok).
+
+Meetings
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Resolution
+   * - submission and any event
+     - the submission takes stage 0 and the event waits
+   * - submission and the record of the same id taken
+     - the submission is a duplicate
+   * - submission and abort of the same id
+     - the abort is refused
+   * - abort and dispatch of the same job
+     - the dispatch stands and the job completes after its decode
+   * - abort and the stage-2 write of the same job
+     - the abort counts at that boundary
+   * - abort and the record of the same job taken
+     - the abort is acknowledged and has no effect
+   * - commit and submission
+     - the submission binds to the banks current before the commit
+
+Scheduler
+---------
+
+Each class has its own tournament tree over the 128 entries, two levels per pipeline stage, so a
+winner leaves the tree four cycles after the eligibility it was elected from. The host tree prefers
+the earlier deadline as a signed 32-bit difference, then the earlier ``since``, then the lower id.
+The background trees prefer the earlier ``since``, then the lower id. A background winner then gets
+its key, (``class_weight`` << ``aging_shift``) + (``now`` − ``since``) saturating at 2^32 − 1, in
+stage 5, and the three background winners are ordered by key, then lower id, in stage 6.
+
+The pick is made from the current eligibility. A winner that is no longer ready, or whose id now
+holds a job of another class, is dropped. A core may take a job when ``core_free`` and
+``core_enabled`` are high and it has no dispatch of its own in flight. The lowest such core that has
+a choice is dispatched. A core whose mask allows host work takes the host winner while any host job
+is ready, and nothing if that winner was dropped. Any other core takes the allowed background winner
+that comes first by key. Whether a host job is ready is the OR of ``hard_eligible`` over the host
+jobs of that cycle, so a stale winner can never hide waiting host work.
+
+A core is pending from its dispatch to its ``core_load_start``. If ``core_free`` is still high in
+the load-start cycle, the core stays blocked until ``core_free`` is seen low, so that a core that
+shows the load late is not dispatched twice for one buffer.
+
+Stale winners cost cycles but not throughput. After a dispatch the trees may offer the same job for
+up to six more cycles, and it is dropped each time, but one loader serves all hard cores at about
+76 cycles per codeword.
+
+Limits
+------
+
+Deadlines and ``since`` times are compared as signed 32-bit differences, so the order is exact for
+jobs that are eligible for less than 2^31 cycles. Within a background class the tree orders by
+``since``, which is the key order until keys saturate. Saturated keys therefore tie by age rather
+than by id. The soft-pool election, share credit and preemption are not built. The election module
+``kyl_sched_elect`` is meant to be instantiated a second time for the soft pool.

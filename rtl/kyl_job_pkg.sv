@@ -1,0 +1,110 @@
+package kyl_job_pkg;
+
+  import kyl_pkg::*;
+
+  localparam int unsigned RETRY_INDEX_W = 4;
+  localparam int unsigned RETRY_LEN_W = 4;
+  localparam int unsigned LINE_SHIFT = 6;
+  localparam int unsigned BUF_LINE_W = AXI_ADDR_W - LINE_SHIFT;
+  localparam int unsigned MISCORR_W = 4;
+  localparam int unsigned SLOT_COUNT_W = 2;
+
+  typedef enum logic [2:0] {
+    JOB_FREE     = 3'd0,
+    JOB_QUEUED   = 3'd1,
+    JOB_READING  = 3'd2,
+    JOB_READY    = 3'd3,
+    JOB_CORE     = 3'd4,
+    JOB_ABORTING = 3'd5,
+    JOB_DONE     = 3'd6
+  } job_state_e;
+
+  typedef enum logic [2:0] {
+    EVENT_SUBMIT      = 3'd0,
+    EVENT_DISPATCH    = 3'd1,
+    EVENT_ABORT       = 3'd2,
+    EVENT_READ        = 3'd3,
+    EVENT_READ_DONE   = 3'd4,
+    EVENT_OUT_DONE    = 3'd5,
+    EVENT_HARD_RESULT = 3'd6
+  } event_kind_e;
+
+  // payload ram entry
+  typedef struct packed {
+    logic [TAG_W-1:0]        tag;
+    job_class_e              job_class;
+    prof_idx_t               profile;
+    logic [LLR_MAP_W-1:0]    llr_map;
+    logic [RETRY_W-1:0]      retry_list;
+    logic [BUF_LINE_W-1:0]   buf_line;
+    logic [DIE_W-1:0]        die;
+    logic [PAGE_W-1:0]       page;
+    logic [ITER_W-1:0]       iter_budget;
+    kyl_binding_t            binding;
+    logic                    rejected;
+    logic [RETRY_LEN_W-1:0]  retry_length;
+    step_t                   step;
+    logic [SLOT_COUNT_W-1:0] slot_count;
+    slot_t [2:0]             slots;
+    decoder_e                decoder;
+    logic [ITER_W-1:0]       iterations;
+    logic [SYN_W-1:0]        syndrome_weight;
+    logic [CORR_W-1:0]       corr_0to1;
+    logic [CORR_W-1:0]       corr_1to0;
+    logic [MISCORR_W-1:0]    miscorrections;
+    stamp_t                  wait_cycles;
+    stamp_t                  exec_cycles;
+    stamp_t                  stamp;
+  } job_entry_t;
+
+  // one event in the payload pipeline
+  typedef struct packed {
+    event_kind_e     kind;
+    job_id_t         job;
+    stamp_t          taken;
+    kyl_sub_t        sub;
+    kyl_binding_t    binding;
+    logic            prof_valid;
+    hcore_id_t       core;
+    kyl_read_done_t  read_done;
+    kyl_out_done_t   out_done;
+    kyl_dec_result_t result;
+  } job_event_t;
+
+  // what an event does to its job, decided before the write-back
+  typedef struct packed {
+    logic                write;
+    job_entry_t          entry;
+    logic                set_state;
+    job_state_e          next_state;
+    logic                abortable;
+    logic                restamp;
+    logic                add_wait;
+    logic                add_exec;
+    stamp_t              elapsed;
+    logic                complete;
+    cpl_status_e         status;
+    logic                read;
+    logic [OFFSET_W-1:0] offset_idx;
+    logic [BEAT_IDX_W:0] beats;
+    logic                launch;
+    hcore_id_t           core;
+    logic                enqueue;
+    logic                advance;
+    logic                set_deadline;
+    stamp_t              deadline;
+    logic                miscorrection;
+    logic                hard_fail;
+  } job_outcome_t;
+
+  // completion queue entry with what is released as it leaves
+  typedef struct packed {
+    kyl_cpl_t                record;
+    logic                    counted;
+    prof_idx_t               profile;
+    kyl_binding_t            binding;
+    logic [SLOT_COUNT_W-1:0] slot_count;
+    slot_t [2:0]             slots;
+  } job_cpl_entry_t;
+
+endpackage

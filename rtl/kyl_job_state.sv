@@ -1,0 +1,150 @@
+module kyl_job_state
+  import kyl_pkg::*;
+  import kyl_job_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  stamp_t                    now,
+    // admission
+    input  logic                      submit_valid,
+    input  job_id_t                   submit_job,
+    input  job_class_e                submit_class,
+    // hard dispatch
+    input  logic                      dispatch_valid,
+    input  job_id_t                   dispatch_job,
+    // abort request, taken in the cycle it is seen
+    input  logic                      abort_valid,
+    input  job_id_t                   abort_job,
+    output logic                      abort_live,
+    output logic                      abort_wake,
+    // write-back of the payload pipeline
+    input  logic                      update_valid,
+    input  job_id_t                   update_job,
+    input  job_state_e                update_state,
+    input  logic                      deadline_valid,
+    input  job_id_t                   deadline_job,
+    input  stamp_t                    deadline,
+    // completion taken by the queue
+    input  logic                      free_valid,
+    input  job_id_t                   free_job,
+    // per job
+    output job_state_e [NUM_JOBS-1:0] job_state,
+    output logic       [NUM_JOBS-1:0] job_live,
+    output logic       [NUM_JOBS-1:0] job_aborted,
+    output logic       [NUM_JOBS-1:0] hard_eligible,
+    output job_class_e [NUM_JOBS-1:0] job_class,
+    output stamp_t     [NUM_JOBS-1:0] job_deadline,
+    output stamp_t     [NUM_JOBS-1:0] job_since
+);
+
+  // abort decision
+  logic abort_dispatched;
+
+  assign abort_live       = job_live[abort_job];
+  assign abort_dispatched = dispatch_valid && (dispatch_job == abort_job);
+  assign abort_wake       = abort_valid && (job_state[abort_job] == JOB_READY) && !abort_dispatched;
+
+  for (genvar job = 0; job < NUM_JOBS; job++) begin : g_job
+    logic submit_hit;
+    logic dispatch_hit;
+    logic abort_hit;
+    logic wake_hit;
+    logic update_hit;
+    logic deadline_hit;
+    logic free_hit;
+
+    assign submit_hit         = submit_valid && (submit_job == job_id_t'(job));
+    assign dispatch_hit       = dispatch_valid && (dispatch_job == job_id_t'(job));
+    assign abort_hit          = abort_valid && (abort_job == job_id_t'(job));
+    assign wake_hit           = abort_wake && (abort_job == job_id_t'(job));
+    assign update_hit         = update_valid && (update_job == job_id_t'(job));
+    assign deadline_hit       = deadline_valid && (deadline_job == job_id_t'(job));
+    assign free_hit           = free_valid && (free_job == job_id_t'(job));
+
+    assign job_live[job]      = (job_state[job] != JOB_FREE);
+    assign hard_eligible[job] = (job_state[job] == JOB_READY);
+
+    // state and abort mark
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        job_state[job]   <= JOB_FREE;
+        job_aborted[job] <= 1'b0;
+      end else begin
+        if (free_hit) begin
+          job_state[job] <= JOB_FREE;
+        end else if (submit_hit) begin
+          job_state[job] <= JOB_QUEUED;
+        end else if (update_hit) begin
+          job_state[job] <= update_state;
+        end else if (dispatch_hit) begin
+          job_state[job] <= JOB_CORE;
+        end else if (wake_hit) begin
+          job_state[job] <= JOB_ABORTING;
+        end
+
+        if (free_hit || submit_hit) begin
+          job_aborted[job] <= 1'b0;
+        end else if (abort_hit && job_live[job]) begin
+          job_aborted[job] <= 1'b1;
+        end
+      end
+    end
+
+    // election fields, read only while the job is ready
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        job_class[job] <= CLASS_HOST;
+      end else if (submit_hit) begin
+        job_class[job] <= submit_class;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (deadline_hit) begin
+        job_deadline[job] <= deadline;
+      end
+    end
+
+    // since holds the dispatch or abort time once the job leaves the ready state
+    always_ff @(posedge clk) begin
+      if (dispatch_hit || wake_hit || (update_hit && (update_state == JOB_READY))) begin
+        job_since[job] <= now;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // one owner of a state change per job and cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+    submit_valid |-> job_state[submit_job] == JOB_FREE)
+  else $error("kyl_job_state: submission of live job %0d", submit_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dispatch_valid |-> job_state[dispatch_job] == JOB_READY)
+  else $error("kyl_job_state: dispatch of job %0d that is not ready", dispatch_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid |-> job_state[free_job] == JOB_DONE)
+  else $error("kyl_job_state: free of job %0d that is not done", free_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update_valid && dispatch_valid |-> update_job != dispatch_job)
+  else $error("kyl_job_state: write-back and dispatch meet on job %0d", update_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update_valid && free_valid |-> update_job != free_job)
+  else $error("kyl_job_state: write-back and free meet on job %0d", update_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update_valid |-> job_state[update_job] != JOB_FREE && job_state[update_job] != JOB_READY)
+  else
+    $error(
+        "kyl_job_state: write-back to job %0d in state %s", update_job, job_state[update_job].name()
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_wake |-> !(update_valid && update_job == abort_job))
+  else $error("kyl_job_state: abort and write-back meet on ready job %0d", abort_job);
+`endif
+
+endmodule

@@ -1,0 +1,203 @@
+module kyl_job_step
+  import kyl_pkg::*;
+  import kyl_job_pkg::*;
+(
+    // the job ids of the event are used by the table only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_event_t                                        event_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  job_entry_t                                        stored,
+    input  stamp_t                                            since,
+    input  kyl_prof_hdr0_t [ NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr0,
+    // retry lookup, answered in the same cycle
+    output logic                                              retry_bank,
+    output logic           [      RETRY_W-1:0]                retry_list,
+    output logic           [RETRY_INDEX_W-1:0]                retry_index,
+    input  logic           [     OFFSET_W-1:0]                retry_offset,
+    input  logic           [  RETRY_LEN_W-1:0]                retry_length,
+    output job_outcome_t                                      outcome
+);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  kyl_sub_t       sub;
+  /* verilator lint_on UNUSEDSIGNAL */
+  job_entry_t     admitted;
+  logic           budget_ok;
+  logic           start_ok;
+  logic           descriptor_ok;
+  logic           more_steps;
+  stamp_t         event_time;
+  kyl_prof_hdr0_t header;
+
+  assign sub = event_data.sub;
+
+  // admission checks
+  assign budget_ok = (sub.iter_budget != '0) && (sub.iter_budget <= ITER_W'(MAX_ITER));
+  assign start_ok = (sub.start_step == STEP_SOFT) ||
+      ({1'b0, sub.start_step} <= (STEP_W + 1)'(retry_length));
+  assign descriptor_ok = event_data.prof_valid && budget_ok && start_ok &&
+      (sub.buf_addr[LINE_SHIFT-1:0] == '0);
+
+  always_comb begin
+    admitted = '0;
+    admitted.tag = sub.tag;
+    admitted.job_class = sub.job_class;
+    admitted.profile = sub.profile;
+    admitted.llr_map = sub.llr_map;
+    admitted.retry_list = sub.retry_list;
+    admitted.buf_line = sub.buf_addr[AXI_ADDR_W-1:LINE_SHIFT];
+    admitted.die = sub.die;
+    admitted.page = sub.page;
+    admitted.iter_budget = sub.iter_budget;
+    admitted.binding = event_data.binding;
+    admitted.rejected = !descriptor_ok;
+    admitted.retry_length = retry_length;
+    admitted.step = sub.start_step;
+    admitted.decoder = DECODER_NONE;
+    admitted.stamp = event_data.taken;
+  end
+
+  // retry lookup, the submission's list or the next re-read's offset
+  always_comb begin
+    if (event_data.kind == EVENT_SUBMIT) begin
+      retry_bank  = event_data.binding.retry_bank;
+      retry_list  = sub.retry_list;
+      retry_index = '0;
+    end else begin
+      retry_bank  = stored.binding.retry_bank;
+      retry_list  = stored.retry_list;
+      retry_index = RETRY_INDEX_W'(stored.step - 1'b1);
+    end
+  end
+
+  assign more_steps = ({1'b0, stored.step} < (STEP_W + 1)'(stored.retry_length));
+  assign header = prof_hdr0[stored.profile][stored.binding.profile_bank];
+
+  // dispatch and abort times wait in the since field
+  assign event_time = ((event_data.kind == EVENT_DISPATCH) || (event_data.kind == EVENT_ABORT)) ?
+      since : event_data.taken;
+
+  always_comb begin
+    outcome = '0;
+    outcome.entry = stored;
+    outcome.next_state = JOB_DONE;
+    outcome.status = STATUS_OK;
+    outcome.elapsed = event_time - stored.stamp;
+    outcome.offset_idx = (stored.step == STEP_FIRST) ? '0 : retry_offset;
+    outcome.beats = beats_of(header);
+    outcome.core = event_data.core;
+
+    case (event_data.kind)
+      EVENT_SUBMIT: begin
+        outcome.write = 1'b1;
+        outcome.entry = admitted;
+        outcome.enqueue = 1'b1;
+        outcome.set_deadline = 1'b1;
+        outcome.deadline = event_data.taken + sub.deadline;
+      end
+
+      EVENT_READ: begin
+        outcome.set_state = 1'b1;
+        if (stored.rejected) begin
+          outcome.complete = 1'b1;
+          outcome.status   = STATUS_REJECTED;
+        end else if (stored.step == STEP_SOFT) begin
+          // no soft cores, so the soft attempt ends the ladder at once
+          outcome.complete = 1'b1;
+          outcome.status   = STATUS_UNCORRECTABLE;
+        end else begin
+          outcome.read       = 1'b1;
+          outcome.next_state = JOB_READING;
+          outcome.abortable  = 1'b1;
+        end
+      end
+
+      EVENT_READ_DONE: begin
+        outcome.write            = 1'b1;
+        outcome.set_state        = 1'b1;
+        outcome.entry.slot_count = SLOT_COUNT_W'(1);
+        outcome.entry.slots      = event_data.read_done.slots;
+        if (event_data.read_done.read_error) begin
+          outcome.complete = 1'b1;
+          outcome.status   = STATUS_READ_ERROR;
+        end else begin
+          outcome.next_state = JOB_READY;
+          outcome.restamp    = 1'b1;
+          outcome.abortable  = 1'b1;
+        end
+      end
+
+      EVENT_DISPATCH: begin
+        outcome.write       = 1'b1;
+        outcome.launch      = 1'b1;
+        outcome.add_wait    = 1'b1;
+        outcome.entry.stamp = since;
+      end
+
+      EVENT_HARD_RESULT: begin
+        outcome.write                 = 1'b1;
+        outcome.set_state             = 1'b1;
+        outcome.add_exec              = 1'b1;
+        outcome.hard_fail             = 1'b1;
+        outcome.entry.decoder         = DECODER_HARD;
+        outcome.entry.iterations      = event_data.result.iterations;
+        outcome.entry.syndrome_weight = event_data.result.syndrome_weight;
+        outcome.entry.corr_0to1       = '0;
+        outcome.entry.corr_1to0       = '0;
+        if (more_steps) begin
+          outcome.enqueue    = 1'b1;
+          outcome.advance    = 1'b1;
+          outcome.next_state = JOB_QUEUED;
+          outcome.abortable  = 1'b1;
+        end else begin
+          outcome.complete = 1'b1;
+          outcome.status   = STATUS_UNCORRECTABLE;
+        end
+      end
+
+      EVENT_OUT_DONE: begin
+        outcome.write                 = 1'b1;
+        outcome.set_state             = 1'b1;
+        outcome.add_exec              = 1'b1;
+        outcome.entry.decoder         = event_data.out_done.decoder;
+        outcome.entry.iterations      = event_data.out_done.iterations;
+        outcome.entry.syndrome_weight = '0;
+        outcome.entry.corr_0to1       = event_data.out_done.corr_0to1;
+        outcome.entry.corr_1to0       = event_data.out_done.corr_1to0;
+        if (event_data.out_done.dma_error) begin
+          outcome.complete = 1'b1;
+          outcome.status   = STATUS_DMA_ERROR;
+        end else if (event_data.out_done.crc_ok) begin
+          outcome.complete = 1'b1;
+          outcome.status   = STATUS_OK;
+        end else begin
+          // miscorrection fails the step like a failed decode
+          outcome.miscorrection = 1'b1;
+          if (stored.miscorrections != '1) begin
+            outcome.entry.miscorrections = stored.miscorrections + 1'b1;
+          end
+          if (more_steps) begin
+            outcome.enqueue    = 1'b1;
+            outcome.advance    = 1'b1;
+            outcome.next_state = JOB_QUEUED;
+            outcome.abortable  = 1'b1;
+          end else begin
+            outcome.complete = 1'b1;
+            outcome.status   = STATUS_UNCORRECTABLE;
+          end
+        end
+      end
+
+      EVENT_ABORT: begin
+        outcome.add_wait  = 1'b1;
+        outcome.set_state = 1'b1;
+        outcome.complete  = 1'b1;
+        outcome.status    = STATUS_ABORTED;
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+endmodule

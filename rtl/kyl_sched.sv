@@ -1,0 +1,211 @@
+module kyl_sched
+  import kyl_pkg::*;
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    // election vectors of the job table
+    input  stamp_t                                        now,
+    input  logic       [   NUM_JOBS-1:0]                  hard_eligible,
+    input  job_class_e [   NUM_JOBS-1:0]                  job_class,
+    input  stamp_t     [   NUM_JOBS-1:0]                  job_deadline,
+    input  stamp_t     [   NUM_JOBS-1:0]                  job_since,
+    // current scheduling table
+    input  logic       [NUM_CLASSES-1:0][            7:0] class_weight,
+    input  logic       [            3:0]                  aging_shift,
+    // the soft-core masks serve the soft pool
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [  NUM_CORES-1:0][NUM_CLASSES-1:0] class_mask,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // hard cores
+    input  logic       [   NUM_HARD-1:0]                  core_free,
+    input  logic       [   NUM_HARD-1:0]                  core_enabled,
+    input  logic       [   NUM_HARD-1:0]                  core_load_start,
+    // hard dispatch, always taken by the job table
+    output logic                                          hard_dispatch_valid,
+    output job_id_t                                       hard_dispatch_job,
+    output hcore_id_t                                     hard_dispatch_core
+);
+
+  typedef enum logic [1:0] {
+    CORE_IDLE    = 2'd0,
+    CORE_PENDING = 2'd1,
+    CORE_LOADING = 2'd2
+  } core_state_e;
+
+  // hard-pool election
+  logic    [NUM_CLASSES-1:0]                  winner_valid;
+  job_id_t [NUM_CLASSES-1:0]                  winner_job;
+  logic    [NUM_CLASSES-1:0][NUM_CLASSES-1:0] beats;
+
+  kyl_sched_elect u_hard_elect (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now         (now),
+      .eligible    (hard_eligible),
+      .job_class   (job_class),
+      .job_deadline(job_deadline),
+      .job_since   (job_since),
+      .class_weight(class_weight),
+      .aging_shift (aging_shift),
+      .winner_valid(winner_valid),
+      .winner_job  (winner_job),
+      .beats       (beats)
+  );
+
+  // winners that have not left the ready state since the election
+  logic [NUM_CLASSES-1:0] fresh;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      fresh[class_index] = winner_valid[class_index] && hard_eligible[winner_job[class_index]] &&
+          (job_class[winner_job[class_index]] == job_class_e'(class_index));
+    end
+  end
+
+  // eligible host work this cycle, exact rather than counted so a stale winner never hides it
+  logic [NUM_JOBS-1:0] host_member;
+  logic                host_waiting;
+
+  always_comb begin
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      host_member[job] = hard_eligible[job] && (job_class[job] == CLASS_HOST);
+    end
+  end
+
+  assign host_waiting = |host_member;
+
+  // choice of every free core
+  core_state_e [NUM_HARD-1:0]                  core_state;
+  logic        [NUM_HARD-1:0]                  core_available;
+  logic        [NUM_HARD-1:0]                  host_first;
+  logic        [NUM_HARD-1:0][NUM_CLASSES-1:0] pick;
+  logic        [NUM_HARD-1:0]                  core_takes;
+
+  always_comb begin
+    for (int core = 0; core < NUM_HARD; core++) begin
+      logic [NUM_CLASSES-1:0] allowed;
+      core_available[core] = core_free[core] && core_enabled[core] &&
+          (core_state[core] == CORE_IDLE);
+      allowed = class_mask[core] & fresh;
+      host_first[core] = class_mask[core][CLASS_HOST] && host_waiting;
+      pick[core] = '0;
+      if (host_first[core]) begin
+        pick[core][CLASS_HOST] = fresh[CLASS_HOST];
+      end else begin
+        for (int row = 1; row < NUM_CLASSES; row++) begin
+          pick[core][row] = allowed[row];
+          for (int col = 1; col < NUM_CLASSES; col++) begin
+            if ((col != row) && allowed[col] && !beats[row][col]) begin
+              pick[core][row] = 1'b0;
+            end
+          end
+        end
+      end
+      core_takes[core] = core_available[core] && (pick[core] != '0);
+    end
+  end
+
+  // lowest free core first, one dispatch per cycle
+  always_comb begin
+    hard_dispatch_valid = 1'b0;
+    hard_dispatch_core  = '0;
+    hard_dispatch_job   = '0;
+    for (int core = NUM_HARD - 1; core >= 0; core--) begin
+      if (core_takes[core]) begin
+        hard_dispatch_valid = 1'b1;
+        hard_dispatch_core  = hcore_id_t'(core);
+        hard_dispatch_job   = '0;
+        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+          if (pick[core][class_index]) begin
+            hard_dispatch_job = winner_job[class_index];
+          end
+        end
+      end
+    end
+  end
+
+  // pending from dispatch to load start, then until the core shows the load
+  for (genvar core = 0; core < NUM_HARD; core++) begin : g_core
+    logic dispatched;
+
+    assign dispatched = hard_dispatch_valid && (hard_dispatch_core == hcore_id_t'(core));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        core_state[core] <= CORE_IDLE;
+      end else begin
+        case (core_state[core])
+          CORE_IDLE: begin
+            if (dispatched) begin
+              core_state[core] <= CORE_PENDING;
+            end
+          end
+          CORE_PENDING: begin
+            if (core_load_start[core]) begin
+              core_state[core] <= core_free[core] ? CORE_LOADING : CORE_IDLE;
+            end
+          end
+          CORE_LOADING: begin
+            if (!core_free[core]) begin
+              core_state[core] <= CORE_IDLE;
+            end
+          end
+          default: begin
+            core_state[core] <= CORE_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // host work has strict priority on every core that may take it
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hard_dispatch_valid && (job_class[hard_dispatch_job] != CLASS_HOST) &&
+    class_mask[hard_dispatch_core][CLASS_HOST] |-> !host_waiting)
+  else
+    $error(
+        "kyl_sched: background job %0d dispatched to core %0d while host work waits",
+        hard_dispatch_job,
+        hard_dispatch_core
+    );
+
+  // a dispatch names an eligible job, an allowed class and a free core
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hard_dispatch_valid |-> hard_eligible[hard_dispatch_job] &&
+    class_mask[hard_dispatch_core][job_class[hard_dispatch_job]] &&
+    core_available[hard_dispatch_core])
+  else
+    $error(
+        "kyl_sched: dispatch of job %0d to core %0d breaks eligibility, mask or freedom",
+        hard_dispatch_job,
+        hard_dispatch_core
+    );
+
+  // the lowest free core that can take work is served
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hard_dispatch_valid |-> (core_takes & ((NUM_HARD)'(1) << hard_dispatch_core) - 1'b1) == '0)
+  else $error("kyl_sched: core %0d served ahead of a lower free core", hard_dispatch_core);
+
+  // a job is never dispatched in two consecutive cycles
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hard_dispatch_valid ##1 hard_dispatch_valid |-> hard_dispatch_job != $past(
+      hard_dispatch_job
+  ))
+  else $error("kyl_sched: job %0d dispatched twice", hard_dispatch_job);
+
+  // load starts only follow a dispatch
+  for (genvar core = 0; core < NUM_HARD; core++) begin : g_core_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      core_load_start[core] |-> core_state[core] == CORE_PENDING)
+    else $error("kyl_sched: load start on core %0d with no dispatch pending", core);
+  end
+
+  // one pick per core
+  for (genvar core = 0; core < NUM_HARD; core++) begin : g_pick_checks
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick[core]))
+    else $error("kyl_sched: core %0d picks two classes", core);
+  end
+`endif
+
+endmodule

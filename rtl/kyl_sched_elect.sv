@@ -1,0 +1,130 @@
+module kyl_sched_elect
+  import kyl_pkg::*;
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  stamp_t                                        now,
+    input  logic       [   NUM_JOBS-1:0]                  eligible,
+    input  job_class_e [   NUM_JOBS-1:0]                  job_class,
+    input  stamp_t     [   NUM_JOBS-1:0]                  job_deadline,
+    input  stamp_t     [   NUM_JOBS-1:0]                  job_since,
+    input  logic       [NUM_CLASSES-1:0][            7:0] class_weight,
+    input  logic       [            3:0]                  aging_shift,
+    // one winner per class, background winners two cycles behind the host winner
+    output logic       [NUM_CLASSES-1:0]                  winner_valid,
+    output job_id_t    [NUM_CLASSES-1:0]                  winner_job,
+    // background order by key, then lowest id
+    output logic       [NUM_CLASSES-1:0][NUM_CLASSES-1:0] beats
+);
+
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned KEY_W = TIME_W;
+
+  // class trees
+  logic [NUM_CLASSES-1:0] tree_valid;
+  job_id_t [NUM_CLASSES-1:0] tree_job;
+  stamp_t [NUM_CLASSES-1:0] tree_since;
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
+    logic [NUM_JOBS-1:0] member;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    stamp_t tree_deadline;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        member[job] = eligible[job] && (job_class[job] == job_class_e'(class_index));
+      end
+    end
+
+    kyl_sched_tree #(
+        .NUM_ENTRIES(NUM_JOBS),
+        .BY_DEADLINE(class_index == CLASS_HOST)
+    ) u_tree (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .entry_valid    (member),
+        .entry_deadline (job_deadline),
+        .entry_since    (job_since),
+        .winner_valid   (tree_valid[class_index]),
+        .winner_index   (tree_job[class_index]),
+        .winner_deadline(tree_deadline),
+        .winner_since   (tree_since[class_index])
+    );
+  end
+
+  // background keys
+  logic [NUM_CLASSES-1:0] key_valid;
+  job_id_t [NUM_CLASSES-1:0] key_job;
+  logic [NUM_CLASSES-1:0][KEY_W-1:0] key;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_valid <= '0;
+    end else begin
+      key_valid <= tree_valid;
+      key_valid[CLASS_HOST] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      logic   [KEY_W-1:0] weighted;
+      stamp_t             age;
+      logic   [  KEY_W:0] sum;
+      weighted = KEY_W'({{(KEY_W - WEIGHT_W) {1'b0}}, class_weight[class_index]} << aging_shift);
+      age      = now - tree_since[class_index];
+      sum      = {1'b0, weighted} + {1'b0, age};
+      key[class_index] <= sum[KEY_W] ? '1 : sum[KEY_W-1:0];
+      key_job[class_index] <= tree_job[class_index];
+    end
+  end
+
+  // pairwise order of the background winners
+  logic    [NUM_CLASSES-1:0] order_valid;
+  job_id_t [NUM_CLASSES-1:0] order_job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_valid <= '0;
+    end else begin
+      order_valid <= key_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    order_job <= key_job;
+    for (int row = 0; row < NUM_CLASSES; row++) begin
+      for (int col = 0; col < NUM_CLASSES; col++) begin
+        beats[row][col] <= (row != int'(CLASS_HOST)) && (col != int'(CLASS_HOST)) && (row != col) &&
+            ((key[row] > key[col]) || ((key[row] == key[col]) && (key_job[row] < key_job[col])));
+      end
+    end
+  end
+
+  always_comb begin
+    winner_valid = order_valid;
+    winner_job = order_job;
+    winner_valid[CLASS_HOST] = tree_valid[CLASS_HOST];
+    winner_job[CLASS_HOST] = tree_job[CLASS_HOST];
+  end
+
+`ifndef SYNTHESIS
+  // the background order is strict
+  for (genvar row = 1; row < NUM_CLASSES; row++) begin : g_order_checks
+    for (genvar col = 1; col < NUM_CLASSES; col++) begin : g_pair
+      if (row != col) begin : g_distinct
+        assert property (@(posedge clk) disable iff (!rst_n)
+          order_valid[row] && order_valid[col] |-> beats[row][col] != beats[col][row])
+        else $error("kyl_sched_elect: classes %0d and %0d are not ordered", row, col);
+      end
+    end
+  end
+
+  // winner valid is known out of reset
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(winner_valid))
+  else $error("kyl_sched_elect: unknown winner valid");
+`endif
+
+endmodule
