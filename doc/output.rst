@@ -1,0 +1,200 @@
+Kyllini-LDPC output path
+========================
+
+A core that ends a decode with a zero syndrome streams every word of its decisions to the output
+arbiter (``kyl_out_arb``). The granted stream passes through the post-decode check
+(``kyl_post_check``), which reads the slot's sense-0 words beside it, and the user data and metadata
+go on to the write master (``kyl_dma``). Once every write of the step has its response, the job
+table gets ``out_done``. The job table then builds the completion, which enters the completion
+queue (``kyl_cpl``) and leaves through the completion port and the ring. Every stage carries one
+512-bit beat per cycle, and no stage waits for the end of a codeword before it passes data on.
+
+Arbitration
+-----------
+
+The arbiter grants the first beat of a stream in rotation among the cores that offer one, then
+holds the grant until the beat with ``out_last``. The chosen beat enters a skid buffer, so a new
+stream can start in the cycle after the previous one ended and neither the core outputs nor the
+check see a combinational path through the other side. The soft-core inputs are tied off in the
+build without soft cores.
+
+Post-decode check
+-----------------
+
+Each beat is first planned from the header of the job's profile bank and registered in a skid
+buffer with its plan, so the read request leaves from flops. The beat then issues in the cycle in
+which its read of the same word of the slot is accepted on port 3 of the sense buffer. That port
+can lose a cycle to a bank collision, which stalls the stream for that cycle. The read data comes
+back two cycles later and meets the decisions in the count stages. Everything after issue runs
+without stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - plan
+     - profile header lookup, byte counts left of the data and of the CRC message, strobes, lane
+       mask
+   * - 0
+     - read request, held until the sense buffer accepts it
+   * - 1
+     - data beat into the output queue; CRC byte mask and four partial parities per register bit
+   * - 2
+     - read data due; CRC data term
+   * - 3
+     - decisions against the read, masked to N, and ones per 32-bit chunk; CRC register update
+   * - 4
+     - ones per beat; CRC padding removal, first two steps
+   * - 5
+     - saturating totals of the stream; padding removal, next two steps
+   * - 6
+     - totals complete; padding removal, last two steps
+   * - 7
+     - residue compare; check of the stream into the check queue
+
+N is a multiple of 64, so bits past N in the last word are masked per 64-bit lane. The counts
+saturate at 65,535.
+
+The data beats are the first ceil(D / 64) words, where D is user bytes plus metadata bytes of the
+job's profile bank. Strobes are low for bytes past D. A profile with D of 0 sends one beat with
+every strobe low and a beat count of 0, and the write master makes no write for it. The check of a
+stream (CRC result and both counts) leaves on its own queue in stream order, because it is known
+only after the last word of the codeword, well after the last data beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+     - Notes
+   * - data
+     - ``wr_valid``, ``wr_ready``, ``wr_data``, ``wr_strb``, ``wr_last``, ``wr_beats``,
+       ``wr_hdr``
+     - ``wr_beats`` is the step's data beat count on every beat
+   * - check
+     - ``check_valid``, ``check_ready``, ``check_data`` (``kyl_check_t``)
+     - one per stream, in stream order
+
+The output queue holds 4 beats and the check queue 8 checks. A beat that will enter the output
+queue issues only when the queue and the beat in stage 1 leave room for it, and a last beat
+only while fewer than 8 checks are owed to the write master. Both credits only grow while the
+input waits, so the read request never drops while it waits for the sense buffer.
+
+CRC pipeline
+~~~~~~~~~~~~
+
+The CRC register R is the raw reflected register of the zlib CRC-32. One full beat d updates it as
+R' = A · R ⊕ B · d over GF(2), where A and B are constant matrices of the beat (32 × 32 and
+32 × 512). The term B · d does not depend on R, so it is computed ahead in two stages: four parities
+per register bit over 128-bit quarters of the beat, then their XOR. The update of R is the only
+loop and holds a 32-input XOR per bit. The first beat of a message uses the constant A · FFFFFFFFh
+in place of A · R.
+
+The message is the D data bytes followed by the four stored CRC bytes, so it spans up to two more
+beats than the data. Bytes of its last beat past the message are zeroed, and the register after
+that beat carries p extra zero bytes (0 ≤ p ≤ 63). They are taken back by the inverse zero-byte
+matrices for 32, 16, 8, 4, 2 and 1 bytes, two per stage, as selected by the bits of p. A message
+followed by its own CRC leaves the raw register at DEBB20E3h, and the check compares with that
+value. This is the same as comparing the stored bytes with the CRC of the data, because the map
+from the stored bytes to the register is one to one.
+
+The matrices are in the constant package ``kyl_crc32_table``. Its generator ``kyl_crc32_table.py``
+beside it derives them from the polynomial and checks the whole pipeline model against zlib before
+it writes the package.
+
+Write master
+------------
+
+User data and metadata are written to consecutive addresses from ``buf_addr``. A data burst starts
+at the first beat of a step or after the previous burst's last beat, and its length is the smallest
+of 16, the beats left to the next 4 KB boundary and the beats left in the step. The address and
+data of a burst enter their channel queues in the same cycle, so the W channel never runs ahead
+of AW by more than the slave allows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Data write
+     - Ring write
+   * - ``awid``
+     - 0
+     - 1
+   * - ``awlen``
+     - burst length − 1, at most 15
+     - 0
+   * - ``awsize``, ``awburst``, ``awcache``, ``awprot``
+     - 6, INCR, 0011, 000
+     - 6, INCR, 0011, 000
+   * - ``wstrb``
+     - low past the data on the step's last beat
+     - all high
+
+A ring write is placed only between data bursts, and it goes first when both wait there. At most
+``CFG.dma_outstanding`` writes of either id have an address issued and no response.
+
+Response tracking
+~~~~~~~~~~~~~~~~~
+
+Responses of one id return in order, so every data response belongs to the oldest step that still
+waits for one. The write master counts them against that step. A step enters the step queue with
+its burst count at its last beat, and it is complete when that many responses have arrived. It
+then waits for its check, and sends ``out_done`` with ``dma_error`` set if any response was SLVERR
+or DECERR. ``bready`` is low while a complete step waits, so that a response of the next step is
+never counted against it. ``evt_dma_error`` pulses for each data response with an error, and ring
+responses go straight back to the completion queue.
+
+Completion queue and ring
+-------------------------
+
+The queue is a ``kyl_fifo`` of ``CFG.cpl_fifo_depth`` records, and ``evt_completion`` pulses when a
+record enters it. The head record is offered on the completion port and, while the ring is enabled
+and not stopped, to the ring. It leaves when the port has taken it and its ring write has been
+accepted by the write master, in either order. With the ring disabled or stopped, the port alone
+decides.
+
+A ring write goes to ``RING_BASE + 64 · (issue mod RING_SIZE)``, where the issue index counts ring
+writes accepted by the write master. Up to 4 ring writes can wait for their responses, so the
+ring keeps pace with completions whatever the memory latency. The record holds ``kyl_cpl_t`` in
+bits 153:0 and the phase in bit 511. The phase is 1 while bit log2(``RING_SIZE``) of the issue
+index is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Update
+   * - issue index
+     - 17
+     - +1 when a ring write is accepted; set to the tail when a write fails
+   * - ``RING_TAIL``
+     - 17
+     - +1 on each OKAY ring response, in order
+   * - ``RING_STATUS.STOPPED``
+     - 1
+     - set by a failed ring write while ``RING_EN`` is set; clear while ``RING_EN`` is clear
+   * - ``RING_STATUS.ENTRY``
+     - 16
+     - ``RING_TAIL mod RING_SIZE`` at the failed write
+
+The ring counts as full when the issue index minus ``RING_HEAD`` equals ``RING_SIZE``. Note that
+this is the tail rule of the interface with writes in flight counted as used, so that no entry is
+written before firmware has consumed it. While the ring is full the head waits and the port does
+not offer it. Once the port has offered a record, the offer holds until it is taken.
+
+A ring write that gets SLVERR or DECERR stops the ring and pulses ``ring_error`` for one cycle with
+the entry index. Records whose ring writes were accepted behind the failed one have already left
+the queue. Their responses are counted as stale and ignored, so the tail stays at the failed entry,
+and no new ring write is offered until they are all in. A ring write that was offered but not yet
+accepted when the failure arrived goes out and is also stale. After firmware clears and sets
+``RING_EN``, writes resume at the failed entry. Responses to writes made before ``RING_EN`` was
+cleared still advance the tail.
+
+Reset
+-----
+
+Every valid, the queues, the pointers and the burst and step state are reset. ``bready`` and the
+ready of every queue are low while ``rst_n`` is low. Data registers of the pipelines are not reset,
+because a valid bit guards each of them.

@@ -1,0 +1,399 @@
+module kyl_dma
+  import kyl_pkg::*;
+#(
+    parameter kyl_cfg_t CFG = KYL_CFG_DEFAULT
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           wr_valid,
+    output logic                           wr_ready,
+    input  beat_t                          wr_data,
+    input  logic          [BEAT_BYTES-1:0] wr_strb,
+    input  logic                           wr_last,
+    input  logic          [  BEAT_IDX_W:0] wr_beats,
+    input  kyl_dec_hdr_t                   wr_hdr,
+    input  logic                           check_valid,
+    output logic                           check_ready,
+    input  kyl_check_t                     check_data,
+    input  logic                           ring_wr_valid,
+    output logic                           ring_wr_ready,
+    input  logic          [AXI_ADDR_W-1:0] ring_wr_addr,
+    input  beat_t                          ring_wr_data,
+    output logic                           ring_rsp_valid,
+    output logic                           ring_rsp_error,
+    output logic                           out_done_valid,
+    input  logic                           out_done_ready,
+    output kyl_out_done_t                  out_done,
+    output logic                           evt_dma_error,
+    output logic                           m_axi_awvalid,
+    input  logic                           m_axi_awready,
+    output logic          [  AXI_ID_W-1:0] m_axi_awid,
+    output logic          [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic          [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic          [           2:0] m_axi_awsize,
+    output logic          [           1:0] m_axi_awburst,
+    output logic          [           3:0] m_axi_awcache,
+    output logic          [           2:0] m_axi_awprot,
+    output logic                           m_axi_wvalid,
+    input  logic                           m_axi_wready,
+    output beat_t                          m_axi_wdata,
+    output logic          [BEAT_BYTES-1:0] m_axi_wstrb,
+    output logic                           m_axi_wlast,
+    input  logic                           m_axi_bvalid,
+    output logic                           m_axi_bready,
+    input  logic          [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic          [           1:0] m_axi_bresp
+);
+
+  localparam int unsigned OUTSTANDING = int'(CFG.dma_outstanding);
+  localparam int unsigned STEP_DEPTH = (OUTSTANDING > 2) ? OUTSTANDING : 2;
+  localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
+  localparam int unsigned MAX_BURST = 16;
+  localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
+  localparam int unsigned PAGE_BEATS_W = $clog2(PAGE_BEATS + 1);
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
+  localparam logic [AXI_ID_W-1:0] DATA_ID = AXI_ID_W'(0);
+  localparam logic [AXI_ID_W-1:0] RING_ID = AXI_ID_W'(1);
+
+  typedef logic [BEAT_IDX_W:0] beat_count_t;
+  typedef logic [BURST_W-1:0] burst_len_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+  } aw_t;
+
+  typedef struct packed {
+    beat_t                 data;
+    logic [BEAT_BYTES-1:0] strb;
+    logic                  last;
+  } w_t;
+
+  typedef struct packed {
+    job_id_t           job;
+    decoder_e          decoder;
+    logic [ITER_W-1:0] iterations;
+    beat_count_t       bursts;
+  } step_entry_t;
+
+  if (OUTSTANDING < 1) begin : g_bad_outstanding
+    $error("kyl_dma: dma_outstanding must be at least 1");
+  end
+
+  // queues toward the bus
+  logic aw_push_valid;
+  logic aw_push_ready;
+  aw_t  aw_push_data;
+  aw_t  aw_head;
+  logic w_push_valid;
+  logic w_push_ready;
+  w_t   w_push_data;
+  w_t   w_head;
+
+  kyl_skid #(
+      .T(aw_t)
+  ) u_aw_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_push_valid),
+      .in_ready (aw_push_ready),
+      .in_data  (aw_push_data),
+      .out_valid(m_axi_awvalid),
+      .out_ready(m_axi_awready),
+      .out_data (aw_head)
+  );
+
+  kyl_skid #(
+      .T(w_t)
+  ) u_w_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_push_valid),
+      .in_ready (w_push_ready),
+      .in_data  (w_push_data),
+      .out_valid(m_axi_wvalid),
+      .out_ready(m_axi_wready),
+      .out_data (w_head)
+  );
+
+  assign m_axi_awid    = aw_head.id;
+  assign m_axi_awaddr  = aw_head.addr;
+  assign m_axi_awlen   = aw_head.len;
+  assign m_axi_awsize  = 3'(BEAT_SHIFT);
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot  = 3'b000;
+  assign m_axi_wdata   = w_head.data;
+  assign m_axi_wstrb   = w_head.strb;
+  assign m_axi_wlast   = w_head.last;
+
+  // position of the step and burst
+  beat_count_t                    beat_index;
+  burst_len_t                     burst_left;
+  beat_count_t                    step_bursts;
+  logic        [  AXI_ADDR_W-1:0] next_addr;
+  logic        [  AXI_ADDR_W-1:0] beat_addr;
+  logic                           burst_start;
+  logic                           skip;
+  beat_count_t                    beats_left;
+  logic        [PAGE_BEATS_W-1:0] page_left;
+  burst_len_t                     burst_len;
+
+  assign beat_addr   = (beat_index == '0) ? wr_hdr.buf_addr : next_addr;
+  assign burst_start = (burst_left == '0);
+  assign skip        = (wr_beats == '0);
+  assign beats_left  = wr_beats - beat_index;
+  assign page_left   = PAGE_BEATS_W'(PAGE_BEATS) - PAGE_BEATS_W'(beat_addr[11:BEAT_SHIFT]);
+
+  // a burst stops at 16 beats, the end of the step or the 4 KB page
+  always_comb begin
+    burst_len = burst_len_t'(MAX_BURST);
+    if (beats_left < beat_count_t'(burst_len)) begin
+      burst_len = burst_len_t'(beats_left);
+    end
+    if (PAGE_BEATS_W'(page_left) < PAGE_BEATS_W'(burst_len)) begin
+      burst_len = burst_len_t'(page_left);
+    end
+  end
+
+  // issue, ring writes between bursts
+  logic [OUTSTANDING_W-1:0] outstanding;
+  logic                     credit;
+  logic                     step_push_ready;
+  logic                     ring_turn;
+  logic                     data_fire;
+  logic                     ring_fire;
+  logic                     b_fire;
+  logic                     data_b;
+
+  assign credit        = (outstanding < OUTSTANDING_W'(OUTSTANDING));
+  assign ring_turn     = ring_wr_valid && burst_start;
+  assign ring_wr_ready = ring_turn && aw_push_ready && w_push_ready && credit;
+  assign ring_fire     = ring_wr_valid && ring_wr_ready;
+
+  always_comb begin
+    wr_ready = !ring_turn && (!wr_last || step_push_ready);
+    if (!skip) begin
+      wr_ready = wr_ready && w_push_ready && (!burst_start || (aw_push_ready && credit));
+    end
+  end
+
+  assign data_fire = wr_valid && wr_ready;
+
+  always_comb begin
+    aw_push_valid = 1'b0;
+    aw_push_data  = '0;
+    w_push_valid  = 1'b0;
+    w_push_data   = '0;
+    if (ring_fire) begin
+      aw_push_valid     = 1'b1;
+      aw_push_data.id   = RING_ID;
+      aw_push_data.addr = ring_wr_addr;
+      aw_push_data.len  = '0;
+      w_push_valid      = 1'b1;
+      w_push_data.data  = ring_wr_data;
+      w_push_data.strb  = '1;
+      w_push_data.last  = 1'b1;
+    end else if (data_fire && !skip) begin
+      aw_push_valid = burst_start;
+      aw_push_data.id = DATA_ID;
+      aw_push_data.addr = beat_addr;
+      aw_push_data.len = AXI_LEN_W'(burst_len - 1'b1);
+      w_push_valid = 1'b1;
+      w_push_data.data = wr_data;
+      w_push_data.strb = wr_strb;
+      w_push_data.last  = burst_start ? (burst_len == burst_len_t'(1)) :
+          (burst_left == burst_len_t'(1));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_index  <= '0;
+      burst_left  <= '0;
+      step_bursts <= '0;
+    end else if (data_fire) begin
+      beat_index  <= wr_last ? '0 : beat_index + 1'b1;
+      step_bursts <= wr_last ? '0 : step_bursts + beat_count_t'(burst_start && !skip);
+      if (!skip) begin
+        burst_left <= burst_start ? burst_len - 1'b1 : burst_left - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_fire) begin
+      next_addr <= beat_addr + (AXI_ADDR_W'(1) << BEAT_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else if (aw_push_valid != b_fire) begin
+      outstanding <= aw_push_valid ? outstanding + 1'b1 : outstanding - 1'b1;
+    end
+  end
+
+  // steps waiting for their responses
+  step_entry_t                            step_push_data;
+  logic                                   step_valid;
+  logic        [$clog2(STEP_DEPTH+1)-1:0] step_level;
+  step_entry_t                            step_head;
+
+  always_comb begin
+    step_push_data.job        = wr_hdr.job;
+    step_push_data.decoder    = wr_hdr.decoder;
+    step_push_data.iterations = wr_hdr.iterations;
+    step_push_data.bursts     = step_bursts + beat_count_t'(burst_start && !skip);
+  end
+
+  kyl_fifo #(
+      .T    (step_entry_t),
+      .DEPTH(STEP_DEPTH)
+  ) u_step_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(data_fire && wr_last),
+      .push_ready(step_push_ready),
+      .push_data (step_push_data),
+      .pop_valid (step_valid),
+      .pop_ready (out_done_valid && out_done_ready),
+      .pop_data  (step_head),
+      .level     (step_level)
+  );
+
+  // responses come back in order per id, so data responses belong to the oldest step
+  beat_count_t head_responses;
+  logic        head_error;
+  logic        head_complete;
+
+  assign head_complete = step_valid && (head_responses == step_head.bursts);
+  assign m_axi_bready  = rst_n && !head_complete;
+  assign b_fire        = m_axi_bvalid && m_axi_bready;
+  assign data_b        = b_fire && (m_axi_bid == DATA_ID);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_responses <= '0;
+      head_error     <= 1'b0;
+    end else if (out_done_valid && out_done_ready) begin
+      head_responses <= '0;
+      head_error     <= 1'b0;
+    end else if (data_b) begin
+      head_responses <= head_responses + 1'b1;
+      head_error     <= head_error || m_axi_bresp[1];
+    end
+  end
+
+  // checks arrive in step order, usually well before the last response
+  assign out_done_valid      = head_complete && check_valid;
+  assign check_ready         = out_done_valid && out_done_ready;
+  assign out_done.job        = step_head.job;
+  assign out_done.crc_ok     = check_data.crc_ok;
+  assign out_done.dma_error  = head_error;
+  assign out_done.decoder    = step_head.decoder;
+  assign out_done.iterations = step_head.iterations;
+  assign out_done.corr_0to1  = check_data.corr_0to1;
+  assign out_done.corr_1to0  = check_data.corr_1to0;
+
+  assign evt_dma_error       = data_b && m_axi_bresp[1];
+  assign ring_rsp_valid      = b_fire && (m_axi_bid == RING_ID);
+  assign ring_rsp_error      = m_axi_bresp[1];
+
+  // header fields of the core and slot, and what only the assertions read
+  logic unused_fields;
+
+  assign unused_fields = ^{wr_hdr.core, wr_hdr.slot, wr_hdr.profile, wr_hdr.bank, wr_hdr.step,
+                           m_axi_bresp[0], step_level};
+
+`ifndef SYNTHESIS
+  // data input
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid)
+  else $error("kyl_dma: wr_valid dropped while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> $stable(
+      {wr_data, wr_strb, wr_last, wr_beats, wr_hdr}
+  ))
+  else $error("kyl_dma: data beat changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_fire && !skip |-> wr_last == (beat_index == wr_beats - 1'b1))
+  else $error("kyl_dma: step length differs from its beat count");
+  assert property (@(posedge clk) disable iff (!rst_n) data_fire && skip |-> wr_last)
+  else $error("kyl_dma: empty step with more than one beat");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_fire && beat_index == '0 |-> wr_hdr.buf_addr[BEAT_SHIFT-1:0] == '0)
+  else $error("kyl_dma: buffer not 64-byte aligned");
+
+  // ring input
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_wr_valid && !ring_wr_ready |=> ring_wr_valid && $stable(
+      {ring_wr_addr, ring_wr_data}
+  ))
+  else $error("kyl_dma: ring write changed while waiting");
+
+  // bursts
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_push_valid |->
+    {1'b0, aw_push_data.addr[11:BEAT_SHIFT]} + 7'(aw_push_data.len) < 7'(PAGE_BEATS))
+  else $error("kyl_dma: burst crosses a 4 KB boundary");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_push_valid |-> aw_push_data.len < AXI_LEN_W'(MAX_BURST))
+  else $error("kyl_dma: burst longer than 16 beats");
+  assert property (@(posedge clk) disable iff (!rst_n) aw_push_valid |-> aw_push_ready)
+  else $error("kyl_dma: address queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) w_push_valid |-> w_push_ready)
+  else $error("kyl_dma: data queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) !(ring_fire && data_fire))
+  else $error("kyl_dma: ring write inside a data beat");
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_W'(OUTSTANDING))
+  else $error("kyl_dma: outstanding count out of range");
+
+  // axi channels hold while waiting
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      aw_head
+  ))
+  else $error("kyl_dma: aw changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      w_head
+  ))
+  else $error("kyl_dma: w changed while waiting");
+
+  // responses
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_bvalid |-> (m_axi_bid == DATA_ID) || (m_axi_bid == RING_ID))
+  else $error("kyl_dma: response with an unknown id");
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> outstanding != '0)
+  else $error("kyl_dma: response without an outstanding write");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_valid |-> head_responses <= step_head.bursts)
+  else $error("kyl_dma: more responses than bursts in a step");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_level == '0 |-> head_responses <= step_bursts)
+  else $error("kyl_dma: responses ahead of the bursts of the streaming step");
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bresp != 2'b01)
+  else $error("kyl_dma: exclusive okay on a normal write");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_done_valid && !out_done_ready |=> out_done_valid && $stable(
+      out_done
+  ))
+  else $error("kyl_dma: out_done changed while waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        wr_valid,
+        check_valid,
+        ring_wr_valid,
+        out_done_ready,
+        m_axi_awready,
+        m_axi_wready,
+        m_axi_bvalid
+      }
+  ))
+  else $error("kyl_dma: unknown handshake input");
+`endif
+
+endmodule
