@@ -1,0 +1,2 @@
+dv/macros/fakeram_models.sv
+dv/macros/fakeregfile_models.sv

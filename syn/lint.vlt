@@ -1,0 +1,13 @@
+`verilator_config
+
+// assertions sample rst_n in their disable iff, which is not a second reset style
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
+
+// the shared package holds constants for every unit, and one build uses only some
+lint_off -rule UNUSEDPARAM -file "*kyl_pkg.sv"
+
+// the RAM wrappers read rst_n only in their assertions, which synthesis drops
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kyl_ram_*.sv" -match "*'rst_n'*"
+
+// each macro family keeps its models together in one file
+lint_off -rule DECLFILENAME -file "*dv/macros/*"
