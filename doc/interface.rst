@@ -226,15 +226,20 @@ With ``CTRL.RING_EN`` set, every record is also written to host memory at
 advances when its B response is OKAY. Bytes 0 to 19 of the record hold ``kyl_cpl_t`` as a packed
 little-endian integer (``job`` in the top bits of the 154-bit value), bytes 20 to 62 are zero and bit
 7 of byte 63 is the phase bit, which starts at 1 and inverts each time the tail wraps to entry 0.
-The ring is full when ``RING_TAIL − RING_HEAD`` equals ``RING_SIZE``. While it is full, the head of
-the completion queue waits, and so does the completion port.
+The ring is full when the entries written or in flight, counted from ``RING_HEAD``, equal
+``RING_SIZE``. While it is full, the head of the completion queue waits, and so does the completion
+port.
 
 The head record of the queue is offered on the completion port and, with the ring enabled and not
-stopped, written to the ring. It leaves the queue when both have taken it, in either order. A ring
-write with a SLVERR or DECERR response stops the ring: ``RING_STATUS.STOPPED`` is set,
-``RING_STATUS.ENTRY`` records the entry index, ``ERR_STATUS.RING`` and the error interrupt are set,
-and the record leaves the queue as if written. No record is written again and no job completes a
-second time. Clearing ``CTRL.RING_EN`` clears the stop.
+stopped, issued as a ring write. It leaves the queue when both have taken it, in either order. Up to
+four ring writes can be in flight, and ``RING_TAIL`` advances in order as their responses return
+OKAY or EXOKAY. A ring write with a SLVERR or DECERR response stops the ring: ``RING_STATUS.STOPPED``
+is set, ``RING_STATUS.ENTRY`` records the entry index, ``ERR_STATUS.RING`` and the error interrupt
+are set, and ``RING_TAIL`` stays at the failed entry. Responses of writes issued after the failed
+one are ignored, and their records, which have already left the queue through the completion port,
+are not written again. No job completes a second time. Clearing ``CTRL.RING_EN`` clears the stop,
+and setting it again resumes writing at ``RING_TAIL``. An error response that returns while
+``CTRL.RING_EN`` is clear sets ``ERR_STATUS.RING`` and ``RING_STATUS.ENTRY`` but not ``STOPPED``.
 
 Sense requests and ingest
 -------------------------

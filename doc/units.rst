@@ -187,7 +187,8 @@ Output path
 ``kyl_out_arb`` grants the output stream to one core at a time, in rotation, and holds the grant
 until ``out_last``. ``kyl_post_check`` takes the stream, reads the slot's sense-0 words through port
 3 of the sense buffer in step, computes the CRC and the correction counts, and passes the user and
-metadata beats to ``kyl_dma`` with ``kyl_check_t`` on the last beat. ``kyl_dma`` writes them at
+metadata beats to ``kyl_dma``. The check result (``kyl_check_t``) follows on a channel of its own,
+about eight cycles after the last word, so the data beats never wait for it. ``kyl_dma`` writes them at
 ``buf_addr`` and, once every B response of the step is in, sends ``out_done`` to the job table. It
 also takes ring writes from ``kyl_cpl`` (address and 512-bit record) and returns their responses.
 Data writes use AXI ID 0 and ring writes ID 1.
@@ -195,3 +196,12 @@ Data writes use AXI ID 0 and ring writes ID 1.
 ``kyl_cpl`` is the completion queue. It takes ``kyl_cpl_t`` from the job table, offers it on the
 completion port and to the ring, and keeps the ring pointers and stop state. ``kyl_regs`` is the
 APB slave with the register map of the interface document.
+
+Event counters
+--------------
+
+Each counter of the register file has one source. The job table pulses ``evt_rejected``,
+``evt_dup``, ``evt_miscorrection``, ``evt_uncorrectable``, and ``evt_hard_decode`` and
+``evt_hard_fail`` with one bit per hard core. The completion queue pulses ``evt_completion`` as a
+record enters it, ingest ``evt_tag_drop`` and ``evt_read_error``, the DMA ``evt_dma_error`` and
+recovery ``evt_sense_req`` on each sense-request handshake.
