@@ -181,6 +181,46 @@ bank, the scheduling table, and the online and draining state of every core. It 
 and commits from ``kyl_regs`` and answers them with accept or refuse. It broadcasts
 ``commit_valid`` with the profile and bank, and raises ``drain_done``.
 
+Soft pool
+---------
+
+The soft pool is specified here and in the soft-pool document; it is not yet part of ``kyl_top``.
+``kyl_soft_core`` (two instances, ``CORE_ID`` 6 and 7) has:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Signals
+   * - load
+     - ``load_valid``, ``load_ready``, ``load_ctx``, ``load_column`` (block column, 0 to nb − 1 in
+       order), ``load_llr`` (256 channel LLRs of 5 bits, lanes at and above Z ignored),
+       ``load_last``, ``load_desc`` (``kyl_soft_load_t``, stable for the whole load); one block
+       column per cycle
+   * - cancel
+     - ``cancel_valid``, ``cancel_ctx``: a loading or loaded context that is not running is
+       invalidated at once
+   * - fill
+     - as the hard core, with ``soft_list`` set; the fill bus delivers header words 0 and 1 and the
+       soft list, four entries a word
+   * - invalidate
+     - ``commit_valid``, ``commit_profile``, ``commit_bank``, as the hard core
+   * - control
+     - ``switch_valid``, ``switch_ctx``: run that context from the next preemption point of the
+       running one, or at once when none runs; ``yield_valid``, ``yield_ctx``: stop that context at
+       its next preemption point and hand its job back; ``drain``: take no new context
+   * - status
+     - ``ctx_state[2]`` (free, loading, loaded, running, suspended, unloading), ``ctx_job[2]``,
+       ``ctx_host[2]``, ``iteration_done`` pulse with ``iteration_host``, ``idle``
+   * - result
+     - ``result_valid``, ``result_ready``, ``result`` (``kyl_dec_result_t``) for failed decodes;
+       ``return_valid``, ``return_ready``, ``return_job`` for jobs handed back by a yield or drain
+   * - output
+     - as the hard core: all ceil(N / 512) words of x after a successful decode, with ``out_hdr``
+
+A context switch at a preemption point costs no cycle, and a suspended context resumes bit-exactly.
+The iteration count of a context restarts at zero only when it is loaded.
+
 Output path
 -----------
 

@@ -308,6 +308,28 @@ package kyl_pkg;
     logic [AXI_ADDR_W-1:0]   buf_addr;
   } kyl_hard_load_t;
 
+  // llr generator to soft core, held for a whole load
+  typedef struct packed {
+    job_id_t                 job;
+    slot_t                   slot;
+    prof_idx_t               profile;
+    logic                    bank;
+    gen_t                    gen;
+    step_t                   step;
+    logic                    host;
+    logic [ITER_W-1:0]       iter_budget;
+    logic [AXI_ADDR_W-1:0]   buf_addr;
+  } kyl_soft_load_t;
+
+  typedef enum logic [2:0] {
+    CTX_FREE      = 3'd0,
+    CTX_LOADING   = 3'd1,
+    CTX_LOADED    = 3'd2,
+    CTX_RUNNING   = 3'd3,
+    CTX_SUSPENDED = 3'd4,
+    CTX_UNLOADING = 3'd5
+  } ctx_state_e;
+
   // decode result of a core
   typedef struct packed {
     job_id_t                 job;
