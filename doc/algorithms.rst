@@ -147,10 +147,18 @@ where m is m2 for the edge at the position of m1 and m1 otherwise, and its sign 
 other edges' signs. The posterior is written back as P = sat7(Q + R_new). A read of a posterior
 whose write-back from the previous layer is pending waits for it.
 
-After each iteration the decisions are x = (P < 0). The decoder stops with success after iteration t
-when H·x = 0, and reports t + 1 iterations. When the iteration budget is used up, it makes one more
-pass over the list without updates to count the unsatisfied checks of x, and reports the budget as
-its iteration count with that weight.
+The decisions are x = (P < 0). While it reads a layer, the core also forms the parity of each check
+of the layer from the signs of the posteriors as read, and at each write-back it notes whether any
+sign changed. An iteration is clean when every check's parity was zero and no write-back changed a
+sign. The signs then held still for the whole iteration and every check was formed from them, so
+H·x = 0 exactly. The decoder stops with success after the first clean iteration and reports the
+number of iterations run, counting that one. When the iteration budget is used up without a clean
+iteration, it makes one more pass over the list without updates to count the unsatisfied checks of
+x, and reports the budget as its iteration count with that weight.
+
+A clean iteration costs one iteration more than a check of H·x between iterations would, and needs
+no syndrome hardware beyond a 256-bit parity per layer. The end of every iteration and the start of
+the count pass are the preemption points of the soft pool.
 
 LLR maps
 ~~~~~~~~
