@@ -93,8 +93,9 @@ After the last step of the last sweep, the pending flips are applied. The decode
 the syndrome is zero and fails otherwise. On failure it reports the exact number of unsatisfied
 checks of x. On success it reports x, which then satisfies every check.
 
-The reported sweep count is the number of sweeps started: 0 when it stopped before step 0,
-otherwise s + 1 for a stop at a step of sweep s, and ``sweep_limit`` at the limit.
+The reported sweep count is 0 for a stop before step 0, s + 1 for a stop before step g > 0 with
+s = floor(g / W), and ``sweep_limit`` at the limit. A stop before the first step of sweep s > 0
+therefore reports s + 1.
 
 Reference form
 ~~~~~~~~~~~~~~
@@ -109,13 +110,15 @@ Reference form
            for due, bits in [p for p in pending if p[0] == g]:
                flip_syndrome(s, bits); pending.remove((due, bits))
            if not s.any() and not pending:
-               return SUCCESS, x, sweep
+               return SUCCESS, x, (0 if g == 0 else sweep + 1)
            for row, shift in word.pairs:
                u += rotate(s[row], shift)           # lane c reads s[row][(c - shift) % Z]
            if word.last_of_column:
                e = minimum(u, 15) + bf_weight * (x[col] != y[col])
                f = e >= T[min(sweep, 7)]
-               x[col] ^= f; pending.append((g + D, (col, f))); u = zeros(Z)
+               x[col] ^= f; u = zeros(Z)
+               if f.any():
+                   pending.append((g + D, (col, f)))
            g += 1
    apply every pending flip
    return (SUCCESS if not s.any() else FAILURE), x, sweep_limit, s.sum()
@@ -170,7 +173,8 @@ forms the pattern p = b0 + 2·b1 + 4·b2 of the three sensings (b0 from sense in
 Post-decode check
 -----------------
 
-After a zero-syndrome decode the core streams all ceil(N / 512) words of x. The check computes the
+After a zero-syndrome decode the core streams all ceil(N / 512) words of x, with the bits of the
+last word past N set to zero. The check computes the
 CRC-32 over the first user_bytes + meta_bytes bytes and compares it with the four bytes that follow.
 A mismatch is a miscorrection and fails the step. Over all N bits it counts the bits where x is 1
 and the sense-0 read is 0 (``corr_0to1``), and where x is 0 and the read is 1 (``corr_1to0``),
