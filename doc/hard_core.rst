@@ -1,0 +1,213 @@
+Kyllini-LDPC hard core
+======================
+
+The hard core ``kyl_hard_core`` decodes one codeword at a time by weighted bit flipping, one
+hard-list word per cycle, exactly as Kyllini-LDPC algorithms defines it in its section Hard
+decoder. It has two codeword buffers, each with its own schedule cache. While one buffer decodes,
+the other streams out its finished codeword and then takes the next load. The ports are those of
+Kyllini-LDPC units, section Hard pool.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``kyl_hard_core``
+     - buffer states, load, fill requests, decode order, output stream and result
+   * - ``kyl_hard_cache``
+     - one schedule cache: tag, header words, hard list
+   * - ``kyl_hard_cwbuf``
+     - one codeword buffer: read bits and decisions
+   * - ``kyl_hard_engine``
+     - decode sequence and the flip pipeline
+   * - ``kyl_hard_syndrome``
+     - syndrome flops, row reads, landing of flips, zero flag
+   * - ``kyl_hard_rotate``
+     - 256-lane barrel rotator
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organization
+     - Instances per core
+   * - Read bits
+     - ``kyl_ram_2p``, 76 words of 512 bits
+     - 2
+   * - Decisions
+     - eight ``kyl_ram_2p`` banks of 76 words of 64 bits
+     - 2 × 8
+   * - Hard list
+     - ``kyl_ram_2p``, 512 words of 72 bits
+     - 2
+   * - Profile header
+     - flops, two words of 72 bits
+     - 2
+   * - Syndrome
+     - flops, 20 rows of 256 bits
+     - 1
+
+Codeword bit 512·w + i is bit i of word w, as in the sense buffer. A load writes the read bits and
+the decisions of a word together, so the decisions start equal to the read bits. The decisions are
+split into banks of 64 lanes, the smallest Z, so the write-back of a column enables only the banks
+that hold it. No neighbouring column that shares the 512-bit word is read and written back, so no
+read-modify-write hazard exists, and a column of several hard-list words never collides with a
+write-back.
+
+Buffers
+-------
+
+Each buffer is free, loading, loaded, decoding, done, or streaming its output. A load starts in the
+lowest free buffer with its first beat, and the core accepts every beat of it at full rate.
+``core_free`` is high while a buffer is free and no load is under way, and ``idle`` while both
+buffers are free. Loaded buffers are decoded in the order their loads ended, except that a buffer
+whose cache is still filling lets the other go first. A finished buffer streams its decisions or
+offers its result while the other buffer decodes, and becomes free with its last output beat or
+when the result is taken. When both buffers have finished, the one that finished first goes first.
+
+Schedule caches
+---------------
+
+The first beat of a load compares the profile, bank and generation of ``load_desc`` with the tag of
+the buffer's cache. On a match the cache is used as it is. Otherwise the cache takes the new tag
+and requests a fill, with ``soft_list`` and ``host`` low. One fill is open at a time. Its words are
+taken when ``dest`` equals ``CORE_ID``: index 0 and 1 are the header words and index 512 onwards
+the hard list. The word marked ``last`` completes the cache, and a buffer is decoded only with a
+complete cache. A commit of the cache's profile and bank clears the tag's valid bit, so the next
+load with that tag fills again. A decode or fill already under way goes on, because the bank it
+reads cannot be rewritten while its job holds a reference.
+
+Decode pipeline
+---------------
+
+A decode first builds the syndrome in one pass over the hard list, then runs the sweeps. Both
+passes use the same pipeline. In the build pass the flips of a column are its read bits, so the
+pass computes H·y. One word enters the pipeline every cycle, and nothing stalls inside a pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S0
+     - hard-list read
+   * - S1
+     - hard-list word registered
+   * - S2
+     - four 20-way row selects of the syndrome, copied to period Z; zero flag; codeword read of the
+       column's word; rows and shifts of the column gathered over its words
+   * - S3
+     - four rotations into column lane order; lanes of the column taken from the read bits and
+       decisions
+   * - S4
+     - unsatisfied count saturating at 15, energy, threshold and flips; stop rule
+   * - S5
+     - decision write-back; flips copied to period Z
+   * - S6
+     - delay register
+   * - S7
+     - one rotator per syndrome row turns the flips into row order, and every row of the column
+       is inverted at once
+
+A row of Z = 64 or 128 lanes is copied across all 256 lanes before a rotation, so a rotation of the
+whole vector by the shift is one modulo Z. Lanes at and above Z never hold a check bit, because the
+landing masks them.
+
+Flip delay
+----------
+
+Flips decided by the word of step g are written into the syndrome flops at the end of the S7 cycle
+of step g. Step g + 6 reads the flops in its S2 cycle, which is the next cycle, so it sees them, and
+step g + 5 reads them one cycle too early, so it does not. This gives D = 6 exactly. S6 holds one
+cycle only to make the delay 6. The pipeline never stalls inside a pass, so steps and cycles stay in
+step. Because every row of a column has its own rotator, a column of any weight, up to 20
+circulants over five words, lands in that one cycle.
+
+The build pass ends with five empty cycles, so that the last build column has landed when step 0
+reads the syndrome. Build columns are never counted as pending flips.
+
+A decision needs the column's decisions as they stand. A column's decision is written in S5, and
+the codeword read of S2 sees only writes of four or more steps before. When the same column comes
+back within three steps, which happens only on lists of three words or fewer, S4 takes the
+decisions from S5, S6 or S7 instead.
+
+Stop rule and result
+--------------------
+
+Step h stops the decode in S4 when the zero flag it read in S2 is set and none of steps h − 5 to
+h − 1 flipped a bit. A decision with no flipped lane is not a pending flip. Steps after h are
+discarded, and the flips of the steps before h are all empty, so nothing in flight changes the
+decisions. The sweep count is 0 for a stop at step 0 and s + 1 for a stop at a step of sweep s.
+
+After the last step of the last sweep the pipeline drains, so every pending flip lands, and the
+zero flag decides success. A failed decode counts the unsatisfied checks one syndrome row per cycle
+through a two-stage 256-bit population count, and reports the sweep limit and that weight on the
+result port. A successful decode streams all ceil(N / 512) words of its decisions with
+``decoder`` hard and its sweep count in ``out_hdr``. Lanes past N in the last word are sent as
+zeros.
+
+Cycle counts
+------------
+
+Let W be the hard-list words and L the sweep limit. Cycle 0 is the cycle in which a decode starts.
+The next decode can start in the cycle in which this one reports done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - build words issued
+     - 1 to W
+   * - step t issued
+     - W + 6 + t
+   * - done after a stop before step h
+     - W + 11 + h
+   * - done at the sweep limit, success
+     - W + 14 + L·W
+   * - done at the sweep limit, failure
+     - W + 37 + L·W
+
+A codeword read without error is done in W + 11 cycles. On the production profile (W = 152) a
+decode costs 5 cycles more than the cost W + steps + D used in Kyllini-LDPC model results, section
+Hard decoder cost. That puts the mean at a sweep limit of 12 at about 595 cycles, under the 612
+cycles that six cores need.
+
+Building the syndrome during the load
+-------------------------------------
+
+Each buffer has its own cache, with its own read port, and its own read-bit memory, and a load
+writes the columns in hard-list order. A build engine for the spare buffer can therefore read its
+cache and read bits while the other buffer decodes. It needs a second ``kyl_hard_syndrome`` for the
+spare buffer, selected by buffer at the start of a decode, and would take W cycles off every decode.
+That engine is not built.
+
+Synthesis
+---------
+
+``make synth UNIT=kyl_hard_core FILELIST=rtl/kyl_hard_core.f`` synthesizes the core alone at the
+slow corner with a 2,500 ps clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Register-file macros
+     - Area
+     - Worst slack
+   * - 124,530
+     - 14,980
+     - 48
+     - 29,849 um²
+     - 359 ps
+
+The twenty landing rotators, 40,960 two-input selections, are the largest block of logic. The
+worst path runs from the latched header through the column address and its range check into the
+read enable of the decision memories.
