@@ -1,0 +1,37 @@
+rtl/kyl_pkg.sv
+rtl/kyl_hard_pkg.sv
+rtl/kyl_job_pkg.sv
+rtl/kyl_crc32_table.sv
+rtl/kyl_fifo.sv
+rtl/kyl_skid.sv
+rtl/kyl_rr_arb.sv
+rtl/kyl_ram_1p.sv
+rtl/kyl_ram_2p.sv
+rtl/kyl_regs_counter.sv
+rtl/kyl_regs_irq.sv
+rtl/kyl_regs.sv
+rtl/kyl_cfg_mgr.sv
+rtl/kyl_profile_store.sv
+rtl/kyl_job_state.sv
+rtl/kyl_job_step.sv
+rtl/kyl_job_table.sv
+rtl/kyl_sched_tree.sv
+rtl/kyl_sched_elect.sv
+rtl/kyl_sched.sv
+rtl/kyl_recovery_alloc.sv
+rtl/kyl_recovery.sv
+rtl/kyl_ingest.sv
+rtl/kyl_sense_buf.sv
+rtl/kyl_hard_loader.sv
+rtl/kyl_hard_rotate.sv
+rtl/kyl_hard_syndrome.sv
+rtl/kyl_hard_engine.sv
+rtl/kyl_hard_cache.sv
+rtl/kyl_hard_cwbuf.sv
+rtl/kyl_hard_core.sv
+rtl/kyl_out_arb.sv
+rtl/kyl_crc32.sv
+rtl/kyl_post_check.sv
+rtl/kyl_dma.sv
+rtl/kyl_cpl.sv
+rtl/kyl_top.sv

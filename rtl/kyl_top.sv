@@ -1,0 +1,731 @@
+module kyl_top
+  import kyl_pkg::*;
+#(
+    parameter type sub_t = kyl_sub_t,
+    parameter type cpl_t = kyl_cpl_t,
+    parameter type sreq_t = kyl_sense_req_t,
+    parameter kyl_cfg_t CFG = KYL_CFG_DEFAULT
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           apb_psel,
+    input  logic                           apb_penable,
+    input  logic                           apb_pwrite,
+    input  logic          [APB_ADDR_W-1:0] apb_paddr,
+    input  logic          [APB_DATA_W-1:0] apb_pwdata,
+    output logic          [APB_DATA_W-1:0] apb_prdata,
+    input  logic          [           3:0] apb_pstrb,
+    input  logic          [           2:0] apb_pprot,
+    output logic                           apb_pready,
+    output logic                           apb_pslverr,
+    input  logic                           sub_valid,
+    output logic                           sub_ready,
+    input  sub_t                           sub_data,
+    output logic                           cpl_valid,
+    input  logic                           cpl_ready,
+    output cpl_t                           cpl_data,
+    output logic                           sreq_valid,
+    input  logic                           sreq_ready,
+    output sreq_t                          sreq_data,
+    input  logic                           s_axis_tvalid,
+    output logic                           s_axis_tready,
+    input  beat_t                          s_axis_tdata,
+    input  kyl_beat_tag_t                  s_axis_tuser,
+    input  logic                           s_axis_tlast,
+    output logic                           m_axi_awvalid,
+    input  logic                           m_axi_awready,
+    output logic          [  AXI_ID_W-1:0] m_axi_awid,
+    output logic          [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic          [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic          [           2:0] m_axi_awsize,
+    output logic          [           1:0] m_axi_awburst,
+    output logic          [           3:0] m_axi_awcache,
+    output logic          [           2:0] m_axi_awprot,
+    output logic                           m_axi_wvalid,
+    input  logic                           m_axi_wready,
+    output beat_t                          m_axi_wdata,
+    output logic          [BEAT_BYTES-1:0] m_axi_wstrb,
+    output logic                           m_axi_wlast,
+    input  logic                           m_axi_bvalid,
+    output logic                           m_axi_bready,
+    input  logic          [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic          [           1:0] m_axi_bresp,
+    output logic                           irq
+);
+
+  localparam int unsigned RING_IDX_W = 17;
+  localparam int unsigned RING_ENTRY_W = 16;
+  localparam int unsigned SLOT_COUNT_W = SLOT_W + 1;
+  localparam int unsigned REF_W = 8;
+  localparam int unsigned TABLE_ID_W = 3;
+  localparam int unsigned RETRY_IDX_W = 4;
+  localparam int unsigned RETRY_LEN_W = 4;
+  localparam int unsigned RELEASE_COUNT_W = 2;
+
+  // registers
+  logic                                                     ring_en;
+  logic             [     AXI_ADDR_W-1:0]                   ring_base;
+  logic             [     RING_IDX_W-1:0]                   ring_size;
+  logic             [     RING_IDX_W-1:0]                   ring_head;
+  logic             [     RING_IDX_W-1:0]                   ring_tail;
+  logic                                                     ring_stopped;
+  logic                                                     ring_error;
+  logic             [   RING_ENTRY_W-1:0]                   ring_error_entry;
+  logic             [        EPOCH_W-1:0]                   epoch;
+  logic             [   SLOT_COUNT_W-1:0]                   slot_quota;
+  logic             [   SLOT_COUNT_W-1:0]                   free_slots;
+  logic             [   SLOT_COUNT_W-1:0]                   background_slots;
+  stamp_t                                                   now;
+  logic                                                     abort_valid;
+  job_id_t                                                  abort_job;
+  logic                                                     abort_ack;
+  logic                                                     abort_refused;
+  logic                                                     tbl_req_valid;
+  kyl_tbl_write_t                                           tbl_req;
+  logic                                                     tbl_req_ack;
+  logic                                                     tbl_req_refused;
+  logic                                                     commit_req_valid;
+  logic             [     TABLE_ID_W-1:0]                   commit_req_table;
+  logic                                                     commit_req_ack;
+  logic                                                     commit_req_refused;
+  logic             [     TABLE_ID_W-1:0]                   refcount_table;
+  logic                                                     refcount_bank;
+  logic             [          REF_W-1:0]                   refcount_value;
+  logic             [      NUM_CORES-1:0]                   core_enable;
+  logic             [      NUM_CORES-1:0]                   core_online;
+  logic             [      NUM_CORES-1:0]                   core_draining;
+  logic             [      NUM_CORES-1:0]                   drain_done;
+
+  // event pulses
+  logic                                                     evt_completion;
+  logic                                                     job_evt_completion;
+  logic                                                     evt_rejected;
+  logic                                                     evt_dup;
+  job_id_t                                                  dup_job;
+  logic                                                     evt_tag_drop;
+  logic                                                     evt_read_error;
+  logic                                                     evt_miscorrection;
+  logic                                                     evt_dma_error;
+  logic                                                     evt_uncorrectable;
+  logic             [       NUM_HARD-1:0]                   evt_hard_decode;
+  logic             [       NUM_HARD-1:0]                   evt_hard_fail;
+  logic                                                     evt_sense_req;
+
+  // configuration manager and profile store
+  logic             [     NUM_TABLES-1:0]                   cur_bank;
+  gen_t             [   NUM_PROFILES-1:0]                   cur_gen;
+  logic             [   NUM_PROFILES-1:0]                   prof_valid;
+  logic                                                     ref_inc_valid;
+  prof_idx_t                                                ref_inc_profile;
+  kyl_binding_t                                             ref_inc_binding;
+  logic                                                     ref_dec_valid;
+  prof_idx_t                                                ref_dec_profile;
+  kyl_binding_t                                             ref_dec_binding;
+  logic                                                     store_valid;
+  kyl_tbl_write_t                                           store;
+  kyl_prof_hdr_t    [   NUM_PROFILES-1:0][   NUM_BANKS-1:0] prof_hdr;
+  kyl_llr_map_t     [      NUM_BANKS-1:0][NUM_LLR_MAPS-1:0] llr_map;
+  logic                                                     commit_valid;
+  prof_idx_t                                                commit_profile;
+  logic                                                     commit_bank;
+  logic             [    NUM_CLASSES-1:0][             7:0] class_weight;
+  logic             [                3:0]                   aging_shift;
+  logic             [                7:0]                   soft_share;
+  logic             [                7:0]                   credit_window;
+  logic             [      NUM_CORES-1:0][ NUM_CLASSES-1:0] class_mask;
+  logic             [      NUM_CORES-1:0]                   core_enabled;
+  logic                                                     retry_bank;
+  logic             [        RETRY_W-1:0]                   retry_list;
+  logic             [    RETRY_IDX_W-1:0]                   retry_index;
+  logic             [       OFFSET_W-1:0]                   retry_offset;
+  logic             [    RETRY_LEN_W-1:0]                   retry_length;
+
+  // fill bus, one requester per core
+  logic             [      NUM_CORES-1:0]                   fill_req_valid;
+  logic             [      NUM_CORES-1:0]                   fill_req_ready;
+  kyl_fill_req_t    [      NUM_CORES-1:0]                   fill_req;
+  logic                                                     fill_word_valid;
+  kyl_fill_word_t                                           fill_word;
+
+  // jobs, elections and dispatch
+  logic             [       NUM_JOBS-1:0]                   hard_eligible;
+  job_class_e       [       NUM_JOBS-1:0]                   job_class;
+  stamp_t           [       NUM_JOBS-1:0]                   job_deadline;
+  stamp_t           [       NUM_JOBS-1:0]                   job_since;
+  logic                                                     hard_dispatch_valid;
+  job_id_t                                                  hard_dispatch_job;
+  hcore_id_t                                                hard_dispatch_core;
+  logic                                                     launch_valid;
+  logic                                                     launch_ready;
+  kyl_hard_launch_t                                         launch_data;
+
+  // reads
+  logic                                                     read_req_valid;
+  logic                                                     read_req_ready;
+  kyl_read_req_t                                            read_req;
+  logic                                                     read_done_valid;
+  logic                                                     read_done_ready;
+  kyl_read_done_t                                           read_done;
+  logic                                                     slot_release_valid;
+  logic             [RELEASE_COUNT_W-1:0]                   slot_release_count;
+  slot_t            [                2:0]                   slot_release_slots;
+  logic                                                     arm_valid;
+  kyl_slot_arm_t                                            arm;
+  logic                                                     slot_done_valid;
+  kyl_slot_done_t                                           slot_done;
+
+  // sense buffer ports
+  logic             [       SB_PORTS-1:0]                   sb_req_valid;
+  logic             [       SB_PORTS-1:0]                   sb_req_ready;
+  kyl_sb_req_t      [       SB_PORTS-1:0]                   sb_req;
+  logic             [       SB_PORTS-1:0]                   sb_rsp_valid;
+  beat_t            [       SB_PORTS-1:0]                   sb_rsp_data;
+
+  // hard pool
+  logic             [       NUM_HARD-1:0]                   load_valid;
+  logic             [       NUM_HARD-1:0]                   load_ready;
+  beat_t                                                    load_data;
+  logic                                                     load_last;
+  kyl_hard_load_t                                           load_desc;
+  logic             [       NUM_HARD-1:0]                   core_load_start;
+  logic             [       NUM_HARD-1:0]                   load_pending;
+  logic             [       NUM_HARD-1:0]                   dispatch_pending;
+  logic             [       NUM_HARD-1:0]                   core_free;
+  logic             [       NUM_HARD-1:0]                   hard_idle;
+  logic             [       NUM_HARD-1:0]                   hard_result_valid;
+  logic             [       NUM_HARD-1:0]                   hard_result_ready;
+  kyl_dec_result_t  [       NUM_HARD-1:0]                   hard_result;
+
+  // output path
+  logic             [      NUM_CORES-1:0]                   core_out_valid;
+  logic             [      NUM_CORES-1:0]                   core_out_ready;
+  beat_t            [      NUM_CORES-1:0]                   core_out_data;
+  logic             [      NUM_CORES-1:0]                   core_out_last;
+  kyl_dec_hdr_t     [      NUM_CORES-1:0]                   core_out_hdr;
+  logic                                                     stream_valid;
+  logic                                                     stream_ready;
+  beat_t                                                    stream_data;
+  logic                                                     stream_last;
+  kyl_dec_hdr_t                                             stream_hdr;
+  logic                                                     wr_valid;
+  logic                                                     wr_ready;
+  beat_t                                                    wr_data;
+  logic             [     BEAT_BYTES-1:0]                   wr_strb;
+  logic                                                     wr_last;
+  logic             [       BEAT_IDX_W:0]                   wr_beats;
+  kyl_dec_hdr_t                                             wr_hdr;
+  logic                                                     check_valid;
+  logic                                                     check_ready;
+  kyl_check_t                                               check_data;
+  logic                                                     out_done_valid;
+  logic                                                     out_done_ready;
+  kyl_out_done_t                                            out_done;
+  logic                                                     entry_valid;
+  logic                                                     entry_ready;
+  kyl_cpl_t                                                 entry_data;
+  logic                                                     ring_wr_valid;
+  logic                                                     ring_wr_ready;
+  logic             [     AXI_ADDR_W-1:0]                   ring_wr_addr;
+  beat_t                                                    ring_wr_data;
+  logic                                                     ring_rsp_valid;
+  logic                                                     ring_rsp_error;
+
+  // registers and configuration
+  kyl_regs u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_pprot         (apb_pprot),
+      .apb_prdata        (apb_prdata),
+      .apb_pready        (apb_pready),
+      .apb_pslverr       (apb_pslverr),
+      .ring_en           (ring_en),
+      .ring_base         (ring_base),
+      .ring_size         (ring_size),
+      .ring_head         (ring_head),
+      .ring_tail         (ring_tail),
+      .ring_stopped      (ring_stopped),
+      .ring_error        (ring_error),
+      .ring_error_entry  (ring_error_entry),
+      .epoch             (epoch),
+      .slot_quota        (slot_quota),
+      .free_slots        (free_slots),
+      .background_slots  (background_slots),
+      .now               (now),
+      .abort_valid       (abort_valid),
+      .abort_job         (abort_job),
+      .abort_ack         (abort_ack),
+      .abort_refused     (abort_refused),
+      .tbl_req_valid     (tbl_req_valid),
+      .tbl_req           (tbl_req),
+      .tbl_req_ack       (tbl_req_ack),
+      .tbl_req_refused   (tbl_req_refused),
+      .commit_req_valid  (commit_req_valid),
+      .commit_req_table  (commit_req_table),
+      .commit_req_ack    (commit_req_ack),
+      .commit_req_refused(commit_req_refused),
+      .bank_current      (cur_bank),
+      .bank_valid        (prof_valid),
+      .refcount_table    (refcount_table),
+      .refcount_bank     (refcount_bank),
+      .refcount_value    (refcount_value),
+      .core_enable       (core_enable),
+      .core_online       (core_online),
+      .core_draining     (core_draining),
+      .drain_done        (drain_done),
+      .evt_completion    (evt_completion),
+      .evt_rejected      (evt_rejected),
+      .evt_dup           (evt_dup),
+      .dup_job           (dup_job),
+      .evt_tag_drop      (evt_tag_drop),
+      .evt_read_error    (evt_read_error),
+      .evt_miscorrection (evt_miscorrection),
+      .evt_dma_error     (evt_dma_error),
+      .evt_uncorrectable (evt_uncorrectable),
+      .evt_hard_decode   (evt_hard_decode),
+      .evt_hard_fail     (evt_hard_fail),
+      .evt_sense_req     (evt_sense_req),
+      .irq               (irq)
+  );
+
+  kyl_cfg_mgr u_cfg_mgr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tbl_req_valid     (tbl_req_valid),
+      .tbl_req           (tbl_req),
+      .tbl_req_ack       (tbl_req_ack),
+      .tbl_req_refused   (tbl_req_refused),
+      .commit_req_valid  (commit_req_valid),
+      .commit_req_table  (commit_req_table),
+      .commit_req_ack    (commit_req_ack),
+      .commit_req_refused(commit_req_refused),
+      .refcount_table    (refcount_table),
+      .refcount_bank     (refcount_bank),
+      .refcount_value    (refcount_value),
+      .cur_bank          (cur_bank),
+      .cur_gen           (cur_gen),
+      .prof_valid        (prof_valid),
+      .ref_inc_valid     (ref_inc_valid),
+      .ref_inc_profile   (ref_inc_profile),
+      .ref_inc_binding   (ref_inc_binding),
+      .ref_dec_valid     (ref_dec_valid),
+      .ref_dec_profile   (ref_dec_profile),
+      .ref_dec_binding   (ref_dec_binding),
+      .store_valid       (store_valid),
+      .store             (store),
+      .prof_hdr          (prof_hdr),
+      .commit_valid      (commit_valid),
+      .commit_profile    (commit_profile),
+      .commit_bank       (commit_bank),
+      .class_weight      (class_weight),
+      .aging_shift       (aging_shift),
+      .soft_share        (soft_share),
+      .credit_window     (credit_window),
+      .class_mask        (class_mask),
+      .core_enable       (core_enable),
+      .core_enabled      (core_enabled),
+      .hard_idle         (hard_idle),
+      .dispatch_pending  (dispatch_pending),
+      .load_pending      (load_pending),
+      .core_online       (core_online),
+      .core_draining     (core_draining),
+      .drain_done        (drain_done)
+  );
+
+  kyl_profile_store u_profile_store (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .store_valid    (store_valid),
+      .store          (store),
+      .prof_hdr       (prof_hdr),
+      .llr_map        (llr_map),
+      .retry_bank     (retry_bank),
+      .retry_list     (retry_list),
+      .retry_index    (retry_index),
+      .retry_offset   (retry_offset),
+      .retry_length   (retry_length),
+      .fill_req_valid (fill_req_valid),
+      .fill_req_ready (fill_req_ready),
+      .fill_req       (fill_req),
+      .fill_word_valid(fill_word_valid),
+      .fill_word      (fill_word)
+  );
+
+  // jobs and scheduling
+  kyl_job_table u_job_table (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sub_valid          (sub_valid),
+      .sub_ready          (sub_ready),
+      .sub_data           (sub_data),
+      .cur_profile_bank   (cur_bank[NUM_PROFILES-1:0]),
+      .cur_profile_gen    (cur_gen),
+      .prof_valid         (prof_valid),
+      .cur_llr_bank       (cur_bank[TABLE_LLR]),
+      .cur_retry_bank     (cur_bank[TABLE_RETRY]),
+      .ref_inc_valid      (ref_inc_valid),
+      .ref_inc_profile    (ref_inc_profile),
+      .ref_inc_binding    (ref_inc_binding),
+      .ref_dec_valid      (ref_dec_valid),
+      .ref_dec_profile    (ref_dec_profile),
+      .ref_dec_binding    (ref_dec_binding),
+      .retry_bank         (retry_bank),
+      .retry_list         (retry_list),
+      .retry_index        (retry_index),
+      .retry_offset       (retry_offset),
+      .retry_length       (retry_length),
+      .prof_hdr           (prof_hdr),
+      .hard_eligible      (hard_eligible),
+      .job_class          (job_class),
+      .job_deadline       (job_deadline),
+      .job_since          (job_since),
+      .now                (now),
+      .hard_dispatch_valid(hard_dispatch_valid),
+      .hard_dispatch_job  (hard_dispatch_job),
+      .hard_dispatch_core (hard_dispatch_core),
+      .launch_valid       (launch_valid),
+      .launch_ready       (launch_ready),
+      .launch_data        (launch_data),
+      .read_req_valid     (read_req_valid),
+      .read_req_ready     (read_req_ready),
+      .read_req           (read_req),
+      .read_done_valid    (read_done_valid),
+      .read_done_ready    (read_done_ready),
+      .read_done          (read_done),
+      .slot_release_valid (slot_release_valid),
+      .slot_release_count (slot_release_count),
+      .slot_release_slots (slot_release_slots),
+      .hard_result_valid  (hard_result_valid),
+      .hard_result_ready  (hard_result_ready),
+      .hard_result        (hard_result),
+      .out_done_valid     (out_done_valid),
+      .out_done_ready     (out_done_ready),
+      .out_done           (out_done),
+      .cpl_valid          (entry_valid),
+      .cpl_ready          (entry_ready),
+      .cpl_data           (entry_data),
+      .abort_valid        (abort_valid),
+      .abort_job          (abort_job),
+      .abort_ack          (abort_ack),
+      .abort_refused      (abort_refused),
+      .evt_dup            (evt_dup),
+      .dup_job            (dup_job),
+      .evt_rejected       (evt_rejected),
+      .evt_miscorrection  (evt_miscorrection),
+      .evt_uncorrectable  (evt_uncorrectable),
+      .evt_hard_decode    (evt_hard_decode),
+      .evt_hard_fail      (evt_hard_fail),
+      .evt_completion     (job_evt_completion)
+  );
+
+  kyl_sched u_sched (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now                (now),
+      .hard_eligible      (hard_eligible),
+      .job_class          (job_class),
+      .job_deadline       (job_deadline),
+      .job_since          (job_since),
+      .class_weight       (class_weight),
+      .aging_shift        (aging_shift),
+      .class_mask         (class_mask),
+      .core_free          (core_free),
+      .core_enabled       (core_enabled[NUM_HARD-1:0]),
+      .core_load_start    (core_load_start),
+      .hard_dispatch_valid(hard_dispatch_valid),
+      .hard_dispatch_job  (hard_dispatch_job),
+      .hard_dispatch_core (hard_dispatch_core)
+  );
+
+  // reads and sense data
+  kyl_recovery #(
+      .CFG   (CFG),
+      .sreq_t(sreq_t)
+  ) u_recovery (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .read_req_valid    (read_req_valid),
+      .read_req_ready    (read_req_ready),
+      .read_req          (read_req),
+      .read_done_valid   (read_done_valid),
+      .read_done_ready   (read_done_ready),
+      .read_done         (read_done),
+      .slot_release_valid(slot_release_valid),
+      .slot_release_count(slot_release_count),
+      .slot_release_slots(slot_release_slots),
+      .arm_valid         (arm_valid),
+      .arm               (arm),
+      .slot_done_valid   (slot_done_valid),
+      .slot_done         (slot_done),
+      .sreq_valid        (sreq_valid),
+      .sreq_ready        (sreq_ready),
+      .sreq_data         (sreq_data),
+      .epoch             (epoch),
+      .slot_quota        (slot_quota),
+      .free_count        (free_slots),
+      .background_count  (background_slots),
+      .evt_sense_req     (evt_sense_req)
+  );
+
+  kyl_ingest u_ingest (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tuser  (s_axis_tuser),
+      .s_axis_tlast  (s_axis_tlast),
+      .arm_valid     (arm_valid),
+      .arm           (arm),
+      .done_valid    (slot_done_valid),
+      .done          (slot_done),
+      .sb_req_valid  (sb_req_valid[SB_PORT_INGEST]),
+      .sb_req_ready  (sb_req_ready[SB_PORT_INGEST]),
+      .sb_req        (sb_req[SB_PORT_INGEST]),
+      .evt_tag_drop  (evt_tag_drop),
+      .evt_read_error(evt_read_error)
+  );
+
+  kyl_sense_buf #(
+      .PORTS(SB_PORTS)
+  ) u_sense_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(sb_req_valid),
+      .req_ready(sb_req_ready),
+      .req      (sb_req),
+      .rsp_valid(sb_rsp_valid),
+      .rsp_data (sb_rsp_data)
+  );
+
+  // the llr generator port stays idle until the soft pool is built
+  assign sb_req_valid[SB_PORT_LLR] = 1'b0;
+  assign sb_req[SB_PORT_LLR]       = '0;
+
+  // hard pool
+  kyl_hard_loader #(
+      .CFG(CFG)
+  ) u_hard_loader (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .launch_valid   (launch_valid),
+      .launch_ready   (launch_ready),
+      .launch_data    (launch_data),
+      .prof_hdr       (prof_hdr),
+      .sb_req_valid   (sb_req_valid[SB_PORT_HARD_LOAD]),
+      .sb_req_ready   (sb_req_ready[SB_PORT_HARD_LOAD]),
+      .sb_req         (sb_req[SB_PORT_HARD_LOAD]),
+      .sb_rsp_valid   (sb_rsp_valid[SB_PORT_HARD_LOAD]),
+      .sb_rsp_data    (sb_rsp_data[SB_PORT_HARD_LOAD]),
+      .load_valid     (load_valid),
+      .load_ready     (load_ready),
+      .load_data      (load_data),
+      .load_last      (load_last),
+      .load_desc      (load_desc),
+      .core_load_start(core_load_start),
+      .load_pending   (load_pending)
+  );
+
+  for (genvar c = 0; c < NUM_HARD; c++) begin : g_hard
+    kyl_hard_core #(
+        .CORE_ID(c)
+    ) u_core (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .load_valid     (load_valid[c]),
+        .load_ready     (load_ready[c]),
+        .load_data      (load_data),
+        .load_last      (load_last),
+        .load_desc      (load_desc),
+        .core_free      (core_free[c]),
+        .idle           (hard_idle[c]),
+        .fill_req_valid (fill_req_valid[c]),
+        .fill_req_ready (fill_req_ready[c]),
+        .fill_req       (fill_req[c]),
+        .fill_word_valid(fill_word_valid),
+        .fill_word      (fill_word),
+        .commit_valid   (commit_valid),
+        .commit_profile (commit_profile),
+        .commit_bank    (commit_bank),
+        .result_valid   (hard_result_valid[c]),
+        .result_ready   (hard_result_ready[c]),
+        .result         (hard_result[c]),
+        .out_valid      (core_out_valid[c]),
+        .out_ready      (core_out_ready[c]),
+        .out_data       (core_out_data[c]),
+        .out_last       (core_out_last[c]),
+        .out_hdr        (core_out_hdr[c])
+    );
+  end
+
+  // soft pool inputs, tied off until it is built
+  for (genvar c = NUM_HARD; c < NUM_CORES; c++) begin : g_soft_tie
+    assign fill_req_valid[c] = 1'b0;
+    assign fill_req[c]       = '0;
+    assign core_out_valid[c] = 1'b0;
+    assign core_out_data[c]  = '0;
+    assign core_out_last[c]  = 1'b0;
+    assign core_out_hdr[c]   = '0;
+  end
+
+  // a hard core counts as pending from its dispatch to the load start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_pending <= '0;
+    end else begin
+      for (int c = 0; c < NUM_HARD; c++) begin
+        if (core_load_start[c]) begin
+          dispatch_pending[c] <= 1'b0;
+        end else if (hard_dispatch_valid && (hard_dispatch_core == hcore_id_t'(c))) begin
+          dispatch_pending[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // outputs that only the soft pool will read
+  logic unused_soft;
+
+  assign unused_soft = ^{core_out_ready[NUM_CORES-1:NUM_HARD], fill_req_ready[NUM_CORES-1:NUM_HARD],
+                         core_enabled[NUM_CORES-1:NUM_HARD], soft_share, credit_window, llr_map};
+
+  // the queue's own pulse counts completions, and the job table's matches it
+  logic unused_job_completion;
+
+  assign unused_job_completion = job_evt_completion;
+
+  // output path
+  kyl_out_arb #(
+      .SOURCES(NUM_CORES)
+  ) u_out_arb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .core_out_valid(core_out_valid),
+      .core_out_ready(core_out_ready),
+      .core_out_data (core_out_data),
+      .core_out_last (core_out_last),
+      .core_out_hdr  (core_out_hdr),
+      .out_valid     (stream_valid),
+      .out_ready     (stream_ready),
+      .out_data      (stream_data),
+      .out_last      (stream_last),
+      .out_hdr       (stream_hdr)
+  );
+
+  kyl_post_check u_post_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (stream_valid),
+      .in_ready    (stream_ready),
+      .in_data     (stream_data),
+      .in_last     (stream_last),
+      .in_hdr      (stream_hdr),
+      .prof_hdr    (prof_hdr),
+      .sb_req_valid(sb_req_valid[SB_PORT_CHECK]),
+      .sb_req_ready(sb_req_ready[SB_PORT_CHECK]),
+      .sb_req      (sb_req[SB_PORT_CHECK]),
+      .sb_rsp_valid(sb_rsp_valid[SB_PORT_CHECK]),
+      .sb_rsp_data (sb_rsp_data[SB_PORT_CHECK]),
+      .wr_valid    (wr_valid),
+      .wr_ready    (wr_ready),
+      .wr_data     (wr_data),
+      .wr_strb     (wr_strb),
+      .wr_last     (wr_last),
+      .wr_beats    (wr_beats),
+      .wr_hdr      (wr_hdr),
+      .check_valid (check_valid),
+      .check_ready (check_ready),
+      .check_data  (check_data)
+  );
+
+  kyl_dma #(
+      .CFG(CFG)
+  ) u_dma (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_valid      (wr_valid),
+      .wr_ready      (wr_ready),
+      .wr_data       (wr_data),
+      .wr_strb       (wr_strb),
+      .wr_last       (wr_last),
+      .wr_beats      (wr_beats),
+      .wr_hdr        (wr_hdr),
+      .check_valid   (check_valid),
+      .check_ready   (check_ready),
+      .check_data    (check_data),
+      .ring_wr_valid (ring_wr_valid),
+      .ring_wr_ready (ring_wr_ready),
+      .ring_wr_addr  (ring_wr_addr),
+      .ring_wr_data  (ring_wr_data),
+      .ring_rsp_valid(ring_rsp_valid),
+      .ring_rsp_error(ring_rsp_error),
+      .out_done_valid(out_done_valid),
+      .out_done_ready(out_done_ready),
+      .out_done      (out_done),
+      .evt_dma_error (evt_dma_error),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp)
+  );
+
+  kyl_cpl #(
+      .CFG  (CFG),
+      .cpl_t(cpl_t)
+  ) u_cpl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .entry_valid     (entry_valid),
+      .entry_ready     (entry_ready),
+      .entry_data      (entry_data),
+      .evt_completion  (evt_completion),
+      .cpl_valid       (cpl_valid),
+      .cpl_ready       (cpl_ready),
+      .cpl_data        (cpl_data),
+      .ring_en         (ring_en),
+      .ring_base       (ring_base),
+      .ring_size       (ring_size),
+      .ring_head       (ring_head),
+      .ring_tail       (ring_tail),
+      .ring_stopped    (ring_stopped),
+      .ring_error      (ring_error),
+      .ring_error_entry(ring_error_entry),
+      .ring_wr_valid   (ring_wr_valid),
+      .ring_wr_ready   (ring_wr_ready),
+      .ring_wr_addr    (ring_wr_addr),
+      .ring_wr_data    (ring_wr_data),
+      .ring_rsp_valid  (ring_rsp_valid),
+      .ring_rsp_error  (ring_rsp_error)
+  );
+
+`ifndef SYNTHESIS
+  // block ports in reset
+  assert property (@(posedge clk)
+    !rst_n |-> !sub_ready && !cpl_valid && !sreq_valid && !s_axis_tready)
+  else $error("kyl_top: port ready or valid in reset");
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  else $error("kyl_top: axi valid or ready in reset");
+  assert property (@(posedge clk) !rst_n |-> !apb_pready)
+  else $error("kyl_top: apb ready in reset");
+`endif
+
+endmodule
