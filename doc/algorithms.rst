@@ -157,7 +157,8 @@ sign. The signs then held still for the whole iteration and every check was form
 H·x = 0 exactly. The decoder stops with success after the first clean iteration and reports the
 number of iterations run, counting that one. When the iteration budget is used up without a clean
 iteration, it makes one more pass over the list without updates to count the unsatisfied checks of
-x, and reports the budget as its iteration count with that weight.
+x, and reports the budget as its iteration count with that weight. A count pass that finds no
+unsatisfied check reports success with the budget as its iteration count.
 
 A clean iteration costs one iteration more than a check of H·x between iterations would, and needs
 no syndrome hardware beyond a 256-bit parity per layer. The end of every iteration and the start of

@@ -1,0 +1,264 @@
+Kyllini-LDPC soft core
+======================
+
+The soft core ``kyl_soft_core`` decodes by layered offset min-sum with 256 lanes, one circulant per
+cycle in soft-list order, exactly as Kyllini-LDPC algorithms defines it in its section Soft decoder.
+It holds two contexts, each with its own posteriors, messages and schedule cache, so one context
+can load while the other decodes and a switch between them at a preemption point costs no cycle.
+The ports are those of Kyllini-LDPC units, section Soft pool, and the context rules those of
+Kyllini-LDPC soft pool, section Contexts.
+
+The core runs one pass at a time. A pass is either an iteration of a context or the count pass that
+follows the last iteration of a failed decode. A pass issues every circulant of the soft list in
+order, and the next pass starts only once the last write-back of the previous one has landed. The
+end of every pass is therefore a preemption point, and the state of a suspended context is
+complete in its own memories.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``kyl_soft_core``
+     - ports, load acceptance, message memories, output header
+   * - ``kyl_soft_ctx``
+     - context states, pass sequencing, stop rule, switch, yield and cancel, result and return
+   * - ``kyl_soft_cache``
+     - schedule caches of both contexts: tags, header words, first two list words, soft list
+   * - ``kyl_soft_issue``
+     - list walk, layer position, column scoreboard, layer-close hold
+   * - ``kyl_soft_check``
+     - old message, q, min-finder, layer record, parity and the count of the count pass
+   * - ``kyl_soft_qbuf``
+     - q buffer between the check and update stages
+   * - ``kyl_soft_update``
+     - new message, posterior write-back, sign changes
+   * - ``kyl_soft_post``
+     - posterior and decision memories of both contexts
+   * - ``kyl_soft_unload``
+     - output stream of the decisions
+   * - ``kyl_soft_rotate``
+     - 256-lane barrel rotator of 7-bit lanes, modulo Z
+   * - ``kyl_soft_pkg``
+     - sizes and types of the core
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organization
+     - Instances per core
+   * - Posteriors
+     - ``kyl_ram_2p``, 160 columns of 256 × 7 bits
+     - 2, one per context
+   * - Decisions
+     - ``kyl_ram_2p``, even and odd columns in two banks of 80 × 256 bits
+     - 2 × 2
+   * - Edge signs
+     - ``kyl_ram_2p``, 2 × 1,024 edges of 256 bits
+     - 1
+   * - Layer records
+     - ``kyl_ram_2p``, 2 × 32 layers of 256 × 20 bits
+     - 1
+   * - Soft list
+     - ``kyl_ram_2p``, 2 × 256 words of four 17-bit entries
+     - 1
+   * - Q buffer
+     - ``kyl_ram_2p``, 256 entries of 256 × 8 bits, and 256 entries of 34 bits
+     - 1
+   * - Header and first two list words
+     - flops
+     - 2
+
+Each context owns the upper or lower half of the shared arrays (edge signs, layer records, soft
+list), addressed by the context number in the top address bit. The posteriors and decisions are
+separate per context, because a load of one context writes them while the other context decodes.
+A layer record holds, per check lane, the two smallest magnitudes after the offset,
+max(m1 − ms_offset, 0) and max(m2 − ms_offset, 0), and the position of m1 within the layer. The
+edge signs hold the sign of every message. A message is rebuilt from these as
+sign · (position = m1 position ? second : first). The decisions x = (P < 0) are written with every
+posterior, by a load and by every write-back, so a column that no circulant covers keeps the sign
+of its channel LLR.
+
+Pipeline
+--------
+
+The issue stage (I) holds the next list entry. The check stages follow it without stalls, and the
+update stages start when a layer closes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - I
+     - scoreboard and layer-close checks; posterior read of the column, edge-sign read, and the
+       layer record read at the first circulant of a layer
+   * - S1
+     - memory data registered; the old layer record is taken at the first circulant
+   * - S2
+     - rotation into check order; old message from the record, the position and the edge sign
+   * - S3
+     - q = sat7(P − R_old), |q|, signs of q and of P as read
+   * - S4
+     - min-finder and parity update; q and the sign of P into the q buffer
+   * - S5
+     - at the layer's last circulant: record after the offset into flops, parity check, first
+       population count of the count pass
+   * - S6
+     - layer record write; sum of the count pass
+   * - W0
+     - q buffer read, one circulant per cycle in layer order, starting in the S5 cycle
+   * - W1
+     - q buffer data registered
+   * - W2
+     - new message and P = sat7(q + R_new) in check order
+   * - W3
+     - rotation back to column order; sign change against P as read; edge-sign write
+   * - W4
+     - posterior and decision write; the column's scoreboard bit clears
+
+Lanes at and above Z are copied from the low Z lanes before every rotation, so a rotation by the
+shift is a rotation modulo Z, and the parity, sign-change and count checks mask them. The first
+iteration after a load forces R_old to 0, and the count pass neither subtracts messages nor writes
+anything.
+
+Hazards
+-------
+
+A column read by a layer is marked pending at issue and cleared by its write-back in W4. The issue
+stage holds a circulant whose column is pending from an earlier layer, so the read happens at the
+earliest in the cycle after the write and never sees stale data. Columns marked by the current
+layer itself do not hold the issue, so a list that repeats a column within a layer gives an
+undefined result but never hangs. The scoreboard has a bit for each of the 256 column numbers.
+
+The update stage holds the record of one layer, read by W2 of each of its circulants. The last
+circulant of a layer of degree d therefore issues at the earliest d + 1 cycles after the last
+circulant of the previous layer, so that its record is written after the previous layer's last W2.
+This costs one cycle at a layer boundary when a layer is not longer than the one before it.
+
+A layer that reaches 192 circulants is closed there, so the q buffer of 256 entries always holds a
+whole layer and the circulants issued behind it. Layer numbers wrap at 32, and a soft count of
+zero or above 1,024 is outside the contract. None of these arise from a list that a commit accepts.
+
+Passes and stop rule
+--------------------
+
+An iteration is clean when no layer of it had a nonzero check parity of the posterior signs as read
+and no write-back changed a sign. The core tests this once the pass has drained:
+
+* A clean iteration ends the decode with success, and its number is the iteration count.
+* An iteration that is not clean and reaches the iteration budget is followed by the count pass,
+  which adds up the unsatisfied checks of x, one population count per layer.
+* Otherwise the context goes on with its next iteration, or is suspended when a switch or yield is
+  waiting.
+
+The count pass ends the decode. With a weight of zero the decode succeeds and reports the budget as
+its iteration count, because x then satisfies every check. Otherwise the core returns
+``kyl_dec_result_t`` with the budget and the weight. A successful decode streams all ceil(N / 512)
+words of x with ``out_hdr``, decoder soft. A word is built from pairs of columns read from the two
+decision banks, one pair per cycle, so a word takes one cycle at Z = 256, two at 128 and four at 64.
+Bits past N, and the odd column of the last pair when nb is odd, leave as zeros. The output queue
+holds four words.
+
+Contexts
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - free
+     - no job, a load may start
+   * - loading
+     - between the first and the last beat of a load
+   * - loaded
+     - channel LLRs in place, not yet run, iteration count 0
+   * - running
+     - its pass is in the pipeline
+   * - suspended
+     - stopped at a preemption point with its messages and iteration count
+   * - unloading
+     - streaming its output, offering its result, or handing its job back
+
+A load opens with a beat for a free context at column 0 while ``drain`` is low and the context's
+cache has no fill outstanding, and then takes a beat per cycle. The first beat sets the tag of the
+cache, and a fill is requested when the tag differs, with ``host`` from ``load_desc``. A host fill
+is requested before a background one. A loaded context runs only with a complete cache.
+
+When no context runs, the core starts a loaded or suspended context on its own, a host context
+first and context 0 on a tie. ``switch_valid`` names the context that must run next. It takes effect
+at the next preemption point of the running context, or at once when none runs, and until its target
+has started no other context starts. A switch to a context that is still loading therefore leaves
+the core waiting for that load, as the soft-pool rules ask. A switch naming a context that holds no
+job, or the running one, is dropped. The core sees a pass drained two cycles after its last
+write-back and starts the next pass in that cycle. A switch starts the other context in the same
+cycle in which the running one would have started its next pass, so it costs no cycle.
+
+``yield_valid`` stops a running context at its next preemption point, and a loaded or suspended one
+at once, and offers its job on ``return_job``. A yield of a loading context takes effect when the
+load ends. A decode that ends with success or with its count pass at that preemption point reports
+its result instead, and the yield is dropped. ``cancel_valid`` frees a loading, loaded or suspended
+context in the next cycle. A cancelled load must not send further beats, because the next beat for
+that context opens a new load. ``drain`` refuses new loads only, and the scheduler yields or cancels
+the contexts that must leave.
+
+A context becomes free with its last output word, or when its result or returned job is taken.
+``ctx_job`` and ``ctx_host`` show the descriptor of the last load of each context, and are zero
+after reset. ``iteration_done`` pulses once per iteration, in the cycle after the core has seen its
+pass drained, with ``iteration_host`` from the context that ran it. ``idle`` is high while both
+contexts are free.
+
+Cycle counts
+------------
+
+An iteration costs its soft count, plus the scoreboard and layer-close stalls, plus the drain of
+the last layer (its degree plus 10 cycles). The count pass costs its soft count plus 8 cycles to the
+result. A load takes nb cycles and a cache fill 2 + ceil(soft_count / 4) words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - Circulants
+     - Scoreboard stalls
+     - Layer-close stalls
+     - Drain
+     - Iteration
+   * - production (Z = 256, 18 × 152)
+     - 573
+     - 35
+     - 9
+     - 42
+     - 659
+   * - z128
+     - 573
+     - 42
+     - 7
+     - 41
+     - 663
+   * - z64
+     - 573
+     - 32
+     - 10
+     - 42
+     - 657
+
+The figures are measured in simulation. A suspended context that resumes keeps the same figure, so
+a host job placed beside a background context starts within 661 cycles of the switch request on
+the production profile, when its load and fill are done by then.
+
+Implementation
+--------------
+
+``make synth UNIT=kyl_soft_core FILELIST=rtl/kyl_soft_core.f`` meets the 2.5 ns clock at the slow
+corner with 273 ps to spare, with 198,499 cells, 36,014 of them registers, and 346 register-file
+macros. The longest path runs from the pass's Z through the lane mask into the first population
+count of the count pass.
