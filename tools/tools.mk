@@ -1,0 +1,28 @@
+SIM_DEFAULT := poppy
+
+SYNTH_TOOL := gatesyn
+SIM_TOOL := poppy
+
+COCOTB_VPI_ICARUS = $(shell cocotb-config --lib-name-path vpi icarus)
+
+# cocotb run: compile and simulate at once from the repository root
+# a first assertion error ends the run, so the cocotb test in flight records it as failed
+define sim_script_poppy
+$(SIM_TOOL) sim --timescale 1ns/1ps -vpi $(COCOTB_VPI_ICARUS) --seed $(SEED) \
+  --stop-after-errors 1 \
+  $(if $(SUITE_RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $(SUITE_RANDOM_INIT)) \
+  $(addprefix -D,$(SUITE_DEFINES)) $(addprefix -G,$(SUITE_PARAMS)) \
+  -f $(SUITE_FILELIST) --top $(SUITE_TOPLEVEL)
+endef
+
+# structural check of a build: latches, loops, undriven and multiply driven nets
+# $(1) top, $(2) file list
+define elab_command
+$(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches \
+  $(addprefix --ours ,$(MACRO_MODEL_FILES)) $(addprefix --blackbox ,$(MACRO_NAMES)) -f $(2)
+endef
+
+# one unit at the slow corner: $(1) top, $(2) file list, $(3) output folder
+define synth_command
+tools/synth.sh $(1) $(2) $(3)
+endef
