@@ -36,6 +36,7 @@ module kyl_fifo #(
 
   assign push       = push_valid && push_ready;
   assign pop        = pop_valid && pop_ready;
+  // ready is low in reset and high in the first cycle after it
   assign push_ready = rst_n && (level != LEVEL_W'(DEPTH));
   assign pop_valid  = head_valid;
   assign pop_data   = head_data;

@@ -6,8 +6,5 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
 // the shared package holds constants for every unit, and one build uses only some
 lint_off -rule UNUSEDPARAM -file "*kyl_pkg.sv"
 
-// the RAM wrappers read rst_n only in their assertions, which synthesis drops
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kyl_ram_*.sv" -match "*'rst_n'*"
-
 // each macro family keeps its models together in one file
 lint_off -rule DECLFILENAME -file "*dv/macros/*"

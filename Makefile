@@ -1,0 +1,209 @@
+ROOT := $(abspath $(dir $(firstword $(MAKEFILE_LIST))))
+BUILD := $(ROOT)/build
+PYTHON ?= python3
+
+include $(ROOT)/tools/tools.mk
+
+# suites run by make test, each a folder of dv/tests
+TEST_SUITES := cells
+
+# builds that are shipped, each rtl/<name>.f with top module <name>
+SHIPPED_BUILDS ?= kyl_top kyl_hard_core
+
+CELL_TOPS := kyl_fifo kyl_skid kyl_rr_arb kyl_ram_1p kyl_ram_2p
+MACRO_MODEL_FILES := dv/macros/fakeram_models.sv dv/macros/fakeregfile_models.sv
+MACRO_NAMES := $(shell sed -nE 's/^module (fake[a-z0-9_]+).*/\1/p' $(MACRO_MODEL_FILES))
+LINT_WAIVERS := syn/lint.vlt
+
+SUITES ?= $(TEST_SUITES)
+SIM ?= $(SIM_DEFAULT)
+SEED ?= 1
+TEST_TIMEOUT ?= 1200
+TEST_FILTER ?=
+KNOWN_FAILURES ?= dv/tests/known_failures.txt
+TEST_DIR := $(BUILD)/test$(if $(filter-out $(SIM_DEFAULT),$(SIM)),-$(SIM))
+
+.PHONY: all help lint test elab synth model mutants run-suite
+.DELETE_ON_ERROR:
+
+all: lint test elab
+
+help:
+	@echo "make lint                      Verilator and slang on every shipped build and the cells"
+	@echo "make test [SUITES=\"a b\"]       cocotb suites on the simulator (SIM=verilator for Verilator)"
+	@echo "make elab                      structural check of every shipped build"
+	@echo "make synth UNIT=m FILELIST=f   one unit at the slow corner into build/synth/m"
+	@echo "make model                     protocol models of dv/rumur"
+	@echo "make mutants                   mutants of joined units, from dv/mutants/mutants.tsv"
+
+# lint
+
+VERILATOR_LINT = verilator --lint-only -Wall $(LINT_WAIVERS)
+SLANG_LINT = slang -q --error-limit 50
+
+# $(1) label, $(2) top, $(3) arguments of both tools, $(4) of Verilator alone
+define lint_one
+	@echo "lint $(1)"
+	@$(VERILATOR_LINT) $(4) $(3) --top-module $(2) >$(BUILD)/lint/$(1).verilator.log 2>&1 || \
+	  { cat $(BUILD)/lint/$(1).verilator.log; echo "lint: Verilator failed on $(1)"; \
+	    echo $(1) >>$(BUILD)/lint/failed; }
+	@$(SLANG_LINT) $(3) --top $(2) >$(BUILD)/lint/$(1).slang.log 2>&1 && \
+	  ! grep -q 'warning:' $(BUILD)/lint/$(1).slang.log || \
+	  { cat $(BUILD)/lint/$(1).slang.log; echo "lint: slang failed on $(1)"; \
+	    echo $(1) >>$(BUILD)/lint/failed; }
+
+endef
+
+lint:
+	@rm -rf $(BUILD)/lint && mkdir -p $(BUILD)/lint && touch $(BUILD)/lint/failed
+	$(foreach top,$(CELL_TOPS),$(call lint_one,$(top),$(top),-f rtl/kyl_cells.f))
+	$(call lint_one,kyl_ram_1p.tiled,kyl_ram_1p,-DSYNTHESIS -GWIDTH=72 -GDEPTH=100 \
+	  -f dv/macros/macros.f -f rtl/kyl_cells.f,syn/lint_synthesis.vlt)
+	$(call lint_one,kyl_ram_2p.tiled,kyl_ram_2p,-DSYNTHESIS -GWIDTH=100 -GDEPTH=300 \
+	  -f dv/macros/macros.f -f rtl/kyl_cells.f,syn/lint_synthesis.vlt)
+	$(foreach build,$(SHIPPED_BUILDS),$(call lint_build,$(build)))
+	@if [ -s $(BUILD)/lint/failed ]; then \
+	  echo "lint failed: $$(tr '\n' ' ' <$(BUILD)/lint/failed)"; exit 1; fi
+	@echo "lint passed"
+
+define lint_build
+	@test -f rtl/$(1).f || { echo "lint: rtl/$(1).f is missing, so build $(1) cannot be linted"; \
+	  echo $(1) >>$(BUILD)/lint/failed; }
+	$(if $(wildcard rtl/$(1).f),$(call lint_one,$(1),$(1),-f rtl/$(1).f))
+	$(if $(wildcard rtl/$(1).f),$(call lint_one,$(1).synthesis,$(1),-DSYNTHESIS \
+	  -f dv/macros/macros.f -f rtl/$(1).f,syn/lint_synthesis.vlt))
+
+endef
+
+# elaboration checks
+
+define elab_one
+	@echo "elab $(1)"
+	@$(call elab_command,$(2),$(3)) $(4) >$(BUILD)/elab/$(1).log 2>&1 || \
+	  { cat $(BUILD)/elab/$(1).log; echo "elab: $(1) refused"; echo $(1) >>$(BUILD)/elab/failed; }
+
+endef
+
+define elab_build
+	@test -f rtl/$(1).f || { echo "elab: rtl/$(1).f is missing, so build $(1) cannot be checked"; \
+	  echo $(1) >>$(BUILD)/elab/failed; }
+	$(if $(wildcard rtl/$(1).f),$(call elab_one,$(1),$(1),rtl/$(1).f))
+
+endef
+
+elab:
+	@rm -rf $(BUILD)/elab && mkdir -p $(BUILD)/elab && touch $(BUILD)/elab/failed
+	$(foreach top,$(CELL_TOPS),$(call elab_one,$(top),$(top),rtl/kyl_cells.f))
+	$(call elab_one,kyl_ram_1p.tiled,kyl_ram_1p,rtl/kyl_cells.f,-GWIDTH=72 -GDEPTH=100)
+	$(call elab_one,kyl_ram_2p.tiled,kyl_ram_2p,rtl/kyl_cells.f,-GWIDTH=100 -GDEPTH=300)
+	$(foreach build,$(SHIPPED_BUILDS),$(call elab_build,$(build)))
+	@if [ -s $(BUILD)/elab/failed ]; then \
+	  echo "elab failed: $$(tr '\n' ' ' <$(BUILD)/elab/failed)"; exit 1; fi
+	@echo "elab passed"
+
+# synthesis of one unit
+
+synth:
+	@test -n "$(UNIT)" -a -n "$(FILELIST)" || \
+	  { echo "synth: give UNIT=<module> and FILELIST=<file list>"; exit 1; }
+	@test -f "$(FILELIST)" || { echo "synth: $(FILELIST) is missing"; exit 1; }
+	$(call synth_command,$(UNIT),$(FILELIST),$(BUILD)/synth/$(UNIT))
+
+# cocotb suites
+
+test: $(addprefix suite-,$(SUITES))
+	@$(PYTHON) dv/tests/check_results.py --results $(TEST_DIR) \
+	  --known-failures $(KNOWN_FAILURES) $(SUITES)
+
+suite-%:
+	@$(MAKE) --no-print-directory run-suite SUITE=$* SIM=$(SIM) SEED=$(SEED) \
+	  TEST_FILTER='$(TEST_FILTER)'
+
+ifdef SUITE
+SUITE_DIR := $(TEST_DIR)/$(SUITE)
+SUITE_TOPLEVEL :=
+SUITE_FILELIST :=
+SUITE_MODULES :=
+SUITE_PARAMS :=
+SUITE_DEFINES :=
+SUITE_PYTHONPATH :=
+SUITE_RANDOM_INIT :=
+-include $(ROOT)/dv/tests/$(SUITE)/suite.mk
+
+empty :=
+space := $(empty) $(empty)
+SUITE_PATH := $(subst $(space),:,$(strip $(ROOT)/dv/model $(ROOT)/dv/tests/$(SUITE) \
+  $(addprefix $(ROOT)/,$(SUITE_PYTHONPATH))))
+
+COCOTB_ENV = COCOTB_TEST_MODULES=$(subst $(space),$(comma),$(strip $(SUITE_MODULES))) \
+  COCOTB_TOPLEVEL=$(SUITE_TOPLEVEL) \
+  COCOTB_RESULTS_FILE=$(SUITE_DIR)/results.xml \
+  COCOTB_RANDOM_SEED=$(SEED) \
+  $(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
+  PYTHONPATH=$(SUITE_PATH)$(if $(PYTHONPATH),:$(PYTHONPATH)) \
+  PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
+  GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+  KYL_TEST_DIR=$(SUITE_DIR)
+comma := ,
+endif
+
+# a suite never fails here, because check_results.py judges its results and exit status
+run-suite:
+	@rm -rf $(SUITE_DIR) && mkdir -p $(SUITE_DIR)
+	@if [ ! -f dv/tests/$(SUITE)/suite.mk ]; then \
+	  echo "test: dv/tests/$(SUITE)/suite.mk is missing" | tee $(SUITE_DIR)/sim.log; \
+	  echo 2 >$(SUITE_DIR)/exit_status; \
+	elif [ -z "$(SUITE_TOPLEVEL)" -o -z "$(SUITE_MODULES)" -o ! -f "$(SUITE_FILELIST)" ]; then \
+	  echo "test: $(SUITE) needs SUITE_TOPLEVEL, SUITE_MODULES and an existing SUITE_FILELIST" \
+	    | tee $(SUITE_DIR)/sim.log; \
+	  echo 2 >$(SUITE_DIR)/exit_status; \
+	else \
+	  echo "test $(SUITE) on $(SIM), seed $(SEED)"; \
+	  status=0; \
+	  $(COCOTB_ENV) timeout $(TEST_TIMEOUT) $(call sim_script_$(SIM)) >$(SUITE_DIR)/sim.log 2>&1 \
+	    || status=$$?; \
+	  echo $$status >$(SUITE_DIR)/exit_status; \
+	fi
+
+# Verilator builds in the suite folder and runs from the repository root like the simulator
+VERILATOR_COCOTB_LIB = $$(cocotb-config --lib-dir)
+sim_script_verilator = sh -c 'verilator --cc --exe --build -j 2 -Wno-fatal --assert \
+  -Mdir $(SUITE_DIR)/obj --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
+  -LDFLAGS "-Wl,-rpath,$(VERILATOR_COCOTB_LIB) -L$(VERILATOR_COCOTB_LIB) -lcocotbvpi_verilator" \
+  $(if $(SUITE_RANDOM_INIT),--x-assign unique --x-initial unique) \
+  $(addprefix -D,$(SUITE_DEFINES)) $(addprefix -G,$(SUITE_PARAMS)) $(VERILATOR_EXTRA) \
+  -f $(SUITE_FILELIST) --top-module $(SUITE_TOPLEVEL) \
+  $$(cocotb-config --share)/lib/verilator/verilator.cpp && \
+  $(SUITE_DIR)/obj/Vtop +verilator+seed+$(SEED) \
+  $(if $(SUITE_RANDOM_INIT),+verilator+rand+reset+2)'
+
+# protocol models, outside CI
+
+RUMUR_MODELS := $(wildcard dv/rumur/*.m)
+RUMUR_TIMEOUT ?= 300
+
+# constants that take back one rule of a model, each of which must give a counterexample
+RUMUR_VARIANTS := soft_pool:DROP_ON_EVERY_COMMIT soft_pool:HAND_BACK_BEFORE_CANCEL \
+  soft_pool:SUSPENDED_ELIGIBLE
+
+model:
+	@command -v rumur >/dev/null || apt-get install -y -q rumur </dev/null || \
+	  { echo "model: rumur is not installed and apt could not install it"; exit 1; }
+	@test -n "$(RUMUR_MODELS)" || { echo "model: no models in dv/rumur"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@failed=; \
+	for model in $(RUMUR_MODELS); do \
+	  dv/rumur/run_model.sh $$model $(BUILD)/model $(RUMUR_TIMEOUT) || failed="$$failed $$model"; \
+	done; \
+	for variant in $(RUMUR_VARIANTS); do \
+	  dv/rumur/run_model.sh dv/rumur/$${variant%%:*}.m $(BUILD)/model $(RUMUR_TIMEOUT) \
+	    $${variant#*:} || failed="$$failed $$variant"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "model failed:$$failed"; exit 1; fi; \
+	echo "model passed"
+
+# mutants, outside CI until rows exist
+
+mutants:
+	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
+	  --joined dv/mutants/joined.txt --build $(BUILD)/mutants

@@ -1,0 +1,205 @@
+module kyl_cells_tb;
+
+  typedef struct packed {
+    logic [3:0] tag;
+    logic [8:0] value;
+  } entry_t;
+
+  logic        clk;
+  logic        rst_n;
+
+  // fifo of four
+  logic        fifo4_push_valid;
+  logic        fifo4_push_ready;
+  logic [15:0] fifo4_push_data;
+  logic        fifo4_pop_valid;
+  logic        fifo4_pop_ready;
+  logic [15:0] fifo4_pop_data;
+  logic [ 2:0] fifo4_level;
+
+  kyl_fifo #(
+      .T    (logic [15:0]),
+      .DEPTH(4)
+  ) u_fifo4 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifo4_push_valid),
+      .push_ready(fifo4_push_ready),
+      .push_data (fifo4_push_data),
+      .pop_valid (fifo4_pop_valid),
+      .pop_ready (fifo4_pop_ready),
+      .pop_data  (fifo4_pop_data),
+      .level     (fifo4_level)
+  );
+
+  // fifo of one
+  logic       fifo1_push_valid;
+  logic       fifo1_push_ready;
+  logic [7:0] fifo1_push_data;
+  logic       fifo1_pop_valid;
+  logic       fifo1_pop_ready;
+  logic [7:0] fifo1_pop_data;
+  logic       fifo1_level;
+
+  kyl_fifo #(
+      .T    (logic [7:0]),
+      .DEPTH(1)
+  ) u_fifo1 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifo1_push_valid),
+      .push_ready(fifo1_push_ready),
+      .push_data (fifo1_push_data),
+      .pop_valid (fifo1_pop_valid),
+      .pop_ready (fifo1_pop_ready),
+      .pop_data  (fifo1_pop_data),
+      .level     (fifo1_level)
+  );
+
+  // fifo of five structs
+  logic         fifo5_push_valid;
+  logic         fifo5_push_ready;
+  entry_t       fifo5_push_data;
+  logic         fifo5_pop_valid;
+  logic         fifo5_pop_ready;
+  entry_t       fifo5_pop_data;
+  logic   [2:0] fifo5_level;
+
+  kyl_fifo #(
+      .T    (entry_t),
+      .DEPTH(5)
+  ) u_fifo5 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifo5_push_valid),
+      .push_ready(fifo5_push_ready),
+      .push_data (fifo5_push_data),
+      .pop_valid (fifo5_pop_valid),
+      .pop_ready (fifo5_pop_ready),
+      .pop_data  (fifo5_pop_data),
+      .level     (fifo5_level)
+  );
+
+  // skid buffer
+  logic        skid_in_valid;
+  logic        skid_in_ready;
+  logic [31:0] skid_in_data;
+  logic        skid_out_valid;
+  logic        skid_out_ready;
+  logic [31:0] skid_out_data;
+
+  kyl_skid #(
+      .T(logic [31:0])
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (skid_in_valid),
+      .in_ready (skid_in_ready),
+      .in_data  (skid_in_data),
+      .out_valid(skid_out_valid),
+      .out_ready(skid_out_ready),
+      .out_data (skid_out_data)
+  );
+
+  // arbiter of five
+  logic [4:0] arb_request;
+  logic       arb_advance;
+  logic [4:0] arb_grant;
+  logic [2:0] arb_grant_index;
+  logic       arb_grant_valid;
+
+  kyl_rr_arb #(
+      .N(5)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (arb_request),
+      .advance    (arb_advance),
+      .grant      (arb_grant),
+      .grant_index(arb_grant_index),
+      .grant_valid(arb_grant_valid)
+  );
+
+  // one-port RAMs, in flops and tiled
+  logic        ram1s_enable;
+  logic        ram1s_write;
+  logic [ 4:0] ram1s_address;
+  logic [15:0] ram1s_write_data;
+  logic [15:0] ram1s_read_data;
+
+  kyl_ram_1p #(
+      .WIDTH(16),
+      .DEPTH(32)
+  ) u_ram1s (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (ram1s_enable),
+      .write     (ram1s_write),
+      .address   (ram1s_address),
+      .write_data(ram1s_write_data),
+      .read_data (ram1s_read_data)
+  );
+
+  logic        ram1t_enable;
+  logic        ram1t_write;
+  logic [ 6:0] ram1t_address;
+  logic [71:0] ram1t_write_data;
+  logic [71:0] ram1t_read_data;
+
+  kyl_ram_1p #(
+      .WIDTH(72),
+      .DEPTH(100)
+  ) u_ram1t (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (ram1t_enable),
+      .write     (ram1t_write),
+      .address   (ram1t_address),
+      .write_data(ram1t_write_data),
+      .read_data (ram1t_read_data)
+  );
+
+  // two-port RAMs, in flops and tiled
+  logic        ram2s_write_enable;
+  logic [ 3:0] ram2s_write_address;
+  logic [11:0] ram2s_write_data;
+  logic        ram2s_read_enable;
+  logic [ 3:0] ram2s_read_address;
+  logic [11:0] ram2s_read_data;
+
+  kyl_ram_2p #(
+      .WIDTH(12),
+      .DEPTH(16)
+  ) u_ram2s (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_enable (ram2s_write_enable),
+      .write_address(ram2s_write_address),
+      .write_data   (ram2s_write_data),
+      .read_enable  (ram2s_read_enable),
+      .read_address (ram2s_read_address),
+      .read_data    (ram2s_read_data)
+  );
+
+  logic        ram2t_write_enable;
+  logic [ 8:0] ram2t_write_address;
+  logic [99:0] ram2t_write_data;
+  logic        ram2t_read_enable;
+  logic [ 8:0] ram2t_read_address;
+  logic [99:0] ram2t_read_data;
+
+  kyl_ram_2p #(
+      .WIDTH(100),
+      .DEPTH(300)
+  ) u_ram2t (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_enable (ram2t_write_enable),
+      .write_address(ram2t_write_address),
+      .write_data   (ram2t_write_data),
+      .read_enable  (ram2t_read_enable),
+      .read_address (ram2t_read_address),
+      .read_data    (ram2t_read_data)
+  );
+
+endmodule

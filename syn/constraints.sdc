@@ -1,0 +1,19 @@
+# times in ps, the unit of the standard cell libraries
+
+set clock_period 2500
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# ports see a fifth of the period outside the block at worst, and 20 ps at best
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -clock clk -max [expr {$clock_period * 0.2}] $data_inputs
+set_input_delay -clock clk -min 20 $data_inputs
+set_output_delay -clock clk -max [expr {$clock_period * 0.2}] [all_outputs]
+set_output_delay -clock clk -min 20 [all_outputs]
+
+# rst_n comes from the integrator's reset synchronizer on the same clock
+set_input_delay -clock clk -max [expr {$clock_period * 0.2}] [get_ports rst_n]
+set_input_delay -clock clk -min 20 [get_ports rst_n]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2 [all_outputs]
