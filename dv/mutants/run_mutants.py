@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Apply each mutant of a joined unit to its own copy of the tree and run its test there."""
+
+import argparse
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "state"]
+ROOT = Path(__file__).resolve().parents[2]
+
+
+def read_table(path):
+    lines = path.read_text().splitlines()
+    if not lines or lines[0].split("\t") != COLUMNS:
+        sys.exit(f"{path}: the first line must be the header {' '.join(COLUMNS)}")
+    rows = []
+    for number, line in enumerate(lines[1:], 2):
+        if not line.strip():
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"{path}:{number}: expected {len(COLUMNS)} fields, got {len(fields)}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(path, rows):
+    text = "\t".join(COLUMNS) + "\n"
+    text += "".join("\t".join(row[column] for column in COLUMNS) + "\n" for row in rows)
+    path.write_text(text)
+
+
+def copy_tree(target):
+    """Copy the tracked and untracked, not ignored files of the work tree."""
+    listed = subprocess.run(
+        ["git", "ls-files", "-z", "--cached", "--others", "--exclude-standard"],
+        cwd=ROOT, capture_output=True, check=True,
+    ).stdout.decode().split("\0")
+    if target.exists():
+        shutil.rmtree(target)
+    for name in filter(None, listed):
+        source = ROOT / name
+        if source.is_file():
+            destination = target / name
+            destination.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, destination)
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    if not path.exists():
+        return "gone"
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return None
+
+
+def run_test(row, tree, timeout):
+    suite, _, test = row["test"].partition("::")
+    command = ["make", "--no-print-directory", "test", f"SUITES={suite}", "KNOWN_FAILURES=/dev/null",
+               f"TEST_TIMEOUT={timeout}"]
+    if test:
+        command.append(f"TEST_FILTER={test}$")
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
+    (tree / "build").mkdir(exist_ok=True)
+    (tree / "build" / "mutant_test.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0:
+        return "survived"
+    suite_dir = tree / "build" / "test" / suite
+    status_file = suite_dir / "exit_status"
+    status = status_file.read_text().strip() if status_file.exists() else ""
+    if status == "124":
+        return "killed"
+    if not (suite_dir / "results.xml").exists():
+        return "invalid"
+    return "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=Path, required=True)
+    parser.add_argument("--joined", type=Path, required=True, help="units whose mutants run, one a line")
+    parser.add_argument("--build", type=Path, required=True)
+    parser.add_argument("--timeout", type=int, default=600, help="seconds before the watchdog kills a run")
+    parser.add_argument("--only", nargs="*", default=[], help="mutant ids")
+    args = parser.parse_args()
+
+    if not args.table.exists():
+        sys.exit(f"{args.table} is missing: no mutants have been drawn")
+    rows = read_table(args.table)
+    joined = set(args.joined.read_text().split()) if args.joined.exists() else set()
+    chosen = [row for row in rows if row["unit"] in joined and (not args.only or row["id"] in args.only)]
+    if not chosen:
+        sys.exit("no mutant of a joined unit to run")
+
+    counts = {}
+    for row in chosen:
+        tree = args.build / row["id"]
+        copy_tree(tree)
+        state = apply(row, tree) or run_test(row, tree, args.timeout)
+        row["state"] = state
+        counts[state] = counts.get(state, 0) + 1
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {state}", flush=True)
+        write_table(args.table, rows)
+
+    print(", ".join(f"{count} {state}" for state, count in sorted(counts.items())))
+    # a survivor, a mutant that does not build, or a line that is gone all need attention
+    return 0 if set(counts) <= {"killed"} else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
