@@ -207,12 +207,14 @@ written two cycles after the table word is accepted. A commit is therefore held,
 answer, during the two cycles after an accepted table word. A commit of table 7 is refused. The
 LLR, retry and scheduling tables are committed without a check.
 
-An accepted profile commit is broadcast to the schedule caches on ``commit_valid``,
-``commit_profile`` and ``commit_bank`` in the cycle after the commit, and every cache tagged with
-that profile and bank is dropped. The new generation also differs from the tag of any cache filled
-before the bank was rewritten, so a stale cache misses on either rule. A commit back to a bank that
-still has references is accepted, increments its generation and drops its caches, which then refill
-with the same content.
+An accepted commit of a profile bank that was written since it was last current is broadcast to
+the schedule caches on ``commit_valid``, ``commit_profile`` and ``commit_bank`` in the cycle after
+the commit, and every cache tagged with that profile and bank is dropped. The new generation also
+differs from the tag of any cache filled before the bank was rewritten, so a stale cache misses on
+either rule. A commit back to a bank that was not written (it may still have references) is
+accepted and increments its generation but is not broadcast, because a decode running from a cache
+of that bank must keep it. Later jobs bound to the new generation miss on the tag and refill with
+the same content.
 
 Scheduling table
 ~~~~~~~~~~~~~~~~

@@ -157,7 +157,8 @@ needs the header of every profile bank (``prof_hdr[4][2]`` from the profile stor
        and ``fill_word`` (``kyl_fill_word_t``, broadcast, taken when ``dest`` is the core's id)
    * - invalidate
      - ``commit_valid``, ``commit_profile``, ``commit_bank``: a cache tagged with that profile and
-       bank is dropped
+       bank is dropped; sent only for a bank written since it was last current, so a commit back to
+       an unwritten bank never drops a cache in use
    * - result
      - ``result_valid``, ``result_ready``, ``result`` (``kyl_dec_result_t``), failed decodes only
    * - output
@@ -168,7 +169,8 @@ needs the header of every profile bank (``prof_hdr[4][2]`` from the profile stor
 
 The schedule cache of a buffer is tagged with profile, bank and generation. When a load's tag differs
 the core requests a fill, and the fill bus delivers header words 0 and 1 and then the hard list. A
-core decodes only with a complete cache of the right tag.
+core decodes only with a complete cache of the right tag. A core has at most one fill outstanding,
+because fill words name only the core.
 
 ``kyl_profile_store`` holds the profile RAM (``kyl_ram_1p``, 8,192 words of 72 bits), the LLR-map and
 retry tables in flops, and copies of every profile header in flops (``prof_hdr``). It serves table

@@ -262,7 +262,8 @@ module kyl_cfg_mgr
       commit_profile <= '0;
       commit_bank    <= 1'b0;
     end else begin
-      commit_valid <= commit_accept && commit_is_profile;
+      // a bank committed back unwritten keeps the caches that a running decode may still use
+      commit_valid <= commit_accept && commit_is_profile && !bank_valid[commit_prof][commit_target];
       if (commit_accept && commit_is_profile) begin
         commit_profile <= commit_prof;
         commit_bank    <= commit_target;

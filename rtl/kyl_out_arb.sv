@@ -27,6 +27,9 @@ module kyl_out_arb
   // rotation among the first beats, then the winner keeps the grant to its last beat
   logic                       locked;
   logic         [INDEX_W-1:0] owner;
+  logic                       held;
+  logic         [SOURCES-1:0] held_mask;
+  logic         [SOURCES-1:0] request;
   logic         [SOURCES-1:0] grant;
   logic         [INDEX_W-1:0] grant_index;
   logic                       grant_valid;
@@ -42,13 +45,15 @@ module kyl_out_arb
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (core_out_valid),
+      .request    (request),
       .advance    (pick_fire && !locked),
       .grant      (grant),
       .grant_index(grant_index),
       .grant_valid(grant_valid)
   );
 
+  // a first beat that waits keeps its source, so the skid input stays stable
+  assign request    = held ? held_mask : core_out_valid;
   assign select     = locked ? owner : grant_index;
   assign pick_valid = locked ? core_out_valid[owner] : grant_valid;
   assign pick_fire  = pick_valid && pick_ready;
@@ -69,6 +74,18 @@ module kyl_out_arb
     end else if (pick_fire) begin
       locked <= !pick.last;
       owner  <= select;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held      <= 1'b0;
+      held_mask <= '0;
+    end else if (pick_fire) begin
+      held <= 1'b0;
+    end else if (pick_valid && !locked && !held) begin
+      held      <= 1'b1;
+      held_mask <= grant;
     end
   end
 
