@@ -190,13 +190,13 @@ model:
 	@command -v rumur >/dev/null || apt-get install -y -q rumur </dev/null || \
 	  { echo "model: rumur is not installed and apt could not install it"; exit 1; }
 	@test -n "$(RUMUR_MODELS)" || { echo "model: no models in dv/rumur"; exit 1; }
-	@mkdir -p $(BUILD)/model
+	@mkdir -p $(BUILD)/rumur
 	@failed=; \
 	for model in $(RUMUR_MODELS); do \
-	  dv/rumur/run_model.sh $$model $(BUILD)/model $(RUMUR_TIMEOUT) || failed="$$failed $$model"; \
+	  dv/rumur/run_model.sh $$model $(BUILD)/rumur $(RUMUR_TIMEOUT) || failed="$$failed $$model"; \
 	done; \
 	for variant in $(RUMUR_VARIANTS); do \
-	  dv/rumur/run_model.sh dv/rumur/$${variant%%:*}.m $(BUILD)/model $(RUMUR_TIMEOUT) \
+	  dv/rumur/run_model.sh dv/rumur/$${variant%%:*}.m $(BUILD)/rumur $(RUMUR_TIMEOUT) \
 	    $${variant#*:} || failed="$$failed $$variant"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "model failed:$$failed"; exit 1; fi; \

@@ -128,7 +128,9 @@ Timing
 
 The core builds the syndrome from the loaded codeword in one pass over the hard list, one word per
 cycle, before step 0, then runs the steps at one word per cycle. The flip pipeline never stalls, so
-the cost of a decode is W cycles for the syndrome build, W per sweep, and the pipeline fill.
+the cost of a decode is W cycles for the syndrome build, one cycle per step run, and a pipeline fill
+of at most 12 cycles. A decode that fails at the sweep limit then counts its unsatisfied checks one
+block row per cycle, which adds at most mb + 8 cycles before its result.
 
 Soft decoder
 ------------
