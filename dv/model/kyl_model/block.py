@@ -1,0 +1,814 @@
+"""Transaction-level model of kyl_top."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .profile import HDR0_WIDTHS, HDR1_WIDTHS, Profile, decode_hard_word, unpack_fields
+
+NUM_JOBS = 128
+NUM_HARD = 6
+NUM_SLOTS = 64
+NUM_PROFILES = 4
+NUM_TABLES = 7
+MAX_REREADS = 15
+STEP_SOFT = 16
+MAX_ITER = 30
+BEAT_BYTES = 64
+RING_RECORD_BYTES = 64
+
+CLASS_HOST = 0
+
+STATUS_OK = 0
+STATUS_UNCORRECTABLE = 1
+STATUS_REJECTED = 2
+STATUS_READ_ERROR = 3
+STATUS_DMA_ERROR = 4
+STATUS_ABORTED = 5
+STATUS_NAMES = {0: "ok", 1: "uncorrectable", 2: "rejected", 3: "read error", 4: "DMA error",
+                5: "aborted"}
+
+DECODER_NONE = 0
+DECODER_HARD = 1
+DECODER_SOFT = 2
+
+TABLE_LLR = 4
+TABLE_RETRY = 5
+TABLE_SCHED = 6
+TABLE_WORDS = {0: 1024, 1: 1024, 2: 1024, 3: 1024, TABLE_LLR: 8, TABLE_RETRY: 16, TABLE_SCHED: 2}
+
+AXI_OKAY = 0
+AXI_SLVERR = 2
+AXI_DECERR = 3
+
+
+class Struct:
+    """A packed struct of kyl_pkg, first field most significant."""
+
+    def __init__(self, name, fields):
+        self.name = name
+        self.fields = fields
+        self.width = sum(width for _, width in fields)
+
+    def pack(self, values=None, **kwargs):
+        values = dict(values or {}, **kwargs)
+        word = 0
+        for name, width in self.fields:
+            value = int(values.get(name, 0))
+            if value < 0 or value >= 1 << width:
+                raise ValueError(f"{self.name}.{name} = {value} does not fit {width} bits")
+            word = (word << width) | value
+        return word
+
+    def unpack(self, word):
+        values = {}
+        shift = self.width
+        for name, width in self.fields:
+            shift -= width
+            values[name] = (word >> shift) & ((1 << width) - 1)
+        return values
+
+
+SUB = Struct("kyl_sub_t", [
+    ("job", 7), ("job_class", 2), ("tag", 16), ("profile", 2), ("llr_map", 3),
+    ("retry_list", 3), ("deadline", 32), ("buf_addr", 64), ("die", 8), ("page", 24),
+    ("start_step", 5), ("iter_budget", 5)])
+
+CPL = Struct("kyl_cpl_t", [
+    ("job", 7), ("tag", 16), ("status", 4), ("job_class", 2), ("decoder", 2),
+    ("final_step", 5), ("iterations", 5), ("syndrome_weight", 13), ("corr_0to1", 16),
+    ("corr_1to0", 16), ("miscorrections", 4), ("wait_cycles", 32), ("exec_cycles", 32)])
+
+SENSE_REQ = Struct("kyl_sense_req_t", [
+    ("job", 7), ("die", 8), ("page", 24), ("offset_idx", 8), ("sense_idx", 2),
+    ("transfer_only", 1), ("beats", 8), ("slot", 6), ("seq", 4), ("epoch", 8)])
+
+BEAT_TAG = Struct("kyl_beat_tag_t", [
+    ("read_fail", 1), ("epoch", 8), ("seq", 4), ("sense_idx", 2), ("slot", 6)])
+
+SCHED0 = Struct("kyl_sched_word0_t", [
+    ("reserved", 16), ("aging_shift", 4), ("reserved_b", 4), ("credit_window", 8),
+    ("soft_share", 8), ("weight3", 8), ("weight2", 8), ("weight1", 8), ("weight0", 8)])
+
+SCHED_WORD0_RESET = SCHED0.pack(aging_shift=4, credit_window=16, soft_share=64)
+SCHED_WORD1_RESET = (1 << 32) - 1
+
+
+def sched_word1(masks):
+    """Class masks of cores 0 to 7, core c in bits 4c+3:4c."""
+    word = 0
+    for core, mask in enumerate(masks):
+        word |= (mask & 0xF) << (4 * core)
+    return word
+
+
+def llr_map_word(one_sense, three_sense):
+    word = 0
+    for index, value in enumerate(list(one_sense) + list(three_sense)):
+        word |= (value & 0x1F) << (5 * index)
+    return word
+
+
+def retry_words(offsets):
+    """The two table words of one retry list."""
+    if len(offsets) > MAX_REREADS:
+        raise ValueError("a retry list holds at most 15 offsets")
+    padded = list(offsets) + [0] * (MAX_REREADS - len(offsets))
+    first = len(offsets)
+    for index in range(8):
+        first |= (padded[index] & 0xFF) << (4 + 8 * index)
+    second = 0
+    for index in range(7):
+        second |= (padded[8 + index] & 0xFF) << (8 * index)
+    return first, second
+
+
+def retry_list_of(first, second):
+    length = first & 0xF
+    offsets = [(first >> (4 + 8 * i)) & 0xFF for i in range(8)]
+    offsets += [(second >> (8 * i)) & 0xFF for i in range(7)]
+    return offsets[:length]
+
+
+# registers
+REG_ID = 0x000
+REG_CTRL = 0x004
+REG_EPOCH = 0x008
+REG_TIME = 0x00C
+REG_IRQ_STATUS = 0x010
+REG_IRQ_ENABLE = 0x014
+REG_IRQ_COAL_COUNT = 0x018
+REG_IRQ_COAL_TIMER = 0x01C
+REG_ERR_STATUS = 0x020
+REG_ERR_JOB = 0x024
+REG_RING_BASE_LO = 0x030
+REG_RING_BASE_HI = 0x034
+REG_RING_SIZE = 0x038
+REG_RING_HEAD = 0x03C
+REG_RING_TAIL = 0x040
+REG_RING_STATUS = 0x044
+REG_SLOT_QUOTA = 0x050
+REG_SLOT_STATUS = 0x054
+REG_TBL_ADDR = 0x060
+REG_TBL_DATA0 = 0x064
+REG_TBL_DATA1 = 0x068
+REG_TBL_DATA2 = 0x06C
+REG_COMMIT = 0x070
+REG_BANK_STATUS = 0x074
+REG_REFCOUNT = 0x078
+REG_CORE_ENABLE = 0x080
+REG_CORE_STATUS = 0x084
+REG_ABORT = 0x090
+
+COUNTERS = {
+    0x0A0: "completions", 0x0A4: "rejected", 0x0A8: "dup_id", 0x0AC: "tag_drops",
+    0x0B0: "read_errors", 0x0B4: "miscorrections", 0x0B8: "dma_errors",
+    0x0BC: "uncorrectable", 0x0C0: "hard_decodes", 0x0C4: "hard_fails", 0x0C8: "sense_reqs",
+}
+
+# address: name, access, reset value, mask of the implemented bits
+REGISTERS = {
+    REG_ID: ("ID", "RO", 0x4B594C01, 0xFFFFFFFF),
+    REG_CTRL: ("CTRL", "RW", 0, 0x1),
+    REG_EPOCH: ("EPOCH", "RW", 0, 0xFF),
+    REG_TIME: ("TIME", "RO", 0, 0xFFFFFFFF),
+    REG_IRQ_STATUS: ("IRQ_STATUS", "W1C", 0, 0x7),
+    REG_IRQ_ENABLE: ("IRQ_ENABLE", "RW", 0, 0x7),
+    REG_IRQ_COAL_COUNT: ("IRQ_COAL_COUNT", "RW", 1, 0xFF),
+    REG_IRQ_COAL_TIMER: ("IRQ_COAL_TIMER", "RW", 0, 0xFFFFFF),
+    REG_ERR_STATUS: ("ERR_STATUS", "W1C", 0, 0x3),
+    REG_ERR_JOB: ("ERR_JOB", "RO", 0, 0x7F),
+    REG_RING_BASE_LO: ("RING_BASE_LO", "RW", 0, 0xFFFFFFC0),
+    REG_RING_BASE_HI: ("RING_BASE_HI", "RW", 0, 0xFFFFFFFF),
+    REG_RING_SIZE: ("RING_SIZE", "RW", 0, 0x1FFFF),
+    REG_RING_HEAD: ("RING_HEAD", "RW", 0, 0x1FFFF),
+    REG_RING_TAIL: ("RING_TAIL", "RO", 0, 0x1FFFF),
+    REG_RING_STATUS: ("RING_STATUS", "RO", 0, 0xFFFF0001),
+    REG_SLOT_QUOTA: ("SLOT_QUOTA", "RW", 48, 0x7F),
+    REG_SLOT_STATUS: ("SLOT_STATUS", "RO", 64, 0x7F007F),
+    REG_TBL_ADDR: ("TBL_ADDR", "RW", 0, 0x713FF),
+    REG_TBL_DATA0: ("TBL_DATA0", "RW", 0, 0xFFFFFFFF),
+    REG_TBL_DATA1: ("TBL_DATA1", "RW", 0, 0xFFFFFFFF),
+    REG_TBL_DATA2: ("TBL_DATA2", "RW", 0, 0xFF),
+    REG_COMMIT: ("COMMIT", "WO", None, 0x7),
+    REG_BANK_STATUS: ("BANK_STATUS", "RO", 0, 0xF7F),
+    REG_REFCOUNT: ("REFCOUNT", "RO", 0, 0xFF),
+    REG_CORE_ENABLE: ("CORE_ENABLE", "RW", 0xFF, 0xFF),
+    REG_CORE_STATUS: ("CORE_STATUS", "RO", 0x00FF, 0xFFFF),
+    REG_ABORT: ("ABORT", "WO", None, 0x7F),
+}
+for _address, _name in COUNTERS.items():
+    REGISTERS[_address] = ("CNT_" + _name.upper(), "RC", 0, 0xFFFFFFFF)
+
+REGISTER_NAMES = {name: address for address, (name, *_rest) in REGISTERS.items()}
+
+
+def header_fields(hdr0, hdr1):
+    (_, meta_bytes, user_bytes, hard_words, soft_count, kb, nb, mb,
+     z_sel) = unpack_fields(hdr0, HDR0_WIDTHS)
+    values = unpack_fields(hdr1, HDR1_WIDTHS)
+    thresholds = list(reversed(values[1:9]))
+    sweep_limit, bf_weight, ms_offset = values[9:12]
+    return dict(meta_bytes=meta_bytes, user_bytes=user_bytes, hard_words=hard_words,
+                soft_count=soft_count, kb=kb, nb=nb, mb=mb, z_sel=z_sel, thresholds=thresholds,
+                sweep_limit=sweep_limit, bf_weight=bf_weight, ms_offset=ms_offset)
+
+
+def header_refusal(hdr0, hdr1):
+    """Reason a profile commit is refused, or None."""
+    h = header_fields(hdr0, hdr1)
+    if h["z_sel"] > 2:
+        return "Z select above 2"
+    z = 64 << h["z_sel"]
+    if h["mb"] == 0 or h["mb"] > 20:
+        return "mb out of range"
+    if h["nb"] == 0 or h["nb"] > 160:
+        return "nb out of range"
+    if h["nb"] * z > 38912:
+        return "N above 38,912"
+    if h["kb"] == 0 or h["kb"] >= h["nb"]:
+        return "kb out of range"
+    if h["soft_count"] == 0 or h["soft_count"] > 1024:
+        return "soft count out of range"
+    if h["hard_words"] == 0 or h["hard_words"] > 512:
+        return "hard words out of range"
+    if h["sweep_limit"] == 0 or h["sweep_limit"] > 16:
+        return "sweep limit out of range"
+    if 0 in h["thresholds"]:
+        return "zero threshold"
+    if (h["kb"] * z) // 8 < h["user_bytes"] + h["meta_bytes"] + 4:
+        return "information part too small"
+    return None
+
+
+def profile_from_words(words):
+    """The code a core decodes with, from the header and hard list of a profile bank."""
+    h = header_fields(words.get(0, 0), words.get(1, 0))
+    hard_list = [decode_hard_word(words.get(512 + i, 0)) for i in range(h["hard_words"])]
+    base = sorted({(row, col, shift) for col, pairs, _ in hard_list for row, shift in pairs})
+    return Profile(z=64 << h["z_sel"], mb=h["mb"], nb=h["nb"], kb=h["kb"],
+                   user_bytes=h["user_bytes"], meta_bytes=h["meta_bytes"], base=base,
+                   ms_offset=h["ms_offset"], bf_weight=h["bf_weight"],
+                   sweep_limit=h["sweep_limit"], thresholds=h["thresholds"], hard_list=hard_list)
+
+
+def beats_of(n):
+    return -(-n // 512)
+
+
+def data_beats(nbytes):
+    return -(-nbytes // BEAT_BYTES)
+
+
+def last_strobe(nbytes):
+    rest = nbytes % BEAT_BYTES
+    return (1 << BEAT_BYTES) - 1 if rest == 0 else (1 << rest) - 1
+
+
+def bits_to_beats(bits, beats):
+    padded = np.zeros(beats * 512, dtype=np.uint8)
+    padded[:len(bits)] = bits
+    raw = np.packbits(padded, bitorder="little").tobytes()
+    return [int.from_bytes(raw[64 * k:64 * (k + 1)], "little") for k in range(beats)]
+
+
+def burst_violations(awid, address, length, size, burst, cache, prot):
+    """Rules of the interface document that one AW transfer breaks, as text."""
+    broken = []
+    beats = length + 1
+    if size != 6 or burst != 1 or cache != 0b0011 or prot != 0:
+        broken.append(f"size {size} burst {burst} cache {cache:#06b} prot {prot:#05b}, "
+                      f"expected 6, INCR, 0011, 000")
+    if address & 0x3F:
+        broken.append("address not 64-byte aligned")
+    if awid not in (0, 1):
+        broken.append(f"id {awid}")
+    if awid == 0 and beats > 16:
+        broken.append(f"{beats} beats")
+    if awid == 1 and beats != 1:
+        broken.append(f"ring write of {beats} beats")
+    if (address & 0xFFF) + BEAT_BYTES * beats > 0x1000:
+        broken.append(f"{beats} beats cross a 4 KB boundary")
+    return broken
+
+
+def ring_record(cpl_word, phase):
+    """The 64 bytes of one ring entry."""
+    body = bytearray(cpl_word.to_bytes(20, "little")) + bytearray(44)
+    body[63] = 0x80 if phase else 0
+    return bytes(body)
+
+
+class Value:
+    """An expected field: one value, a set of values, or anything (None)."""
+
+    def __init__(self, exact=None, choices=None, reason=""):
+        self.exact = exact
+        self.choices = choices
+        self.reason = reason
+
+    def accepts(self, seen):
+        if self.choices is not None:
+            return seen in self.choices
+        if self.exact is None:
+            return True
+        return seen == self.exact
+
+    def __repr__(self):
+        if self.choices is not None:
+            return "one of " + ", ".join(str(c) for c in sorted(self.choices))
+        return "any" if self.exact is None else str(self.exact)
+
+
+@dataclass
+class Binding:
+    profile_bank: int
+    profile_gen: int
+    llr_bank: int
+    retry_bank: int
+
+
+@dataclass
+class StepRecord:
+    step: int
+    offset_idx: int
+    request: dict = None
+    request_cycle: int = None
+    read_in_cycle: int = None
+    read_error: bool = False
+    decode: object = None
+    check: object = None
+    beats: list = None
+    first_aw_cycle: int = None
+    last_b_cycle: int = None
+    writes_seen: dict = field(default_factory=dict)
+    dma_error: bool = False
+
+
+class Table:
+    def __init__(self, table_id):
+        self.table_id = table_id
+        self.words = [dict(), dict()]
+        self.current = 0
+        self.generation = [0, 0]
+        self.valid = [False, False]
+        self.refcount = [0, 0]
+        self.serial = [0, 0]
+        if table_id == TABLE_SCHED:
+            for bank in (0, 1):
+                self.words[bank] = {0: SCHED_WORD0_RESET, 1: SCHED_WORD1_RESET}
+
+
+class Job:
+    def __init__(self, sub, binding, profile, retry, admit_cycle):
+        self.sub = sub
+        self.id = sub["job"]
+        self.binding = binding
+        self.profile = profile
+        self.offsets = retry
+        self.admit_cycle = admit_cycle
+        self.step = sub["start_step"]
+        self.steps = []
+        self.last_decode = None
+        self.miscorrections = 0
+        self.expected = None
+        self.abort_requested = False
+        self.slot = None
+        self.done = False
+
+    @property
+    def host(self):
+        return self.sub["job_class"] == CLASS_HOST
+
+    @property
+    def buf_addr(self):
+        return self.sub["buf_addr"]
+
+
+class BlockModel:
+    def __init__(self, codec, soft_cores=0):
+        if soft_cores:
+            raise NotImplementedError("the soft steps of the ladder are not modelled")
+        self.codec = codec
+        self.soft_cores = soft_cores
+        self.reset()
+
+    # reset
+    def reset(self):
+        self.regs = {address: spec[2] for address, spec in REGISTERS.items()
+                     if spec[2] is not None}
+        self.tables = [Table(t) for t in range(NUM_TABLES)]
+        self.jobs = {}
+        self.counters = {name: [0, 0] for name in COUNTERS.values()}
+        self.irq_cpl_count = 0
+        self.ring_tail = 0
+        self.ring_issue = 0
+        self.ring_stopped = False
+        self.ring_entry = 0
+        self.profile_cache = {}
+
+    def count(self, name, low=1, high=None):
+        low_high = self.counters[name]
+        low_high[0] = min(low_high[0] + low, 0xFFFFFFFF)
+        low_high[1] = min(low_high[1] + (low if high is None else high), 0xFFFFFFFF)
+
+    # tables
+    def bank_profile(self, table_id, bank):
+        table = self.tables[table_id]
+        key = (table_id, bank, table.serial[bank])
+        if key not in self.profile_cache:
+            self.profile_cache[key] = profile_from_words(table.words[bank])
+        return self.profile_cache[key]
+
+    def retry_list(self, bank, index):
+        words = self.tables[TABLE_RETRY].words[bank]
+        return retry_list_of(words.get(2 * index, 0), words.get(2 * index + 1, 0))
+
+    def table_write_refusal(self):
+        address = self.regs[REG_TBL_ADDR]
+        table_id = (address >> 16) & 7
+        bank = (address >> 12) & 1
+        index = address & 0x3FF
+        if table_id not in TABLE_WORDS or index >= TABLE_WORDS[table_id]:
+            return "index outside the table"
+        table = self.tables[table_id]
+        if table.current == bank:
+            return "bank is current"
+        if self.refcount_of(table_id, bank) != 0:
+            return "reference count not zero"
+        return None
+
+    def refcount_of(self, table_id, bank):
+        if table_id >= NUM_TABLES:
+            return 0
+        return self.tables[table_id].refcount[bank]
+
+    def store_table_word(self):
+        address = self.regs[REG_TBL_ADDR]
+        table_id = (address >> 16) & 7
+        bank = (address >> 12) & 1
+        index = address & 0x3FF
+        word = (self.regs[REG_TBL_DATA0] | (self.regs[REG_TBL_DATA1] << 32) |
+                ((self.regs[REG_TBL_DATA2] & 0xFF) << 64))
+        table = self.tables[table_id]
+        table.words[bank][index] = word
+        table.serial[bank] += 1
+        if table_id < NUM_PROFILES:
+            table.valid[bank] = False
+        self.regs[REG_TBL_ADDR] = (address & ~0x3FF) | ((index + 1) & 0x3FF)
+
+    def commit_refusal(self, table_id):
+        if table_id not in TABLE_WORDS:
+            return "no such table"
+        if table_id < NUM_PROFILES:
+            table = self.tables[table_id]
+            other = 1 - table.current
+            return header_refusal(table.words[other].get(0, 0), table.words[other].get(1, 0))
+        return None
+
+    def commit(self, table_id):
+        table = self.tables[table_id]
+        other = 1 - table.current
+        table.current = other
+        if table_id < NUM_PROFILES:
+            table.generation[other] = (table.generation[other] + 1) & 0xFF
+            table.valid[other] = True
+
+    def bank_status(self):
+        value = 0
+        for t, table in enumerate(self.tables):
+            value |= table.current << t
+        for p in range(NUM_PROFILES):
+            table = self.tables[p]
+            value |= int(table.valid[table.current]) << (8 + p)
+        return value
+
+    # registers
+    def write_refusal(self, address, data, live_ids=None):
+        """Reason an APB write is refused, or None. live_ids overrides the set of live jobs."""
+        data &= 0xFFFFFFFF
+        if address not in REGISTERS:
+            return "undefined address"
+        _, access, _, _ = REGISTERS[address]
+        if access in ("RO", "RC"):
+            return "read-only register"
+        ring_on = self.regs[REG_CTRL] & 1
+        if address in (REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE) and ring_on:
+            return "ring registers are locked while the ring is enabled"
+        if address == REG_RING_SIZE:
+            size = data & 0x1FFFF
+            if size < 2 or size > 65536 or size & (size - 1):
+                return "ring size not a power of two from 2 to 65,536"
+        if address == REG_SLOT_QUOTA and not 3 <= data <= 64:
+            return "quota outside 3 to 64"
+        if address == REG_CORE_ENABLE and data & 0x3F == 0:
+            return "no hard core left enabled"
+        if address == REG_ABORT:
+            live = self.jobs if live_ids is None else live_ids
+            if (data & 0x7F) not in live:
+                return "job not live"
+        if address == REG_TBL_DATA2:
+            return self.table_write_refusal()
+        if address == REG_COMMIT:
+            return self.commit_refusal(data & 7)
+        return None
+
+    def apply_write(self, address, data):
+        data &= 0xFFFFFFFF
+        _, access, _, mask = REGISTERS[address]
+        if address == REG_ABORT:
+            if (data & 0x7F) in self.jobs:
+                self.abort(self.jobs[data & 0x7F])
+            return
+        if address == REG_TBL_DATA2:
+            self.regs[REG_TBL_DATA2] = data & mask
+            self.store_table_word()
+            return
+        if address == REG_COMMIT:
+            self.commit(data & 7)
+            return
+        if access == "W1C":
+            self.regs[address] &= ~data & mask
+            if address == REG_IRQ_STATUS and data & 1:
+                self.irq_cpl_count = 0
+            return
+        if address == REG_CTRL and (self.regs[REG_CTRL] & 1) and not (data & 1):
+            self.ring_stopped = False
+        if address == REG_CTRL and not (self.regs[REG_CTRL] & 1) and data & 1:
+            self.ring_issue = self.ring_tail
+        self.regs[address] = data & mask
+
+    def reg_write(self, address, data, live_ids=None):
+        """Apply an APB write unless it is refused; returns the refusal reason or None."""
+        reason = self.write_refusal(address, data, live_ids)
+        if reason is None:
+            self.apply_write(address, data)
+        return reason
+
+    def reg_read(self, address):
+        """Expected value (a Value) and refusal reason of an APB read at a quiet moment."""
+        if address not in REGISTERS:
+            return Value(), "undefined address"
+        name, access, _, mask = REGISTERS[address]
+        if access == "WO":
+            return Value(0), None
+        if access == "RC":
+            low, high = self.counters[COUNTERS[address]]
+            self.counters[COUNTERS[address]] = [0, 0]
+            if low == high:
+                return Value(low), None
+            return Value(choices=set(range(low, high + 1))), None
+        if address == REG_TIME:
+            return Value(), None
+        if address == REG_BANK_STATUS:
+            return Value(self.bank_status()), None
+        if address == REG_REFCOUNT:
+            tbl = self.regs[REG_TBL_ADDR]
+            return Value(self.refcount_of((tbl >> 16) & 7, (tbl >> 12) & 1)), None
+        if address == REG_SLOT_STATUS:
+            held = sum(1 for job in self.jobs.values() if job.slot is not None)
+            background = sum(1 for job in self.jobs.values()
+                             if job.slot is not None and not job.host)
+            return Value((NUM_SLOTS - held) | (background << 16)), None
+        if address == REG_RING_TAIL:
+            return Value(self.ring_tail & 0x1FFFF), None
+        if address == REG_RING_STATUS:
+            return Value(int(self.ring_stopped) | (self.ring_entry << 16)), None
+        if address == REG_CORE_STATUS:
+            return Value(self.regs[REG_CORE_ENABLE] & 0xFF), None
+        return Value(self.regs[address] & mask), None
+
+    def irq_level(self):
+        return bool(self.regs[REG_IRQ_STATUS] & self.regs[REG_IRQ_ENABLE])
+
+    def set_error(self, bit):
+        self.regs[REG_ERR_STATUS] |= bit
+        self.regs[REG_IRQ_STATUS] |= 2
+
+    def note_completion_entered(self):
+        self.count("completions")
+        self.irq_cpl_count += 1
+        threshold = self.regs[REG_IRQ_COAL_COUNT] or 1
+        if self.irq_cpl_count >= threshold:
+            self.regs[REG_IRQ_STATUS] |= 1
+
+    # admission
+    def submit(self, sub, cycle=0, live_ids=None):
+        """Admit one submission. Returns ('dup', None), ('rejected', job) or ('admitted', job)."""
+        job_id = sub["job"]
+        live = self.jobs if live_ids is None else live_ids
+        if job_id in live:
+            self.count("dup_id")
+            self.regs[REG_ERR_JOB] = job_id
+            self.set_error(1)
+            return "dup", None
+
+        profile_table = self.tables[sub["profile"]]
+        retry_bank = self.tables[TABLE_RETRY].current
+        binding = Binding(profile_table.current, profile_table.generation[profile_table.current],
+                          self.tables[TABLE_LLR].current, retry_bank)
+        offsets = self.retry_list(retry_bank, sub["retry_list"])
+        reason = None
+        if not profile_table.valid[profile_table.current]:
+            reason = "profile bank not valid"
+        elif sub["iter_budget"] == 0 or sub["iter_budget"] > MAX_ITER:
+            reason = "iteration budget"
+        elif sub["buf_addr"] & 0x3F:
+            reason = "buffer not aligned"
+        elif sub["start_step"] > STEP_SOFT or (
+                1 <= sub["start_step"] <= MAX_REREADS and sub["start_step"] > len(offsets)):
+            reason = "start step"
+        profile = None if reason else self.bank_profile(sub["profile"], binding.profile_bank)
+        job = Job(sub, binding, profile, offsets, cycle)
+        job.reject_reason = reason
+        self.jobs[job_id] = job
+        if reason:
+            self.count("rejected")
+            self.finish(job, STATUS_REJECTED)
+            return "rejected", job
+
+        profile_table.refcount[binding.profile_bank] += 1
+        self.tables[TABLE_LLR].refcount[binding.llr_bank] += 1
+        self.tables[TABLE_RETRY].refcount[binding.retry_bank] += 1
+        if job.step == STEP_SOFT:
+            self.finish(job, STATUS_UNCORRECTABLE)
+        return "admitted", job
+
+    # ladder
+    def expected_request(self, job):
+        """Fields of the next sense request of a job, slot and sequence left out."""
+        step = job.step
+        return dict(job=job.id, die=job.sub["die"], page=job.sub["page"],
+                    offset_idx=0 if step == 0 else job.offsets[step - 1], sense_idx=0,
+                    transfer_only=int(step == 0), beats=beats_of(job.profile.n),
+                    epoch=self.regs[REG_EPOCH])
+
+    def request_issued(self, job, request, cycle):
+        record = StepRecord(job.step, request["offset_idx"], request, cycle)
+        job.steps.append(record)
+        if job.slot is None:
+            job.slot = request["slot"]
+        self.count("sense_reqs")
+        return record
+
+    def read_done(self, job, y=None, read_error=False, cycle=None):
+        """The packet of the job's current step has ended; returns the step record."""
+        record = job.steps[-1]
+        record.read_in_cycle = cycle
+        if read_error:
+            record.read_error = True
+            self.count("read_errors")
+            self.finish(job, STATUS_READ_ERROR, failed_step=record.step)
+            return record
+        if job.abort_requested:
+            self.finish(job, STATUS_ABORTED, failed_step=record.step)
+            return record
+
+        self.count("hard_decodes")
+        result = self.codec.decode(job.profile, y)
+        record.decode = result
+        job.last_decode = (DECODER_HARD, record.step, result.sweeps, result.syndrome_weight)
+        if result.success:
+            check = self.codec.check(job.profile, result.x, y)
+            record.check = check
+            record.beats = self.output_beats(job, check.data)
+            if check.crc_ok:
+                self.finish(job, STATUS_OK, check=check)
+                return record
+            job.miscorrections = min(job.miscorrections + 1, 15)
+            self.count("miscorrections")
+        else:
+            self.count("hard_fails")
+
+        if job.step < len(job.offsets):
+            job.step += 1
+        else:
+            self.finish(job, STATUS_UNCORRECTABLE)
+        return record
+
+    def output_beats(self, job, data):
+        beats = {}
+        nbytes = len(data)
+        for k in range(data_beats(nbytes)):
+            chunk = data[BEAT_BYTES * k:BEAT_BYTES * (k + 1)]
+            strobe = last_strobe(nbytes) if k == data_beats(nbytes) - 1 else (1 << 64) - 1
+            beats[job.buf_addr + BEAT_BYTES * k] = (int.from_bytes(chunk.ljust(64, b"\0"),
+                                                                   "little"), strobe)
+        return beats
+
+    def dma_error(self, job):
+        """A data write of the job's last decoded step had an error response."""
+        record = next(r for r in reversed(job.steps) if r.beats is not None)
+        self.count("dma_errors")
+        if record.dma_error:
+            return
+        record.dma_error = True
+        if record is not job.steps[-1]:
+            raise AssertionError(f"job {job.id}: DMA error after the job went on to another read")
+        job.step = record.step
+        self.finish(job, STATUS_DMA_ERROR)
+
+    def abort(self, job):
+        """ABORT of a live job. A read still outstanding ends the job when its packet ends; a job
+        whose read is in completes aborted, or with the status its running decode decides."""
+        job.abort_requested = True
+        if job.steps and job.steps[-1].read_in_cycle is None:
+            return
+        if job.done:
+            decided = job.expected["status"].exact
+            if decided in (STATUS_OK, STATUS_UNCORRECTABLE):
+                job.expected["status"] = Value(choices={decided, STATUS_ABORTED},
+                                               reason="abort raced the decode")
+            return
+        self.finish(job, STATUS_ABORTED)
+        job.expected["final_step"] = Value(choices={job.step, job.steps[-1].step},
+                                           reason="aborted between steps")
+
+    def finish(self, job, status, check=None, failed_step=None):
+        """Decide the completion record of a job."""
+        sub = job.sub
+        expected = dict(job=Value(job.id), tag=Value(sub["tag"]), job_class=Value(sub["job_class"]),
+                        status=Value(status), miscorrections=Value(job.miscorrections))
+        if job.last_decode:
+            decoder, step, iterations, weight = job.last_decode
+        else:
+            decoder, step, iterations, weight = DECODER_NONE, None, 0, 0
+        expected["decoder"] = Value(decoder)
+        expected["iterations"] = Value(iterations)
+        expected["syndrome_weight"] = Value(weight)
+
+        if status == STATUS_REJECTED:
+            expected["final_step"] = Value(choices={0, sub["start_step"] & 0x1F},
+                                           reason="no step ran")
+        elif status == STATUS_READ_ERROR:
+            expected["final_step"] = Value(failed_step)
+        elif status == STATUS_ABORTED:
+            choices = {failed_step if failed_step is not None else job.step}
+            if step is not None:
+                choices.add(step)
+            expected["final_step"] = Value(choices=choices, reason="aborted before a decode")
+        elif step is None:
+            expected["final_step"] = Value(job.step)
+        else:
+            expected["final_step"] = Value(step)
+
+        if status == STATUS_OK:
+            expected["corr_0to1"] = Value(check.corr_0to1)
+            expected["corr_1to0"] = Value(check.corr_1to0)
+        else:
+            expected["corr_0to1"] = Value(reason="set only for status ok")
+            expected["corr_1to0"] = Value(reason="set only for status ok")
+        expected["wait_cycles"] = Value()
+        expected["exec_cycles"] = Value()
+        job.expected = expected
+        job.done = True
+
+    def entered_queue(self, job):
+        """The completion of a job left the table: release its id and bank references."""
+        if job.binding is not None and getattr(job, "reject_reason", None) is None:
+            self.tables[job.sub["profile"]].refcount[job.binding.profile_bank] -= 1
+            self.tables[TABLE_LLR].refcount[job.binding.llr_bank] -= 1
+            self.tables[TABLE_RETRY].refcount[job.binding.retry_bank] -= 1
+        if job.expected["status"].exact == STATUS_UNCORRECTABLE:
+            self.count("uncorrectable")
+        elif job.expected["status"].choices and STATUS_UNCORRECTABLE in job.expected["status"].choices:
+            self.count("uncorrectable", 0, 1)
+        self.note_completion_entered()
+        self.jobs.pop(job.id, None)
+
+    def compare(self, job, record):
+        """Field names of a completion record that the model does not accept."""
+        wrong = []
+        for name, _ in CPL.fields:
+            if not job.expected[name].accepts(record[name]):
+                wrong.append(name)
+        return wrong
+
+    # ring
+    def ring_address(self, index=None):
+        """Entry address of a ring write; writes may run ahead of the tail, one entry each."""
+        index = self.ring_issue if index is None else index
+        base = (self.regs[REG_RING_BASE_HI] << 32) | self.regs[REG_RING_BASE_LO]
+        size = self.regs[REG_RING_SIZE]
+        return base + RING_RECORD_BYTES * (index % size)
+
+    def ring_phase(self, index=None):
+        index = self.ring_issue if index is None else index
+        size = self.regs[REG_RING_SIZE]
+        return 1 - ((index // size) & 1)
+
+    def ring_issued(self):
+        self.ring_issue = (self.ring_issue + 1) & 0x1FFFF
+
+    def ring_written(self, ok):
+        size = self.regs[REG_RING_SIZE]
+        if ok:
+            self.ring_tail = (self.ring_tail + 1) & 0x1FFFF
+        else:
+            self.ring_stopped = True
+            self.ring_entry = self.ring_tail % size
+            self.set_error(2)
+
+    def ring_full(self):
+        size = self.regs[REG_RING_SIZE]
+        return (self.ring_tail - self.regs[REG_RING_HEAD]) & 0x1FFFF == size
