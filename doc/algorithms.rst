@@ -145,7 +145,8 @@ Iteration t visits the layers in soft-list order. For each circulant (j, k) of l
 #. Q = sat7(P[j·Z + ((c + k) mod Z)] − R_old), where R_old is the message of this edge from
    iteration t − 1, or 0 in the first iteration. Lane c belongs to check i·Z + c.
 #. The min-finder takes |Q| saturated to 63, keeps the two smallest magnitudes, the position of the
-   smallest (the first in list order on a tie) and the sign product.
+   smallest (the first in list order on a tie) and the sign product. Both minima start at 63, so a
+   layer of one circulant has m2 = 63.
 
 When the layer's last circulant has been read, each edge gets R_new = sign · max(m − ms_offset, 0),
 where m is m2 for the edge at the position of m1 and m1 otherwise, and its sign is the product of the
