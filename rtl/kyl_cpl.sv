@@ -236,7 +236,7 @@ module kyl_cpl
   assert property (@(posedge clk) disable iff (!rst_n)
     (stale == '0) && !offer_dead |-> (issue - ring_tail) == ring_idx_t'(pending))
   else $error("kyl_cpl: issue pointer out of step with the tail");
-  assert property (@(posedge clk) disable iff (!rst_n) ring_stopped |-> ring_en)
+  assert property (@(posedge clk) disable iff (!rst_n) !ring_en |=> !ring_stopped)
   else $error("kyl_cpl: ring stopped while disabled");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
