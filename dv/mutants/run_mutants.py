@@ -76,8 +76,9 @@ def run_test(row, tree, timeout):
     suite_dir = tree / "build" / "test" / suite
     status_file = suite_dir / "exit_status"
     status = status_file.read_text().strip() if status_file.exists() else ""
+    # a wall-clock time-out says nothing about the fault; only the cycle watchdog kills
     if status == "124":
-        return "killed"
+        return "timeout"
     if not (suite_dir / "results.xml").exists():
         return "invalid"
     return "killed"
@@ -88,7 +89,7 @@ def main():
     parser.add_argument("--table", type=Path, required=True)
     parser.add_argument("--joined", type=Path, required=True, help="units whose mutants run, one a line")
     parser.add_argument("--build", type=Path, required=True)
-    parser.add_argument("--timeout", type=int, default=600, help="seconds before the watchdog kills a run")
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds before a run is stopped as a time-out")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids")
     args = parser.parse_args()
 
