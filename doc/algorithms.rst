@@ -126,11 +126,13 @@ Reference form
 Timing
 ~~~~~~
 
-The core builds the syndrome from the loaded codeword in one pass over the hard list, one word per
-cycle, before step 0, then runs the steps at one word per cycle. The flip pipeline never stalls, so
-the cost of a decode is W cycles for the syndrome build, one cycle per step run, and a pipeline fill
-of at most 12 cycles. A decode that fails at the sweep limit then counts its unsatisfied checks one
-block row per cycle, which adds at most mb + 8 cycles before its result.
+The core builds the syndrome of a codeword into a second syndrome set while the codeword loads, one
+hard-list word per cycle, and copies it into the decode's set when the decode starts. The decode then
+runs the steps at one word per cycle. The flip pipeline never stalls, so once the build has ended a
+decode costs one cycle per step run and a pipeline fill of at most 9 cycles. On an idle core a
+decode starts max(1, W + 7 − beats) cycles after the last beat of a load whose cache is present. A
+decode that fails at the sweep limit then counts its unsatisfied checks one block row per cycle,
+which adds at most mb + 8 cycles before its result.
 
 Soft decoder
 ------------

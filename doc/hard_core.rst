@@ -4,8 +4,8 @@ Kyllini-LDPC hard core
 The hard core ``kyl_hard_core`` decodes one codeword at a time by weighted bit flipping, one
 hard-list word per cycle, exactly as Kyllini-LDPC algorithms defines it in its section Hard
 decoder. It has two codeword buffers, each with its own schedule cache. While one buffer decodes,
-the other streams out its finished codeword and then takes the next load. The ports are those of
-Kyllini-LDPC units, section Hard pool.
+the other streams out its finished codeword, takes the next load and has its syndrome built, so the
+next decode starts at step 0. The ports are those of Kyllini-LDPC units, section Hard pool.
 
 Structure
 ---------
@@ -24,7 +24,8 @@ Structure
    * - ``kyl_hard_engine``
      - decode sequence and the flip pipeline
    * - ``kyl_hard_syndrome``
-     - syndrome flops, row reads, landing of flips, zero flag
+     - syndrome of the decode (row reads, landing of flips, zero flag) and of the spare buffer
+       (build from the read bits)
    * - ``kyl_hard_rotate``
      - 256-lane barrel rotator
 
@@ -51,7 +52,7 @@ Memories
      - 2
    * - Syndrome
      - flops, 20 rows of 256 bits
-     - 1
+     - 2
 
 Codeword bit 512·w + i is bit i of word w, as in the sense buffer. A load writes the read bits and
 the decisions of a word together, so the decisions start equal to the read bits. The decisions are
@@ -66,8 +67,9 @@ Buffers
 Each buffer is free, loading, loaded, decoding, done, or streaming its output. A load starts in the
 lowest free buffer with its first beat, and the core accepts every beat of it at full rate.
 ``core_free`` is high while a buffer is free and no load is under way, and ``idle`` while both
-buffers are free. Loaded buffers are decoded in the order their loads ended, except that a buffer
-whose cache is still filling lets the other go first. A finished buffer streams its decisions or
+buffers are free. A buffer is built once its cache is complete, while its load goes on or after it.
+When both buffers can be built, the one whose load ended first goes first. A buffer is decoded once
+it is built and its load has ended. A finished buffer streams its decisions or
 offers its result while the other buffer decodes, and becomes free with its last output beat or
 when the result is taken. When both buffers have finished, the one that finished first goes first.
 
@@ -83,12 +85,48 @@ complete cache. A commit of the cache's profile and bank clears the tag's valid 
 load with that tag fills again. A decode or fill already under way goes on, because the bank it
 reads cannot be rewritten while its job holds a reference.
 
+Syndrome build
+--------------
+
+The core has one build unit and two syndrome sets. The build unit walks the hard list of a buffer
+that is loading or loaded, once its cache is complete, and adds H·y into the spare set, one
+hard-list word per cycle. The spare set is cleared when a build starts and is held once the build
+has ended. A decode starts by copying the spare set into the decode set in one cycle, which frees
+the build unit for the other buffer. A build starts only after the previous one has been copied, so
+one spare set serves both buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - B0
+     - hard-list read
+   * - B1
+     - word address and lane group of the column
+   * - B2
+     - read-bit read, or a wait while the column's word is not loaded yet
+   * - B3
+     - lanes of the column taken from the read bits, copied to period Z
+   * - B4
+     - one rotator per circulant of the word turns the lanes into row order, and each is added into
+       its row
+
+While the buffer is loading, a word waits in B2 until the load has written the word that holds its
+column. The word read behind it is dropped and read again, so the build loses one cycle more than
+the wait. A list that names a column past the load waits for the end of the load and adds zeros, so
+the build never hangs. The rows of a column are distinct in a valid list, so the circulants that
+land on one row in the same cycle are combined by OR.
+
+A load delivers 2, 4 or 8 columns per cycle, and the build takes one hard-list word per cycle, so
+the build falls behind the load after its first few words and ends after it. Waits therefore occur
+only when the load pauses or the list is out of order.
+
 Decode pipeline
 ---------------
 
-A decode first builds the syndrome in one pass over the hard list, then runs the sweeps. Both
-passes use the same pipeline. In the build pass the flips of a column are its read bits, so the
-pass computes H·y. One word enters the pipeline every cycle, and nothing stalls inside a pass.
+A decode runs the sweeps from the built syndrome. One word enters the pipeline every cycle, and
+nothing stalls inside a decode.
 
 .. list-table::
    :header-rows: 1
@@ -125,12 +163,9 @@ Flip delay
 Flips decided by the word of step g are written into the syndrome flops at the end of the S7 cycle
 of step g. Step g + 6 reads the flops in its S2 cycle, which is the next cycle, so it sees them, and
 step g + 5 reads them one cycle too early, so it does not. This gives D = 6 exactly. S6 holds one
-cycle only to make the delay 6. The pipeline never stalls inside a pass, so steps and cycles stay in
-step. Because every row of a column has its own rotator, a column of any weight, up to 20
+cycle only to make the delay 6. The pipeline never stalls inside a decode, so steps and cycles stay
+in step. Because every row of a column has its own rotator, a column of any weight, up to 20
 circulants over five words, lands in that one cycle.
-
-The build pass ends with five empty cycles, so that the last build column has landed when step 0
-reads the syndrome. Build columns are never counted as pending flips.
 
 A decision needs the column's decisions as they stand. A column's decision is written in S5, and
 the codeword read of S2 sees only writes of four or more steps before. When the same column comes
@@ -155,38 +190,51 @@ zeros.
 Cycle counts
 ------------
 
-Let W be the hard-list words and L the sweep limit. Cycle 0 is the cycle in which a decode starts.
-The next decode can start in the cycle in which this one reports done.
+Let W be the hard-list words and L the sweep limit. A build starts in the first cycle in which the
+build unit is free and a buffer that is loading or loaded has a complete cache. With a cache hit
+that is the cycle after the first beat. Cycle 0 of the build is the cycle in which it starts.
 
 .. list-table::
    :header-rows: 1
 
-   * - Event
+   * - Build event
      - Cycle
-   * - build words issued
-     - 1 to W
+   * - word t issued, without waits
+     - 1 + t
+   * - last word added
+     - W + 4
+   * - built
+     - W + 5
+
+A decode starts in the first cycle in which its buffer is built, its load has ended and the engine
+is free. Cycle 0 of the decode is the cycle in which it starts. The next decode can start in the
+cycle in which this one reports done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decode event
+     - Cycle
    * - step t issued
-     - W + 6 + t
+     - 1 + t
    * - done after a stop before step h
-     - W + 11 + h
+     - 6 + h
    * - done at the sweep limit, success
-     - W + 14 + L·W
+     - 9 + L·W
    * - done at the sweep limit, failure
-     - W + 37 + L·W
+     - 32 + L·W
 
-A codeword read without error is done in W + 11 cycles. On the production profile (W = 152) a
-decode costs 5 cycles more than the cost W + steps + D used in Kyllini-LDPC model results, section
-Hard decoder cost. That puts the mean at a sweep limit of 12 at about 595 cycles, under the 612
-cycles that six cores need.
+A codeword read without error is done 6 cycles after its decode starts. When the build has ended
+before the previous decode reports done, a decode costs the steps it runs plus 6 cycles, W fewer
+than the cost W + steps + D used in Kyllini-LDPC model results, section Hard decoder cost. On the
+production profile at a sweep limit of 12 that puts the mean at about 422 cycles, well under the
+612 cycles that six cores need.
 
-Building the syndrome during the load
--------------------------------------
-
-Each buffer has its own cache, with its own read port, and its own read-bit memory, and a load
-writes the columns in hard-list order. A build engine for the spare buffer can therefore read its
-cache and read bits while the other buffer decodes. It needs a second ``kyl_hard_syndrome`` for the
-spare buffer, selected by buffer at the start of a decode, and would take W cycles off every decode.
-That engine is not built.
+On an idle core the decode waits for the build. On the production profile (W = 152, 76 beats) a
+cache hit starts the build one cycle after the first beat, so the decode starts 83 cycles after the
+last beat. The engine also idles when the other buffer's decode is shorter than the output stream,
+the next load and the tail of its build together, about 240 cycles on the production profile when
+the output and the load run at full rate.
 
 Synthesis
 ---------
@@ -202,12 +250,13 @@ slow corner with a 2,500 ps clock.
      - Register-file macros
      - Area
      - Worst slack
-   * - 124,530
-     - 14,980
+   * - 164,550
+     - 20,683
      - 48
-     - 29,849 um²
-     - 359 ps
+     - 35,624 um²
+     - 371 ps
 
-The twenty landing rotators, 40,960 two-input selections, are the largest block of logic. The
-worst path runs from the latched header through the column address and its range check into the
-read enable of the decision memories.
+The twenty landing rotators, 40,960 two-input selections, are the largest block of logic. The build
+adds about 40,000 cells and 5,800 um², most of it in the spare rows, their landing selects and the
+copy into the decode rows. The worst path runs from the latched header through the column address
+and its range check into the read enable of the decision memories.

@@ -111,6 +111,21 @@ module kyl_hard_core
   beat_t          [     BUFFERS-1:0]                cw_x_data;
   beat_t          [     BUFFERS-1:0]                cw_y_data;
 
+  // syndrome build
+  logic           [     BUFFERS-1:0]                build_candidate;
+  logic                                             build_pick;
+  logic                                             build_start;
+  logic                                             build_buf;
+  logic                                             build_busy;
+  logic                                             build_running;
+  logic                                             build_held;
+  logic                                             build_loading;
+  logic           [     BEATS_W-1:0]                build_available;
+  logic                                             build_cache_read;
+  logic           [CACHE_ADDR_W-1:0]                build_cache_address;
+  logic                                             build_y_read;
+  logic           [   CW_ADDR_W-1:0]                build_y_read_address;
+
   // engine
   logic                                             active;
   logic                                             start;
@@ -128,6 +143,18 @@ module kyl_hard_core
   logic           [   CW_ADDR_W-1:0]                engine_x_write_address;
   beat_t                                            engine_x_write_data;
   logic                                             older_done;
+
+  // syndrome
+  logic                                             syndrome_load;
+  logic           [       PAIRS-1:0]                syndrome_read_valid;
+  logic           [       PAIRS-1:0][    ROW_W-1:0] syndrome_read_row;
+  logic           [       PAIRS-1:0][    LANES-1:0] syndrome_read_data;
+  logic                                             syndrome_zero;
+  logic           [       LANES-1:0]                land_flips;
+  logic           [        ROWS-1:0]                land_rows;
+  logic           [        ROWS-1:0][  SHIFT_W-1:0] land_shift;
+  logic           [       ROW_W-1:0]                count_row;
+  logic           [       LANES-1:0]                count_data;
 
   // unload and result
   logic                                             unload_active;
@@ -151,7 +178,7 @@ module kyl_hard_core
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_flags
     assign buf_free[b]  = (buf_state[b] == BUF_FREE);
-    assign buf_ready[b] = (buf_state[b] == BUF_READY) && cache_complete[b];
+    assign buf_ready[b] = (buf_state[b] == BUF_READY) && build_held && (build_buf == 1'(b));
     assign buf_fail[b]  = (buf_state[b] == BUF_DONE) && !buf_success[b];
     assign buf_pass[b]  = (buf_state[b] == BUF_DONE) && buf_success[b];
   end
@@ -259,10 +286,17 @@ module kyl_hard_core
   assign fill_req.host      = 1'b0;
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_cache
+    logic                    building_here;
+    logic                    decoding_here;
+    logic [CACHE_ADDR_W-1:0] read_address;
+
+    assign building_here       = build_running && (build_buf == 1'(b));
+    assign decoding_here       = engine_cache_read && (active == 1'(b));
     assign cache_claim[b]      = load_first && (load_buf == 1'(b));
     assign cache_fill_start[b] = fill_accept && (fill_req_buf == 1'(b));
     assign cache_fill_write[b] = fill_take && (fill_target == 1'(b));
-    assign cache_read[b]       = engine_cache_read && (active == 1'(b));
+    assign cache_read[b]       = building_here ? build_cache_read : decoding_here;
+    assign read_address        = building_here ? build_cache_address : engine_cache_address;
 
     kyl_hard_cache u_cache (
         .clk           (clk),
@@ -283,7 +317,7 @@ module kyl_hard_core
         .complete      (cache_complete[b]),
         .header        (cache_header[b]),
         .read          (cache_read[b]),
-        .read_address  (engine_cache_address),
+        .read_address  (read_address),
         .read_word     (cache_word[b])
     );
   end
@@ -292,16 +326,28 @@ module kyl_hard_core
   for (genvar b = 0; b < BUFFERS; b++) begin : g_cw
     logic loading_here;
     logic decoding_here;
+    logic building_here;
 
     assign loading_here = load_fire && (load_buf == 1'(b));
     assign decoding_here = (buf_state[b] == BUF_DECODE);
+    assign building_here = build_running && (build_buf == 1'(b));
 
     assign cw_y_write[b] = loading_here;
     assign cw_x_write[b] = loading_here ? '1 : (decoding_here ? engine_x_write : '0);
     assign cw_write_address[b] = loading_here ? load_address : engine_x_write_address;
     assign cw_write_data[b] = loading_here ? load_data : engine_x_write_data;
-    assign cw_read[b] = decoding_here ? engine_cw_read : (unload_read && (unload_buf == 1'(b)));
-    assign cw_read_address[b] = decoding_here ? engine_cw_read_address : CW_ADDR_W'(unload_issued);
+    always_comb begin
+      if (decoding_here) begin
+        cw_read[b]         = engine_cw_read;
+        cw_read_address[b] = engine_cw_read_address;
+      end else if (building_here) begin
+        cw_read[b]         = build_y_read;
+        cw_read_address[b] = build_y_read_address;
+      end else begin
+        cw_read[b]         = unload_read && (unload_buf == 1'(b));
+        cw_read_address[b] = CW_ADDR_W'(unload_issued);
+      end
+    end
 
     kyl_hard_cwbuf u_cwbuf (
         .clk          (clk),
@@ -317,8 +363,30 @@ module kyl_hard_core
     );
   end
 
-  // decode in load order, unless the older buffer's cache is still filling
-  assign start_buf = (buf_ready[first_ready]) ? first_ready : !first_ready;
+  // build in load order, unless the older buffer's cache is still filling
+  // a buffer can be built while its load goes on, so the decode takes the buffer that was built
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_candidate
+    assign build_candidate[b] = ((buf_state[b] == BUF_LOAD) || (buf_state[b] == BUF_READY)) &&
+        cache_complete[b];
+  end
+
+  assign build_pick = (build_candidate[first_ready] && (buf_state[first_ready] == BUF_READY)) ?
+      first_ready : !build_candidate[0];
+  assign build_start = !build_busy && (build_candidate != '0);
+  assign build_running = build_busy && !build_held;
+  assign build_loading = (buf_state[build_buf] == BUF_LOAD);
+  assign build_available = build_loading ? BEATS_W'(load_address) : buf_beats[build_buf];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_buf <= 1'b0;
+    end else if (build_start) begin
+      build_buf <= build_pick;
+    end
+  end
+
+  // decode the built buffer once its load has ended
+  assign start_buf = build_buf;
   assign start     = !engine_busy && (buf_ready != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -349,7 +417,45 @@ module kyl_hard_core
       .y_word         (cw_y_data[active]),
       .x_write        (engine_x_write),
       .x_write_address(engine_x_write_address),
-      .x_write_data   (engine_x_write_data)
+      .x_write_data   (engine_x_write_data),
+      .syndrome_load  (syndrome_load),
+      .read_valid     (syndrome_read_valid),
+      .read_row       (syndrome_read_row),
+      .read_data      (syndrome_read_data),
+      .syndrome_zero  (syndrome_zero),
+      .land_flips     (land_flips),
+      .land_rows      (land_rows),
+      .land_shift     (land_shift),
+      .count_row      (count_row),
+      .count_data     (count_data)
+  );
+
+  // syndrome of the decode, and of the spare buffer built while it loads
+  kyl_hard_syndrome u_syndrome (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .build_start    (build_start),
+      .build_header   (cache_header[build_pick].hdr0),
+      .build_busy     (build_busy),
+      .build_held     (build_held),
+      .build_loading  (build_loading),
+      .build_available(build_available),
+      .cache_read     (build_cache_read),
+      .cache_address  (build_cache_address),
+      .cache_word     (cache_word[build_buf]),
+      .y_read         (build_y_read),
+      .y_read_address (build_y_read_address),
+      .y_word         (cw_y_data[build_buf]),
+      .load           (syndrome_load),
+      .read_valid     (syndrome_read_valid),
+      .read_row       (syndrome_read_row),
+      .read_data      (syndrome_read_data),
+      .zero           (syndrome_zero),
+      .land_flips     (land_flips),
+      .land_rows      (land_rows),
+      .land_shift     (land_shift),
+      .count_row      (count_row),
+      .count_data     (count_data)
   );
 
   // unload reads run ahead while the fifo has room for all of them in flight
@@ -496,6 +602,15 @@ module kyl_hard_core
   else $error("kyl_hard_core: engine runs without its buffer");
   assert property (@(posedge clk) disable iff (!rst_n) start |-> cache_complete[start_buf])
   else $error("kyl_hard_core: decode started without a complete cache");
+
+  // build
+  assert property (@(posedge clk) disable iff (!rst_n) build_busy |->
+      ((buf_state[build_buf] == BUF_LOAD) || (buf_state[build_buf] == BUF_READY)) &&
+      cache_complete[build_buf])
+  else $error("kyl_hard_core: build of a buffer that is neither loading nor loaded");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    build_running |-> !(engine_cache_read && (active == build_buf)))
+  else $error("kyl_hard_core: build and decode read the same cache");
   assert property (@(posedge clk) disable iff (!rst_n) start |-> (buf_beats[start_buf] == beats_of(
       cache_header[start_buf].hdr0
   )))

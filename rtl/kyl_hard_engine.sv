@@ -27,12 +27,21 @@ module kyl_hard_engine
     input  beat_t                 y_word,
     output logic  [    BANKS-1:0] x_write,
     output logic  [CW_ADDR_W-1:0] x_write_address,
-    output beat_t                 x_write_data
+    output beat_t                 x_write_data,
+
+    // syndrome, loaded from the build at the start
+    output logic                          syndrome_load,
+    output logic [PAIRS-1:0]              read_valid,
+    output logic [PAIRS-1:0][  ROW_W-1:0] read_row,
+    input  logic [PAIRS-1:0][  LANES-1:0] read_data,
+    input  logic                          syndrome_zero,
+    output logic [LANES-1:0]              land_flips,
+    output logic [ ROWS-1:0]              land_rows,
+    output logic [ ROWS-1:0][SHIFT_W-1:0] land_shift,
+    output logic [ROW_W-1:0]              count_row,
+    input  logic [LANES-1:0]              count_data
 );
 
-  // bubbles between the build pass and step 0, so every build landing is seen by step 0
-  localparam int unsigned GAP_CYCLES = HARD_D - 1;
-  localparam int unsigned GAP_W = $clog2(GAP_CYCLES + 1);
   localparam int unsigned GROUP_W = 16;
   localparam int unsigned GROUPS = LANES / GROUP_W;
   localparam int unsigned GROUP_SUM_W = $clog2(GROUP_W + 1);
@@ -43,8 +52,6 @@ module kyl_hard_engine
 
   typedef enum logic [2:0] {
     ENGINE_IDLE,
-    ENGINE_BUILD,
-    ENGINE_GAP,
     ENGINE_SWEEP,
     ENGINE_DRAIN,
     ENGINE_COUNT,
@@ -60,31 +67,26 @@ module kyl_hard_engine
   logic [$bits(params.hdr0.hard_words)-1:0] word_index;
   logic [$bits(params.hdr0.hard_words)-1:0] last_word;
   logic [ITER_W-1:0] sweep;
-  logic [GAP_W-1:0] gap_count;
   logic accept;
   logic stop;
   logic pipeline_busy;
-  logic clear;
   logic unused_params;
   z_sel_e z_sel;
   logic [LANES-1:0] active_lanes;
 
   // issue
   logic issue_valid;
-  logic issue_build;
   logic issue_first;
   logic issue_step0;
 
   // s1: cache read
   logic s1_valid;
-  logic s1_build;
   logic s1_first;
   logic s1_step0;
   logic [ITER_W-1:0] s1_sweep;
 
   // s2: syndrome rows, codeword read, column table
   logic s2_valid;
-  logic s2_build;
   logic s2_first;
   logic s2_step0;
   logic [ITER_W-1:0] s2_sweep;
@@ -98,14 +100,9 @@ module kyl_hard_engine
   row_shift_t open_shift;
   row_set_t table_rows;
   row_shift_t table_shift;
-  logic [PAIRS-1:0] read_valid;
-  logic [PAIRS-1:0][ROW_W-1:0] read_row;
-  logic [PAIRS-1:0][LANES-1:0] read_data;
-  logic syndrome_zero;
 
   // s3: rotation, column lanes
   logic s3_valid;
-  logic s3_build;
   logic s3_step0;
   logic s3_last;
   logic s3_column_first;
@@ -125,7 +122,6 @@ module kyl_hard_engine
 
   // s4: count, energy, decision, stop rule
   logic s4_valid;
-  logic s4_build;
   logic s4_step0;
   logic s4_last;
   logic s4_column_first;
@@ -148,7 +144,6 @@ module kyl_hard_engine
   logic pending;
 
   // s5: decision write, flip copies
-  logic s5_land;
   logic s5_decide;
   logic [LANES-1:0] s5_flips;
   logic [LANES-1:0] s5_x;
@@ -161,7 +156,6 @@ module kyl_hard_engine
   logic s5_nonzero;
 
   // s6: pad, so flips land exactly HARD_D steps after their decision
-  logic s6_land;
   logic s6_decide;
   logic s6_nonzero;
   logic [LANES-1:0] s6_flips;
@@ -171,7 +165,6 @@ module kyl_hard_engine
   row_shift_t s6_table_shift;
 
   // s7: landing
-  logic s7_land;
   logic s7_decide;
   logic s7_nonzero;
   logic [LANES-1:0] s7_flips;
@@ -179,14 +172,11 @@ module kyl_hard_engine
   logic [COL_W-1:0] s7_column;
   row_set_t s7_table_rows;
   row_shift_t s7_table_shift;
-  row_set_t land_rows;
   logic s8_nonzero;
   logic s9_nonzero;
 
   // weight count
-  logic [ROW_W-1:0] count_row;
   logic count_issue;
-  logic [LANES-1:0] count_data;
   logic c1_valid;
   logic [LANES-1:0] c1_data;
   logic c2_valid;
@@ -210,10 +200,9 @@ module kyl_hard_engine
       s2_word.reserved
   };
 
-  // sequence of a decode
+  // sequence of a decode, from the syndrome built during the load
   // a new decode can start in the cycle in which the previous one reports done
   assign accept = start && ((state == ENGINE_IDLE) || (state == ENGINE_DONE));
-  assign clear = accept;
   assign busy = (state != ENGINE_IDLE) && (state != ENGINE_DONE);
   assign done = (state == ENGINE_DONE);
 
@@ -222,7 +211,6 @@ module kyl_hard_engine
       state      <= ENGINE_IDLE;
       word_index <= '0;
       sweep      <= '0;
-      gap_count  <= '0;
       count_row  <= '0;
     end else begin
       case (state)
@@ -230,28 +218,15 @@ module kyl_hard_engine
           if (accept) begin
             word_index <= '0;
             sweep      <= '0;
-            gap_count  <= '0;
             count_row  <= '0;
-            state      <= (header.hdr0.hard_words == '0) ? ENGINE_DRAIN : ENGINE_BUILD;
+            if ((header.hdr0.hard_words == '0) || (header.hdr1.sweep_limit == '0)) begin
+              state <= ENGINE_DRAIN;
+            end else begin
+              state <= ENGINE_SWEEP;
+            end
           end else begin
             state <= ENGINE_IDLE;
           end
-        end
-
-        ENGINE_BUILD: begin
-          if (word_index == last_word) begin
-            word_index <= '0;
-            state      <= ENGINE_GAP;
-          end else begin
-            word_index <= word_index + 1'b1;
-          end
-        end
-
-        ENGINE_GAP: begin
-          if (gap_count == GAP_W'(GAP_CYCLES - 1)) begin
-            state <= (params.hdr1.sweep_limit == '0) ? ENGINE_DRAIN : ENGINE_SWEEP;
-          end
-          gap_count <= gap_count + 1'b1;
         end
 
         ENGINE_SWEEP: begin
@@ -309,15 +284,14 @@ module kyl_hard_engine
   assign done_weight = done_success ? '0 : weight;
 
   always_ff @(posedge clk) begin
-    if (clear) begin
+    if (accept) begin
       params       <= header;
       loaded_beats <= beats;
     end
   end
 
-  // issue, one hard-list word per cycle without a stall inside a pass
-  assign issue_valid = ((state == ENGINE_BUILD) || (state == ENGINE_SWEEP)) && !stop;
-  assign issue_build = (state == ENGINE_BUILD);
+  // issue, one hard-list word per cycle without a stall inside a decode
+  assign issue_valid = (state == ENGINE_SWEEP) && !stop;
   assign issue_first = (word_index == '0);
   assign issue_step0 = (state == ENGINE_SWEEP) && (sweep == '0) && (word_index == '0);
   assign cache_read = issue_valid;
@@ -338,12 +312,10 @@ module kyl_hard_engine
   end
 
   always_ff @(posedge clk) begin
-    s1_build <= issue_build;
     s1_first <= issue_first;
     s1_step0 <= issue_step0;
     s1_sweep <= sweep;
 
-    s2_build <= s1_build;
     s2_first <= s1_first;
     s2_step0 <= s1_step0;
     s2_sweep <= s1_sweep;
@@ -410,24 +382,9 @@ module kyl_hard_engine
     assign read_row[pair]   = s2_word.circ[pair].row;
   end
 
-  kyl_hard_syndrome u_syndrome (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .z_sel     (z_sel),
-      .clear     (clear),
-      .read_valid(read_valid),
-      .read_row  (read_row),
-      .read_data (read_data),
-      .zero      (syndrome_zero),
-      .land_flips(s7_flips),
-      .land_rows (land_rows),
-      .land_shift(s7_table_shift),
-      .count_row (count_row),
-      .count_data(count_data)
-  );
+  assign syndrome_load = accept;
 
   always_ff @(posedge clk) begin
-    s3_build        <= s2_build;
     s3_step0        <= s2_step0;
     s3_sweep        <= s2_sweep;
     s3_last         <= s2_word.last_of_column;
@@ -472,7 +429,6 @@ module kyl_hard_engine
   end
 
   always_ff @(posedge clk) begin
-    s4_build        <= s3_build;
     s4_step0        <= s3_step0;
     s4_sweep        <= s3_sweep;
     s4_last         <= s3_last;
@@ -536,22 +492,17 @@ module kyl_hard_engine
       flips[lane] = (energy >= ENERGY_W'(threshold));
     end
     flips &= active_lanes;
-    if (s4_build) begin
-      flips = s4_y;
-    end
   end
 
   // s4: stop rule, with the syndrome as step s4 read it and flips of the five steps before it
   assign pending = s5_nonzero || s6_nonzero || s7_nonzero || s8_nonzero || s9_nonzero;
-  assign stop = s4_valid && !s4_build && s4_zero && !pending;
+  assign stop = s4_valid && s4_zero && !pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s5_land   <= 1'b0;
       s5_decide <= 1'b0;
     end else begin
-      s5_land   <= s4_valid && s4_last && !stop;
-      s5_decide <= s4_valid && s4_last && !s4_build && !stop;
+      s5_decide <= s4_valid && s4_last && !stop;
     end
   end
 
@@ -586,19 +537,15 @@ module kyl_hard_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s6_land    <= 1'b0;
       s6_decide  <= 1'b0;
       s6_nonzero <= 1'b0;
-      s7_land    <= 1'b0;
       s7_decide  <= 1'b0;
       s7_nonzero <= 1'b0;
       s8_nonzero <= 1'b0;
       s9_nonzero <= 1'b0;
     end else begin
-      s6_land    <= s5_land && !stop;
       s6_decide  <= s5_decide && !stop;
       s6_nonzero <= s5_nonzero;
-      s7_land    <= s6_land && !stop;
       s7_decide  <= s6_decide && !stop;
       s7_nonzero <= s6_nonzero;
       s8_nonzero <= s7_nonzero;
@@ -620,10 +567,12 @@ module kyl_hard_engine
     s7_table_shift <= s6_table_shift;
   end
 
-  assign land_rows = s7_land ? s7_table_rows : '0;
+  assign land_rows = s7_decide ? s7_table_rows : '0;
+  assign land_flips = s7_flips;
+  assign land_shift = s7_table_shift;
 
-  assign pipeline_busy = s1_valid || s2_valid || s3_valid || s4_valid || s5_land || s6_land ||
-      s7_land;
+  assign pipeline_busy = s1_valid || s2_valid || s3_valid || s4_valid || s5_decide || s6_decide ||
+      s7_decide;
 
   // weight count of a failed decode, one row per cycle
   assign count_issue = (state == ENGINE_COUNT) && (count_row != ROW_W'(ROWS));
@@ -660,7 +609,7 @@ module kyl_hard_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       weight <= '0;
-    end else if (clear) begin
+    end else if (accept) begin
       weight <= '0;
     end else if (c2_valid) begin
       weight <= weight + SYN_W'(row_sum);
@@ -672,12 +621,10 @@ module kyl_hard_engine
   else $error("kyl_hard_engine: start while a decode runs");
   assert property (@(posedge clk) disable iff (!rst_n) (state == ENGINE_SWEEP) && !stop |-> cache_read)
   else $error("kyl_hard_engine: issue stalled inside a sweep");
-  assert property (@(posedge clk) disable iff (!rst_n) stop |-> !s4_build && (state != ENGINE_COUNT))
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> (state != ENGINE_COUNT))
   else $error("kyl_hard_engine: stop outside the sweeps");
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s2_valid && !s2_build |-> !(s3_valid && s3_build) && !(s4_valid && s4_build) &&
-        !(s5_land && !s5_decide) && !(s6_land && !s6_decide) && !(s7_land && !s7_decide))
-  else $error("kyl_hard_engine: a decode step read the syndrome before the build landed");
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !pipeline_busy)
+  else $error("kyl_hard_engine: syndrome loaded with steps still in the pipeline");
   assert property (@(posedge clk) disable iff (!rst_n) stop |-> !pending && s4_zero)
   else $error("kyl_hard_engine: stop with a flip on its way");
   assert property (@(posedge clk) disable iff (!rst_n) (x_write != '0) |-> s5_decide)

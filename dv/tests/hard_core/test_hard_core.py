@@ -296,8 +296,8 @@ async def test_largest_profiles(dut):
 
 @cocotb.test()
 async def test_decode_cycles(dut):
-    """Decode time from the end of the load: W for the syndrome, the steps run, D, and the
-    weight count of a failed decode."""
+    """Decode time from the end of the load: the tail of the syndrome build, the steps run, D,
+    and the weight count of a failed decode."""
     bench = await bench_for(dut, "decode_cycles", out_ready_rate=1.0, result_ready_rate=1.0,
                             fill_gap_rate=0.0, fill_noise_rate=0.0, load_gap_rate=0.0)
     profile = load_profile("production")
@@ -310,13 +310,13 @@ async def test_decode_cycles(dut):
         job = bench.make_job(job_id + 1, 0, 0, y, codeword=x)
         await run_jobs(bench, [job])
         seen = (job.first_out_at if job.expected.success else job.finished_at) - job.loaded_at
-        model = profile.hard_words + job.expected.steps + hard.HARD_D
+        model = max(1, profile.hard_words + 7 - profile.beats) + job.expected.steps + hard.HARD_D
         if not job.expected.success:
             model += profile.mb + 8
         overheads.append(seen - model)
         dut._log.info(f"job {job.job}: {seen} cycles from load to result, model cost {model}")
     if max(overheads) > 12 or min(overheads) < -12:
-        bench.error(f"decode time differs from W + steps + D by {overheads} cycles")
+        bench.error(f"decode time differs from the specified cost by {overheads} cycles")
     bench.report()
 
 
