@@ -375,6 +375,8 @@ class Job:
         self.abort_requested = False
         self.slot = None
         self.done = False
+        self.reject_reason = None
+        self.completion = None
 
     @property
     def host(self):
@@ -765,7 +767,7 @@ class BlockModel:
 
     def entered_queue(self, job):
         """The completion of a job left the table: release its id and bank references."""
-        if job.binding is not None and getattr(job, "reject_reason", None) is None:
+        if job.reject_reason is None:
             self.tables[job.sub["profile"]].refcount[job.binding.profile_bank] -= 1
             self.tables[TABLE_LLR].refcount[job.binding.llr_bank] -= 1
             self.tables[TABLE_RETRY].refcount[job.binding.retry_bank] -= 1

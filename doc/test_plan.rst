@@ -1,0 +1,248 @@
+Kyllini-LDPC test plan
+======================
+
+The top-level testbench drives ``kyl_top`` at its ports only and predicts every result with a
+transaction-level model of the block written from the interface and algorithms documents. The
+model decodes the data of each read with the hard decoder model and the post-decode check, so the
+expected completion, host data and sense requests of a job follow from the bits the testbench sent.
+Tests are cocotb coroutines on fixed seeds. They run on the simulator and are kept free of
+simulator-specific calls, so the same suite also runs on Verilator for coverage.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Driver or monitor
+     - Function
+   * - submission
+     - submission driver
+     - ``kyl_sub_t`` transfers with random gaps; a resubmission can be driven on the cycle after a
+       completion is seen
+   * - completion
+     - completion monitor
+     - random ``cpl_ready``; every record is compared with the model
+   * - sense request
+     - sequencer model
+     - random ``sreq_ready``; each request is checked against the next step of its job and
+       answered with one packet
+   * - AXI4-Stream
+     - stream source
+     - one beat per frame, so packets of up to 16 channels interleave beat by beat; ``tuser`` is
+       the request's tag; random ``tvalid`` gaps
+   * - AXI4 write
+     - write RAM and write monitor
+     - random stalls on AW, W and B; injected SLVERR or DECERR on chosen bursts
+   * - APB
+     - APB master and access monitor
+     - every access is checked for ``pslverr`` and read data against the register model in the
+       cycle it completes
+
+The sequencer model serves each read from a stored codeword, either with independent bit errors
+at a rate per read offset or through the threshold-voltage NAND channel. It can hold a packet
+until a test releases it and can send it short, long, with ``read_fail``, preceded by a copy with a
+wrong epoch or sequence number, or followed by a duplicate. A transfer model of 16 channels, one
+beat per 16 cycles each, sets the arrival times in the throughput test.
+
+Every test also checks the following, on every transfer.
+
+* Each admitted job completes exactly once and every field of its record matches the model. Wait
+  and execution cycles are checked against bounds from the testbench's own event times (below).
+* Every sense request carries the job's die, page, offset of its current step, sense index 0,
+  ``transfer_only`` on the first read only, the packet length of the bound profile and the current
+  epoch. A job's re-reads use its slot, a slot is never armed while a packet into it is open, and
+  the sequence number of a slot grows by one per request.
+* Every AXI burst has size 6, INCR, cache 0011, protection 000, a 64-byte aligned address, at most
+  16 beats for data, no 4 KB crossing and ``wlast`` on its last beat. Data beats lie in the buffer
+  of a live job and match the model's decision, with the strobes of the last beat cut at the end of
+  the data. A job with status ok has every beat written once and every response in before its
+  completion, and the host buffer holds its user data and metadata.
+* Ring records hold the completion record, zero padding and the phase bit at the next entry, in the
+  same order as the completion port.
+* While ``rst_n`` is low every ready and valid output is low, and the testbench's own inputs never
+  change while they wait for ready.
+* After the traffic of a test, every counter, ``SLOT_STATUS``, ``BANK_STATUS`` and the reference
+  count of every bank read as the model predicts, and no completion or sense request follows.
+
+Time accounting
+~~~~~~~~~~~~~~~
+
+For each decoded step the execution total must be at least the load (one cycle per slot word),
+the syndrome build and the sweeps reported, plus the span of the step's data writes. Wait plus
+execution must not exceed the time from the last beat of each read to the end of its step, and
+must cover, within 16 cycles, the time from the last beat of a read to the last write response of
+its output. The interface document does not bound the delay from the last beat of a packet to the
+job becoming eligible, so this last bound is applied only in the time-accounting test.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``test_register_reset_values``
+     - every register read after reset, read-write patterns, the time base over 100 cycles
+     - register table, reset values
+   * - ``test_smoke``
+     - one error-free production codeword
+     - data path end to end
+   * - ``test_all_job_ids``
+     - ids 0 to 127 at once in mixed classes, light errors
+     - admission, job table
+   * - ``test_rejected_and_duplicate``
+     - jobs before any profile is loaded, each rejection rule and its boundaries, two duplicates
+       of a job with held data
+     - admission rules, ``ERR_STATUS``, ``ERR_JOB``, ``CNT_DUP_ID``, error interrupt
+   * - ``test_resubmit_on_completion``
+     - each id submitted again on the cycle after its completion is seen, three rounds
+     - R6
+   * - ``test_recovery_ladder``
+     - clean and failing reads over retry lists of 0 to 15 offsets, start steps 2, 3, 15 and 16,
+       miscorrections then a good re-read, miscorrections at every step
+     - recovery ladder without soft cores, ``miscorrections``, ``final_step``
+   * - ``test_interrupts``
+     - coalescing by count (0, 1, 4) and by timer, a drained core
+     - ``IRQ_STATUS``, ``irq``, drains
+   * - ``test_packet_faults``
+     - short, long, failed, stale (epoch and sequence) and duplicate packets; a short re-read
+     - packet end rules, ``CNT_TAG_DROPS``, ``CNT_READ_ERRORS``, R4
+   * - ``test_abort``
+     - aborts at a held first read and a held re-read, the data arriving later, a copy of the
+       packet after the slot was reused, aborts of ids that are not live
+     - abort, R4
+   * - ``test_long_packet_then_reread``
+     - 63 slots held; the tail of an over-long packet arrives after its slot was armed for another
+       job's re-read
+     - R4
+   * - ``test_slot_exhaustion``
+     - 128 host jobs with held data
+     - 64 slots, ``SLOT_STATUS``
+   * - ``test_background_quota``
+     - background jobs beyond a quota of 8, host jobs past them, the quota raised
+     - slot quota, host floor, order of grants, R3
+   * - ``test_sixteen_channel_interleave``
+     - 96 packets over 16 channels without gaps
+     - beat interleaving
+   * - ``test_host_priority``
+     - 30 host and 20 background jobs eligible while every class mask is clear, then every mask
+       set at once
+     - R7, masks
+   * - ``test_deadline_order``
+     - ten host jobs on one hard core
+     - deadline election
+   * - ``test_six_hard_cores_busy``
+     - twelve sweep-limit decodes on six cores and on one
+     - all six hard cores busy, ``CORE_ENABLE``
+   * - ``test_time_accounting``
+     - lone jobs, a queue on one core, re-reads with a long sense time, bursts of 64 and 128 reads
+       arriving together
+     - R9
+   * - ``test_background_aging``
+     - a weight-0 scan job against a stream of relocation jobs of weight 64 on one core
+     - background aging, S2
+   * - ``test_commit_validation``
+     - every header refusal, the boundary values that pass, commits of the other tables and back
+       to a referenced bank
+     - commit rules, ``BANK_STATUS``
+   * - ``test_profile_rewrite_between_jobs``
+     - one bank rewritten with another code of the same size and committed again, on one core
+     - generation, schedule cache
+   * - ``test_bank_swaps_under_traffic``
+     - profile, retry and LLR banks swapped under random traffic with submissions straddling
+       each commit, cores drained and restored
+     - binding at admission and in the cycle of a commit, reference counts, drains
+   * - ``test_throughput``
+     - 200 production codewords at RBER 1e-3 from the NAND channel, 16 channels
+     - 36 user bytes per cycle, R3
+   * - ``test_random_traffic``
+     - random classes, codes, error rates, retry lists, start steps and packet faults, stalls on
+       every port
+     - all of the above together
+   * - ``test_dma_error``
+     - SLVERR and DECERR on data writes, also in the middle of a 67-beat output
+     - DMA error, ``CNT_DMA_ERRORS``
+   * - ``test_ring``
+     - a ring of 4 entries not consumed, then consumed two at a time over several wraps
+     - ring full, ``RING_TAIL``, phase bit
+   * - ``test_apb_refusals``
+     - undefined addresses, writes to read-only registers and counters, refused values, locked
+       ring registers, table stores to the current bank, outside a table and to a referenced bank,
+       partial strobes
+     - ``pslverr`` rules
+   * - ``test_reset_in_traffic``
+     - reset with jobs, packets and writes in flight; a submission and an APB write in the first
+       cycle after release; packets of the old epoch that match new requests in slot, sense index
+       and sequence
+     - reset, R4
+   * - ``test_resubmit_on_ring_record``
+     - each id submitted again on the cycle after its ring record is written, the port slow
+     - R6
+   * - ``test_ring_write_error``
+     - SLVERR on the third ring write, the ring cleared and restarted
+     - R6, ring stop
+
+Review findings R1, R5, R8, R11, R12 and R13 and findings S3, S5 and S6 need the soft pool, which
+is not built. R2, R10 and S4 are covered by the hard-core tests, and S1 by the quota refusals of
+``test_apb_refusals``.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - each completion status
+     - ``test_random_traffic``, ``test_abort``, ``test_dma_error``
+   * - a submission in the cycle of a commit, and in the cycle after
+     - ``test_bank_swaps_under_traffic`` (fails when neither occurs)
+   * - a burst split at a 4 KB boundary, and at 16 beats
+     - ``test_smoke``, ``test_dma_error``
+   * - a data write error in a burst other than the first of a step
+     - ``test_dma_error``
+   * - the tail of a long packet dropped while its slot is armed again
+     - ``test_long_packet_then_reread``
+   * - a beat of the old epoch matching an open request in every other field
+     - ``test_reset_in_traffic``
+   * - all 64 slots held, and the background quota reached
+     - ``test_slot_exhaustion``, ``test_background_quota``
+   * - all 128 ids live
+     - ``test_all_job_ids``
+   * - six hard cores decoding at once
+     - ``test_six_hard_cores_busy``
+   * - 15 re-reads of one job
+     - ``test_recovery_ladder``
+   * - ring full, ring wrap, ring stopped
+     - ``test_ring``, ``test_ring_write_error``
+   * - a refused table store for each reason
+     - ``test_apb_refusals``
+
+Interpretations
+---------------
+
+Where the interface document leaves a field or an order open, the model accepts the readings
+below. Each is checked as stated and should be settled in the interface document.
+
+* A job that never read reports the start step as its final step (a rejected job may also report
+  0). A job with a failed read or an abort reports the decoder, iterations and syndrome weight of
+  its last decode, if it had one. An aborted job may report the step of its outstanding read or
+  that of its last decode as its final step.
+* The correction counts are checked for status ok only.
+* An abort that meets a decode in flight may complete with the status that decode decides.
+* Ring writes may run ahead of ``RING_TAIL``; each write goes to the entry after the previous
+  write.
+* After the ring stop is cleared, ``RING_STATUS.ENTRY`` may keep the failed entry or read 0.
+
+Long runs
+---------
+
+With ``KYL_LONG=1`` the bank-swap test makes 200 swaps and 20 core drains, as the acceptance
+criterion asks, and the random test runs 1,200 jobs. The regular suite runs 24 swaps with 4 drains
+and 300 random jobs in about three and a half minutes of simulation.

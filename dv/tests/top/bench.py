@@ -1,0 +1,984 @@
+import collections
+import logging
+import random
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Lock, RisingEdge, Timer
+from cocotb_bus.bus import Bus
+from cocotbext.apb import ApbMaster
+from cocotbext.axi import AxiRamWrite, AxiStreamSource, AxiWriteBus
+from cocotbext.axi.constants import AxiResp
+from cocotbext.axi.sparse_memory import SparseMemory
+
+from kyl_model import block
+from kyl_model.block import BEAT_TAG, CPL, SUB, BlockModel, STATUS_NAMES, STATUS_OK, Value
+from kyl_model.nand import SenseSequencer
+
+import codes
+
+CLOCK_NS = 2.5
+BUF_BASE = 0x1_0000_0000
+BUF_STRIDE = 0x20000
+RING_BASE = 0x2_0000_0000
+DATA_ID = 0
+RING_ID = 1
+
+# ingest to eligible, and last B to end of output, as slack of the time accounting bounds
+ELIGIBLE_SLACK = 16
+OUTPUT_SLACK = 16
+
+RESET_LOW_OUTPUTS = ["sub_ready", "cpl_valid", "sreq_valid", "s_axis_tready", "m_axi_awvalid",
+                     "m_axi_wvalid", "m_axi_bready", "apb_pready"]
+
+
+class BenchError(AssertionError):
+    pass
+
+
+def random_pauses(rng, probability):
+    while True:
+        yield rng.random() < probability
+
+
+@dataclass
+class Page:
+    """A stored codeword and what each read of it returns."""
+    profile: object
+    x: np.ndarray
+    user: bytes
+    meta: bytes
+    reads: dict = field(default_factory=dict)
+    rber: dict = field(default_factory=dict)
+    seed: int = 0
+    cells: object = None
+
+    def read(self, request):
+        key = (request["offset_idx"], request["sense_idx"])
+        if key not in self.reads and self.cells is not None:
+            self.reads[key] = self.cells.read(request["offset_idx"], request["sense_idx"])
+        if key not in self.reads:
+            rate = self.rber.get(request["offset_idx"], self.rber.get("default", 0.0))
+            rng = np.random.default_rng((self.seed, request["offset_idx"], request["sense_idx"]))
+            self.reads[key] = codes.flip_at_rate(self.x, rate, rng) if rate else self.x.copy()
+        return self.reads[key]
+
+
+@dataclass
+class Burst:
+    awid: int
+    addr: int
+    length: int
+    size: int
+    burst: int
+    cache: int
+    prot: int
+    cycle: int
+    beats: list = field(default_factory=list)
+    resp: int = None
+
+
+class Bench:
+    def __init__(self, dut, seed=1, *, cpl_ready=0.8, sub_gap=0.3, sreq_ready=0.7,
+                 axis_pause=0.1, axi_pause=0.2, latency=(0, 40), channels=16, beat_interval=1,
+                 max_cycles=200_000, codec=None):
+        self.dut = dut
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.nprng = np.random.default_rng(seed)
+        self.log = logging.getLogger("cocotb.bench")
+        self.codec = codec or codes.Codec()
+        self.model = BlockModel(self.codec)
+        self.cpl_ready_probability = cpl_ready
+        self.sub_gap = sub_gap
+        self.axi_pause = axi_pause
+        self.axis_pause = axis_pause
+        self.max_cycles = max_cycles
+        self.errors = []
+        self.cycle = 0
+        self.in_reset = True
+        self.pages = {}
+        self.next_page = 1
+        self.incarnation = collections.Counter()
+        self.axi_errors = []
+        self.apb_log = []
+        self.completions = []
+        self.ring_records = []
+        self.port_records = []
+        self.on_completion = []
+        self.on_submit = []
+        self.on_request = []
+        self.seq_by_slot = {}
+        self.open_slots = {}
+        self.apb_commit_cycles = []
+        self.cpl_hold = False
+        self.cover = collections.Counter()
+        self.stalled = {}
+        self.strict_times = False
+        self.ring_consumer_on = False
+        self.cpl_ready_now = False
+        self.drops_counted = (0, 0)
+        self.sub_queue = collections.deque()
+        self.sub_driving = None
+
+        self.seq_model = None
+        self.channels = channels
+        self.beat_interval = beat_interval
+        self.latency = latency
+        self.sreq_ready = sreq_ready
+
+    # start-up
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 1
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+        self.check_widths()
+        # a falling edge on rst_n before the first clock edge, whatever the start state
+        await Timer(CLOCK_NS / 5, unit="ns")
+        dut.rst_n.value = 0
+        dut.sub_valid.value = 0
+        dut.sub_data.value = 0
+        dut.cpl_ready.value = 0
+        dut.sreq_ready.value = 0
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+
+        stream = Bus(dut, "s_axis", {"tdata": "tdata"},
+                     optional_signals={"tvalid": "tvalid", "tready": "tready", "tuser": "tuser",
+                                       "tdest": "tlast"})
+        stream._optional_signals = ["tvalid", "tready", "tuser", "tdest"]
+        # tlast rides on the source's tdest lane so that every beat is a frame of its own and the
+        # sequencer model can interleave packets beat by beat
+        self.source = AxiStreamSource(stream, dut.clk, dut.rst_n, reset_active_level=False)
+        self.source.set_pause_generator(random_pauses(random.Random(self.seed + 1), self.axis_pause))
+        self.seq_model = SenseSequencer(dut, self.source, np.random.default_rng(self.seed + 2),
+                                        data=self.serve_page, channels=self.channels,
+                                        ready_probability=self.sreq_ready, latency=self.latency,
+                                        beat_interval=self.beat_interval)
+        self.seq_model.on_request = self.sense_request
+        self.seq_model.on_packet_end = self.packet_end
+
+        self.memory = SparseMemory(2 ** 48)
+        self.ram = AxiRamWrite(AxiWriteBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                               reset_active_level=False, mem=self.memory)
+        self.ram._write = self.ram_write
+        send = self.ram.b_channel.send
+        self.error_bursts = collections.deque()
+
+        async def send_response(b):
+            if self.error_bursts:
+                resp = self.error_bursts.popleft()
+                if resp is not None:
+                    b.bresp = resp
+            await send(b)
+        self.ram.b_channel.send = send_response
+        self.set_axi_pause(self.axi_pause)
+
+        apb = Bus(dut, "apb", ["psel", "penable", "pwrite", "paddr", "pwdata", "prdata", "pready"],
+                  optional_signals=["pstrb", "pprot"])
+        # pslverr is left out of the master's bus and checked by the cycle monitor instead
+        apb._optional_signals = ["pstrb", "pprot"]
+        self.apb = ApbMaster(apb, dut.clk)
+        self.apb_lock = Lock()
+        self.apb_expect = collections.deque()
+        self.apb.log.setLevel(logging.WARNING)
+        for name in ("cocotb.s_axis", "cocotb.m_axi", "cocotb.kyl_top.s_axis",
+                     "cocotb.kyl_top.m_axi"):
+            logging.getLogger(name).setLevel(logging.WARNING)
+
+        cocotb.start_soon(self.cycle_loop())
+        await self.reset()
+
+    def set_axi_pause(self, probability):
+        rng = random.Random(self.seed + 3)
+        self.ram.aw_channel.set_pause_generator(random_pauses(rng, probability))
+        self.ram.w_channel.set_pause_generator(random_pauses(rng, probability))
+        self.ram.b_channel.set_pause_generator(random_pauses(rng, probability))
+
+    def check_widths(self):
+        for port, struct in (("sub_data", SUB), ("cpl_data", CPL), ("sreq_data", block.SENSE_REQ),
+                             ("s_axis_tuser", BEAT_TAG)):
+            width = len(getattr(self.dut, port))
+            if width != struct.width:
+                self.error(f"{port} is {width} bits, {struct.name} packs {struct.width}")
+
+    async def reset(self, cycles=4, first_submission=None, first_apb=None):
+        """Reset asserted away from the clock edge and released just after one. A submission and
+        an APB write (address, data) given here are driven in the first cycle after release."""
+        dut = self.dut
+        self.ring_consumer_on = False
+        await self.apb_lock.acquire()
+        self.apb_lock.release()
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.in_reset = True
+        self.sub_queue.clear()
+        self.sub_driving = None
+        dut.sub_valid.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        self.model.reset()
+        self.seq_model.reset()
+        self.bursts = collections.deque()
+        self.w_waiting = collections.deque()
+        self.b_waiting = {DATA_ID: collections.deque(), RING_ID: collections.deque()}
+        self.seq_by_slot = {}
+        self.open_slots = {}
+        self.error_bursts.clear()
+        self.apb_expect.clear()
+        self.port_records = []
+        self.ring_records = []
+        self.ring_offset = 0
+        self.drops_counted = (0, 0)
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.in_reset = False
+        self.reset_cycle = self.cycle
+        if first_submission is not None:
+            sub = self.complete_submission(dict(first_submission))
+            self.sub_driving = (sub, None)
+            dut.sub_data.value = SUB.pack(sub)
+            dut.sub_valid.value = 1
+        if first_apb is not None:
+            self.first_apb = cocotb.start_soon(self.raw_apb_write(*first_apb))
+
+    async def raw_apb_write(self, address, data):
+        """An APB write whose setup phase is the cycle that is current when this is called."""
+        dut = self.dut
+        async with self.apb_lock:
+            before = len(self.apb_log)
+            self.apb_expect.append(dict(write=True, addr=address, data=data, expect=None,
+                                        live_ids=None, strobe=-1))
+            dut.apb_paddr.value = address
+            dut.apb_pwdata.value = data
+            dut.apb_pwrite.value = 1
+            dut.apb_pstrb.value = 0xF
+            dut.apb_pprot.value = 0
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 0
+            await RisingEdge(dut.clk)
+            dut.apb_penable.value = 1
+            for _ in range(6):
+                await RisingEdge(dut.clk)
+                if len(self.apb_log) > before:
+                    break
+            dut.apb_psel.value = 0
+            dut.apb_penable.value = 0
+            dut.apb_pwrite.value = 0
+        if len(self.apb_log) == before:
+            self.error("the APB write in the first cycle after reset never completed")
+        elif self.apb_log[before]["cycle"] - self.reset_cycle > 5:
+            self.error(f"the APB write in the first cycle after reset completed "
+                       f"{self.apb_log[before]['cycle'] - self.reset_cycle} cycles after release")
+
+    def realign_ring(self):
+        """Call with the completion queue empty before the ring starts again after a stop."""
+        self.ring_offset = len(self.port_records) - len(self.ring_records)
+
+    # checks
+    def error(self, message):
+        self.log.error("cycle %d: %s", self.cycle, message)
+        self.errors.append(f"cycle {self.cycle}: {message}")
+        if len(self.errors) >= 25:
+            raise BenchError("too many errors:\n" + "\n".join(self.errors))
+
+    def assert_clean(self):
+        if self.errors:
+            raise BenchError(f"{len(self.errors)} errors:\n" + "\n".join(self.errors[:25]))
+
+    # per-cycle sampling and driving
+    async def cycle_loop(self):
+        dut = self.dut
+        clk = dut.clk
+        while True:
+            await RisingEdge(clk)
+            self.cycle += 1
+            if self.cycle % 20_000 == 0:
+                self.log.info("cycle %d: %s", self.cycle, self.summary())
+            if self.cycle > self.max_cycles:
+                self.error(f"watchdog: {self.max_cycles} cycles")
+                raise BenchError("\n".join(self.errors))
+            if self.in_reset:
+                self.check_reset_outputs()
+                continue
+            try:
+                self.sample()
+            except BenchError:
+                raise
+            except Exception as exc:
+                self.error(f"testbench fault while sampling: {exc!r}")
+                raise
+            self.drive()
+
+    def check_reset_outputs(self):
+        for name in RESET_LOW_OUTPUTS:
+            value = getattr(self.dut, name).value
+            if not value.is_resolvable or int(value) != 0:
+                self.error(f"{name} is {value} during reset")
+
+    def high(self, name):
+        value = getattr(self.dut, name).value
+        if not value.is_resolvable:
+            self.error(f"{name} is {value}")
+            return False
+        return bool(int(value))
+
+    def word(self, name):
+        value = getattr(self.dut, name).value
+        if not value.is_resolvable:
+            self.error(f"{name} is {value} in a transfer")
+            return 0
+        return int(value) if len(value) == 1 else value.to_unsigned()
+
+    def check_own_inputs(self):
+        """The testbench's own valid/ready inputs hold valid and data while they wait."""
+        for name, valid, ready, fields in (
+                ("m_axi_b", "m_axi_bvalid", "m_axi_bready", ("m_axi_bid", "m_axi_bresp")),
+                ("s_axis", "s_axis_tvalid", "s_axis_tready",
+                 ("s_axis_tuser", "s_axis_tlast", "s_axis_tdata")),
+                ("sub", "sub_valid", "sub_ready", ("sub_data",))):
+            now_valid = self.high(valid)
+            waiting = self.stalled.get(name)
+            if waiting is not None:
+                values = tuple(self.word(f) for f in fields)
+                if not now_valid or values != waiting:
+                    self.error(f"testbench fault: {name} changed while waiting for ready")
+            self.stalled[name] = None
+            if now_valid and not self.high(ready):
+                self.stalled[name] = tuple(self.word(f) for f in fields)
+
+    def sample(self):
+        dut = self.dut
+        cycle = self.cycle
+        self.check_own_inputs()
+
+        if self.high("apb_psel") and self.high("apb_penable") and self.high("apb_pready"):
+            write = self.high("apb_pwrite")
+            access = dict(cycle=cycle, addr=self.word("apb_paddr") & 0xFFC, write=write,
+                          wdata=self.word("apb_pwdata") if write else 0,
+                          rdata=0 if write else self.word("apb_prdata"),
+                          slverr=self.high("apb_pslverr"))
+            self.apb_log.append(access)
+            self.apb_completed(access)
+
+        if self.sub_driving is not None and self.high("sub_ready"):
+            sub, callback = self.sub_driving
+            self.sub_driving = None
+            self.admit(sub, callback)
+
+        if self.high("cpl_valid") and self.cpl_ready_now:
+            self.port_completion(CPL.unpack(self.word("cpl_data")))
+
+        if self.high("sreq_valid") and self.seq_model.ready:
+            self.seq_model.take_request(self.word("sreq_data"), cycle)
+
+        if self.high("s_axis_tvalid") and self.high("s_axis_tready"):
+            self.seq_model.beat_accepted(cycle)
+
+        if self.high("m_axi_awvalid") and self.high("m_axi_awready"):
+            self.aw_seen(Burst(self.word("m_axi_awid"), self.word("m_axi_awaddr"),
+                               self.word("m_axi_awlen"), self.word("m_axi_awsize"),
+                               self.word("m_axi_awburst"), self.word("m_axi_awcache"),
+                               self.word("m_axi_awprot"), cycle))
+        if self.high("m_axi_wvalid") and self.high("m_axi_wready"):
+            self.w_seen(self.word("m_axi_wdata"), self.word("m_axi_wstrb"),
+                        self.high("m_axi_wlast"), cycle)
+        if self.high("m_axi_bvalid") and self.high("m_axi_bready"):
+            self.b_seen(self.word("m_axi_bid"), self.word("m_axi_bresp"), cycle)
+
+    def drive(self):
+        dut = self.dut
+        if self.sub_driving is None:
+            if self.sub_queue and (self.sub_queue[0][2] or self.rng.random() >= self.sub_gap):
+                sub, callback, _ = self.sub_queue.popleft()
+                self.sub_driving = (sub, callback)
+                dut.sub_data.value = SUB.pack(sub)
+                dut.sub_valid.value = 1
+            else:
+                dut.sub_valid.value = 0
+        self.cpl_ready_now = (not self.cpl_hold) and self.rng.random() < self.cpl_ready_probability
+        dut.cpl_ready.value = int(self.cpl_ready_now)
+        self.seq_model.drive_ready()
+        self.seq_model.feed(self.cycle)
+
+    # submissions
+    def new_page(self, profile, rber=0.0, user=None, meta=None, payload_crc=None, reads=None,
+                 die=None, cells=None):
+        """A stored codeword; rber is one rate or a dict of rates by offset index, or cells is a
+        threshold-voltage channel that the codeword is programmed into and read from."""
+        user = user if user is not None else self.nprng.integers(
+            0, 256, profile.user_bytes, dtype=np.uint8).tobytes()
+        meta = meta if meta is not None else self.nprng.integers(
+            0, 256, profile.meta_bytes, dtype=np.uint8).tobytes()
+        x = codes.encode(profile, user, meta, crc=payload_crc)
+        rates = rber if isinstance(rber, dict) else {"default": rber}
+        key = (self.next_page % 256 if die is None else die, self.next_page)
+        self.next_page += 1
+        page = Page(profile, x, user, meta, dict(reads or {}), rates,
+                    seed=self.seed * 100003 + self.next_page, cells=cells)
+        if cells is not None:
+            cells.program(x)
+        self.pages[key] = page
+        return key
+
+    def serve_page(self, request):
+        key = (request["die"], request["page"])
+        if key not in self.pages:
+            raise KeyError(f"sense request for die {key[0]} page {key[1]}, which no test stored")
+        return self.pages[key].read(request)
+
+    def buffer_for(self, job_id):
+        self.incarnation[job_id] += 1
+        half = self.incarnation[job_id] & 1
+        offset = self.rng.randrange(0, 4096, 64)
+        return BUF_BASE + job_id * BUF_STRIDE + half * (BUF_STRIDE // 2) + offset
+
+    def complete_submission(self, fields):
+        page = fields.pop("page", None)
+        die, page_number = page if page is not None else (0, 0)
+        sub = dict(job_class=0, tag=self.rng.randrange(1 << 16), profile=0, llr_map=0,
+                   retry_list=0, deadline=self.rng.randrange(1000, 100000), buf_addr=None,
+                   die=die, page=page_number, start_step=0, iter_budget=10)
+        sub.update(fields)
+        if sub["buf_addr"] is None:
+            sub["buf_addr"] = self.buffer_for(sub["job"])
+        return sub
+
+    def submit(self, job, page=None, urgent=False, callback=None, **fields):
+        """Queue one submission; fields not given take ordinary values."""
+        sub = self.complete_submission(dict(fields, job=job, page=page))
+        if urgent:
+            self.sub_queue.appendleft((sub, callback, True))
+        else:
+            self.sub_queue.append((sub, callback, False))
+        return sub
+
+    def admit(self, sub, callback):
+        kind, job = self.model.submit(sub, self.cycle)
+        for hook in self.on_submit:
+            hook(sub, kind, job)
+        if callback is not None:
+            callback(kind, job)
+
+    # sense requests and packets
+    def sense_request(self, request, bits, faults):
+        job = self.model.jobs.get(request["job"])
+        if job is None:
+            self.error(f"sense request for job {request['job']}, which is not live")
+            return
+        if job.done:
+            self.error(f"sense request for job {job.id} after its completion was decided "
+                       f"({STATUS_NAMES.get(job.expected['status'].exact, job.expected['status'])})")
+            return
+        if job.steps and job.steps[-1].read_in_cycle is None:
+            self.error(f"job {job.id}: second sense request while its read is outstanding")
+        expected = self.model.expected_request(job)
+        for name, value in expected.items():
+            if request[name] != value:
+                self.error(f"job {job.id} step {job.step}: sense request {name} {request[name]}, "
+                           f"expected {value}")
+        slot = request["slot"]
+        if job.slot is not None and slot != job.slot:
+            self.error(f"job {job.id}: re-read into slot {slot}, the job holds slot {job.slot}")
+        if slot in self.open_slots:
+            other = self.open_slots[slot]
+            self.error(f"job {job.id}: slot {slot} armed while job {other} has a packet open in it")
+        if slot in self.seq_by_slot and request["seq"] != (self.seq_by_slot[slot] + 1) & 0xF:
+            self.error(f"slot {slot}: sequence {request['seq']} follows {self.seq_by_slot[slot]}")
+        self.seq_by_slot[slot] = request["seq"]
+        self.open_slots[slot] = job.id
+        if len(self.open_slots) == block.NUM_SLOTS:
+            self.cover["every slot open"] += 1
+        record = self.model.request_issued(job, request, self.cycle)
+        record.bits = bits
+        record.faults = faults
+        for hook in self.on_request:
+            hook(request, job)
+
+    def packet_end(self, packet, cycle):
+        request = packet.request
+        self.open_slots.pop(request["slot"], None)
+        job = self.model.jobs.get(request["job"])
+        if job is None or not job.steps or job.steps[-1].request is not request:
+            self.error(f"packet end for job {request['job']} that the model does not expect")
+            return
+        self.model.read_done(job, y=job.steps[-1].bits, read_error=packet.read_error, cycle=cycle)
+
+    # AXI write channels
+    async def ram_write(self, address, data):
+        self.memory.write(address, data)
+
+    def error_response(self, start, end, resp=AxiResp.SLVERR, count=1):
+        """The next count bursts that write into [start, end) get an error response."""
+        self.axi_errors.append((start, end, resp, [count]))
+
+    def aw_seen(self, burst):
+        for rule in block.burst_violations(burst.awid, burst.addr, burst.length, burst.size,
+                                           burst.burst, burst.cache, burst.prot):
+            self.error(f"AW at {burst.addr:#x}: {rule}")
+        if burst.awid not in (DATA_ID, RING_ID):
+            burst.awid = DATA_ID
+        # the RAM model's response decision for this burst, in AW order
+        self.error_bursts.append(self.burst_error_decision(burst))
+        self.bursts.append(burst)
+        while self.w_waiting and burst in self.bursts:
+            self.w_seen(*self.w_waiting.popleft())
+
+    def burst_error_decision(self, burst):
+        end = burst.addr + 64 * (burst.length + 1)
+        for entry in self.axi_errors:
+            low, high, resp, remaining = entry
+            if burst.addr < high and low < end and remaining[0] > 0:
+                remaining[0] -= 1
+                return resp
+        return None
+
+    def w_seen(self, data, strobe, last, cycle):
+        target = next((b for b in self.bursts if len(b.beats) < b.length + 1), None)
+        if target is None:
+            self.w_waiting.append((data, strobe, last, cycle))
+            return
+        target.beats.append((data, strobe, cycle))
+        if last != (len(target.beats) == target.length + 1):
+            self.error(f"burst at {target.addr:#x}: wlast {int(last)} on beat {len(target.beats)} "
+                       f"of {target.length + 1}")
+        if len(target.beats) == target.length + 1:
+            self.bursts.remove(target)
+            self.b_waiting[target.awid].append(target)
+            if target.awid == DATA_ID:
+                self.data_burst(target)
+            else:
+                self.ring_burst(target)
+
+    def b_seen(self, bid, resp, cycle):
+        queue = self.b_waiting.get(bid)
+        if not queue:
+            self.error(f"B response id {bid} with no burst waiting")
+            return
+        burst = queue.popleft()
+        burst.resp = resp
+        if bid == DATA_ID:
+            job = self.job_of(burst.addr)
+            if job is None:
+                return
+            record = next((r for r in reversed(job.steps) if r.beats is not None), None)
+            record.last_b_cycle = cycle
+            if resp != 0:
+                if burst.addr != job.buf_addr:
+                    self.cover["write error after the first burst"] += 1
+                self.model.dma_error(job)
+        else:
+            self.model.ring_written(resp == 0)
+
+    def job_of(self, address):
+        job_id = (address - BUF_BASE) // BUF_STRIDE
+        job = self.model.jobs.get(job_id) if 0 <= job_id < 128 else None
+        if job is None or not job.buf_addr <= address < job.buf_addr + BUF_STRIDE // 2:
+            self.error(f"data write at {address:#x}, in no live job's buffer")
+            return None
+        return job
+
+    def data_burst(self, burst):
+        job = self.job_of(burst.addr)
+        if job is None:
+            return
+        record = next((r for r in reversed(job.steps) if r.beats is not None), None)
+        if record is None:
+            self.error(f"job {job.id}: data write at {burst.addr:#x} with no zero-syndrome decode "
+                       f"in the model")
+            return
+        if record.first_aw_cycle is None:
+            record.first_aw_cycle = burst.cycle
+        end = burst.addr + 64 * (burst.length + 1)
+        if burst.length == 15:
+            self.cover["data burst of 16 beats"] += 1
+        if end & 0xFFF == 0 and end < job.buf_addr + 64 * len(record.beats):
+            self.cover["data burst ended at a 4 KB boundary"] += 1
+        for k, (data, strobe, _) in enumerate(burst.beats):
+            address = burst.addr + 64 * k
+            if address not in record.beats:
+                self.error(f"job {job.id}: data beat at {address:#x} outside its "
+                           f"{len(record.beats)}-beat output at {job.buf_addr:#x}")
+                continue
+            if address in record.writes_seen:
+                self.error(f"job {job.id}: beat at {address:#x} written twice in step "
+                           f"{record.step}")
+            record.writes_seen[address] = (data, strobe)
+            want_data, want_strobe = record.beats[address]
+            if strobe != want_strobe:
+                self.error(f"job {job.id}: beat at {address:#x} strobe {strobe:#x}, "
+                           f"expected {want_strobe:#x}")
+            mask = 0
+            for lane in range(64):
+                if want_strobe >> lane & 1:
+                    mask |= 0xFF << (8 * lane)
+            if (data ^ want_data) & mask:
+                self.error(f"job {job.id}: beat at {address:#x} data differs from the model's "
+                           f"decision in {bin((data ^ want_data) & mask).count('1')} bits")
+
+    def ring_burst(self, burst):
+        data, strobe, _ = burst.beats[0]
+        if strobe != (1 << 64) - 1:
+            self.error(f"ring write strobe {strobe:#x}")
+        raw = data.to_bytes(64, "little")
+        want_address = self.model.ring_address()
+        if burst.addr != want_address:
+            self.error(f"ring write at {burst.addr:#x}, expected {want_address:#x}")
+        cpl_word = int.from_bytes(raw[:20], "little")
+        phase = self.model.ring_phase()
+        self.cover[f"ring record with phase {phase}"] += 1
+        expected_raw = block.ring_record(cpl_word, phase)
+        self.model.ring_issued()
+        if raw != expected_raw:
+            self.error(f"ring record at {burst.addr:#x}: padding or phase differs "
+                       f"(byte 63 {raw[63]:#x}, expected {expected_raw[63]:#x})")
+        if cpl_word >> CPL.width:
+            self.error("ring record has bits set above the 154-bit record")
+        record = CPL.unpack(cpl_word & ((1 << CPL.width) - 1))
+        self.ring_records.append(record)
+        index = len(self.ring_records) - 1 + self.ring_offset
+        if index < len(self.port_records):
+            if self.port_records[index] != record:
+                self.error(f"ring entry {index} holds job {record['job']}, the port showed job "
+                           f"{self.port_records[index]['job']} in that place")
+        else:
+            self.completion_seen(record, "ring")
+
+    # completions
+    def port_completion(self, record):
+        self.port_records.append(record)
+        index = len(self.port_records) - 1 - self.ring_offset
+        if 0 <= index < len(self.ring_records):
+            if self.ring_records[index] != record:
+                self.error(f"port completion {index} is job {record['job']}, the ring holds job "
+                           f"{self.ring_records[index]['job']} there")
+            return
+        self.completion_seen(record, "port")
+
+    def completion_seen(self, record, where):
+        job = self.model.jobs.get(record["job"])
+        if job is None:
+            self.error(f"completion ({where}) for job {record['job']}, which is not live")
+            return
+        if not job.done:
+            self.error(f"job {job.id} completed ({where}) with status "
+                       f"{STATUS_NAMES.get(record['status'], record['status'])} before the model "
+                       f"decided its outcome (step {job.step})")
+            self.model.jobs.pop(job.id)
+            return
+        job.completion = record
+        job.complete_cycle = self.cycle
+        self.cover["status " + STATUS_NAMES.get(record["status"], "?")] += 1
+        job.sub["completed"] = True
+        wrong = self.model.compare(job, record)
+        if wrong:
+            details = ", ".join(f"{n} {record[n]} (expected {job.expected[n]})" for n in wrong)
+            self.error(f"job {job.id} completion: {details}")
+        if record["status"] == STATUS_OK:
+            self.check_buffer(job)
+        self.check_times(job, record)
+        self.model.entered_queue(job)
+        if job.slot is not None:
+            for slot, owner in list(self.open_slots.items()):
+                if owner == job.id and record["status"] != block.STATUS_READ_ERROR:
+                    self.error(f"job {job.id} completed while its packet into slot {slot} is open")
+        self.completions.append((self.cycle, job))
+        for hook in self.on_completion:
+            hook(job, record)
+
+    def check_buffer(self, job):
+        record = next((r for r in reversed(job.steps) if r.beats is not None), None)
+        if record is None:
+            return
+        missing = [a for a in record.beats if a not in record.writes_seen]
+        if missing:
+            self.error(f"job {job.id}: status ok with {len(missing)} of {len(record.beats)} data "
+                       f"beats never written")
+            return
+        if record.last_b_cycle is None or record.last_b_cycle > self.cycle:
+            self.error(f"job {job.id}: status ok before every data write had its response")
+        nbytes = job.profile.user_bytes + job.profile.meta_bytes
+        stored = self.memory.read(job.buf_addr, nbytes)
+        if stored != record.check.data:
+            self.error(f"job {job.id}: host buffer differs from the decoded user data and metadata")
+
+    def check_times(self, job, record):
+        """Wait and execution totals against the testbench's events. Execution is at least the
+        decode floor and the output span of each step, and both totals fit between the end of
+        each read and the end of its step. With strict_times the totals must also cover each
+        step up to ELIGIBLE_SLACK cycles after its last beat, a number that the interface
+        document does not give."""
+        wait, execute = record["wait_cycles"], record["exec_cycles"]
+        steps = [s for s in job.steps if s.read_in_cycle is not None and not s.read_error]
+        if job.expected["status"].choices is not None or job.abort_requested:
+            return
+        if not steps:
+            if wait or execute:
+                self.error(f"job {job.id}: wait {wait} exec {execute} without a decoded read")
+            return
+        profile = job.profile
+        words = profile.hard_words
+        beats = block.beats_of(profile.n)
+        low = high = exec_low = 0
+        for step in steps:
+            result = step.decode
+            if result is None:
+                continue
+            sweeps = max(0, result.sweeps - 1) if result.success else profile.sweep_limit
+            # the syndrome is built while the codeword loads
+            decode = max(beats + 1, words + 7) + words * sweeps
+            exec_low += decode
+            if step.beats is not None and step.last_b_cycle is not None:
+                exec_low += step.last_b_cycle - step.first_aw_cycle
+                low += step.last_b_cycle - step.read_in_cycle - ELIGIBLE_SLACK
+                high += step.last_b_cycle - step.read_in_cycle + OUTPUT_SLACK
+            else:
+                later = job.steps[job.steps.index(step) + 1:]
+                end = later[0].request_cycle if later else job.complete_cycle
+                low += decode
+                high += end - step.read_in_cycle
+        total = wait + execute
+        if total > high or execute < exec_low:
+            self.error(f"job {job.id}: wait {wait} + exec {execute} = {total}, the testbench's "
+                       f"events allow at most {high}, with exec at least {exec_low}")
+        elif self.strict_times and total < low:
+            self.error(f"job {job.id}: wait {wait} + exec {execute} = {total} leaves "
+                       f"{high - OUTPUT_SLACK - total} cycles after its reads uncounted, more than "
+                       f"{ELIGIBLE_SLACK}")
+
+    # APB
+    async def write(self, address, data, expect=None, live_ids=None, strobe=-1):
+        """APB write checked against the model at the cycle it completes; expect is 'refused',
+        'accepted' or 'either' where the model cannot tell."""
+        return await self.apb_access(dict(write=True, addr=address, data=data & 0xFFFFFFFF,
+                                          expect=expect, live_ids=live_ids, strobe=strobe))
+
+    async def read(self, address, expect=None, check=True):
+        access = await self.apb_access(dict(write=False, addr=address, expect=expect,
+                                            check=check))
+        return None if access is None else access["rdata"]
+
+    async def apb_access(self, request):
+        async with self.apb_lock:
+            before = len(self.apb_log)
+            self.apb_expect.append(request)
+            if request["write"]:
+                await self.apb.write(request["addr"], request["data"], strb=request["strobe"])
+            else:
+                await self.apb.read(request["addr"])
+            for _ in range(8):
+                if len(self.apb_log) > before:
+                    return self.apb_log[before]
+                await RisingEdge(self.dut.clk)
+        self.error(f"APB access at {request['addr']:#05x}: no completed transfer seen")
+        return None
+
+    def apb_completed(self, access):
+        """Check one completed APB transfer against the model, in order with the other events of
+        its cycle."""
+        if not self.apb_expect:
+            self.error(f"APB transfer at {access['addr']:#05x} that the testbench did not start")
+            return
+        request = self.apb_expect.popleft()
+        address = request["addr"]
+        if access["addr"] != address & 0xFFC or access["write"] != request["write"]:
+            self.error(f"APB transfer {access} does not match the request {request}")
+            return
+        if request["write"]:
+            reason = self.model.write_refusal(address, request["data"], request["live_ids"])
+            expect = request["expect"] or ("refused" if reason else "accepted")
+            if expect == "refused" and not access["slverr"]:
+                self.error(f"APB write {address:#05x} = {request['data']:#x} accepted, expected "
+                           f"refusal ({reason})")
+            if expect == "accepted" and access["slverr"]:
+                self.error(f"APB write {address:#05x} = {request['data']:#x} refused")
+            if not access["slverr"]:
+                self.model.apply_write(address, request["data"])
+                if address == block.REG_COMMIT:
+                    self.apb_commit_cycles.append(access["cycle"])
+            return
+        value, reason = self.model.reg_read(address)
+        expect = request["expect"]
+        if expect is not None:
+            value = expect if isinstance(expect, Value) else Value(expect)
+        if bool(reason) != access["slverr"]:
+            self.error(f"APB read {address:#05x}: pslverr {int(access['slverr'])}, expected "
+                       f"{int(bool(reason))}")
+        if request["check"] and not reason and not value.accepts(access["rdata"]):
+            name = block.REGISTERS[address][0]
+            self.error(f"{name} reads {access['rdata']:#x}, expected {value!r}")
+
+    # tables
+    async def write_table(self, table_id, bank, words):
+        index = None
+        data = [None, None]
+        for position, word in words:
+            if position != index:
+                await self.write(block.REG_TBL_ADDR, (table_id << 16) | (bank << 12) | position)
+            low, middle = word & 0xFFFFFFFF, (word >> 32) & 0xFFFFFFFF
+            if data[0] != low or self.model.regs[block.REG_TBL_DATA0] != low:
+                await self.write(block.REG_TBL_DATA0, low)
+            if data[1] != middle or self.model.regs[block.REG_TBL_DATA1] != middle:
+                await self.write(block.REG_TBL_DATA1, middle)
+            data = [low, middle]
+            await self.write(block.REG_TBL_DATA2, word >> 64)
+            index = position + 1
+
+    async def wait_bank_free(self, table_id, bank, limit=100_000):
+        await self.wait_for(lambda: self.model.refcount_of(table_id, bank) == 0, limit,
+                            f"table {table_id} bank {bank} to lose its references")
+
+    async def load_profile(self, index, profile, commit=True):
+        table = self.model.tables[index]
+        bank = 1 - table.current
+        await self.wait_bank_free(index, bank)
+        await self.write_table(index, bank, profile.table_words())
+        if commit:
+            await self.write(block.REG_COMMIT, index)
+
+    async def load_retry(self, lists, commit=True):
+        """lists maps a retry list index to its offsets; the other lists are empty."""
+        table = self.model.tables[block.TABLE_RETRY]
+        bank = 1 - table.current
+        await self.wait_bank_free(block.TABLE_RETRY, bank)
+        words = []
+        for index in range(8):
+            first, second = block.retry_words(lists.get(index, []))
+            words += [(2 * index, first), (2 * index + 1, second)]
+        await self.write_table(block.TABLE_RETRY, bank, words)
+        if commit:
+            await self.write(block.REG_COMMIT, block.TABLE_RETRY)
+
+    async def load_llr(self, maps=None, commit=True):
+        table = self.model.tables[block.TABLE_LLR]
+        bank = 1 - table.current
+        await self.wait_bank_free(block.TABLE_LLR, bank)
+        maps = maps or {m: ([7, -7], [7, 5, 3, 1, -1, -3, -5, -7]) for m in range(8)}
+        words = [(m, block.llr_map_word(*maps[m])) for m in sorted(maps)]
+        await self.write_table(block.TABLE_LLR, bank, words)
+        if commit:
+            await self.write(block.REG_COMMIT, block.TABLE_LLR)
+
+    async def load_sched(self, word0, word1, commit=True):
+        bank = 1 - self.model.tables[block.TABLE_SCHED].current
+        await self.write_table(block.TABLE_SCHED, bank, [(0, word0), (1, word1)])
+        if commit:
+            await self.write(block.REG_COMMIT, block.TABLE_SCHED)
+
+    async def setup(self, profiles, retry=None, epoch=None, ring=False, ring_size=64):
+        """Load the given profiles (index to Profile), retry lists and LLR maps, set the epoch."""
+        await self.write(block.REG_EPOCH, epoch if epoch is not None else self.rng.randrange(256))
+        for index, profile in profiles.items():
+            await self.load_profile(index, profile)
+        await self.load_retry(retry or {})
+        await self.load_llr()
+        if ring:
+            await self.enable_ring(ring_size)
+
+    async def enable_ring(self, size, base=RING_BASE, consume=True):
+        await self.write(block.REG_RING_BASE_LO, base & 0xFFFFFFFF)
+        await self.write(block.REG_RING_BASE_HI, base >> 32)
+        await self.write(block.REG_RING_SIZE, size)
+        await self.write(block.REG_CTRL, 1)
+        if consume and not self.ring_consumer_on:
+            self.ring_consumer_on = True
+            cocotb.start_soon(self.consume_ring())
+
+    async def consume_ring(self, period=64):
+        """Firmware taking ring entries: RING_HEAD follows the tail now and then."""
+        while self.ring_consumer_on:
+            await self.cycles(period)
+            if self.ring_consumer_on and self.model.regs[block.REG_CTRL] & 1 and \
+                    self.model.regs[block.REG_RING_HEAD] != self.model.ring_tail:
+                await self.write(block.REG_RING_HEAD, self.model.ring_tail)
+
+    # waiting
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def wait_for(self, condition, limit, what):
+        start = self.cycle
+        while not condition():
+            if self.cycle - start > limit:
+                self.error(f"waited {limit} cycles for {what}")
+                raise BenchError("\n".join(self.errors))
+            await RisingEdge(self.dut.clk)
+
+    def free_ids(self):
+        """Ids neither live nor waiting to be submitted."""
+        taken = set(self.model.jobs) | {s[0]["job"] for s in self.sub_queue}
+        if self.sub_driving is not None:
+            taken.add(self.sub_driving[0]["job"])
+        return [j for j in range(block.NUM_JOBS) if j not in taken]
+
+    async def wait_subs(self, subs, limit=50_000):
+        """Wait for the completion of the jobs of these submissions."""
+        await self.wait_for(lambda: all(s.get("completed") for s in subs), limit,
+                            f"jobs {[s['job'] for s in subs if not s.get('completed')]} to "
+                            f"complete")
+
+    async def drain(self, limit=100_000, settle=300):
+        """Wait for every admitted job to complete, then check that nothing else moves."""
+        await self.wait_for(lambda: not self.sub_queue and self.sub_driving is None,
+                            limit, "submissions to be taken")
+        await self.wait_for(lambda: not self.model.jobs, limit,
+                            f"{len(self.model.jobs)} jobs to complete "
+                            f"({sorted(self.model.jobs)[:8]})")
+        await self.wait_for(lambda: self.seq_model.idle() and not self.bursts
+                            and not any(self.b_waiting.values()), limit,
+                            "ingest and write traffic to end")
+        seen = len(self.completions)
+        requests = len(self.seq_model.requests)
+        await self.cycles(settle)
+        if len(self.completions) != seen:
+            self.error("completions arrived after every job had completed")
+        if len(self.seq_model.requests) != requests:
+            self.error("sense requests arrived after every job had completed")
+
+    async def check_counters(self):
+        low, high = self.seq_model.drops_low, self.seq_model.drops_high
+        counter = self.model.counters["tag_drops"]
+        counter[0] += low - self.drops_counted[0]
+        counter[1] += high - self.drops_counted[1]
+        self.drops_counted = (low, high)
+        for address in sorted(block.COUNTERS):
+            await self.read(address)
+
+    async def check_irq(self):
+        await self.read(block.REG_IRQ_STATUS)
+        await self.cycles(2)
+        if self.high("irq") != self.model.irq_level():
+            self.error(f"irq is {int(self.high('irq'))}, IRQ_STATUS & IRQ_ENABLE gives "
+                       f"{int(self.model.irq_level())}")
+
+    async def check_quiet_registers(self):
+        await self.read(block.REG_SLOT_STATUS)
+        await self.read(block.REG_BANK_STATUS)
+        for table_id in range(6):
+            for bank in (0, 1):
+                await self.write(block.REG_TBL_ADDR, (table_id << 16) | (bank << 12))
+                await self.read(block.REG_REFCOUNT)
+
+    def summary(self):
+        statuses = collections.Counter(STATUS_NAMES.get(job.completion["status"], "?")
+                                       for _, job in self.completions if job.completion)
+        return (f"{len(self.completions)} completions ({dict(statuses)}), "
+                f"{len(self.seq_model.requests)} sense requests, cycle {self.cycle}")
+
+    def expect_cover(self, *points):
+        """Fail when the stimulus did not reach these cover points."""
+        for point in points:
+            if not self.cover[point]:
+                self.error(f"cover point not reached: {point}")
+
+    async def finish(self, counters=True):
+        await self.drain()
+        self.log.info("finish: %s", self.summary())
+        if counters:
+            await self.check_counters()
+            await self.check_quiet_registers()
+        self.assert_clean()

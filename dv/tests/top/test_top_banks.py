@@ -1,0 +1,156 @@
+import os
+
+import cocotb
+
+from kyl_model import block
+from kyl_model.profile import HDR0_WIDTHS, HDR1_WIDTHS, pack_fields
+
+import codes
+from bench import Bench
+
+LONG = os.environ.get("KYL_LONG", "0") == "1"
+
+
+def header(z_sel=0, mb=4, nb=12, kb=8, soft_count=32, hard_words=12, user_bytes=40,
+           meta_bytes=20, sweep_limit=8, thresholds=(3,) * 8, bf_weight=1, ms_offset=1):
+    hdr0 = pack_fields(list(zip([0, meta_bytes, user_bytes, hard_words, soft_count, kb, nb, mb,
+                                 z_sel], HDR0_WIDTHS)))
+    hdr1 = pack_fields(list(zip([0] + list(reversed(thresholds)) + [sweep_limit, bf_weight,
+                                                                     ms_offset], HDR1_WIDTHS)))
+    return hdr0, hdr1
+
+
+REFUSED = [
+    dict(z_sel=3), dict(mb=0), dict(mb=21), dict(nb=0), dict(nb=161),
+    dict(z_sel=2, nb=153, kb=100), dict(kb=0), dict(kb=12), dict(kb=13), dict(soft_count=0),
+    dict(soft_count=1025), dict(hard_words=0), dict(hard_words=513), dict(sweep_limit=0),
+    dict(sweep_limit=17), dict(thresholds=(3, 3, 3, 3, 3, 0, 3, 3)),
+    dict(thresholds=(0,) * 8), dict(user_bytes=41), dict(meta_bytes=21),
+]
+ACCEPTED = [
+    dict(), dict(mb=20, nb=160, kb=159), dict(z_sel=2, nb=152, kb=134, user_bytes=4096,
+                                               meta_bytes=188),
+    dict(soft_count=1024, hard_words=512), dict(sweep_limit=16, thresholds=(15,) * 8),
+    dict(sweep_limit=1, thresholds=(1,) * 8), dict(user_bytes=60, meta_bytes=0),
+    dict(user_bytes=0, meta_bytes=60),
+]
+
+
+@cocotb.test()
+async def test_commit_validation(dut):
+    """A profile commit checks the header of the bank it makes current."""
+    bench = Bench(dut, seed=601, max_cycles=100_000)
+    await bench.start()
+    await bench.read(block.REG_BANK_STATUS)
+    for fields in REFUSED + ACCEPTED:
+        table = bench.model.tables[1]
+        bank = 1 - table.current
+        await bench.write_table(1, bank, list(enumerate(header(**fields))))
+        await bench.write(block.REG_COMMIT, 1)
+        await bench.read(block.REG_BANK_STATUS)
+
+    # the other tables commit without a check, and back to a bank still referenced
+    for table_id in (block.TABLE_LLR, block.TABLE_RETRY, block.TABLE_SCHED):
+        await bench.write(block.REG_COMMIT, table_id)
+        await bench.write(block.REG_COMMIT, table_id)
+        await bench.read(block.REG_BANK_STATUS)
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile})
+    from kyl_model.nand import Fault
+    bench.seq_model.fault_for = lambda r: [Fault("hold")]
+    bench.submit(3, bench.new_page(profile))
+    await bench.wait_for(lambda: bench.seq_model.held, 5000, "job 3 to request its data")
+    await bench.load_profile(0, codes.get_profile("tiny_b"))
+    await bench.write(block.REG_COMMIT, 0)
+    await bench.read(block.REG_BANK_STATUS)
+    bench.seq_model.fault_for = lambda r: []
+    bench.seq_model.release()
+    bench.submit(4, bench.new_page(profile))
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_profile_rewrite_between_jobs(dut):
+    """A bank rewritten with another code and committed again is decoded with the new code, also
+    on a core whose schedule cache held the old one."""
+    bench = Bench(dut, seed=602, max_cycles=200_000)
+    await bench.start()
+    await bench.write(block.REG_CORE_ENABLE, 0x01)
+    sequence = ["tiny", "tiny_b", "tiny_c", "tiny", "tiny_c", "tiny_b", "mid", "tiny"]
+    await bench.setup({})
+    job = 0
+    for name in sequence:
+        profile = codes.get_profile(name)
+        await bench.load_profile(0, profile)
+        for _ in range(3):
+            bench.submit(job % 128, bench.new_page(profile, rber=0.002))
+            job += 1
+        await bench.drain(settle=20)
+    await bench.write(block.REG_CORE_ENABLE, 0xFF)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_bank_swaps_under_traffic(dut):
+    """Profile, retry and LLR banks swapped while jobs flow, with submissions in the cycles around
+    each commit and cores drained and restored; every job decodes with the banks it bound to."""
+    swaps = 200 if LONG else 24
+    drains = 20 if LONG else 4
+    bench = Bench(dut, seed=603, max_cycles=3_000_000 if LONG else 400_000, sub_gap=0.0)
+    await bench.start()
+    codes_in_turn = [codes.get_profile("tiny"), codes.get_profile("tiny_b")]
+    retry_in_turn = [{0: [3, 9], 1: [40]}, {0: [7], 1: [41, 42, 43]}]
+    await bench.setup({0: codes_in_turn[0]}, retry=retry_in_turn[0])
+    await bench.write(block.REG_IRQ_ENABLE, 0x4)
+    state = dict(job=0, running=True)
+
+    async def traffic():
+        while state["running"]:
+            free = bench.free_ids()
+            if len(bench.sub_queue) < 6 and free:
+                job = bench.rng.choice(free)
+                current = bench.model.tables[0].current
+                profile = bench.model.bank_profile(0, current)
+                rates = bench.rng.choice([{"default": 0.0}, {"default": 0.002},
+                                          {0: 0.08, "default": 0.0}, {"default": 0.08}])
+                bench.submit(job, bench.new_page(profile, rber=rates),
+                             job_class=bench.rng.choice([0, 0, 2, 3]),
+                             retry_list=bench.rng.choice([0, 1]),
+                             start_step=bench.rng.choice([0, 0, 0, 1, 2]))
+            await bench.cycles(bench.rng.randrange(5, 40))
+
+    task = cocotb.start_soon(traffic())
+    drain_points = set(bench.rng.sample(range(swaps), drains))
+    for swap in range(swaps):
+        await bench.cycles(bench.rng.randrange(50, 400))
+        which = (swap + 1) % 2
+        choice = bench.rng.randrange(3)
+        if choice == 0:
+            await bench.load_profile(0, codes_in_turn[which], commit=False)
+        elif choice == 1:
+            await bench.load_retry(retry_in_turn[which], commit=False)
+        else:
+            await bench.load_llr(commit=False)
+        # a burst of back-to-back submissions straddles the commit
+        for job in bench.free_ids()[:4]:
+            profile = bench.model.bank_profile(0, bench.model.tables[0].current)
+            bench.submit(job, bench.new_page(profile), start_step=bench.rng.choice([0, 2]))
+        table_id = (0, block.TABLE_RETRY, block.TABLE_LLR)[choice]
+        await bench.write(block.REG_COMMIT, table_id)
+        bench.log.info("swap %d of %d: table %d", swap + 1, swaps, table_id)
+        if swap in drain_points:
+            core = bench.rng.randrange(6)
+            await bench.write(block.REG_CORE_ENABLE, 0xFF & ~(1 << core))
+            await bench.cycles(bench.rng.randrange(0, 300))
+            await bench.write(block.REG_CORE_ENABLE, 0xFF)
+    state["running"] = False
+    await task
+    await bench.drain()
+    commits = set(bench.apb_commit_cycles)
+    same = sum(1 for _, job in bench.completions if job.admit_cycle in commits)
+    after = sum(1 for _, job in bench.completions if job.admit_cycle - 1 in commits)
+    bench.log.info("%d submissions in the cycle of a commit, %d in the cycle after", same, after)
+    if not same or not after:
+        bench.error("the stimulus put no submission in the cycle of a commit or the one after")
+    await bench.read(block.REG_CORE_STATUS)
+    await bench.finish()

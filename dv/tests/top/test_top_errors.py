@@ -1,0 +1,238 @@
+import cocotb
+from cocotbext.axi.constants import AxiResp
+
+from kyl_model import block
+from kyl_model.block import STATUS_DMA_ERROR, STATUS_REJECTED
+from kyl_model.nand import Fault, Packet
+
+import codes
+from bench import RING_BASE, Bench
+from test_top_basic import resubmit_on_sight
+
+UNDEFINED = [0x028, 0x02C, 0x048, 0x04C, 0x058, 0x05C, 0x07C, 0x088, 0x08C, 0x094, 0x098, 0x09C,
+             0x0CC, 0x0D0, 0x100, 0x200, 0x400, 0x800, 0xFFC]
+
+
+@cocotb.test()
+async def test_dma_error(dut):
+    """SLVERR and DECERR responses on data writes, also on one burst in the middle of a long
+    output, end the job with status DMA error."""
+    bench = Bench(dut, seed=501, max_cycles=200_000)
+    await bench.start()
+    small = codes.get_profile("mid")
+    large = codes.get_profile("production")
+    await bench.setup({0: small, 1: large})
+
+    failing = {}
+    for job, resp in ((1, AxiResp.SLVERR), (2, AxiResp.DECERR)):
+        sub = bench.submit(job, bench.new_page(small, rber=0.002))
+        bench.error_response(sub["buf_addr"], sub["buf_addr"] + 0x1000, resp)
+        failing[job] = sub
+    sub = bench.submit(3, bench.new_page(large), profile=1)
+    middle = sub["buf_addr"] + 64 * 40
+    bench.error_response(middle, middle + 64, AxiResp.SLVERR)
+    for job in range(4, 12):
+        profile = large if job % 2 else small
+        bench.submit(job, bench.new_page(profile, rber=0.0005), profile=job % 2)
+    await bench.drain()
+    for _, job in bench.completions:
+        if job.id in (1, 2, 3) and job.completion["status"] != STATUS_DMA_ERROR:
+            bench.error(f"job {job.id} with a write error ended with status "
+                        f"{job.completion['status']}")
+    bench.expect_cover("write error after the first burst")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_ring(dut):
+    """Ring records, the phase bit over wraps, and a full ring holding back the port."""
+    bench = Bench(dut, seed=502, max_cycles=200_000, cpl_ready=1.0)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile})
+    size = 4
+    await bench.enable_ring(size, consume=False)
+    await bench.write(block.REG_RING_HEAD, 0)
+    for job in range(14):
+        bench.submit(job, bench.new_page(profile, rber=0.002))
+    await bench.cycles(3000)
+    if len(bench.completions) != size or len(bench.port_records) > size:
+        bench.error(f"{len(bench.completions)} completions and {len(bench.port_records)} on the "
+                    f"port with a full ring of {size}")
+    await bench.read(block.REG_RING_TAIL, expect=size)
+
+    head = 0
+    while bench.model.jobs:
+        head += 2
+        await bench.write(block.REG_RING_HEAD, head)
+        await bench.wait_for(lambda: bench.model.ring_tail >= min(head + size, 14), 5000,
+                             "the ring to take two more records")
+        await bench.read(block.REG_RING_TAIL)
+    await bench.write(block.REG_RING_HEAD, bench.model.ring_tail)
+    if bench.ring_records != bench.port_records:
+        bench.error("the ring and the port show different records")
+    bench.expect_cover("ring record with phase 0", "ring record with phase 1")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_apb_refusals(dut):
+    """Undefined addresses, writes to read-only registers and refused values complete with
+    pslverr and change nothing."""
+    bench = Bench(dut, seed=504, max_cycles=100_000)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile})
+
+    for address in UNDEFINED:
+        await bench.read(address)
+        await bench.write(address, 0xFFFFFFFF)
+    for address, (name, access, _, _) in sorted(block.REGISTERS.items()):
+        if access in ("RO", "RC"):
+            await bench.write(address, 0xFFFFFFFF)
+            if address not in (block.REG_TIME,):
+                await bench.read(address)
+
+    for value in (0, 1, 2, 65, 127, 0x80):
+        await bench.write(block.REG_SLOT_QUOTA, value)
+    await bench.read(block.REG_SLOT_QUOTA)
+    for value in (0, 1, 3, 6, 100, 65537, 0x20000):
+        await bench.write(block.REG_RING_SIZE, value)
+    await bench.read(block.REG_RING_SIZE)
+    for value in (0x00, 0xC0, 0x40):
+        await bench.write(block.REG_CORE_ENABLE, value)
+    await bench.read(block.REG_CORE_ENABLE)
+    for job in (0, 5, 127):
+        await bench.write(block.REG_ABORT, job)
+
+    # ring registers are locked while the ring runs
+    await bench.enable_ring(16, consume=False)
+    await bench.write(block.REG_RING_BASE_LO, 0x1000)
+    await bench.write(block.REG_RING_BASE_HI, 0x3)
+    await bench.write(block.REG_RING_SIZE, 32)
+    await bench.write(block.REG_RING_HEAD, 0)
+    for address in (block.REG_RING_BASE_LO, block.REG_RING_BASE_HI, block.REG_RING_SIZE):
+        await bench.read(address)
+    await bench.write(block.REG_CTRL, 0)
+
+    # the byte strobes are ignored: every write is a whole word
+    await bench.write(block.REG_EPOCH, 0x5A, strobe=0x2)
+    await bench.read(block.REG_EPOCH)
+
+    # table stores: the current bank, indexes outside the table, a table that does not exist
+    for table_id, index in ((0, 0), (block.TABLE_LLR, 8), (block.TABLE_RETRY, 16),
+                            (block.TABLE_SCHED, 2), (7, 0)):
+        current = bench.model.tables[table_id].current if table_id < 7 else 0
+        bank = current if index == 0 and table_id == 0 else 1 - current
+        await bench.write(block.REG_TBL_ADDR, (table_id << 16) | (bank << 12) | index)
+        await bench.write(block.REG_TBL_DATA0, 0x12345678)
+        await bench.write(block.REG_TBL_DATA2, 0x9A)
+        await bench.read(block.REG_TBL_ADDR)
+        await bench.read(block.REG_TBL_DATA2)
+
+    # a bank that a live job holds
+    bench.seq_model.fault_for = lambda r: [Fault("hold")]
+    bench.submit(7, bench.new_page(profile))
+    await bench.wait_for(lambda: bench.seq_model.held, 5000, "job 7 to request its data")
+    await bench.load_profile(0, codes.get_profile("tiny_b"))
+    old_bank = 1 - bench.model.tables[0].current
+    await bench.write(block.REG_TBL_ADDR, old_bank << 12)
+    await bench.read(block.REG_REFCOUNT, expect=1)
+    await bench.write(block.REG_TBL_DATA2, 0)
+    await bench.read(block.REG_TBL_ADDR)
+    await bench.write(block.REG_ABORT, 7)
+    bench.seq_model.fault_for = lambda r: []
+    bench.seq_model.release()
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset with jobs, packets and writes in flight; a submission and an APB write in the first
+    cycle after release; packets requested before the reset are dropped by their epoch."""
+    bench = Bench(dut, seed=505, max_cycles=300_000)
+    await bench.start()
+    profile = codes.get_profile("mid")
+    await bench.setup({0: profile}, epoch=0x21, ring=True, ring_size=32)
+    held = set(range(0, 40, 3))
+    bench.seq_model.fault_for = lambda r: [Fault("hold")] if r["job"] in held else []
+    for job in range(40):
+        bench.submit(job, bench.new_page(profile, rber=0.002))
+    await bench.wait_for(lambda: len(bench.completions) >= 10, 50_000, "traffic to flow")
+    stale = list(bench.seq_model.held)
+
+    page = bench.new_page(profile)
+    await bench.reset(cycles=7, first_submission=dict(job=77, page=page),
+                      first_apb=(block.REG_EPOCH, 0x22))
+    first = bench.sub_driving[0]
+    await bench.cycles(20)
+    await bench.read(block.REG_EPOCH)
+    await bench.wait_subs([first], 2000)
+    if bench.completions[-1][1].completion["status"] != STATUS_REJECTED:
+        bench.error("the submission in the first cycle after reset was not rejected")
+
+    await bench.setup({0: profile}, epoch=0x22)
+    for packet in stale:
+        packet.held = False
+        packet.kind = "stale"
+        bench.seq_model.inject(packet, drops=(len(packet.beats), len(packet.beats)))
+
+    # a packet from before the reset that matches a new request in all but its epoch
+    def old_epoch_first(request, job):
+        old = stale[job.id % len(stale)]
+        tag = block.BEAT_TAG.pack(epoch=0x21, seq=request["seq"], slot=request["slot"],
+                                  sense_idx=request["sense_idx"])
+        beats = [(word, tag, last) for word, _, last in old.beats]
+        packet = Packet(request, beats, request["die"] % bench.seq_model.channels, bench.cycle,
+                        kind="stale")
+        bench.seq_model.inject(packet, drops=(len(beats), len(beats)))
+    if stale:
+        bench.on_request.append(old_epoch_first)
+    else:
+        bench.error("no packet was outstanding at the reset")
+    bench.seq_model.fault_for = lambda r: []
+    for job in range(20):
+        bench.submit(job, bench.new_page(profile, rber=0.002))
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_resubmit_on_ring_record(dut):
+    """Each id submitted again on the cycle after its ring record is written, the port slow."""
+    await resubmit_on_sight(dut, 106, ring=True)
+
+
+@cocotb.test()
+async def test_ring_write_error(dut):
+    """A ring write with an error response stops the ring and completes no job twice; clearing
+    RING_EN clears the stop."""
+    bench = Bench(dut, seed=503, max_cycles=200_000)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile}, ring=True, ring_size=8)
+    await bench.write(block.REG_IRQ_ENABLE, 0x2)
+    bench.error_response(RING_BASE + 2 * 64, RING_BASE + 3 * 64, AxiResp.SLVERR)
+    for job in range(12):
+        bench.submit(job, bench.new_page(profile, rber=0.002))
+    await bench.drain()
+    if len(bench.ring_records) != 3:
+        bench.error(f"{len(bench.ring_records)} ring writes, the ring should stop after the third")
+    await bench.read(block.REG_RING_STATUS)
+    await bench.read(block.REG_RING_TAIL)
+    await bench.read(block.REG_ERR_STATUS)
+    await bench.check_irq()
+
+    await bench.write(block.REG_CTRL, 0)
+    await bench.read(block.REG_RING_STATUS, expect=block.Value(
+        choices={0, 2 << 16}, reason="ENTRY after the stop is cleared"))
+    await bench.write(block.REG_ERR_STATUS, 2)
+    await bench.write(block.REG_IRQ_STATUS, 2)
+    await bench.check_irq()
+    await bench.write(block.REG_CTRL, 1)
+    bench.realign_ring()
+    for job in range(12, 20):
+        bench.submit(job, bench.new_page(profile, rber=0.002))
+    await bench.finish()
+    if len(bench.ring_records) != 3 + 8:
+        bench.error(f"{len(bench.ring_records) - 3} ring records after the restart, expected 8")
+    bench.assert_clean()
