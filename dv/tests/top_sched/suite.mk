@@ -1,0 +1,11 @@
+SUITE_TOPLEVEL := kyl_top
+SUITE_FILELIST := rtl/kyl_top.f
+SUITE_MODULES := test_sched_priority test_sched_masks test_sched_banks test_sched_drains \
+  test_sched_quota test_sched_acceptance
+SUITE_PYTHONPATH := dv/tests/top
+SUITE_RANDOM_INIT := kyl_top
+
+# the acceptance run of 200 swaps and 20 drains takes about seven minutes
+ifeq ($(KYL_LONG),1)
+SUITE_MODULES += test_sched_long
+endif
