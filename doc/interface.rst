@@ -266,7 +266,7 @@ packet.
      - 1
      - 1 for the first read of attempt 0, whose page was sensed before submission
    * - ``beats``
-     - 7
+     - 8
      - packet length, ceil(N / 512)
    * - ``slot``, ``seq``, ``epoch``
      - 6, 4, 8
@@ -594,7 +594,10 @@ decided at that boundary completes with that status instead.
 Time accounting
 ---------------
 
-Wait cycles count every cycle in which the job is eligible for a core and not held by one. Execution
-cycles count every cycle from the dispatch of a step to its decode result or, for a successful
-decode, to the end of its output. Cycles in which the job waits for sense data count in neither.
-Both totals are 32-bit and saturate.
+Wait cycles count every cycle from the end of a step's read to the dispatch of the step, and every
+cycle in which a preempted job waits to resume. A read ends when the last packet it requested ends
+at ingest, at most 4 cycles after that packet's last beat, and the cycles in which its completion
+waits behind other events of the job table count as wait. Execution cycles count every cycle from
+the dispatch of a step to its decode result or, for a successful decode, to the last write response
+of its output. Cycles in which the job waits for sense data count in neither. Both totals are
+32-bit and saturate.

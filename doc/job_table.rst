@@ -317,8 +317,10 @@ Time accounting
 ---------------
 
 ``now`` counts cycles from 0 after reset and wraps at 2^32. The totals use one timestamp per job.
-For each step, the wait total grows by the number of cycles in which ``hard_eligible`` of the job
-is high, the dispatch cycle included. A job aborted while ready adds the cycles up to and including
+For each step, the wait total grows by the cycles from ``read_done.ready_at`` to the dispatch, the
+dispatch cycle included. ``ready_at`` is the cycle in which recovery saw the read's last packet end,
+so the cycles that the read's completion spends queued in recovery and in the event pipeline count
+as wait, and ``job_since`` of a ready job is that cycle too. A job aborted while ready adds the cycles up to and including
 the abort cycle. The execution total grows, for each dispatched step, by the cycle in which its
 result or ``out_done`` is taken minus the dispatch cycle. Backpressure on those ports therefore
 counts as execution. Both totals saturate at 2^32 − 1.

@@ -95,7 +95,8 @@ Read completion
 At acceptance a read counts the packets it will request, one or three. Each ``kyl_slot_done_t`` from
 ingest names its slot, the slot names the job that armed it last, and the job's count falls by one.
 When it reaches zero the job is queued for ``read_done`` (a 64-entry FIFO and a skid register, in
-order of completion), with ``read_error`` set when any of its packets failed.
+order of completion), with ``read_error`` set when any of its packets failed and ``ready_at`` set to
+the cycle in which the last packet ended, from which the job's wait time counts.
 
 ``read_done.slots`` holds the slot of sense index k in entry k. For a single read entries 1 and 2
 are zero. The last beat of a read in cycle t gives ``read_done_valid`` in cycle t + 4 when the port

@@ -78,7 +78,6 @@ package kyl_job_pkg;
     logic                set_state;
     job_state_e          next_state;
     logic                abortable;
-    logic                restamp;
     logic                add_wait;
     logic                add_exec;
     stamp_t              elapsed;

@@ -21,6 +21,7 @@ module kyl_job_state
     input  logic                      update_valid,
     input  job_id_t                   update_job,
     input  job_state_e                update_state,
+    input  stamp_t                    update_since,
     input  logic                      deadline_valid,
     input  job_id_t                   deadline_job,
     input  stamp_t                    deadline,
@@ -107,8 +108,10 @@ module kyl_job_state
 
     // since holds the dispatch or abort time once the job leaves the ready state
     always_ff @(posedge clk) begin
-      if (dispatch_hit || wake_hit || (update_hit && (update_state == JOB_READY))) begin
+      if (dispatch_hit || wake_hit) begin
         job_since[job] <= now;
+      end else if (update_hit && (update_state == JOB_READY)) begin
+        job_since[job] <= update_since;
       end
     end
   end

@@ -121,9 +121,9 @@ module kyl_job_step
           outcome.complete = 1'b1;
           outcome.status   = STATUS_READ_ERROR;
         end else begin
-          outcome.next_state = JOB_READY;
-          outcome.restamp    = 1'b1;
-          outcome.abortable  = 1'b1;
+          outcome.next_state  = JOB_READY;
+          outcome.entry.stamp = event_data.taken;
+          outcome.abortable   = 1'b1;
         end
       end
 

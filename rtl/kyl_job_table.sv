@@ -143,6 +143,7 @@ module kyl_job_table
       .update_valid  (update_valid),
       .update_job    (s2_job),
       .update_state  (update_state),
+      .update_since  (s2_outcome.entry.stamp),
       .deadline_valid(s2_valid && s2_outcome.set_deadline),
       .deadline_job  (s2_job),
       .deadline      (s2_outcome.deadline),
@@ -398,7 +399,8 @@ module kyl_job_table
 
   always_comb begin
     s0_event = '0;
-    s0_event.taken = now;
+    // a read counts as in from the end of its last packet, not from its turn here
+    s0_event.taken = grant[SRC_READ_DONE] ? read_done.ready_at : now;
     s0_event.sub = sub_data;
     s0_event.read_done = read_done;
     s0_event.out_done = out_done;
@@ -538,9 +540,6 @@ module kyl_job_table
     write_entry = entry;
     write_entry.wait_cycles = wait_total;
     write_entry.exec_cycles = exec_total;
-    if (s2_outcome.restamp) begin
-      write_entry.stamp = now;
-    end
     if (s2_outcome.advance && !aborted) begin
       write_entry.step = entry.step + 1'b1;
     end

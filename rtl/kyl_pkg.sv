@@ -389,6 +389,7 @@ package kyl_pkg;
     job_id_t                 job;
     logic                    read_error;
     slot_t [2:0]             slots;
+    stamp_t                  ready_at;
   } kyl_read_done_t;
 
   // recovery to ingest: a slot armed for one packet

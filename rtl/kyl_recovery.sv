@@ -24,6 +24,7 @@ module kyl_recovery
     input  logic                         sreq_ready,
     output sreq_t                        sreq_data,
     input  logic           [EPOCH_W-1:0] epoch,
+    input  stamp_t                       now,
     input  logic           [COUNT_W-1:0] slot_quota,
     output logic           [COUNT_W-1:0] free_count,
     output logic           [COUNT_W-1:0] background_count,
@@ -217,9 +218,15 @@ module kyl_recovery
     end
   end
 
-  // finished reads
+  // finished reads, stamped when their last packet ends
+  typedef struct packed {
+    job_id_t job;
+    stamp_t  ready_at;
+  } done_entry_t;
+
   logic                                     done_pending;
   logic                                     done_take;
+  done_entry_t                              done_entry;
   job_id_t                                  done_job;
   kyl_read_done_t                           done_record;
 
@@ -230,24 +237,26 @@ module kyl_recovery
   /* verilator lint_on UNUSEDSIGNAL */
 
   kyl_fifo #(
-      .T    (job_id_t),
+      .T    (done_entry_t),
       .DEPTH(NUM_SLOTS)
   ) u_done_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(read_end),
       .push_ready(done_push_ready),
-      .push_data (end_job),
+      .push_data ('{job: end_job, ready_at: now}),
       .pop_valid (done_pending),
       .pop_ready (done_take),
-      .pop_data  (done_job),
+      .pop_data  (done_entry),
       .level     (done_level)
   );
 
+  assign done_job = done_entry.job;
   assign done_record = '{
           job: done_job,
           read_error: job_error[done_job],
-          slots: job_slots[done_job]
+          slots: job_slots[done_job],
+          ready_at: done_entry.ready_at
       };
 
   kyl_skid #(

@@ -466,6 +466,7 @@ module kyl_top
       .sreq_ready        (sreq_ready),
       .sreq_data         (sreq_data),
       .epoch             (epoch),
+      .now               (now),
       .slot_quota        (slot_quota),
       .free_count        (free_slots),
       .background_count  (background_slots),
