@@ -236,6 +236,6 @@ id. Each background winner is the job with the largest key
 (``class_weight`` << ``aging_shift``) + (now − eligible_since), saturating at 2^32 − 1, then the
 lowest id. A free core, in order of core number, takes the host winner when its mask allows host
 work and at least one eligible host job exists, and otherwise the allowed background winner with
-the largest key. While an eligible host job exists that a core's mask allows, that core takes no
+the largest key, then the lowest id. While an eligible host job exists that a core's mask allows, that core takes no
 background job, even when the host winner of the cycle is stale. Each winner goes to at most one
 core per cycle.

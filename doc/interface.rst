@@ -213,10 +213,16 @@ therefore be submitted again from the cycle after the completion is seen on ``cp
 Status ok means that the user data and metadata of the last step are in the host buffer and every
 write of them has had an OKAY response. For any other status the buffer content is undefined.
 
+``final_step`` is the start step as submitted for a rejected job (it may exceed 16), the step of the
+failed read for a read error, and the step at which the job ended otherwise. ``decoder``,
+``iterations`` and ``syndrome_weight`` describe the job's last decode, and are zero when it had
+none; after a miscorrection the syndrome weight is zero. ``corr_0to1`` and ``corr_1to0`` are
+defined for status ok only, and firmware ignores them otherwise.
+
 A completion with status read error is made when a packet of the job's step is short, long, or
 flagged as a read failure. DMA error is made when any write of the step's data gets a SLVERR or
-DECERR response. Uncorrectable is made when the last step of the ladder fails, with the syndrome
-weight of its last decode. Aborted is made for a job aborted through the ``ABORT`` register.
+DECERR response, also when the CRC of that step failed. Uncorrectable is made when the last step of
+the ladder fails, with the syndrome weight of its last decode. Aborted is made for a job aborted through the ``ABORT`` register.
 
 Completion ring
 ~~~~~~~~~~~~~~~
@@ -240,6 +246,7 @@ one are ignored, and their records, which have already left the queue through th
 are not written again. No job completes a second time. Clearing ``CTRL.RING_EN`` clears the stop,
 and setting it again resumes writing at ``RING_TAIL``. An error response that returns while
 ``CTRL.RING_EN`` is clear sets ``ERR_STATUS.RING`` and ``RING_STATUS.ENTRY`` but not ``STOPPED``.
+``RING_STATUS.ENTRY`` keeps the last failed entry until the next ring error or reset.
 
 Sense requests and ingest
 -------------------------
@@ -519,7 +526,8 @@ Tables are written one 72-bit word at a time: ``TBL_ADDR`` names the table, bank
 ``TBL_DATA0`` and ``TBL_DATA1`` hold the low 64 bits, and a write of ``TBL_DATA2`` stores the word
 and advances the index by one. The store is refused with ``pslverr`` when the bank is the current
 bank of its table, or when its reference count is not zero, or when the index is outside the
-table. Refused writes change nothing, not even the index.
+table. Refused writes change nothing, not even the index. The index advances modulo 1,024. A
+``COMMIT`` naming table 7 is refused.
 
 .. list-table::
    :header-rows: 1
@@ -559,7 +567,9 @@ generation.
 
 Requests that meet on one resource resolve as follows.
 
-* A submission in the cycle of a commit binds to the bank that was current before the commit.
+* A commit takes effect in the cycle in which its ``COMMIT`` write completes (``apb_pready``
+  high). A submission transferred before that cycle binds to the bank that was current before the
+  commit, and one transferred in that cycle or later to the new bank.
 * A table write and a commit in the same cycle cannot happen, because both come from the APB.
 * A commit back to a bank with a nonzero reference count is allowed; the bank was not rewritten.
 * A reference count that falls to zero in the cycle of a refused table write does not change the

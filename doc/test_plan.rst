@@ -73,8 +73,8 @@ For each decoded step the execution total must be at least the load (one cycle p
 the syndrome build and the sweeps reported, plus the span of the step's data writes. Wait plus
 execution must not exceed the time from the last beat of each read to the end of its step, and
 must cover, within 16 cycles, the time from the last beat of a read to the last write response of
-its output. The interface document does not bound the delay from the last beat of a packet to the
-job becoming eligible, so this last bound is applied only in the time-accounting test.
+its output. The interface document counts wait time from the end of a read, at most 4 cycles after
+its last beat, so this bound holds under any load; it is applied in the time-accounting test.
 
 Tests
 -----
@@ -227,18 +227,13 @@ Cover points
 Interpretations
 ---------------
 
-Where the interface document leaves a field or an order open, the model accepts the readings
-below. Each is checked as stated and should be settled in the interface document.
+The interface document now settles the final step, decoder, iterations and syndrome weight of every
+status, the correction counts (defined for status ok only), DMA error over a failed CRC, the ring
+writes in flight and ``RING_STATUS.ENTRY`` after a stop. The model still accepts these readings:
 
-* A job that never read reports the start step as its final step (a rejected job may also report
-  0). A job with a failed read or an abort reports the decoder, iterations and syndrome weight of
-  its last decode, if it had one. An aborted job may report the step of its outstanding read or
-  that of its last decode as its final step.
-* The correction counts are checked for status ok only.
 * An abort that meets a decode in flight may complete with the status that decode decides.
 * Ring writes may run ahead of ``RING_TAIL``; each write goes to the entry after the previous
   write.
-* After the ring stop is cleared, ``RING_STATUS.ENTRY`` may keep the failed entry or read 0.
 
 Long runs
 ---------
@@ -246,3 +241,54 @@ Long runs
 With ``KYL_LONG=1`` the bank-swap test makes 200 swaps and 20 core drains, as the acceptance
 criterion asks, and the random test runs 1,200 jobs. The regular suite runs 24 swaps with 4 drains
 and 300 random jobs in about three and a half minutes of simulation.
+
+Scheduling, banks and drains
+----------------------------
+
+The ``top_sched`` suite checks the hard-pool election, the configuration banks and the core drains
+at the ports, on the same testbench and block model. Dispatch is not seen at the ports, so each
+single-step job is placed in time from the end of its packet, its ``wait_cycles`` and the fewest
+cycles that a hard core can hold it. Two jobs are compared with 6 cycles of slack, and every
+background sense request is judged against ``SLOT_QUOTA``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``test_host_priority_release``
+     - R7. All six hard cores freed at once by a mask commit, with 30 host and 24 background jobs
+       eligible; no background job completes before every host job could have left the queue
+   * - ``test_host_priority_bursts``
+     - R7. Host bursts into a table kept full of background jobs; no background dispatch or slot
+       while a host job waits, and a bounded time from read to completion for every host job
+   * - ``test_background_aging_one_core``, ``test_background_aging_six_cores``
+     - S2. A class 3 job against a class 2 stream, for five weight and shift settings; the class 3
+       job goes exactly when its key is the largest
+   * - ``test_mask_swaps``
+     - class masks swapped 20 times under traffic of every class; every job completes on a core
+       its mask allowed
+   * - ``test_bank_swaps``
+     - profiles swapped between code variants that differ in shifts, with retry-table swaps; each
+       job completes ok with its admission banks; refused writes to current and referenced banks
+   * - ``test_commit_cycle_binding``
+     - submissions every cycle around 12 commits; binding to the old bank before the commit's
+       ``pready`` cycle and to the new from it on
+   * - ``test_bank_refusals``
+     - exact ``REFCOUNT``, refusals outside a table and of table 7, a commit back to a referenced
+       bank, schedule caches refilled after a rewrite
+   * - ``test_core_drains``
+     - 20 drains of busy hard cores; draining then offline, ``DRAIN`` at the change to offline, no
+       dispatch to a disabled core, no job lost or duplicated
+   * - ``test_core_enable_rules``
+     - ``CORE_ENABLE`` refuses to leave no hard core; idle cores go offline at once
+   * - ``test_slot_quota_register``, ``test_slot_quota_field_bits``
+     - S1. ``SLOT_QUOTA`` refuses values below 3 and above 64 and ignores bits above 6
+   * - ``test_slot_quota_floor``, ``test_slot_quota_under_traffic``
+     - R3. Background reads stop at the quota while host reads complete
+   * - ``test_acceptance_swaps_and_drains``
+     - the acceptance criterion at reduced size: 20 profile swaps and 4 drains under mixed traffic
+
+``KYL_LONG=1 make test SUITES=top_sched`` adds ``test_acceptance_swaps_and_drains_long`` with 200
+profile swaps and 20 drains, about seven minutes.
+
