@@ -31,21 +31,23 @@ First review
        compare in one cycle, or stalls that miss the throughput target.
      - high
      - Flips reach the syndrome exactly D = 6 words later; the model and the core share the rule.
-     - hard-core unit tests; hard sweep model run
+     - ``hard_core`` suite (bit-exact with D = 6); the hard sweep model run; synthesis of the
+       hard core
    * - R3
      - Slots held through the sense time cannot sustain one codeword per 113 cycles, and background
        soft attempts can take nearly every slot.
      - high
      - First reads are transfers of pages sensed before submission; a background slot quota keeps
        a host floor.
-     - top-level throughput and quota tests
+     - ``test_throughput``, ``test_background_quota``, ``test_slot_quota_floor``
    * - R4
      - A stale packet, from before a reset or the tail of an over-long one, lands in a re-armed
        slot and decodes as another page.
      - high
      - Every request and beat carries slot, sequence number and epoch; mismatching beats are
        dropped and counted.
-     - top-level stale-tag, aborted-job and long-packet tests
+     - ``test_packet_faults``, ``test_abort``, ``test_long_packet_then_reread``,
+       ``test_reset_in_traffic``
    * - R5
      - A suspended background job is elected by the other soft core and decoded twice; a drain
        returns a loading host job that the core still switches to; a mask swap strands a suspended
@@ -60,14 +62,16 @@ First review
      - medium
      - Entry, bank references and slots are freed as the record enters the completion queue; a
        ring write error stops the ring without a second completion.
-     - top-level resubmission and ring-error tests
+     - ``test_resubmit_on_completion``, ``test_resubmit_on_ring_record``,
+       ``test_ring_write_error``
    * - R7
      - A stale host winner in the pipelined election lets a free hard core take background work
        while host jobs wait.
      - medium
-     - Per-class counts of eligible jobs; a core that may serve host work takes no background job
-       while the host count is nonzero.
-     - scheduler assertion; top-level host-priority test
+     - A per-cycle check for any eligible host job; a core that may serve host work takes no
+       background job while one exists.
+     - the scheduler's host-priority assertion; ``test_host_priority``,
+       ``test_host_priority_release``, ``test_host_priority_bursts``
    * - R8
      - Under sustained host reads a three-slot request never sees three free slots at once.
      - medium
@@ -77,12 +81,12 @@ First review
      - Per-cycle wait and execution counters for 128 jobs need one write per job per cycle.
      - medium
      - A timestamp per job and one update per event.
-     - top-level time-accounting test
+     - ``test_time_accounting``
    * - R10
      - Decisions banked by column parity collide when a column takes two words.
      - medium
      - Decisions in 1R1W memory.
-     - hard-core unit test with columns of weight 5 to 8
+     - ``test_heavy_columns``
    * - R11
      - An escalated host job waits for a background LLR load and then a whole iteration.
      - medium
@@ -120,7 +124,7 @@ Second review
      - high
      - While the quota holds back a background gathering request, host single-slot grants go on;
        the quota register refuses values below 3.
-     - register refusal test; not built (soft attempt)
+     - ``test_slot_quota_register``; the gathering case is not built (soft attempt)
    * - S2
      - The class-count rule never compares a scan job's age with relocation traffic, so the scan
        job starves; on the soft pool a steady host queue keeps background off free contexts even
@@ -128,7 +132,8 @@ Second review
      - medium
      - The count rule applies only between host and background; background classes compete by
        weight plus age; on the soft pool positive credit suspends the count rule.
-     - top-level aging test (hard pool); not built (soft pool)
+     - ``test_background_aging_one_core``, ``test_background_aging_six_cores``; the soft pool is
+       not built
    * - S3
      - A host job placed beside the protected background context cannot start until the credit
        runs out, while the other core could have switched within one iteration.
@@ -141,7 +146,7 @@ Second review
      - high
      - A zero syndrome counts only when no flip is pending, also at the sweep limit; the model
        follows the same rule.
-     - hard-core unit stop-rule test
+     - ``test_stop_with_flips_pending``
    * - S5
      - Draining a soft core sends a loaded host job back to the table, and it restarts on the other
        core after the start bound.
