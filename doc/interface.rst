@@ -509,7 +509,8 @@ and changes nothing.
 Counters are 32-bit, saturate, and clear when read (RC); a write to a counter is refused. A read of a
 write-only register (``COMMIT``, ``ABORT``) returns 0 without error. A counter shows an event at
 most two cycles after it happens. ``SLOT_QUOTA`` refuses a value below 3 or
-above 64, because a background soft attempt must be able to hold three slots. ``RING_BASE_LO``,
+above 64, because a background soft attempt must be able to hold three slots. Range rules look at
+the named field bits only; other bits of the write are ignored. ``RING_BASE_LO``,
 ``RING_BASE_HI`` and ``RING_SIZE`` refuse writes while ``CTRL.RING_EN`` is set, and ``RING_SIZE``
 refuses a value that is not a power of two from 2 to 65,536. ``ABORT`` refuses an id that is not
 live. ``CORE_ENABLE`` refuses a write that would leave no hard core enabled.

@@ -501,7 +501,7 @@ class BlockModel:
             size = data & 0x1FFFF
             if size < 2 or size > 65536 or size & (size - 1):
                 return "ring size not a power of two from 2 to 65,536"
-        if address == REG_SLOT_QUOTA and not 3 <= data <= 64:
+        if address == REG_SLOT_QUOTA and not 3 <= (data & 0x7F) <= 64:
             return "quota outside 3 to 64"
         if address == REG_CORE_ENABLE and data & 0x3F == 0:
             return "no hard core left enabled"
