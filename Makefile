@@ -5,7 +5,7 @@ PYTHON ?= python3
 include $(ROOT)/tools/tools.mk
 
 # suites run by make test, each a folder of dv/tests
-TEST_SUITES := cells
+TEST_SUITES := cells hard_core top top_sched
 
 # builds that are shipped, each rtl/<name>.f with top module <name>
 SHIPPED_BUILDS ?= kyl_top kyl_hard_core
@@ -23,7 +23,7 @@ TEST_FILTER ?=
 KNOWN_FAILURES ?= dv/tests/known_failures.txt
 TEST_DIR := $(BUILD)/test$(if $(filter-out $(SIM_DEFAULT),$(SIM)),-$(SIM))
 
-.PHONY: all help lint test elab synth model mutants run-suite
+.PHONY: all help lint test elab synth model mutants mutant-equivalence run-suite
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -207,3 +207,17 @@ model:
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
 	  --joined dv/mutants/joined.txt --build $(BUILD)/mutants
+
+# equivalence proofs of surviving mutants, outside CI
+MUTANT_PROOFS := $(wildcard dv/mutants/equivalence/*.eqy)
+
+mutant-equivalence:
+	@test -n "$(MUTANT_PROOFS)" || { echo "mutant-equivalence: no proofs"; exit 1; }
+	@rm -rf $(BUILD)/equivalence && mkdir -p $(BUILD)/equivalence
+	@cp dv/mutants/equivalence/* $(BUILD)/equivalence/
+	@failed=; for proof in $(notdir $(MUTANT_PROOFS)); do \
+	  (cd $(BUILD)/equivalence && timeout 300 eqy -f $$proof >$${proof%.eqy}.log 2>&1) || \
+	    failed="$$failed $$proof"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "mutant-equivalence failed:$$failed"; exit 1; fi; \
+	echo "mutant-equivalence passed"
