@@ -35,6 +35,7 @@ help:
 	@echo "make synth UNIT=m FILELIST=f   one unit at the slow corner into build/synth/m"
 	@echo "make model                     protocol models of dv/rumur"
 	@echo "make mutants                   mutants of joined units, from dv/mutants/mutants.tsv"
+	@echo "make mutant-equivalence        equivalence proofs of surviving mutants"
 
 # lint
 
@@ -202,11 +203,14 @@ model:
 	if [ -n "$$failed" ]; then echo "model failed:$$failed"; exit 1; fi; \
 	echo "model passed"
 
-# mutants, outside CI until rows exist
+# mutants of the units whose own tests pass, run on copies of the tree
+
+MUTANT_JOBS ?= 4
 
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
-	  --joined dv/mutants/joined.txt --build $(BUILD)/mutants
+	  --joined dv/mutants/joined.txt --known dv/mutants/known_survivors.txt \
+	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 # equivalence proofs of surviving mutants, outside CI
 MUTANT_PROOFS := $(wildcard dv/mutants/equivalence/*.eqy)

@@ -50,8 +50,11 @@ The model passes with the following rules, which the units must keep.
 #. A soft core holds at most one background context, so its other context is free for host work.
 #. A host load that finds the LLR generator loading a background job cancels that load, empties
    the context and returns the background job to the job table in the same cycle.
-#. A draining core first invalidates each context that is not running, which cancels a load into
-   it, and only then returns the job. It never starts or resumes a context.
+#. A draining core first invalidates each context that it returns, which cancels a load into it,
+   and only then returns the job. It never starts or resumes a background context. The soft-pool
+   section keeps a host context that is loading or loaded on a draining core, to take over at the
+   next preemption point; the model still returns every context that is not running, so that
+   exception is not yet checked by it.
 #. A core has at most one fill outstanding, because fill words name the core and not the context.
    A context whose fill is outstanding takes no election. A fill that ends in a context that was
    emptied or dropped meanwhile is discarded.

@@ -2,6 +2,7 @@
 """Apply each mutant of a joined unit to its own copy of the tree and run its test there."""
 
 import argparse
+import concurrent.futures
 import shutil
 import subprocess
 import sys
@@ -84,12 +85,21 @@ def run_test(row, tree, timeout):
     return "killed"
 
 
+def run_row(row, build, timeout):
+    tree = build / row["id"]
+    copy_tree(tree)
+    return apply(row, tree) or run_test(row, tree, timeout)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=Path, required=True)
     parser.add_argument("--joined", type=Path, required=True, help="units whose mutants run, one a line")
+    parser.add_argument("--known", type=Path, help="rows that may survive, one id and its reason a line")
     parser.add_argument("--build", type=Path, required=True)
-    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds before a run is stopped as a time-out")
+    parser.add_argument("--timeout", type=int, default=600,
+                        help="wall-clock seconds before a run is stopped as a time-out")
+    parser.add_argument("--jobs", type=int, default=1, help="rows run at once")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids")
     args = parser.parse_args()
 
@@ -97,23 +107,42 @@ def main():
         sys.exit(f"{args.table} is missing: no mutants have been drawn")
     rows = read_table(args.table)
     joined = set(args.joined.read_text().split()) if args.joined.exists() else set()
-    chosen = [row for row in rows if row["unit"] in joined and (not args.only or row["id"] in args.only)]
+    known = set()
+    if args.known and args.known.exists():
+        known = {line.split()[0] for line in args.known.read_text().splitlines() if line.strip()}
+    # proved equivalent or waived rows, each with its reason in the README, are not run
+    chosen = [row for row in rows
+              if row["unit"] in joined and row["state"] not in ("equivalent", "waived")
+              and (not args.only or row["id"] in args.only)]
     if not chosen:
         sys.exit("no mutant of a joined unit to run")
 
     counts = {}
-    for row in chosen:
-        tree = args.build / row["id"]
-        copy_tree(tree)
-        state = apply(row, tree) or run_test(row, tree, args.timeout)
-        row["state"] = state
-        counts[state] = counts.get(state, 0) + 1
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {state}", flush=True)
-        write_table(args.table, rows)
+    failed = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_row, row, args.build, args.timeout): row for row in chosen}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            state = future.result()
+            row["state"] = state
+            counts[state] = counts.get(state, 0) + 1
+            note = ""
+            if state != "killed":
+                if row["id"] in known and state == "survived":
+                    note = " (known survivor)"
+                else:
+                    failed.append(row["id"])
+            elif row["id"] in known:
+                note = " (listed as a known survivor, now killed)"
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {state}{note}", flush=True)
+            write_table(args.table, rows)
 
     print(", ".join(f"{count} {state}" for state, count in sorted(counts.items())))
-    # a survivor, a mutant that does not build, or a line that is gone all need attention
-    return 0 if set(counts) <= {"killed"} else 1
+    # an unlisted survivor, a mutant that does not build, a time-out or a line that is gone fail
+    if failed:
+        print("mutants needing attention: " + " ".join(sorted(failed)))
+    print(f"mutants: {len(chosen) - len(failed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
