@@ -382,6 +382,37 @@ module kyl_job_table
   );
 
   assign issue              = grant_valid && rst_n;
+
+  // a result or output completion is timed from the cycle it was first offered, so the
+  // cycles it waits for the event stage are not charged to the job's execution
+  logic   [NUM_SOURCES-1:0] source_waiting;
+  stamp_t [NUM_SOURCES-1:0] source_offered;
+  stamp_t                   offered_at;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_waiting <= '0;
+    end else begin
+      source_waiting <= source_valid & ~({NUM_SOURCES{issue}} & grant);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (!source_waiting[source]) begin
+        source_offered[source] <= now;
+      end
+    end
+  end
+
+  always_comb begin
+    offered_at = now;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (grant[source] && source_waiting[source]) begin
+        offered_at = source_offered[source];
+      end
+    end
+  end
   assign dispatch_pop_ready = issue && grant[SRC_DISPATCH];
   assign abort_pop_ready    = issue && grant[SRC_ABORT];
   assign queue_pop_ready    = issue && grant[SRC_READ];
@@ -400,7 +431,7 @@ module kyl_job_table
   always_comb begin
     s0_event = '0;
     // a read counts as in from the end of its last packet, not from its turn here
-    s0_event.taken = grant[SRC_READ_DONE] ? read_done.ready_at : now;
+    s0_event.taken = grant[SRC_READ_DONE] ? read_done.ready_at : offered_at;
     s0_event.sub = sub_data;
     s0_event.read_done = read_done;
     s0_event.out_done = out_done;

@@ -29,7 +29,7 @@ RING_ID = 1
 
 # ingest to eligible, and last B to end of output, as slack of the time accounting bounds
 ELIGIBLE_SLACK = 16
-OUTPUT_SLACK = 16
+OUTPUT_SLACK = 32
 
 RESET_LOW_OUTPUTS = ["sub_ready", "cpl_valid", "sreq_valid", "s_axis_tready", "m_axi_awvalid",
                      "m_axi_wvalid", "m_axi_bready", "apb_pready"]
