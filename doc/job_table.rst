@@ -322,8 +322,8 @@ dispatch cycle included. ``ready_at`` is the cycle in which recovery saw the rea
 so the cycles that the read's completion spends queued in recovery and in the event pipeline count
 as wait, and ``job_since`` of a ready job is that cycle too. A job aborted while ready adds the cycles up to and including
 the abort cycle. The execution total grows, for each dispatched step, by the cycle in which its
-result or ``out_done`` is taken minus the dispatch cycle. Backpressure on those ports therefore
-counts as execution. Both totals saturate at 2^32 − 1.
+result or ``out_done`` was first offered minus the dispatch cycle. A register per event source holds
+the cycle of the offer while the source waits for the event stage, so that wait is not charged. Both totals saturate at 2^32 − 1.
 
 Abort
 -----
