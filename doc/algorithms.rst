@@ -139,16 +139,19 @@ Soft decoder
 
 The soft core decodes by layered offset min-sum in fixed point. Channel LLRs are 5-bit signed
 values in −15 to 15, positive meaning bit 0. Posteriors P are 7-bit signed values saturating at ±63.
-Check-to-variable messages have a sign and a 6-bit magnitude. Each check keeps its minimum m1, second
+Check-to-variable messages have a sign and a 5-bit magnitude. The magnitude stays at or below 31,
+half the posterior range, because with messages up to 62 a converged word whose posteriors sit at
+±63 gives Q = 1 in the next iteration and collapses; the check of a clean iteration always runs that
+iteration. Each check keeps its minimum m1, second
 minimum m2 and the position of m1 within the layer, and each edge keeps its sign.
 
 Iteration t visits the layers in soft-list order. For each circulant (j, k) of layer i, lane c:
 
 #. Q = sat7(P[j·Z + ((c + k) mod Z)] − R_old), where R_old is the message of this edge from
    iteration t − 1, or 0 in the first iteration. Lane c belongs to check i·Z + c.
-#. The min-finder takes |Q| saturated to 63, keeps the two smallest magnitudes, the position of the
-   smallest (the first in list order on a tie) and the sign product. Both minima start at 63, so a
-   layer of one circulant has m2 = 63.
+#. The min-finder takes |Q| saturated to 31, keeps the two smallest magnitudes, the position of the
+   smallest (the first in list order on a tie) and the sign product. Both minima start at 31, so a
+   layer of one circulant has m2 = 31.
 
 When the layer's last circulant has been read, each edge gets R_new = sign · max(m − ms_offset, 0),
 where m is m2 for the edge at the position of m1 and m1 otherwise, and its sign is the product of the

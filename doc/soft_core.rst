@@ -204,8 +204,9 @@ cycle in which the running one would have started its next pass, so it costs no 
 
 ``yield_valid`` stops a running context at its next preemption point, and a loaded or suspended one
 at once, and offers its job on ``return_job``. A yield of a loading context takes effect when the
-load ends. A decode that ends with success or with its count pass at that preemption point reports
-its result instead, and the yield is dropped. ``cancel_valid`` frees a loading, loaded or suspended
+load ends. A decode whose last iteration was clean reports its success instead, and the yield is
+dropped. The start of the count pass is a preemption point like any other, so a yield that meets it
+hands the job back without running the count pass. ``cancel_valid`` frees a loading, loaded or suspended
 context in the next cycle. A cancelled load must not send further beats, because the next beat for
 that context opens a new load. ``drain`` refuses new loads only, and the scheduler yields or cancels
 the contexts that must leave.

@@ -56,7 +56,12 @@ def apply(row, tree):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "gone"
+        # edits above the line move it; the row follows its text while that text is unique
+        matches = [number for number, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return "gone"
+        index = matches[0]
+        row["line"] = str(index + 1)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))

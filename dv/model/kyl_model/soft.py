@@ -17,6 +17,7 @@ class SoftResult:
     x: np.ndarray
     iterations: int
     syndrome_weight: int
+    count_pass: bool = False
 
 
 def sat(values, limit):
@@ -109,8 +110,12 @@ class SoftSchedule:
         self.edges = len(profile.soft_list)
 
 
-def decode_fixed_batch(profile, llr, budget, ms_offset=None, schedule=None):
-    """Decode channel LLRs (B, N), positive meaning 0. Returns success, x, iterations, weight."""
+def decode_fixed_batch(profile, llr, budget, ms_offset=None, schedule=None, trace=None):
+    """Decode channel LLRs (B, N), positive meaning 0. Returns success, x, iterations, weight.
+
+    The weight is that of the count pass, so it is 0 for a success. When trace is a list, every
+    iteration appends the clean flags and the syndrome weight of x after it, one per codeword.
+    """
     offset = profile.ms_offset if ms_offset is None else ms_offset
     if not 1 <= budget <= MAX_ITER:
         raise ValueError("iteration budget must be 1 to 30")
@@ -125,14 +130,13 @@ def decode_fixed_batch(profile, llr, budget, ms_offset=None, schedule=None):
 
     success = np.zeros(batch, dtype=bool)
     iterations = np.full(batch, budget, dtype=np.int64)
-    x_out = np.zeros((batch, nb * z), dtype=np.uint8)
-    weight = np.zeros(batch, dtype=np.int64)
     active = np.ones(batch, dtype=bool)
 
     for iteration in range(budget):
+        dirty = np.zeros(batch, dtype=bool)
         for layer in schedule.layers:
-            q = np.stack([sat(post[:, col][:, index] - messages[edge], POST_MAX)
-                          for edge, col, index in layer])
+            read = np.stack([post[:, col][:, index] for _, col, index in layer])
+            q = sat(read - messages[[edge for edge, _, _ in layer]], POST_MAX)
             magnitude = np.minimum(np.abs(q), MAG_MAX)
             negative = q < 0
             position = np.argmin(magnitude, axis=0)
@@ -141,33 +145,46 @@ def decode_fixed_batch(profile, llr, budget, ms_offset=None, schedule=None):
             np.put_along_axis(masked, position[None], MAG_MAX, axis=0)
             second = masked.min(axis=0)
             parity = np.bitwise_xor.reduce(negative, axis=0)
+            dirty |= np.bitwise_xor.reduce(read < 0, axis=0).any(axis=1)
             for slot, (edge, col, index) in enumerate(layer):
                 chosen = np.where(position == slot, second, first)
                 size = np.maximum(chosen - offset, 0)
                 sign = parity ^ negative[slot]
                 r_new = np.where(sign, -size, size)
-                messages[edge] = r_new
+                messages[edge] = np.where(active[:, None], r_new, messages[edge])
                 updated = sat(q[slot] + r_new, POST_MAX)
+                dirty |= ((updated < 0) != (read[slot] < 0)).any(axis=1)
                 column = post[:, col]
                 column[:, index] = np.where(active[:, None], updated, column[:, index])
 
-        x = (post < 0).astype(np.uint8).reshape(batch, -1)
-        syndrome_weight = profile.syndrome(x).sum(axis=1)
-        done = active & (syndrome_weight == 0)
+        if trace is not None:
+            after = (post < 0).astype(np.uint8).reshape(batch, -1)
+            trace.append((~dirty, profile.syndrome(after).sum(axis=1)))
+
+        # first clean iteration
+        done = active & ~dirty
         success |= done
         iterations[done] = iteration + 1
-        x_out[active] = x[active]
-        weight[active] = syndrome_weight[active]
         active &= ~done
         if not active.any():
             break
-    return success, x_out, iterations, weight
+
+    # count pass of the decodes that used up their budget
+    x = (post < 0).astype(np.uint8).reshape(batch, -1)
+    weight = profile.syndrome(x).sum(axis=1).astype(np.int64)
+    success |= active & (weight == 0)
+    return success, x, iterations, weight
 
 
-def decode_fixed(profile, llr, budget, ms_offset=None):
+def decode_fixed(profile, llr, budget, ms_offset=None, trace=None):
+    """One codeword; trace, when a list, gets (clean, syndrome weight) of every iteration."""
+    steps = []
     success, x, iterations, weight = decode_fixed_batch(profile, np.asarray(llr)[None, :], budget,
-                                                        ms_offset)
-    return SoftResult(bool(success[0]), x[0], int(iterations[0]), int(weight[0]))
+                                                        ms_offset, trace=steps)
+    if trace is not None:
+        trace += [(bool(clean[0]), int(after[0])) for clean, after in steps]
+    counted = not any(bool(clean[0]) for clean, _ in steps)
+    return SoftResult(bool(success[0]), x[0], int(iterations[0]), int(weight[0]), counted)
 
 
 def decode_reference(profile, llr, budget, ms_offset=None):
@@ -189,20 +206,33 @@ def decode_reference(profile, llr, budget, ms_offset=None):
         return max(-POST_MAX, min(POST_MAX, value))
 
     for iteration in range(budget):
+        clean = True
         for layer_index, layer in enumerate(layers):
             for c in range(z):
+                reads = []
                 qs = []
                 for position, (_, col, shift) in enumerate(layer):
                     bit = col * z + (c + shift) % z
+                    reads.append(post[bit])
                     qs.append(clip(post[bit] - old.get((layer_index, position, c), 0)))
-                mags = [min(abs(q), MAG_MAX) for q in qs]
-                m1 = min(mags)
-                where = mags.index(m1)
-                m2 = min(m for i, m in enumerate(mags) if i != where) if len(mags) > 1 \
-                    else MAG_MAX
+
+                # min-finder, both minima from 63
+                m1, m2, where = MAG_MAX, MAG_MAX, 0
+                for position, q in enumerate(qs):
+                    magnitude = min(abs(q), MAG_MAX)
+                    if magnitude < m1:
+                        m1, m2, where = magnitude, m1, position
+                    elif magnitude < m2:
+                        m2 = magnitude
                 parity = 0
                 for q in qs:
                     parity ^= int(q < 0)
+                check = 0
+                for p in reads:
+                    check ^= int(p < 0)
+                if check:
+                    clean = False
+
                 for position, (_, col, shift) in enumerate(layer):
                     m = m2 if position == where else m1
                     size = max(m - offset, 0)
@@ -211,11 +241,13 @@ def decode_reference(profile, llr, budget, ms_offset=None):
                     old[(layer_index, position, c)] = r_new
                     bit = col * z + (c + shift) % z
                     post[bit] = clip(qs[position] + r_new)
+                    if (post[bit] < 0) != (reads[position] < 0):
+                        clean = False
         x = np.array([int(p < 0) for p in post], dtype=np.uint8)
-        weight = int(profile.syndrome(x).sum())
-        if weight == 0:
+        if clean:
             return SoftResult(True, x, iteration + 1, 0)
-    return SoftResult(False, x, budget, weight)
+    weight = int(profile.syndrome(x).sum())
+    return SoftResult(weight == 0, x, budget, weight, True)
 
 
 # floating-point belief propagation
