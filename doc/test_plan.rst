@@ -292,3 +292,38 @@ background sense request is judged against ``SLOT_QUOTA``.
 ``KYL_LONG=1 make test SUITES=top_sched`` adds ``test_acceptance_swaps_and_drains_long`` with 200
 profile swaps and 20 drains, about seven minutes.
 
+Soft pool, planned
+------------------
+
+These tests need the LLR generator, the soft-pool election and the soft steps of the ladder, which
+are not in the block yet. Their rules are in the soft-pool section of the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - escalated host start
+     - R1, R11, R12, R13. Credit saturated by host iterations, both soft cores on 30-iteration
+       background jobs, the background queue full and a background load in progress; an escalated
+       host job starts within 1,000 cycles, also when the background jobs sit at their last
+       iteration
+   * - placement beside the protected context
+     - S3. Positive credit, both soft cores on background jobs with core 0 protected; the host job
+       goes to core 1 and starts within the bound
+   * - quota-held gathering request
+     - S1. Background quota of 4 held by four background jobs, one of which reaches the soft
+       attempt; host reads keep getting slots while the gathering request waits
+   * - gathering under host load
+     - R8. Table full of host reads and a deep-retry job starting at the soft attempt; its three
+       slots are gathered and it completes within a bound
+   * - drain with a loaded host context
+     - S5. A host job loaded beside a running background job on a core that is then drained; the
+       host job finishes on that core and starts within the bound
+   * - fills after a bank swap
+     - S6. Two host codewords on a newly committed production bank escalate at once, one to each
+       soft core; both start within the bound, fills included
+   * - suspended job and mask swap
+     - R5. A preempted background job is not elected by the other core, and a class-mask commit
+       while it is suspended does not strand it
+
