@@ -35,7 +35,7 @@ def read_words(profile, count, rber, seed, use_cells=True):
 
 
 def measure(profile, words, reads, thresholds, bf_weight, sweep_limit, delay=hard.HARD_D,
-            batch=250):
+            batch=250, build_in_load=True):
     schedule = hard.HardSchedule(profile)
     width = len(schedule)
     rows = []
@@ -50,7 +50,8 @@ def measure(profile, words, reads, thresholds, bf_weight, sweep_limit, delay=har
     miscorrected = np.array([r[0] and r[1] for r in rows])
     steps = np.array([r[3] for r in rows], dtype=float)
     sweeps = np.array([r[2] for r in rows], dtype=float)
-    cycles = width + steps + delay
+    # the core builds the syndrome while the codeword loads, beside the other buffer's decode
+    cycles = steps + delay + (0 if build_in_load else width)
     return {
         "codewords": len(rows),
         "failures": int((~ok).sum()),
@@ -95,6 +96,8 @@ def main(argv=None):
     parser.add_argument("--sweep-limit", type=int, nargs="*")
     parser.add_argument("--delay", type=int, default=hard.HARD_D)
     parser.add_argument("--bsc", action="store_true", help="independent bit errors, no cells")
+    parser.add_argument("--build-after-load", action="store_true",
+                        help="count a syndrome build of W cycles after each load")
     parser.add_argument("--tune", type=int, default=0,
                         help="codewords for a threshold search before the measurement")
     args = parser.parse_args(argv)
@@ -115,7 +118,8 @@ def main(argv=None):
           f"thresholds {' '.join(map(str, thresholds))}, channel weight {weight}")
     keys = None
     for limit in limits:
-        stats = measure(profile, words, reads, thresholds, weight, limit, args.delay)
+        stats = measure(profile, words, reads, thresholds, weight, limit, args.delay,
+                        build_in_load=not args.build_after_load)
         if keys is None:
             keys = list(stats)
             print("sweep_limit " + " ".join(keys))
