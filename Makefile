@@ -8,7 +8,7 @@ include $(ROOT)/tools/tools.mk
 TEST_SUITES := cells hard_core top top_sched soft_core
 
 # builds that are shipped, each rtl/<name>.f with top module <name>
-SHIPPED_BUILDS ?= kyl_top kyl_hard_core
+SHIPPED_BUILDS ?= kyl_top kyl_hard_core kyl_soft_core
 
 CELL_TOPS := kyl_fifo kyl_skid kyl_rr_arb kyl_ram_1p kyl_ram_2p
 MACRO_MODEL_FILES := dv/macros/fakeram_models.sv dv/macros/fakeregfile_models.sv

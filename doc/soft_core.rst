@@ -64,7 +64,7 @@ Memories
      - ``kyl_ram_2p``, 2 × 1,024 edges of 256 bits
      - 1
    * - Layer records
-     - ``kyl_ram_2p``, 2 × 32 layers of 256 × 20 bits
+     - ``kyl_ram_2p``, 2 × 32 layers of 256 × 18 bits
      - 1
    * - Soft list
      - ``kyl_ram_2p``, 2 × 256 words of four 17-bit entries
@@ -81,7 +81,8 @@ list), addressed by the context number in the top address bit. The posteriors an
 separate per context, because a load of one context writes them while the other context decodes.
 A layer record holds, per check lane, the two smallest magnitudes after the offset,
 max(m1 − ms_offset, 0) and max(m2 − ms_offset, 0), and the position of m1 within the layer. The
-edge signs hold the sign of every message. A message is rebuilt from these as
+magnitudes take 5 bits, because |Q| is capped at 31 before the min-finder, and the position 8 bits.
+The edge signs hold the sign of every message. A message is rebuilt from these as
 sign · (position = m1 position ? second : first). The decisions x = (P < 0) are written with every
 posterior, by a load and by every write-back, so a column that no circulant covers keeps the sign
 of its channel LLR.
@@ -105,7 +106,7 @@ update stages start when a layer closes.
    * - S2
      - rotation into check order; old message from the record, the position and the edge sign
    * - S3
-     - q = sat7(P − R_old), |q|, signs of q and of P as read
+     - q = sat7(P − R_old), |q| capped at 31, signs of q and of P as read
    * - S4
      - min-finder and parity update; q and the sign of P into the q buffer
    * - S5
@@ -134,9 +135,17 @@ Hazards
 
 A column read by a layer is marked pending at issue and cleared by its write-back in W4. The issue
 stage holds a circulant whose column is pending from an earlier layer, so the read happens at the
-earliest in the cycle after the write and never sees stale data. Columns marked by the current
-layer itself do not hold the issue, so a list that repeats a column within a layer gives an
-undefined result but never hangs. The scoreboard has a bit for each of the 256 column numbers.
+earliest in the cycle after the write and never sees stale data. Columns that the current layer
+has already read do not hold the issue, so a list that repeats a column within a layer gives an
+undefined result but never hangs. The set of these columns is started afresh when a layer's first
+circulant issues, so the first circulant is held by every pending column, those of the layer just
+before included. This matters when a layer starts with a column that the layer before it has read
+late, as around a layer of one circulant. The scoreboard has a bit for each of the 256 column
+numbers.
+
+In simulation the core also counts the write-backs in flight per column, apart from the scoreboard,
+and an assertion fails on a read of a column while a write-back of it from an earlier layer is
+pending.
 
 The update stage holds the record of one layer, read by W2 of each of its circulants. The last
 circulant of a layer of degree d therefore issues at the earliest d + 1 cycles after the last
@@ -206,10 +215,11 @@ cycle in which the running one would have started its next pass, so it costs no 
 at once, and offers its job on ``return_job``. A yield of a loading context takes effect when the
 load ends. A decode whose last iteration was clean reports its success instead, and the yield is
 dropped. The start of the count pass is a preemption point like any other, so a yield that meets it
-hands the job back without running the count pass. ``cancel_valid`` frees a loading, loaded or suspended
-context in the next cycle. A cancelled load must not send further beats, because the next beat for
-that context opens a new load. ``drain`` refuses new loads only, and the scheduler yields or cancels
-the contexts that must leave.
+hands the job back without running the count pass. A yield that arrives while the count pass runs is
+dropped, and the decode ends with its result or output. ``cancel_valid`` frees a loading, loaded or
+suspended context in the next cycle. A cancelled load must not send further beats, because the next
+beat for that context opens a new load. ``drain`` refuses new loads only, and the scheduler yields
+or cancels the contexts that must leave.
 
 A context becomes free with its last output word, or when its result or returned job is taken.
 ``ctx_job`` and ``ctx_host`` show the descriptor of the last load of each context, and are zero
@@ -260,6 +270,7 @@ Implementation
 --------------
 
 ``make synth UNIT=kyl_soft_core FILELIST=rtl/kyl_soft_core.f`` meets the 2.5 ns clock at the slow
-corner with 273 ps to spare, with 198,499 cells, 36,014 of them registers, and 346 register-file
-macros. The longest path runs from the pass's Z through the lane mask into the first population
-count of the count pass.
+corner with 226 ps to spare, with 194,152 cells, 34,225 of them registers, and 338 register-file
+macros. The longest path runs from the pass's Z through the lane copies of the update stage's
+rotator into the posterior write register. The lane mask of the parity and count checks is
+registered, so the pass's Z does not reach the population count of the count pass.

@@ -56,7 +56,16 @@ module kyl_soft_check
   logic decode;
 
   assign decode = (pass_kind == PASS_DECODE);
-  assign active_lanes = lane_mask(pass_z);
+
+  // a register takes the pass's Z off the path into the population count; the mask is one cycle
+  // late, and first used five cycles into a pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_lanes <= '0;
+    end else begin
+      active_lanes <= lane_mask(pass_z);
+    end
+  end
 
   // s1: memory read in flight
   logic s1_valid;
@@ -169,7 +178,7 @@ module kyl_soft_check
     end
   end
 
-  // s4: q, its magnitude and the signs
+  // s4: q, its capped magnitude and the signs
   logic s4_valid;
   circ_t s4_circ;
   logic s4_first;
@@ -184,7 +193,8 @@ module kyl_soft_check
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [POST_W:0] difference;
+      logic [  POST_W:0] difference;
+      logic [POST_W-2:0] size;
       difference = {s3_post[lane][POST_W-1], s3_post[lane]} -
           {s3_old[lane][POST_W-1], s3_old[lane]};
       if ($signed(difference) > $signed(SUM_MAX)) begin
@@ -194,7 +204,8 @@ module kyl_soft_check
       end else begin
         q[lane] = difference[POST_W-1:0];
       end
-      magnitude[lane] = q[lane][POST_W-1] ? MAG_W'(-q[lane]) : q[lane][MAG_W-1:0];
+      size = q[lane][POST_W-1] ? (POST_W - 1)'(-q[lane]) : q[lane][POST_W-2:0];
+      magnitude[lane] = (size > (POST_W - 1)'(MAG_MAX)) ? MAG_W'(MAG_MAX) : MAG_W'(size);
     end
   end
 

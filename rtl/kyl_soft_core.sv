@@ -428,6 +428,55 @@ module kyl_soft_core
       (cache_header[start_ctx].hdr0.nb <= COL_W'(MAX_NB)))
   else $error("kyl_soft_core: nb outside 1 to %0d", MAX_NB);
 
+  // write-backs in flight per column, kept apart from the scoreboard: those of the layers before
+  // the one being read, and those issued since the last layer opened
+  localparam int unsigned FLIGHT_W = QBUF_ADDR_W + 1;
+
+  logic [COLUMN_SLOTS-1:0][FLIGHT_W-1:0] flight_earlier;
+  logic [COLUMN_SLOTS-1:0][FLIGHT_W-1:0] flight_current;
+  logic                                  decode_read;
+
+  assign decode_read = issue_valid && (pass_kind == PASS_DECODE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_earlier <= '0;
+      flight_current <= '0;
+    end else begin
+      for (int column = 0; column < COLUMN_SLOTS; column++) begin
+        logic [FLIGHT_W-1:0] earlier;
+        logic [FLIGHT_W-1:0] current;
+        earlier = flight_earlier[column];
+        current = flight_current[column];
+        if (issue_valid && issue_first) begin
+          earlier = earlier + current;
+          current = '0;
+        end
+        if (decode_read && (issue_circ.column == COL_W'(column))) begin
+          current = current + 1'b1;
+        end
+        if (post_write && (post_write_column == COL_W'(column))) begin
+          if (earlier != '0) begin
+            earlier = earlier - 1'b1;
+          end else begin
+            current = current - 1'b1;
+          end
+        end
+        flight_earlier[column] <= earlier;
+        flight_current[column] <= current;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid |-> (flight_earlier[issue_circ.column] == '0) &&
+      (!issue_first || (flight_current[issue_circ.column] == '0)))
+  else $error("kyl_soft_core: column %0d read with its write-back pending", issue_circ.column);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_write |-> (flight_earlier[post_write_column] != '0) ||
+      (flight_current[post_write_column] != '0))
+  else $error("kyl_soft_core: write-back of column %0d that was not read", post_write_column);
+
   // output
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && !out_ready |=> out_valid && $stable(

@@ -53,6 +53,7 @@ module kyl_soft_issue
   logic            [COLUMN_SLOTS-1:0] set_mask;
   logic            [COLUMN_SLOTS-1:0] clear_mask;
   logic                               decode;
+  logic                               own_mark;
   logic                               hazard;
   logic                               hold_last;
   logic                               crossing;
@@ -66,8 +67,11 @@ module kyl_soft_issue
   assign decode = (kind == PASS_DECODE);
   assign start_entry = kyl_soft_entry_t'(start_first_word[ENTRY_W-1:0]);
 
-  // a column written back by an earlier layer and not yet landed stalls the read
-  assign hazard = decode && pending[entry_column] && !marked[entry_column];
+  // a column written back by an earlier layer and not yet landed stalls the read, unless this
+  // layer has read it already; the marks turn over only as a layer's first circulant issues, so
+  // they are the previous layer's until then and never excuse that circulant
+  assign own_mark = (position != '0) && marked[entry_column];
+  assign hazard = decode && pending[entry_column] && !own_mark;
 
   // the update stage holds one layer record, so a layer may close only once the last one is used
   assign hold_last = decode && entry_last && (fbusy != '0);

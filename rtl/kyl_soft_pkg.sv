@@ -8,7 +8,7 @@ package kyl_soft_pkg;
   localparam int unsigned CONTEXTS = 2;
   localparam int unsigned CTX_W = 1;
   localparam int unsigned POST_W = 7;
-  localparam int unsigned MAG_W = 6;
+  localparam int unsigned MAG_W = 5;
   localparam int unsigned POS_W = 8;
   localparam int unsigned LAYER_W = 5;
   localparam int unsigned INDEX_W = $clog2(MAX_CIRC);
@@ -20,7 +20,9 @@ package kyl_soft_pkg;
 
   // saturation limits
   localparam int unsigned POST_MAX = 63;
-  localparam int unsigned MAG_MAX = 63;
+
+  // messages stop at half the posterior range, so a converged word at the limit stays converged
+  localparam int unsigned MAG_MAX = 31;
 
   // schedule cache: four entries a word, words 0 and 1 also held in flops
   localparam int unsigned ENTRIES = 4;

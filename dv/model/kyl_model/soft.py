@@ -7,7 +7,7 @@ import numpy as np
 
 LLR_MAX = 15
 POST_MAX = 63
-MAG_MAX = 63
+MAG_MAX = 31
 MAX_ITER = 30
 
 
@@ -18,6 +18,7 @@ class SoftResult:
     iterations: int
     syndrome_weight: int
     count_pass: bool = False
+    posteriors: np.ndarray = None
 
 
 def sat(values, limit):
@@ -116,6 +117,10 @@ def decode_fixed_batch(profile, llr, budget, ms_offset=None, schedule=None, trac
     The weight is that of the count pass, so it is 0 for a success. When trace is a list, every
     iteration appends the clean flags and the syndrome weight of x after it, one per codeword.
     """
+    return _decode_fixed(profile, llr, budget, ms_offset, schedule, trace)[:4]
+
+
+def _decode_fixed(profile, llr, budget, ms_offset, schedule, trace, cap=MAG_MAX):
     offset = profile.ms_offset if ms_offset is None else ms_offset
     if not 1 <= budget <= MAX_ITER:
         raise ValueError("iteration budget must be 1 to 30")
@@ -137,12 +142,12 @@ def decode_fixed_batch(profile, llr, budget, ms_offset=None, schedule=None, trac
         for layer in schedule.layers:
             read = np.stack([post[:, col][:, index] for _, col, index in layer])
             q = sat(read - messages[[edge for edge, _, _ in layer]], POST_MAX)
-            magnitude = np.minimum(np.abs(q), MAG_MAX)
+            magnitude = np.minimum(np.abs(q), cap)
             negative = q < 0
             position = np.argmin(magnitude, axis=0)
             first = np.take_along_axis(magnitude, position[None], axis=0)[0]
             masked = magnitude.copy()
-            np.put_along_axis(masked, position[None], MAG_MAX, axis=0)
+            np.put_along_axis(masked, position[None], cap, axis=0)
             second = masked.min(axis=0)
             parity = np.bitwise_xor.reduce(negative, axis=0)
             dirty |= np.bitwise_xor.reduce(read < 0, axis=0).any(axis=1)
@@ -173,18 +178,24 @@ def decode_fixed_batch(profile, llr, budget, ms_offset=None, schedule=None, trac
     x = (post < 0).astype(np.uint8).reshape(batch, -1)
     weight = profile.syndrome(x).sum(axis=1).astype(np.int64)
     success |= active & (weight == 0)
-    return success, x, iterations, weight
+    return success, x, iterations, weight, post.reshape(batch, -1)
 
 
-def decode_fixed(profile, llr, budget, ms_offset=None, trace=None):
-    """One codeword; trace, when a list, gets (clean, syndrome weight) of every iteration."""
+def decode_fixed(profile, llr, budget, ms_offset=None, trace=None, message_cap=MAG_MAX):
+    """One codeword; trace, when a list, gets (clean, syndrome weight) of every iteration.
+
+    A message_cap other than 31 is outside the specification. Tests use it to find words that
+    tell the cap apart.
+    """
     steps = []
-    success, x, iterations, weight = decode_fixed_batch(profile, np.asarray(llr)[None, :], budget,
-                                                        ms_offset, trace=steps)
+    success, x, iterations, weight, post = _decode_fixed(profile, np.asarray(llr)[None, :],
+                                                         budget, ms_offset, None, steps,
+                                                         message_cap)
     if trace is not None:
         trace += [(bool(clean[0]), int(after[0])) for clean, after in steps]
     counted = not any(bool(clean[0]) for clean, _ in steps)
-    return SoftResult(bool(success[0]), x[0], int(iterations[0]), int(weight[0]), counted)
+    return SoftResult(bool(success[0]), x[0], int(iterations[0]), int(weight[0]), counted,
+                      post[0])
 
 
 def decode_reference(profile, llr, budget, ms_offset=None):
@@ -216,7 +227,7 @@ def decode_reference(profile, llr, budget, ms_offset=None):
                     reads.append(post[bit])
                     qs.append(clip(post[bit] - old.get((layer_index, position, c), 0)))
 
-                # min-finder, both minima from 63
+                # min-finder, both minima from 31
                 m1, m2, where = MAG_MAX, MAG_MAX, 0
                 for position, q in enumerate(qs):
                     magnitude = min(abs(q), MAG_MAX)
@@ -245,9 +256,9 @@ def decode_reference(profile, llr, budget, ms_offset=None):
                         clean = False
         x = np.array([int(p < 0) for p in post], dtype=np.uint8)
         if clean:
-            return SoftResult(True, x, iteration + 1, 0)
+            return SoftResult(True, x, iteration + 1, 0, False, np.array(post))
     weight = int(profile.syndrome(x).sum())
-    return SoftResult(weight == 0, x, budget, weight, True)
+    return SoftResult(weight == 0, x, budget, weight, True, np.array(post))
 
 
 # floating-point belief propagation

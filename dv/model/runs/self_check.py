@@ -136,28 +136,167 @@ def check_hard(rng):
           result.steps == 0)
 
 
+def one_circulant_layers(rng, extra):
+    """Small random profile with extra layers of one circulant, and a codeword of it.
+
+    Each added layer covers an information column whose bits are then zero in every codeword.
+    The first one goes between two layers that both hold its column when such a place exists.
+    """
+    while True:
+        base_profile = profile_gen.random_profile(rng, z=64)
+        if base_profile.n <= 2600 and base_profile.mb + extra <= 20:
+            break
+    soft_list = list(base_profile.soft_list)
+    base = list(base_profile.base)
+    columns = []
+    for number in range(extra):
+        starts = [i for i, entry in enumerate(soft_list)
+                  if i == 0 or soft_list[i - 1][0] != entry[0]]
+        members = [{c for r, c, _ in soft_list if r == soft_list[i][0]} for i in starts]
+        places = []
+        for index, cut in enumerate(starts[1:], 1):
+            for column in range(base_profile.kb):
+                if column in columns:
+                    continue
+                shared = column in members[index - 1] and column in members[index]
+                places.append((shared, cut, column))
+        if number == 0 and any(shared for shared, _, _ in places):
+            places = [p for p in places if p[0]]
+        _, cut, column = places[int(rng.integers(len(places)))]
+        entry = (base_profile.mb + number, column, int(rng.integers(64)))
+        columns.append(column)
+        base.append(entry)
+        soft_list.insert(cut, entry)
+    profile = Profile(z=64, mb=base_profile.mb + extra, nb=base_profile.nb, kb=base_profile.kb,
+                      user_bytes=base_profile.user_bytes, meta_bytes=base_profile.meta_bytes,
+                      base=base, ms_offset=int(rng.integers(0, 8)), soft_list=soft_list,
+                      name="one_circulant_layers")
+    profile.check()
+    info = rng.integers(0, 2, base_profile.k, dtype=np.uint8)
+    for column in columns:
+        info[column * 64:(column + 1) * 64] = 0
+    return profile, encoder.encode_info(base_profile, info)
+
+
+def same_decode(fast, slow):
+    return (fast.success, fast.iterations, fast.syndrome_weight, fast.count_pass) == \
+        (slow.success, slow.iterations, slow.syndrome_weight, slow.count_pass) and \
+        (fast.x == slow.x).all() and (fast.posteriors == slow.posteriors).all()
+
+
+def awgn_llr(rng, x, sigma, scale=1.5):
+    received = 1.0 - 2.0 * x + sigma * rng.standard_normal(x.size)
+    return soft.quantize_llr(2 * received / sigma ** 2, scale)
+
+
 def check_soft(rng):
     mismatches = 0
     for trial, profile in enumerate(small_profiles(rng, 6)):
         profile = profile.copy()
         profile.ms_offset = int(rng.integers(0, 4))
         x, _, _ = encoder.random_codeword(profile, rng)
-        sigma = [0.45, 0.6, 0.8][trial % 3]
-        received = 1.0 - 2.0 * x + sigma * rng.standard_normal(x.size)
-        llr = soft.quantize_llr(2 * received / sigma ** 2, 1.5)
+        llr = awgn_llr(rng, x, [0.45, 0.6, 0.8][trial % 3])
+        budget = int(rng.integers(1, 6))
+        mismatches += not same_decode(soft.decode_fixed(profile, llr, budget),
+                                      soft.decode_reference(profile, llr, budget))
+    check("soft decoder agrees with its transcription", mismatches == 0, f"{mismatches} differ")
+
+    # layers of one circulant
+    mismatches = 0
+    wrong = 0
+    for trial in range(6):
+        profile, x = one_circulant_layers(rng, 1 + trial % 2)
+        if not encoder.check(profile, x):
+            wrong += 1
+            continue
+        llr = awgn_llr(rng, x, [0.45, 0.55, 0.7][trial % 3])
         budget = int(rng.integers(1, 6))
         fast = soft.decode_fixed(profile, llr, budget)
         slow = soft.decode_reference(profile, llr, budget)
-        same = (fast.success, fast.iterations, fast.syndrome_weight) == \
-            (slow.success, slow.iterations, slow.syndrome_weight) and (fast.x == slow.x).all()
-        mismatches += not same
-    check("soft decoder agrees with its transcription", mismatches == 0, f"{mismatches} differ")
+        mismatches += not same_decode(fast, slow)
+        if fast.success and profile.syndrome(fast.x).any():
+            wrong += 1
+    check("soft decoder agrees with its transcription on layers of one circulant",
+          mismatches == 0 and wrong == 0, f"{mismatches} differ, {wrong} wrong codewords")
+    check_message_cap()
+
     profile = shipped("heavy")
     x, _, _ = encoder.random_codeword(profile, rng)
     llr = np.where(x == 0, 9, -9)
     result = soft.decode_fixed(profile, llr, 5)
     check("soft decode of a clean word takes one iteration",
           result.success and result.iterations == 1 and (result.x == x).all())
+    check_count_pass_success(rng)
+    check_lost_convergence(rng)
+
+
+def check_message_cap():
+    # a layer of one circulant on column 0, then a layer on columns 0 and 1, every lane alike
+    profile = Profile(z=64, mb=2, nb=2, kb=1, user_bytes=1, meta_bytes=0,
+                      base=[(0, 0, 5), (1, 0, 0), (1, 1, 9)], ms_offset=0,
+                      soft_list=[(0, 0, 5), (1, 0, 0), (1, 1, 9)], name="message_cap")
+    cases = [
+        # all +15: m2 = 31 gives P0 = 15 + 31, then R = 15 to column 0 and 31 to column 1
+        ([15, 15], 1, [61, 46]),
+        # column 1 at -3: one dirty iteration, then R_old = 31 is taken off column 0
+        ([15, -3], 2, [43, 28]),
+    ]
+    ok = True
+    for (first, second), iterations, expected in cases:
+        llr = np.repeat([first, second], 64)
+        want = np.repeat(expected, 64)
+        for decoder in (soft.decode_fixed, soft.decode_reference):
+            result = decoder(profile, llr, 5)
+            ok &= result.success and result.iterations == iterations and \
+                (result.posteriors == want).all()
+    check("check messages capped at 31 and a lone circulant gets m2 = 31", ok)
+
+
+def check_count_pass_success(rng):
+    profile = shipped("heavy")
+    found = None
+    for _ in range(400):
+        x, _, _ = encoder.random_codeword(profile, rng)
+        magnitude = int(rng.integers(2, 9))
+        y = channel.bsc(x, [1e-2, 2e-2, 3e-2][int(rng.integers(3))], rng)
+        llr = np.where(y == 0, magnitude, -magnitude)
+        trace = []
+        soft.decode_fixed(profile, llr, 30, trace=trace)
+        # a budget that ends on an iteration after which H x = 0 while signs still moved
+        zero = [t for t, (clean, weight) in enumerate(trace) if weight == 0 and not clean]
+        if zero:
+            found = (llr, zero[0] + 1)
+            break
+    if found is None:
+        check("count pass with H x = 0 succeeds with the budget", False, "no stimulus found")
+        return
+    llr, budget = found
+    fast = soft.decode_fixed(profile, llr, budget)
+    slow = soft.decode_reference(profile, llr, budget)
+    check("count pass with H x = 0 succeeds with the budget",
+          same_decode(fast, slow) and fast.success and fast.count_pass and
+          fast.iterations == budget and fast.syndrome_weight == 0 and
+          not profile.syndrome(fast.x).any(), f"budget {budget}")
+
+
+def check_lost_convergence(rng):
+    # strong channel LLRs on heavy, so that some decodes reach H x = 0 and lose it again
+    profile = shipped("heavy")
+    sigma = (2 * profile.kb / profile.nb * 10 ** 0.44) ** -0.5
+    for _ in range(200):
+        x, _, _ = encoder.random_codeword(profile, rng)
+        llr = awgn_llr(rng, x, sigma, scale=3.0)
+        trace = []
+        fast = soft.decode_fixed(profile, llr, 30, trace=trace)
+        lost = [t for t, (clean, weight) in enumerate(trace) if weight == 0 and not clean]
+        if lost and lost[0] + 1 < len(trace) and trace[lost[0] + 1][1] > 0:
+            slow = soft.decode_reference(profile, llr, 30)
+            check("soft decoder agrees with its transcription where H x = 0 is lost again",
+                  same_decode(fast, slow), f"{fast.iterations} iterations, weight "
+                  f"{fast.syndrome_weight}")
+            return
+    check("soft decoder agrees with its transcription where H x = 0 is lost again", False,
+          "no stimulus found")
 
 
 def check_channel():

@@ -383,6 +383,80 @@ async def test_clean_iteration_stop(dut):
     bench.report()
 
 
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_converged_clean_iteration(dut):
+    """High-SNR words that reach H x = 0 with saturated posteriors run their clean iteration and
+    succeed, where messages up to 62 would collapse them."""
+    bench = await bench_for(dut, "converged_clean")
+    names = ["z64", "heavy", "production"]
+    for index, name in enumerate(names):
+        bench.write_bank(index, 0, load_profile(name), gen=50 + index)
+    placed = []
+    telling = 0
+    for index in range(len(names)):
+        profile = bench.banks[(index, 0)][0]
+        sigma = (2 * profile.kb / profile.nb * 10 ** 0.44) ** -0.5
+        chosen = []
+        spare = []
+        for _ in range(120):
+            x = codeword(bench, profile)
+            llr = gaussian_llr(bench, x, sigma)
+            trace = []
+            result = soft.decode_fixed(profile, llr, 30, trace=trace)
+            zero = [t for t, (_, weight) in enumerate(trace) if weight == 0]
+            if not result.success or result.count_pass or (result.x != x).any():
+                continue
+            if not zero or zero[0] + 1 == result.iterations:
+                continue
+            if (np.abs(result.posteriors) == soft.POST_MAX).mean() < 0.5:
+                continue
+            old = soft.decode_fixed(profile, llr, 30, message_cap=63)
+            if old.success and (old.x == x).all():
+                spare.append((x, llr))
+                continue
+            chosen.append((x, llr))
+            if len(chosen) == 2:
+                break
+        telling += len(chosen)
+        for x, llr in (chosen + spare)[:2]:
+            job = bench.make_job(len(placed), index, 0, llr, 30, host=bench.rng.getrandbits(1),
+                                 codeword=x)
+            placed.append((job, len(placed) & 1))
+        dut._log.info(f"{profile.name}: {len(chosen)} of 2 words collapse with messages up to 62, "
+                      f"iterations {[j.expected.iterations for j, _ in placed[-2:]]}")
+    assert telling, "no word found that messages up to 62 would collapse"
+    await run_jobs(bench, placed)
+    bench.report()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_yield_meets_clean_iteration(dut):
+    """A yield waiting at the end of a clean iteration is dropped and the decode succeeds."""
+    bench = await bench_for(dut, "yield_clean", out_ready_rate=1.0, return_ready_rate=1.0)
+    profile = load_profile("heavy")
+    bench.write_bank(0, 0, profile, gen=21)
+    for case in range(3):
+        job = long_job(bench, case, 0, 0, host=case & 1, at_least=3, rber=3e-2, fail=False)
+        while job.expected.count_pass:
+            job = long_job(bench, case, 0, 0, host=case & 1, at_least=3, rber=3e-2, fail=False)
+        await start_background(bench, job, case & 1, job.expected.iterations - 1)
+        await bench.cycles(5)
+        bench.pulse("yield", case & 1)
+        await bench.wait_job(job, 3 * iteration_estimate(profile) + 500)
+        if job.finished_how != "output":
+            bench.error(f"job {job.job}: yield in its clean iteration ended it by "
+                        f"{job.finished_how}, expected its output")
+
+        # the dropped yield must not reach the next job of that context
+        x = codeword(bench, profile)
+        follower = bench.make_job(10 + case, 0, 0, one_sense_llr(bench, profile, x, 3e-3), 30,
+                                  host=1, codeword=x)
+        bench.submit(follower, case & 1)
+        await bench.wait_job(follower, bench.budget_cycles([follower]))
+    await bench.settle()
+    bench.report()
+
+
 def measure_interval(job):
     cycles = job.iteration_cycles
     return sorted({b - a for a, b in zip(cycles, cycles[1:])})
@@ -623,22 +697,30 @@ async def test_yield_loaded_suspended_loading(dut):
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
 async def test_count_pass_preemption_point(dut):
-    """At the start of the count pass a yield gives the result and a switch suspends."""
+    """At the start of the count pass a yield hands the job back and a switch suspends."""
     bench = await bench_for(dut, "count_pass_point", out_ready_rate=1.0, result_ready_rate=1.0)
     profile = load_profile("heavy")
     bench.write_bank(0, 0, profile, gen=9)
     budget = 4
 
-    # yield during the last iteration: the decode ends with its count pass
+    # yield during the last iteration: the job comes back without its count pass
     job = long_job(bench, 1, 0, 0, host=0, at_least=budget, rber=5e-2, budget=budget, fail=True)
-    job.outcome = "either"
+    job.outcome = "return"
     await start_background(bench, job, 0, budget - 1)
     await bench.cycles(5)
     bench.pulse("yield", 0)
     await bench.wait_job(job, 3 * iteration_estimate(profile) + 500)
-    if job.finished_how != "result":
+    if job.finished_how != "return":
         bench.error(f"yield in the last iteration ended the job by {job.finished_how}, expected "
-                    f"its count-pass result")
+                    f"it handed back at the count pass start")
+    if job.iterations_seen != budget:
+        bench.error(f"job {job.job} handed back after {job.iterations_seen} iterations, budget "
+                    f"{budget}")
+
+    # loaded again, it runs its whole budget and its count pass
+    job.outcome = "decode"
+    bench.submit(job, 1)
+    await bench.wait_job(job, bench.budget_cycles([job]))
 
     # switch during the last iteration: suspended before the count pass, which runs on resume
     background = long_job(bench, 2, 0, 0, host=0, at_least=budget, rber=5e-2, budget=budget,
