@@ -23,7 +23,7 @@ TEST_FILTER ?=
 KNOWN_FAILURES ?= dv/tests/known_failures.txt
 TEST_DIR := $(BUILD)/test$(if $(filter-out $(SIM_DEFAULT),$(SIM)),-$(SIM))
 
-.PHONY: all help lint test elab synth model mutants mutant-equivalence run-suite
+.PHONY: all help lint test elab synth model mutants mutant-equivalence hard-sweeps soft-vs-bp run-suite
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -36,6 +36,7 @@ help:
 	@echo "make model                     protocol models of dv/rumur"
 	@echo "make mutants                   mutants of joined units, from dv/mutants/mutants.tsv"
 	@echo "make mutant-equivalence        equivalence proofs of surviving mutants"
+	@echo "make hard-sweeps, soft-vs-bp   model runs of the hard and soft decoders"
 
 # lint
 
@@ -225,3 +226,11 @@ mutant-equivalence:
 	done; \
 	if [ -n "$$failed" ]; then echo "mutant-equivalence failed:$$failed"; exit 1; fi; \
 	echo "mutant-equivalence passed"
+
+# model runs behind the figures of the model results, outside CI
+
+hard-sweeps:
+	$(PYTHON) dv/model/runs/hard_sweeps.py --codewords 1000 --sweep-limit 12
+
+soft-vs-bp:
+	$(PYTHON) dv/model/runs/soft_vs_bp.py --codewords 2000
