@@ -697,7 +697,8 @@ async def test_yield_loaded_suspended_loading(dut):
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
 async def test_count_pass_preemption_point(dut):
-    """At the start of the count pass a yield hands the job back and a switch suspends."""
+    """A yield that meets the start of the count pass hands the job back, one during the count
+    pass is dropped, and a switch at its start suspends the context."""
     bench = await bench_for(dut, "count_pass_point", out_ready_rate=1.0, result_ready_rate=1.0)
     profile = load_profile("heavy")
     bench.write_bank(0, 0, profile, gen=9)
@@ -717,10 +718,15 @@ async def test_count_pass_preemption_point(dut):
         bench.error(f"job {job.job} handed back after {job.iterations_seen} iterations, budget "
                     f"{budget}")
 
-    # loaded again, it runs its whole budget and its count pass
+    # loaded again, a yield during its count pass is dropped and the result follows
     job.outcome = "decode"
-    bench.submit(job, 1)
-    await bench.wait_job(job, bench.budget_cycles([job]))
+    await start_background(bench, job, 1, budget)
+    await bench.cycles(5)
+    bench.pulse("yield", 1)
+    await bench.wait_job(job, 2 * iteration_estimate(profile) + 500)
+    if job.finished_how != "result":
+        bench.error(f"yield during the count pass ended the job by {job.finished_how}, expected "
+                    f"its result")
 
     # switch during the last iteration: suspended before the count pass, which runs on resume
     background = long_job(bench, 2, 0, 0, host=0, at_least=budget, rber=5e-2, budget=budget,
