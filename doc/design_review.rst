@@ -1,8 +1,8 @@
 Kyllini-LDPC design review
 ==========================
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan,
-and a second time later by reading the plan and the requirements alone. Each finding below is a case
+The plan was reviewed before design work with only the requirements and the plan at hand, and a
+second time later by reading the plan and the requirements alone. Each finding below is a case
 that failed on the plan, the fix now in the specification, and the test or run that covers it. A
 covering test named here exists in the testbench; "not built" means the part of the block it needs is
 not in the RTL yet, and the case is in the test plan.
