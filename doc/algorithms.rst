@@ -226,11 +226,17 @@ background jobs and Q the quota (``SLOT_QUOTA``).
 * Host requests are granted before background requests, and each class in order of request.
 
 A slot is released when its job completes, or gives it up for the soft attempt, and no packet into
-it is outstanding. The per-slot sequence number increments each time the slot is armed for a packet.
+it is outstanding. Because every read is written only into space reserved before it was requested,
+and only one request ever holds slots while it waits for more, the retry loop keeps the deadlock
+freedom of a process network with bounded FIFOs whose writers block on full channels (Intégration
+des systèmes matériel/logiciel, section 4.2). The per-slot sequence number increments each time the slot is armed for a packet.
 
 Scheduling
 ----------
 
+The election follows the hardware real-time scheduler of a multithreaded processor, with a
+descriptor per task and a decision every cycle (Conception d'une microarchitecture SMT avec
+ordonnancement hardware pour applications temps réel, section 1.5); here the tasks are codewords.
 Every cycle the hard pool's election picks at most one job per free hard core. A job is eligible for
 the hard pool when its read is in and it waits for a hard decode. Each class has one winner per
 cycle. The host winner is the job with the earliest absolute deadline (admission time plus
