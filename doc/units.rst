@@ -15,7 +15,9 @@ Dataflow
    job_table -> recovery -> sense request port;  ingest -> sense_buf;  ingest -> recovery -> job_table
    hard_core -> out_arb -> post_check -> dma -> job_table (out done) -> cpl -> completion port, ring
    hard_core -> job_table (failed decode result)
-   regs <-> cfg_mgr <-> profile_store -> fill bus -> hard cores
+   job_table -> sched (soft dispatch) -> job_table -> llr_gen -> soft_core x2 -> out_arb
+   soft_core, llr_gen -> job_table (failed decode result, job handed back)
+   regs <-> cfg_mgr <-> profile_store -> fill bus -> hard and soft cores
 
 Common cells
 ------------
@@ -186,8 +188,86 @@ and commits from ``kyl_regs`` and answers them with accept or refuse. It broadca
 Soft pool
 ---------
 
-The soft pool is specified here and in the soft-pool document; it is not yet part of ``kyl_top``.
-``kyl_soft_core`` (two instances, ``CORE_ID`` 6 and 7) has:
+The soft pool is the LLR generator ``kyl_llr_gen`` and two soft cores ``kyl_soft_core``
+(instances ``g_soft[0].u_core`` and ``g_soft[1].u_core`` of ``kyl_top``, ``CORE_ID`` 6 and 7).
+Soft core index i (type ``soft_idx_t``) is core 6 + i in every core-numbered register and mask.
+The scheduler decides every placement, switch, yield and cancel, the job table owns the job states
+and the ladder, and the generator owns the loads. The rules are those of the soft-pool document.
+
+.. code-block:: text
+
+   job_table --soft_eligible--> sched --soft_dispatch--> job_table --soft_launch--> llr_gen
+   llr_gen --load, cancel--> soft_core x2;  llr_gen --llr_return--> job_table
+   sched --switch, yield--> soft_core x2;  sched --cancel_req--> llr_gen
+   soft_core --result, return--> job_table;  soft_core --output--> out_arb
+
+Job table and scheduler
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Function
+   * - ``soft_eligible[128]``
+     - job table, scheduler
+     - the job waits for a soft decode and is on no core
+   * - ``job_abort_mark[128]``
+     - job table, scheduler
+     - the job has an abort pending; a soft context holding it is yielded or cancelled
+   * - ``soft_dispatch_valid``, ``soft_dispatch_job``, ``soft_dispatch_core`` (``soft_idx_t``),
+       ``soft_dispatch_ctx`` (``ctx_idx_t``)
+     - scheduler, job table
+     - placement of a job in a free context; always taken, queued in the table (four entries)
+
+The job table answers a soft dispatch with a ``kyl_soft_launch_t`` on ``soft_launch_valid``,
+``soft_launch_ready``, ``soft_launch`` to the generator. It names the job's slot (one-sense) or its
+three slots in sense order (soft attempt), the bound profile bank and generation, the bound LLR
+bank and the job's map, the step, the iteration budget and the buffer address.
+
+The job table takes five more event sources: ``soft_result`` of each soft core (failed decodes),
+``soft_return`` of each soft core and ``llr_return`` of the generator (jobs handed back, valid/ready
+with ``kyl_soft_return_t``). A returned job is soft-eligible again and restarts from its channel
+LLRs. Results, returns and ``out_done`` carry ``suspended``, the cycles the job spent suspended in
+its context, which the table moves from execution to wait.
+
+LLR generator
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Signals
+   * - launch
+     - ``launch_valid``, ``launch_ready``, ``launch`` (``kyl_soft_launch_t``) from the job table
+   * - return
+     - ``return_valid``, ``return_ready``, ``return_data`` (``kyl_soft_return_t``, ``suspended``
+       zero) to the job table, for a cancelled load or a dropped launch
+   * - cancel request
+     - ``cancel_req_valid``, ``cancel_req_core``, ``cancel_req_ctx`` from the scheduler: drop the
+       launch for that context if it is queued or loading; ignored otherwise
+   * - status
+     - ``pending[2][2]`` to the scheduler: a launch for that core and context is queued or loading
+   * - tables
+     - ``prof_hdr[4][2]`` and ``llr_map[2][8]`` from the profile store
+   * - sense buffer
+     - port 2 of ``kyl_sense_buf``
+   * - load, per soft core
+     - ``load_valid``, ``load_ready``, ``load_ctx``, ``load_column``, ``load_llr``, ``load_last``,
+       ``load_desc`` (``kyl_soft_load_t``); ``cancel_valid``, ``cancel_ctx``
+
+``pending[c][k]`` rises in the cycle after its launch is taken and falls no earlier than the cycle
+after the core took the load's last beat, or after the launch was cancelled or dropped, so a
+context is never seen free by the scheduler between its dispatch and its load. Every cancel or drop
+pulses ``cancel_valid`` to the core first, if a beat was sent, and only then offers the job on
+``return``. Repeated cancel requests for one context are harmless.
+
+Soft cores
+~~~~~~~~~~
+
+``kyl_soft_core`` has:
 
 .. list-table::
    :header-rows: 1
@@ -210,18 +290,38 @@ The soft pool is specified here and in the soft-pool document; it is not yet par
    * - control
      - ``switch_valid``, ``switch_ctx``: run that context from the next preemption point of the
        running one, or at once when none runs; ``yield_valid``, ``yield_ctx``: stop that context at
-       its next preemption point and hand its job back; ``drain``: take no new context
+       its next preemption point and hand its job back
    * - status
      - ``ctx_state[2]`` (free, loading, loaded, running, suspended, unloading), ``ctx_job[2]``,
        ``ctx_host[2]``, ``iteration_done`` pulse with ``iteration_host``, ``idle``
    * - result
      - ``result_valid``, ``result_ready``, ``result`` (``kyl_dec_result_t``) for failed decodes;
-       ``return_valid``, ``return_ready``, ``return_job`` for jobs handed back by a yield or drain
+       ``return_valid``, ``return_ready``, ``return_data`` (``kyl_soft_return_t``) for jobs handed
+       back by a yield
    * - output
      - as the hard core: all ceil(N / 512) words of x after a successful decode, with ``out_hdr``
 
 A context switch at a preemption point costs no cycle, and a suspended context resumes bit-exactly.
-The iteration count of a context restarts at zero only when it is loaded.
+The iteration count of a context restarts at zero only when it is loaded. A core keeps per context
+the cycles it has spent suspended since its load and reports them in ``suspended``. The core has no
+drain input: a draining core is kept out of elections by the scheduler, every launch already
+dispatched to it loads, and the scheduler yields or cancels the contexts that must leave. Control
+requests are taken every cycle they are valid, and a repeated yield or switch for the same context
+is harmless.
+
+Scheduler, configuration manager and tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kyl_sched`` takes the soft cores' status, ``iteration_done``, the generator's ``pending``,
+``soft_share``, ``credit_window``, the soft cores' masks, ``core_enabled`` and ``core_draining`` of
+cores 6 and 7, and drives the soft dispatch, the control inputs of both cores and the cancel
+requests. It exports ``dispatch_pending[8]``, a dispatch not yet seen at its core or the generator,
+and ``kyl_cfg_mgr`` takes ``core_idle[8]``, ``dispatch_pending[8]`` and ``load_pending[8]`` (the
+hard loader's and the generator's) to decide when a draining core goes offline. Every core has a
+bit in ``CORE_STATUS`` and ``IRQ_STATUS.DRAIN``.
+
+The soft cores take the fill bus as cores 6 and 7 and the commit broadcast as the hard cores do,
+and stream their output through the output arbiter as sources 6 and 7.
 
 Output path
 -----------

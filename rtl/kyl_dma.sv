@@ -75,6 +75,7 @@ module kyl_dma
     job_id_t           job;
     decoder_e          decoder;
     logic [ITER_W-1:0] iterations;
+    stamp_t            suspended;
     beat_count_t       bursts;
   } step_entry_t;
 
@@ -247,6 +248,7 @@ module kyl_dma
     step_push_data.job        = wr_hdr.job;
     step_push_data.decoder    = wr_hdr.decoder;
     step_push_data.iterations = wr_hdr.iterations;
+    step_push_data.suspended  = wr_hdr.suspended;
     step_push_data.bursts     = step_bursts + beat_count_t'(burst_start && !skip);
   end
 
@@ -296,6 +298,7 @@ module kyl_dma
   assign out_done.dma_error  = head_error;
   assign out_done.decoder    = step_head.decoder;
   assign out_done.iterations = step_head.iterations;
+  assign out_done.suspended  = step_head.suspended;
   assign out_done.corr_0to1  = check_data.corr_0to1;
   assign out_done.corr_1to0  = check_data.corr_1to0;
 

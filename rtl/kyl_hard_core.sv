@@ -545,6 +545,7 @@ module kyl_hard_core
   assign out_hdr.step       = buf_desc[unload_buf].step;
   assign out_hdr.decoder    = DECODER_HARD;
   assign out_hdr.iterations = buf_sweeps[unload_buf];
+  assign out_hdr.suspended  = '0;
   assign out_hdr.buf_addr   = buf_desc[unload_buf].buf_addr;
 
   // result of a failed decode, held until taken
@@ -567,6 +568,7 @@ module kyl_hard_core
   assign result.success         = 1'b0;
   assign result.iterations      = buf_sweeps[result_buf];
   assign result.syndrome_weight = buf_weight[result_buf];
+  assign result.suspended       = '0;
 
 `ifndef SYNTHESIS
   // load

@@ -12,6 +12,7 @@ package kyl_pkg;
   localparam int unsigned NUM_RETRY     = 8;
   localparam int unsigned MAX_REREADS   = 15;
   localparam int unsigned NUM_CLASSES   = 4;
+  localparam int unsigned NUM_CTX       = 2;
 
   // code limits
   localparam int unsigned MAX_Z         = 256;
@@ -45,6 +46,8 @@ package kyl_pkg;
   localparam int unsigned JOB_W         = $clog2(NUM_JOBS);
   localparam int unsigned HCORE_W       = $clog2(NUM_HARD);
   localparam int unsigned CORE_W        = $clog2(NUM_CORES);
+  localparam int unsigned SOFT_W        = $clog2(NUM_SOFT);
+  localparam int unsigned CTX_IDX_W     = $clog2(NUM_CTX);
   localparam int unsigned SLOT_W        = $clog2(NUM_SLOTS);
   localparam int unsigned BEAT_IDX_W    = $clog2(SLOT_BEATS);
   localparam int unsigned PROF_W        = $clog2(NUM_PROFILES);
@@ -82,6 +85,8 @@ package kyl_pkg;
   typedef logic [JOB_W-1:0]     job_id_t;
   typedef logic [HCORE_W-1:0]   hcore_id_t;
   typedef logic [CORE_W-1:0]    core_id_t;
+  typedef logic [SOFT_W-1:0]    soft_idx_t;
+  typedef logic [CTX_IDX_W-1:0] ctx_idx_t;
   typedef logic [SLOT_W-1:0]    slot_t;
   typedef logic [BEAT_IDX_W-1:0] beat_idx_t;
   typedef logic [PROF_W-1:0]    prof_idx_t;
@@ -321,6 +326,30 @@ package kyl_pkg;
     logic [AXI_ADDR_W-1:0]   buf_addr;
   } kyl_soft_load_t;
 
+  // job table to llr generator, one soft load; slots[0] holds sense 0
+  typedef struct packed {
+    job_id_t                 job;
+    soft_idx_t               core;
+    ctx_idx_t                ctx;
+    logic                    host;
+    logic                    three_sense;
+    slot_t [2:0]             slots;
+    prof_idx_t               profile;
+    logic                    bank;
+    gen_t                    gen;
+    logic                    llr_bank;
+    logic [LLR_MAP_W-1:0]    llr_map;
+    step_t                   step;
+    logic [ITER_W-1:0]       iter_budget;
+    logic [AXI_ADDR_W-1:0]   buf_addr;
+  } kyl_soft_launch_t;
+
+  // a job handed back to the table by a soft core or the llr generator
+  typedef struct packed {
+    job_id_t                 job;
+    stamp_t                  suspended;
+  } kyl_soft_return_t;
+
   typedef enum logic [2:0] {
     CTX_FREE      = 3'd0,
     CTX_LOADING   = 3'd1,
@@ -337,6 +366,7 @@ package kyl_pkg;
     logic                    success;
     logic [ITER_W-1:0]       iterations;
     logic [SYN_W-1:0]        syndrome_weight;
+    stamp_t                  suspended;
   } kyl_dec_result_t;
 
   // sideband of every decoded-data beat
@@ -349,6 +379,7 @@ package kyl_pkg;
     step_t                   step;
     decoder_e                decoder;
     logic [ITER_W-1:0]       iterations;
+    stamp_t                  suspended;
     logic [AXI_ADDR_W-1:0]   buf_addr;
   } kyl_dec_hdr_t;
 
@@ -368,6 +399,7 @@ package kyl_pkg;
     logic [ITER_W-1:0]       iterations;
     logic [CORR_W-1:0]       corr_0to1;
     logic [CORR_W-1:0]       corr_1to0;
+    stamp_t                  suspended;
   } kyl_out_done_t;
 
   // job table to recovery: a read for the job's next step

@@ -393,6 +393,7 @@ module kyl_soft_core
   assign out_hdr.step       = ctx_desc[unload_ctx].step;
   assign out_hdr.decoder    = DECODER_SOFT;
   assign out_hdr.iterations = ctx_iterations[unload_ctx];
+  assign out_hdr.suspended  = '0;
   assign out_hdr.buf_addr   = ctx_desc[unload_ctx].buf_addr;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_status

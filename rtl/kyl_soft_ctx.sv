@@ -377,6 +377,7 @@ module kyl_soft_ctx
   assign result.success         = 1'b0;
   assign result.iterations      = ctx_iterations[result_ctx];
   assign result.syndrome_weight = ctx_weight[result_ctx];
+  assign result.suspended       = '0;
   assign return_job             = ctx_desc[return_ctx].job;
 
   // status
