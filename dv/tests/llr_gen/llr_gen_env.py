@@ -1,0 +1,557 @@
+import random
+from collections import deque
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, with_timeout
+
+CLOCK_PERIOD_NS = 2.5
+BEAT_BITS = 512
+SLOT_WORDS = 76
+SLOTS = 64
+LANES = 256
+LLR_BITS = 5
+SOFT_CORES = 2
+CONTEXTS = 2
+READ_LATENCY = 2
+
+Z_SELECT = {64: 0, 128: 1, 256: 2}
+HDR_BITS = 144
+MAP_BITS = 72
+
+# packed structs of kyl_pkg, first field most significant
+LAUNCH_FIELDS = [("job", 7), ("core", 1), ("ctx", 1), ("host", 1), ("three_sense", 1),
+                 ("slot2", 6), ("slot1", 6), ("slot0", 6), ("profile", 2), ("bank", 1),
+                 ("gen", 8), ("llr_bank", 1), ("llr_map", 3), ("step", 5), ("iter_budget", 5),
+                 ("buf_addr", 64)]
+LOAD_FIELDS = [("job", 7), ("slot", 6), ("profile", 2), ("bank", 1), ("gen", 8), ("step", 5),
+               ("host", 1), ("iter_budget", 5), ("buf_addr", 64)]
+RETURN_FIELDS = [("job", 7), ("suspended", 32)]
+SB_REQ_FIELDS = [("write", 1), ("slot", 6), ("word", 7), ("wdata", 512)]
+
+INPUTS = ["launch_valid", "launch", "return_ready", "cancel_req_valid", "cancel_req_core",
+          "cancel_req_ctx", "prof_hdr", "llr_map", "sb_req_ready", "sb_rsp_valid",
+          "sb_rsp_data", "load_ready"]
+VALID_OUTPUTS = ["launch_ready", "return_valid", "sb_req_valid", "load_valid", "cancel_valid"]
+
+# profile store contents, (z, nb) per profile and bank
+CODES = {
+    (0, 0): (256, 152),
+    (0, 1): (256, 151),
+    (1, 0): (128, 152),
+    (1, 1): (128, 37),
+    (2, 0): (64, 152),
+    (2, 1): (64, 45),
+    (3, 0): (64, 40),
+    (3, 1): (64, 160),
+}
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        value = int(values.get(name, 0))
+        assert 0 <= value < (1 << width), f"{name} = {value} does not fit {width} bits"
+        word = (word << width) | value
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    shift = sum(width for _, width in fields)
+    for name, width in fields:
+        shift -= width
+        values[name] = (word >> shift) & ((1 << width) - 1)
+    return values
+
+
+def header_word(z, nb):
+    """kyl_prof_hdr_t with hdr1 zero; hdr0 holds nb in bits 14:7, mb in 6:2 and z_sel in 1:0."""
+    return (nb << 7) | (1 << 2) | Z_SELECT[z]
+
+
+def words_of(z, nb):
+    return -(-z * nb // BEAT_BITS)
+
+
+def map_word(one_sense, three_sense):
+    """kyl_llr_map_t: one_sense[0] in bits 4:0, one_sense[1], then three_sense[0] to [7]."""
+    word = 0
+    for index, value in enumerate(list(one_sense) + list(three_sense)):
+        word |= (value & 0x1F) << (LLR_BITS * index)
+    return word
+
+
+def expected_columns(memory, slots, three_sense, z, nb, one_sense, three_map):
+    """Channel LLRs of every block column, written from the rules of the LLR maps.
+
+    Bit i of the codeword is bit i mod 512 of word i / 512 of the slot, lane i mod Z of block
+    column i / Z. One sensing maps bit b to one_sense[b], three map b0 + 2 b1 + 4 b2.
+    """
+    reads = []
+    for sense in range(3 if three_sense else 1):
+        data = b"".join(word.to_bytes(BEAT_BITS // 8, "little") for word in memory[slots[sense]])
+        bits = np.unpackbits(np.frombuffer(data, dtype=np.uint8), bitorder="little")
+        reads.append(bits[:z * nb].astype(np.int64).reshape(nb, z))
+    if three_sense:
+        pattern = reads[0] + 2 * reads[1] + 4 * reads[2]
+        values = np.array(three_map, dtype=np.int64)[pattern]
+    else:
+        values = np.array(one_sense, dtype=np.int64)[reads[0]]
+    columns = []
+    for column in range(nb):
+        word = 0
+        for lane in range(z):
+            word |= (int(values[column, lane]) & 0x1F) << (LLR_BITS * lane)
+        columns.append(word)
+    return columns
+
+
+class Load:
+    def __init__(self, bench, fields):
+        self.fields = fields
+        self.job = fields["job"]
+        self.core = fields["core"]
+        self.ctx = fields["ctx"]
+        self.host = bool(fields["host"])
+        self.three_sense = bool(fields["three_sense"])
+        self.slots = [fields["slot0"], fields["slot1"], fields["slot2"]]
+        self.z, self.nb = CODES[(fields["profile"], fields["bank"])]
+        one_sense, three_map = bench.maps[(fields["llr_bank"], fields["llr_map"])]
+        self.expected = expected_columns(bench.memory, self.slots, self.three_sense, self.z,
+                                         self.nb, one_sense, three_map)
+        self.desc = pack(LOAD_FIELDS, dict(
+            job=fields["job"], slot=fields["slot0"], profile=fields["profile"],
+            bank=fields["bank"], gen=fields["gen"], step=fields["step"], host=fields["host"],
+            iter_budget=fields["iter_budget"], buf_addr=fields["buf_addr"]))
+        self.word = pack(LAUNCH_FIELDS, fields)
+        self.launched_at = None
+        self.first_beat_at = None
+        self.done_at = None
+        self.cancelled_at = None
+        self.returned_at = None
+        self.columns = 0
+        # reasons the generator may hand the job back: a cancel request or a host launch
+        self.cancel_requested = False
+        self.host_arrived = False
+        self.end = Event()
+
+    @property
+    def key(self):
+        return (self.core, self.ctx)
+
+    @property
+    def finished(self):
+        return self.done_at is not None or self.returned_at is not None
+
+    @property
+    def load_cycles(self):
+        return self.done_at - self.launched_at
+
+    def __repr__(self):
+        kind = "host" if self.host else "background"
+        senses = "three-sense" if self.three_sense else "one-sense"
+        return f"job {self.job} ({kind}, {senses}, Z={self.z}, nb={self.nb}, core {self.core} " \
+            f"context {self.ctx})"
+
+
+class LlrGenBench:
+    """Drivers and monitors of the generator, stepped from one loop at the falling edge."""
+
+    def __init__(self, dut, test_name, sb_ready_rate=1.0, load_ready_rate=1.0,
+                 return_ready_rate=1.0, first_beat_hold=0):
+        self.dut = dut
+        self.rng = random.Random(f"{cocotb.RANDOM_SEED}:{test_name}")
+        self.sb_ready_rate = sb_ready_rate
+        self.load_ready_rate = [load_ready_rate] * SOFT_CORES
+        self.return_ready_rate = return_ready_rate
+        self.first_beat_hold = first_beat_hold
+        self.cycle = 0
+        self.errors = []
+        self.in_reset = False
+
+        self.memory = [[self.rng.getrandbits(BEAT_BITS) for _ in range(SLOT_WORDS)]
+                       for _ in range(SLOTS)]
+        self.maps = {}
+        for bank in range(2):
+            for index in range(8):
+                one = [self.rng.randint(-15, 15) for _ in range(2)]
+                three = [self.rng.randint(-15, 15) for _ in range(8)]
+                self.maps[(bank, index)] = (one, three)
+
+        self.launch_queue = deque()
+        self.cancel_queue = deque()
+        self.responses = {}
+        self.held = {}
+        self.loads = []
+        self.contexts = {(c, k): None for c in range(SOFT_CORES) for k in range(CONTEXTS)}
+        self.freed_at = {(c, k): -10 for c in range(SOFT_CORES) for k in range(CONTEXTS)}
+        self.streaming = None
+        self.hold_left = [0] * SOFT_CORES
+        self.ready_forced = [None] * SOFT_CORES
+        self.sb_forced = None
+        self.load_ready = [0] * SOFT_CORES
+        self.return_ready = 0
+        self.sb_ready = 0
+        self.cancels = []
+        self.returns = []
+        self.reads = 0
+
+    # setup
+    async def start(self, reset_cycles=4):
+        dut = self.dut
+        self.drive_idle()
+        self.drive_tables()
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
+        # the start state is random and rst_n may never fall, so the first clock edge resets
+        await RisingEdge(dut.clk)
+        for _ in range(reset_cycles):
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            self.check_reset_outputs()
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+        await self.cycles(2)
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in INPUTS:
+            if name not in ("prof_hdr", "llr_map"):
+                getattr(dut, name).value = 0
+
+    def drive_tables(self):
+        hdr = 0
+        for (profile, bank), (z, nb) in CODES.items():
+            hdr |= header_word(z, nb) << (HDR_BITS * (profile * 2 + bank))
+        self.dut.prof_hdr.value = hdr
+        maps = 0
+        for (bank, index), (one, three) in self.maps.items():
+            maps |= map_word(one, three) << (MAP_BITS * (bank * 8 + index))
+        self.dut.llr_map.value = maps
+
+    def check_reset_outputs(self):
+        for name in VALID_OUTPUTS:
+            if int(getattr(self.dut, name).value):
+                self.error(f"{name} high in reset")
+
+    async def reset(self, cycles=5):
+        """Reset in mid-traffic: every load in flight is dropped."""
+        dut = self.dut
+        self.in_reset = True
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.drive_idle()
+        for load in self.loads:
+            if not load.finished:
+                load.returned_at = -1
+                load.end.set()
+        self.launch_queue.clear()
+        self.cancel_queue.clear()
+        self.responses.clear()
+        self.held.clear()
+        self.streaming = None
+        for key in self.contexts:
+            self.contexts[key] = None
+            self.freed_at[key] = -10
+        for _ in range(cycles):
+            await ReadOnly()
+            self.check_reset_outputs()
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.in_reset = False
+
+    def error(self, text):
+        message = f"cycle {self.cycle}: {text}"
+        self.dut._log.error(message)
+        self.errors.append(message)
+
+    def info(self, text):
+        self.dut._log.info(text)
+
+    # stimulus
+    def launch(self, job, core, ctx, host, three_sense=False, profile=0, bank=0, llr_bank=0,
+               llr_map=0, slots=None):
+        slots = slots or [self.rng.randrange(SLOTS) for _ in range(3)]
+        fields = dict(job=job, core=core, ctx=ctx, host=int(host), three_sense=int(three_sense),
+                      slot0=slots[0], slot1=slots[1], slot2=slots[2], profile=profile, bank=bank,
+                      gen=self.rng.getrandbits(8), llr_bank=llr_bank, llr_map=llr_map,
+                      step=16 if three_sense else self.rng.randrange(16),
+                      iter_budget=self.rng.randint(1, 30), buf_addr=self.rng.getrandbits(58) << 6)
+        load = Load(self, fields)
+        self.loads.append(load)
+        self.launch_queue.append(load)
+        return load
+
+    def cancel(self, core, ctx):
+        self.cancel_queue.append((core, ctx))
+
+    def hold_core(self, core, value):
+        """Force load_ready of a core low (False), high (True) or back to random (None)."""
+        self.ready_forced[core] = value
+
+    def hold_reads(self, value):
+        """Force sb_req_ready low (False), high (True) or back to random (None)."""
+        self.sb_forced = value
+
+    def free_context(self, key):
+        return self.contexts[key] is None and not any(
+            load.key == key for load in self.launch_queue)
+
+    # waiting, each with a cycle watchdog
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+
+    async def wait_load(self, load, limit_cycles):
+        await with_timeout(load.end.wait(), limit_cycles * CLOCK_PERIOD_NS, "ns")
+
+    async def wait_all(self, limit_cycles):
+        for load in list(self.loads):
+            await with_timeout(load.end.wait(), limit_cycles * CLOCK_PERIOD_NS, "ns")
+
+    async def wait_until(self, condition, limit_cycles, what):
+        for _ in range(limit_cycles):
+            await FallingEdge(self.dut.clk)
+            if condition():
+                return
+        raise AssertionError(f"watchdog: {what} not seen within {limit_cycles} cycles")
+
+    # one loop for every driver and monitor
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if self.in_reset:
+                continue
+            self.drive()
+            await ReadOnly()
+            if self.in_reset:
+                continue
+            self.watch()
+
+    def drive(self):
+        dut = self.dut
+        if self.launch_queue and self.free_launch_slot(self.launch_queue[0]):
+            dut.launch_valid.value = 1
+            dut.launch.value = self.launch_queue[0].word
+        else:
+            dut.launch_valid.value = 0
+            dut.launch.value = self.rng.getrandbits(sum(w for _, w in LAUNCH_FIELDS))
+        if self.cancel_queue:
+            core, ctx = self.cancel_queue.popleft()
+            dut.cancel_req_valid.value = 1
+            dut.cancel_req_core.value = core
+            dut.cancel_req_ctx.value = ctx
+            load = self.contexts[(core, ctx)]
+            if load is not None:
+                load.cancel_requested = True
+        else:
+            dut.cancel_req_valid.value = 0
+            dut.cancel_req_core.value = self.rng.getrandbits(1)
+            dut.cancel_req_ctx.value = self.rng.getrandbits(1)
+
+        self.return_ready = int(self.rng.random() < self.return_ready_rate)
+        dut.return_ready.value = self.return_ready
+        if self.sb_forced is not None:
+            self.sb_ready = int(self.sb_forced)
+        else:
+            self.sb_ready = int(self.rng.random() < self.sb_ready_rate)
+        dut.sb_req_ready.value = self.sb_ready
+        response = self.responses.pop(self.cycle, None)
+        dut.sb_rsp_valid.value = int(response is not None)
+        dut.sb_rsp_data.value = response if response is not None else \
+            self.rng.getrandbits(BEAT_BITS)
+
+        ready = 0
+        for core in range(SOFT_CORES):
+            if self.ready_forced[core] is not None:
+                value = int(self.ready_forced[core])
+            elif self.hold_left[core]:
+                self.hold_left[core] -= 1
+                value = 0
+            else:
+                value = int(self.rng.random() < self.load_ready_rate[core])
+            self.load_ready[core] = value
+            ready |= value << core
+        dut.load_ready.value = ready
+
+    def free_launch_slot(self, load):
+        """The job table launches only into a context that the scheduler saw free."""
+        return self.contexts[load.key] is None and self.cycle > self.freed_at[load.key] + 1
+
+    def watch(self):
+        self.watch_launch()
+        self.watch_reads()
+        self.watch_loads()
+        self.watch_cancels()
+        self.watch_returns()
+        self.watch_pending()
+
+    def sample(self, name):
+        return int(getattr(self.dut, name).value)
+
+    def check_held(self, name, valid, ready, value):
+        """A valid that waits must stay, with its data, into the next cycle."""
+        before = self.held.pop(name, None)
+        if before is not None:
+            if not valid:
+                self.error(f"{name} dropped while waiting")
+            elif value != before:
+                self.error(f"{name} changed while waiting")
+        if valid and not ready:
+            self.held[name] = value
+
+    def watch_launch(self):
+        if not self.sample("launch_valid"):
+            return
+        if not self.sample("launch_ready"):
+            self.error(f"launch of {self.launch_queue[0]} refused")
+            return
+        load = self.launch_queue.popleft()
+        load.launched_at = self.cycle
+        self.contexts[load.key] = load
+        if load.host:
+            for other in self.contexts.values():
+                if other is not None and not other.host:
+                    other.host_arrived = True
+
+    def watch_reads(self):
+        valid = self.sample("sb_req_valid")
+        request = self.sample("sb_req") if valid else None
+        self.check_held("sb_req", valid, self.sb_ready, request)
+        if not valid or not self.sb_ready:
+            return
+        fields = unpack(SB_REQ_FIELDS, request)
+        if fields["write"]:
+            self.error("write on the read port")
+        if fields["word"] >= SLOT_WORDS:
+            self.error(f"read of word {fields['word']} past the slot")
+            data = 0
+        else:
+            data = self.memory[fields["slot"]][fields["word"]]
+        self.responses[self.cycle + READ_LATENCY] = data
+        self.reads += 1
+
+    def watch_loads(self):
+        valid_word = self.sample("load_valid")
+        if valid_word & (valid_word - 1):
+            self.error(f"load_valid {valid_word:02b} to both cores")
+        for core in range(SOFT_CORES):
+            valid = (valid_word >> core) & 1
+            beat = None
+            if valid:
+                beat = (self.sample("load_ctx"), self.sample("load_column"),
+                        self.sample("load_llr"), self.sample("load_last"),
+                        self.sample("load_desc"))
+            self.check_held(f"load to core {core}", valid, self.load_ready[core], beat)
+            if valid and self.load_ready[core]:
+                self.take_beat(core, *beat)
+            elif valid and beat[1] == 0 and self.first_beat_hold and \
+                    self.ready_forced[core] is None and not self.hold_left[core]:
+                self.hold_left[core] = self.rng.randint(0, self.first_beat_hold)
+
+    def take_beat(self, core, ctx, column, llr, last, desc):
+        load = self.contexts[(core, ctx)]
+        if load is None:
+            self.error(f"beat to core {core} context {ctx}, which holds no launch")
+            return
+        if load.cancelled_at is not None:
+            self.error(f"beat to {load} after its cancel")
+            return
+        if self.streaming is not None and self.streaming is not load:
+            self.error(f"beat of {load} while {self.streaming} is still streaming")
+        self.streaming = load
+        if load.columns == 0:
+            load.first_beat_at = self.cycle
+        if column != load.columns:
+            self.error(f"{load}: column {column}, expected {load.columns}")
+        elif llr != load.expected[column]:
+            lanes = [lane for lane in range(LANES)
+                     if (llr >> (5 * lane)) & 0x1F != (load.expected[column] >> (5 * lane)) & 0x1F]
+            self.error(f"{load}: column {column} differs in {len(lanes)} lanes, first {lanes[:4]}")
+        if desc != load.desc:
+            self.error(f"{load}: load_desc {unpack(LOAD_FIELDS, desc)}, expected "
+                       f"{unpack(LOAD_FIELDS, load.desc)}")
+        if last != int(column == load.nb - 1):
+            self.error(f"{load}: load_last {last} at column {column} of {load.nb}")
+        load.columns += 1
+        if last or load.columns == load.nb:
+            load.done_at = self.cycle
+            self.streaming = None
+            self.contexts[load.key] = None
+            self.freed_at[load.key] = self.cycle
+            load.end.set()
+
+    def watch_cancels(self):
+        word = self.sample("cancel_valid")
+        if not word:
+            return
+        if word & (word - 1):
+            self.error("cancel_valid to both cores")
+        core = 0 if word & 1 else 1
+        ctx = self.sample("cancel_ctx")
+        load = self.contexts[(core, ctx)]
+        self.cancels.append((self.cycle, core, ctx))
+        if load is None:
+            self.error(f"cancel of core {core} context {ctx}, which holds no launch")
+            return
+        if load.columns == 0:
+            self.error(f"cancel of {load}, which took no beat")
+        if load.cancelled_at is not None:
+            self.error(f"second cancel of {load}")
+        load.cancelled_at = self.cycle
+        if self.streaming is load:
+            self.streaming = None
+
+    def watch_returns(self):
+        valid = self.sample("return_valid")
+        data = self.sample("return_data") if valid else None
+        self.check_held("return", valid, self.return_ready, data)
+        if not valid or not self.return_ready:
+            return
+        fields = unpack(RETURN_FIELDS, data)
+        if fields["suspended"]:
+            self.error(f"return of job {fields['job']} with suspended {fields['suspended']}")
+        held = [load for load in self.contexts.values()
+                if load is not None and load.job == fields["job"]]
+        if not held:
+            self.error(f"return of job {fields['job']}, which is held in no context")
+            return
+        load = held[0]
+        if load.columns and (load.cancelled_at is None or load.cancelled_at >= self.cycle):
+            self.error(f"return of {load} after {load.columns} beats without a cancel before it")
+        if not (load.cancel_requested or (load.host_arrived and not load.host)):
+            self.error(f"return of {load}, which nothing cancelled")
+        if self.streaming is load:
+            self.streaming = None
+        load.returned_at = self.cycle
+        self.returns.append((self.cycle, load))
+        self.contexts[load.key] = None
+        self.freed_at[load.key] = self.cycle
+        load.end.set()
+
+    def watch_pending(self):
+        word = self.sample("pending")
+        for (core, ctx), load in self.contexts.items():
+            seen = (word >> (core * CONTEXTS + ctx)) & 1
+            if load is not None and load.launched_at < self.cycle and not seen:
+                self.error(f"pending low for {load}")
+            if load is None and self.cycle > self.freed_at[(core, ctx)] and seen:
+                self.error(f"pending high for the free core {core} context {ctx}")
+
+    def check(self):
+        """Final checks of a test: no error, every load ended, the right way."""
+        for load in self.loads:
+            if load.returned_at == -1:
+                continue
+            if not load.finished:
+                self.error(f"{load} never ended")
+            elif load.done_at is not None and load.columns != load.nb:
+                self.error(f"{load} ended after {load.columns} of {load.nb} columns")
+        if self.responses:
+            self.error(f"{len(self.responses)} reads still in flight at the end")
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"

@@ -1,0 +1,300 @@
+import cocotb
+
+from llr_gen_env import CODES, SLOTS, LlrGenBench, words_of
+
+# one load at full rate plus the pipeline, against the start bound of the soft pool
+PIPELINE_CYCLES = 10
+
+# watchdog of one load under heavy backpressure
+LOAD_LIMIT = 20_000
+
+
+async def bench_for(dut, name, **options):
+    bench = LlrGenBench(dut, name, **options)
+    await bench.start()
+    return bench
+
+
+def bound(load):
+    words = words_of(load.z, load.nb)
+    return max(load.nb, 3 * words if load.three_sense else words) + PIPELINE_CYCLES
+
+
+@cocotb.test()
+async def test_reset_state(dut):
+    """No port takes or offers a transfer in reset, and the generator is idle after it."""
+    bench = await bench_for(dut, "reset_state")
+    await bench.cycles(4)
+    for name in ("return_valid", "sb_req_valid", "load_valid", "cancel_valid", "pending"):
+        if bench.sample(name):
+            bench.error(f"{name} set after reset")
+    if not bench.sample("launch_ready"):
+        bench.error("launch_ready low after reset")
+    bench.check()
+
+
+@cocotb.test()
+async def test_load_times(dut):
+    """One-sense and three-sense loads of the shipped codes with every port always ready."""
+    bench = await bench_for(dut, "load_times")
+    job = 0
+    table = []
+    for key, name in (((0, 0), "production"), ((1, 0), "Z = 128"), ((2, 0), "Z = 64")):
+        for three in (False, True):
+            load = bench.launch(job, job % 2, 0, host=True, three_sense=three, profile=key[0],
+                                bank=key[1], llr_map=job % 8)
+            job += 1
+            await bench.wait_load(load, LOAD_LIMIT)
+            await bench.cycles(4)
+            if load.done_at is None:
+                bench.error(f"{load} did not complete")
+                continue
+            streaming = load.done_at - load.first_beat_at + 1
+            table.append((name, "three" if three else "one", load.load_cycles,
+                          load.first_beat_at - load.launched_at, streaming))
+            if load.load_cycles > bound(load):
+                bench.error(f"{load} took {load.load_cycles} cycles, bound {bound(load)}")
+            if not three and streaming != load.nb:
+                bench.error(f"{load} streamed {load.nb} columns in {streaming} cycles")
+    for name, senses, total, first, streaming in table:
+        bench.info(f"load time {name} {senses}-sense: {total} cycles from launch to last beat, "
+                   f"first beat after {first}, {streaming} cycles of columns")
+    bench.check()
+
+
+@cocotb.test()
+async def test_every_code(dut):
+    """Every profile bank, both kinds of load, every map, under random stalls."""
+    bench = await bench_for(dut, "every_code", sb_ready_rate=0.7, load_ready_rate=0.7,
+                            return_ready_rate=0.5, first_beat_hold=20)
+    job = 0
+    for (profile, bank) in CODES:
+        for three in (False, True):
+            core, ctx = job % 2, (job // 2) % 2
+            load = bench.launch(job, core, ctx, host=bool(job % 3), three_sense=three,
+                                profile=profile, bank=bank, llr_bank=job % 2,
+                                llr_map=(job // 2) % 8)
+            job += 1
+            await bench.wait_load(load, LOAD_LIMIT)
+    await bench.cycles(10)
+    bench.check()
+
+
+@cocotb.test()
+async def test_same_slot_three_times(dut):
+    """Three sensings of one slot give patterns 0 and 7 only, on every lane."""
+    bench = await bench_for(dut, "same_slot")
+    slot = bench.rng.randrange(SLOTS)
+    load = bench.launch(1, 1, 1, host=False, three_sense=True, profile=0, bank=0, llr_map=5,
+                        slots=[slot, slot, slot])
+    await bench.wait_load(load, LOAD_LIMIT)
+    await bench.cycles(4)
+    bench.check()
+
+
+async def preempt(dut, name, host_three_sense):
+    bench = await bench_for(dut, name)
+    background = bench.launch(10, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+    await bench.wait_until(lambda: background.columns >= 20, 2000, "20 background columns")
+    host = bench.launch(11, 1, 0, host=True, three_sense=host_three_sense, profile=0, bank=0)
+    await bench.wait_load(host, LOAD_LIMIT)
+    await bench.wait_load(background, LOAD_LIMIT)
+    await bench.cycles(4)
+    if background.cancelled_at is None or background.returned_at is None:
+        bench.error(f"{background} was not cancelled and returned")
+    elif not background.cancelled_at < background.returned_at:
+        bench.error("the return came before the cancel")
+    if host.done_at is None:
+        bench.error(f"{host} did not complete")
+    else:
+        wait = host.first_beat_at - host.launched_at
+        bench.info(f"host first beat {wait} cycles after its launch, load "
+                   f"{host.load_cycles} cycles")
+        if host.load_cycles > bound(host) + 8:
+            bench.error(f"preempting {host} took {host.load_cycles} cycles")
+    bench.check()
+
+
+@cocotb.test()
+async def test_host_preempts_background(dut):
+    """A host launch cancels the streaming background load, which goes back to the table."""
+    await preempt(dut, "preempt", False)
+
+
+@cocotb.test()
+async def test_soft_attempt_preempts_background(dut):
+    """A host soft-attempt load cancels a background load and still meets its load time."""
+    await preempt(dut, "preempt_three", True)
+
+
+@cocotb.test()
+async def test_host_behind_host(dut):
+    """A host launch waits for a host load and cancels nothing."""
+    bench = await bench_for(dut, "host_behind_host")
+    first = bench.launch(20, 0, 0, host=True, profile=1, bank=0)
+    await bench.wait_until(lambda: first.columns >= 10, 2000, "10 columns")
+    second = bench.launch(21, 0, 1, host=True, three_sense=True, profile=0, bank=0)
+    await bench.wait_load(second, LOAD_LIMIT)
+    await bench.cycles(4)
+    if bench.cancels or bench.returns:
+        bench.error(f"cancels {bench.cancels} or returns {bench.returns} between host loads")
+    if not first.done_at < second.first_beat_at:
+        bench.error("the second host load began before the first ended")
+    bench.check()
+
+
+@cocotb.test()
+async def test_priority_order(dut):
+    """Queued host launches go first, then background ones, each class in arrival order."""
+    bench = await bench_for(dut, "priority")
+    running = bench.launch(30, 0, 0, host=True, profile=2, bank=0)
+    await bench.wait_until(lambda: running.columns >= 5, 2000, "5 columns")
+    bench.hold_core(0, False)
+    first_background = bench.launch(31, 1, 0, host=False, profile=3, bank=0)
+    second_background = bench.launch(32, 1, 1, host=False, profile=1, bank=1)
+    host = bench.launch(33, 0, 1, host=True, profile=2, bank=1)
+    await bench.wait_until(lambda: not bench.launch_queue, 100, "launches taken")
+    await bench.cycles(20)
+    bench.hold_core(0, None)
+    for load in (running, first_background, second_background, host):
+        await bench.wait_load(load, LOAD_LIMIT)
+    order = sorted((running, first_background, second_background, host),
+                   key=lambda load: load.first_beat_at)
+    expected = [running, host, first_background, second_background]
+    if order != expected:
+        bench.error(f"loads began in the order {[load.job for load in order]}, expected "
+                    f"{[load.job for load in expected]}")
+    bench.check()
+
+
+@cocotb.test()
+async def test_cancel_queued(dut):
+    """A queued launch is dropped and returned without a cancel pulse; repeats do nothing."""
+    bench = await bench_for(dut, "cancel_queued")
+    running = bench.launch(40, 0, 0, host=True, three_sense=True, profile=0, bank=0)
+    queued = bench.launch(41, 1, 1, host=False, profile=0, bank=0)
+    await bench.wait_until(lambda: running.columns >= 5, 2000, "5 columns")
+    bench.cancel(1, 1)
+    bench.cancel(1, 1)
+    bench.cancel(1, 0)
+    await bench.wait_load(queued, 200)
+    bench.cancel(1, 1)
+    await bench.wait_load(running, LOAD_LIMIT)
+    await bench.cycles(10)
+    if queued.returned_at is None or queued.columns:
+        bench.error(f"{queued} was not returned before its load")
+    if bench.cancels:
+        bench.error(f"cancel pulses {bench.cancels} for a launch that sent no beat")
+    if running.done_at is None:
+        bench.error(f"{running} did not complete")
+    bench.check()
+
+
+@cocotb.test()
+async def test_cancel_loading(dut):
+    """A cancel request stops the load: one cancel pulse, then the return; the next load runs."""
+    bench = await bench_for(dut, "cancel_loading", sb_ready_rate=0.8, load_ready_rate=0.8)
+    victim = bench.launch(50, 1, 0, host=True, three_sense=True, profile=1, bank=0)
+    after = bench.launch(51, 0, 1, host=False, profile=0, bank=1)
+    await bench.wait_until(lambda: victim.columns >= 30, 4000, "30 columns")
+    bench.cancel(1, 0)
+    bench.cancel(1, 0)
+    await bench.wait_load(victim, 500)
+    bench.cancel(1, 0)
+    await bench.wait_load(after, LOAD_LIMIT)
+    await bench.cycles(10)
+    if victim.returned_at is None or victim.cancelled_at is None:
+        bench.error(f"{victim} was not cancelled and returned")
+    if len(bench.cancels) != 1:
+        bench.error(f"{len(bench.cancels)} cancel pulses, expected one")
+    if after.done_at is None:
+        bench.error(f"{after} did not complete")
+    bench.check()
+
+
+@cocotb.test()
+async def test_cancel_held_beat(dut):
+    """A beat offered to a core that holds load_ready low stays offered through a cancel."""
+    bench = await bench_for(dut, "cancel_held_beat")
+    background = bench.launch(60, 0, 1, host=False, profile=2, bank=0)
+    await bench.wait_until(lambda: background.columns >= 7, 2000, "7 columns")
+    bench.hold_core(0, False)
+    await bench.cycles(5)
+    held_columns = background.columns
+    host = bench.launch(61, 1, 1, host=True, profile=0, bank=0)
+    await bench.cycles(60)
+    if background.cancelled_at is not None or background.returned_at is not None:
+        bench.error("the cancel went out while a beat was still offered")
+    bench.hold_core(0, None)
+    await bench.wait_load(host, LOAD_LIMIT)
+    await bench.wait_load(background, LOAD_LIMIT)
+    await bench.cycles(4)
+    if background.returned_at is None or background.columns != held_columns + 1:
+        bench.error(f"{background} took {background.columns} beats, expected "
+                    f"{held_columns + 1} and a return")
+    bench.check()
+
+
+@cocotb.test()
+async def test_cancel_before_first_beat(dut):
+    """A load cancelled while its reads wait is returned without a cancel pulse."""
+    bench = await bench_for(dut, "cancel_before_beat")
+    bench.hold_reads(False)
+    background = bench.launch(70, 1, 1, host=False, three_sense=True, profile=1, bank=1)
+    await bench.cycles(10)
+    host = bench.launch(71, 0, 0, host=True, profile=3, bank=1)
+    await bench.cycles(10)
+    bench.hold_reads(None)
+    await bench.wait_load(host, LOAD_LIMIT)
+    await bench.wait_load(background, LOAD_LIMIT)
+    await bench.cycles(4)
+    if background.returned_at is None or background.columns:
+        bench.error(f"{background} was not returned before its first beat")
+    if bench.cancels:
+        bench.error(f"cancel pulses {bench.cancels} for a load that sent no beat")
+    bench.check()
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random launches, cancels and stalls on every port, against the rules of the generator."""
+    bench = await bench_for(dut, "random_traffic", sb_ready_rate=0.75, load_ready_rate=0.8,
+                            return_ready_rate=0.6, first_beat_hold=30)
+    rng = bench.rng
+    keys = list(CODES)
+    for job in range(80):
+        await bench.wait_until(lambda: any(bench.free_context(key) for key in bench.contexts),
+                               LOAD_LIMIT, "a free context")
+        key = rng.choice([key for key in bench.contexts if bench.free_context(key)])
+        profile, bank = rng.choice(keys)
+        bench.launch(job, key[0], key[1], host=rng.random() < 0.4,
+                     three_sense=rng.random() < 0.4, profile=profile, bank=bank,
+                     llr_bank=rng.getrandbits(1), llr_map=rng.getrandbits(3))
+        await bench.cycles(rng.randint(0, 120))
+        if rng.random() < 0.25:
+            bench.cancel(rng.getrandbits(1), rng.getrandbits(1))
+    await bench.wait_all(LOAD_LIMIT)
+    await bench.cycles(10)
+    done = sum(load.done_at is not None for load in bench.loads)
+    bench.info(f"{done} loads completed, {len(bench.returns)} returned, "
+               f"{len(bench.cancels)} cancel pulses, {bench.reads} reads")
+    bench.check()
+
+
+@cocotb.test()
+async def test_reset_mid_load(dut):
+    """A reset in mid-load leaves nothing behind, and the next loads are correct."""
+    bench = await bench_for(dut, "reset_mid_load", sb_ready_rate=0.8, load_ready_rate=0.8)
+    first = bench.launch(80, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+    bench.launch(81, 1, 1, host=False, profile=1, bank=0)
+    await bench.wait_until(lambda: first.columns >= 15, 4000, "15 columns")
+    await bench.reset()
+    await bench.cycles(3)
+    if bench.sample("pending") or bench.sample("return_valid") or bench.sample("load_valid"):
+        bench.error("state left after the reset")
+    loads = [bench.launch(82, 0, 0, host=True, profile=0, bank=0),
+             bench.launch(83, 1, 1, host=False, three_sense=True, profile=2, bank=1)]
+    for load in loads:
+        await bench.wait_load(load, LOAD_LIMIT)
+    await bench.cycles(4)
+    bench.check()
