@@ -41,12 +41,11 @@ module kyl_llr_gen_queue
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [ENTRIES-1:0] entry_mask_t;
 
-  typedef enum logic [2:0] {
-    ENTRY_EMPTY   = 3'd0,
-    ENTRY_QUEUED  = 3'd1,
-    ENTRY_LOADING = 3'd2,
-    ENTRY_CANCEL  = 3'd3,
-    ENTRY_RETURN  = 3'd4
+  typedef enum logic [1:0] {
+    ENTRY_EMPTY   = 2'd0,
+    ENTRY_QUEUED  = 2'd1,
+    ENTRY_LOADING = 2'd2,
+    ENTRY_RETURN  = 2'd3
   } entry_state_e;
 
   // one entry per core and context, since a context holds at most one launch
@@ -143,11 +142,9 @@ module kyl_llr_gen_queue
             if (loading_done) begin
               state[e] <= ENTRY_EMPTY;
             end else if (loading_cancelled) begin
-              state[e] <= ENTRY_CANCEL;
+              state[e] <= ENTRY_RETURN;
             end
           end
-          // one cycle after the cancel pulse, so the core has seen it before the return
-          ENTRY_CANCEL: state[e] <= ENTRY_RETURN;
           ENTRY_RETURN: begin
             if (return_take && (return_entry == entry_t'(e))) state[e] <= ENTRY_EMPTY;
           end
@@ -173,7 +170,8 @@ module kyl_llr_gen_queue
     end
   end
 
-  // return port, one registered choice held until taken
+  // return port, one registered choice held until taken; the register also puts a cancelled
+  // load's return one cycle after its cancel pulse
   assign return_take = return_valid && return_ready;
 
   always_comb begin
