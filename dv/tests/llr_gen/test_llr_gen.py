@@ -2,8 +2,8 @@ import cocotb
 
 from llr_gen_env import CODES, SLOTS, LlrGenBench, words_of
 
-# one load at full rate plus the pipeline, against the start bound of the soft pool
-PIPELINE_CYCLES = 10
+# cycles a host load may lose to the cancel of a background load
+CANCEL_CYCLES = 6
 
 # watchdog of one load under heavy backpressure
 LOAD_LIMIT = 20_000
@@ -16,8 +16,11 @@ async def bench_for(dut, name, **options):
 
 
 def bound(load):
+    """Load time of the LLR generator specification, launch to last column, every port ready."""
     words = words_of(load.z, load.nb)
-    return max(load.nb, 3 * words if load.three_sense else words) + PIPELINE_CYCLES
+    if load.three_sense:
+        return max(load.nb + 8, 3 * words + 7)
+    return max(load.nb, words) + 6
 
 
 @cocotb.test()
@@ -110,7 +113,7 @@ async def preempt(dut, name, host_three_sense):
         wait = host.first_beat_at - host.launched_at
         bench.info(f"host first beat {wait} cycles after its launch, load "
                    f"{host.load_cycles} cycles")
-        if host.load_cycles > bound(host) + 8:
+        if host.load_cycles > bound(host) + CANCEL_CYCLES:
             bench.error(f"preempting {host} took {host.load_cycles} cycles")
     bench.check()
 
@@ -158,8 +161,10 @@ async def test_priority_order(dut):
     bench.hold_core(0, None)
     for load in (running, first_background, second_background, host):
         await bench.wait_load(load, LOAD_LIMIT)
-    order = sorted((running, first_background, second_background, host),
-                   key=lambda load: load.first_beat_at)
+    loads = (running, first_background, second_background, host)
+    unloaded = [load.job for load in loads if load.first_beat_at is None]
+    assert not unloaded, f"jobs {unloaded} sent no column"
+    order = sorted(loads, key=lambda load: load.first_beat_at)
     expected = [running, host, first_background, second_background]
     if order != expected:
         bench.error(f"loads began in the order {[load.job for load in order]}, expected "
