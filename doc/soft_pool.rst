@@ -53,11 +53,12 @@ has no background context and a free context, lowest number first.
 Loads
 -----
 
-The LLR generator serves host loads first. A host load that finds it busy with a background load
-cancels that load: the background context is invalidated and the job goes back to the table as
-eligible. Schedule-cache fills of host soft contexts take the fill bus ahead of every other fill when
-the current fill ends. The profile store keeps four soft-list entries per word, so the production
-profile's soft list of 573 circulants fills in 2 + 144 cycles.
+The LLR generator runs one load at a time and serves host loads first. A host launch that finds it
+streaming a background load cancels that load: the core's background context is invalidated and the
+job goes back to the table as eligible, to restart later from its channel LLRs. A host launch that
+finds a host load streaming waits for it. Schedule-cache fills of host soft contexts take the fill
+bus ahead of every other fill when the current fill ends. The profile store keeps four soft-list
+entries per word, so the production profile's soft list of 573 circulants fills in 2 + 144 cycles.
 
 Drains
 ------
@@ -75,9 +76,9 @@ Start bound
 -----------
 
 Let T_it be the iteration length of the background job that the host job waits for, T_llr the host
-load (ceil(N / 512) words for one sensing, three times that for the soft attempt, plus the
-generator's pipeline), T_fill the host schedule-cache fill (2 + ceil(soft_count / 4) words, plus the
-rest of a fill already on the bus, at most 2 + 256 words) and E the election and placement latency.
+load from its launch to the core taking its last column, T_fill the host schedule-cache fill
+(2 + ceil(soft_count / 4) words, plus the rest of a fill already on the bus, at most 2 + 256 words)
+and E the election and placement latency.
 The first preemption point of the background job comes at most T_it after the host job is placed,
 and the core then waits for the load and fill of the host context. An escalated host job therefore
 starts within
@@ -85,7 +86,16 @@ starts within
    B = E + max(T_it, T_llr, T_fill)
 
 cycles of becoming eligible, because it is placed beside an unprotected background context or on an
-idle core, and at most one core is protected. For the production profile T_it stays under 760
-cycles, T_llr under 230 and T_fill under 404, so B stays under 1,000 with E up to 240 cycles. A profile whose iteration length exceeds
+idle core, and at most one core is protected.
+
+A one-sense load is bound by its nb columns at one per cycle and a soft-attempt load at Z = 256 by
+its 3 · ceil(N / 512) sense-buffer words at one per cycle. On the production profile T_llr is 158
+cycles for one sensing and 235 for the soft attempt, and up to 6 cycles more when the generator must
+first cancel a background load (Kyllini-LDPC LLR generator, section Load times). T_llr counts one
+read per cycle on the generator's sense-buffer port, and every cycle that a soft-attempt read waits
+for its bank adds one.
+
+For the production profile T_it stays under 760 cycles, T_llr under 245 and T_fill under 404, so B
+stays under 1,000 with E up to 240 cycles. A profile whose iteration length exceeds
 1,000 − E cycles cannot meet the bound by preemption at iteration boundaries, so the bound is
 stated for the production profile.

@@ -258,11 +258,14 @@ LLR generator
      - ``load_valid``, ``load_ready``, ``load_ctx``, ``load_column``, ``load_llr``, ``load_last``,
        ``load_desc`` (``kyl_soft_load_t``); ``cancel_valid``, ``cancel_ctx``
 
-``pending[c][k]`` rises in the cycle after its launch is taken and falls no earlier than the cycle
-after the core took the load's last beat, or after the launch was cancelled or dropped, so a
-context is never seen free by the scheduler between its dispatch and its load. Every cancel or drop
-pulses ``cancel_valid`` to the core first, if a beat was sent, and only then offers the job on
-``return``. Repeated cancel requests for one context are harmless.
+The generator takes every launch in the cycle it is offered and holds it in the entry of its core
+and context. ``pending[c][k]`` rises in the cycle after the launch is taken and falls in the cycle
+after the core took the load's last beat, or in the cycle after the return handshake of a cancelled
+load or dropped launch, so a context is never seen free by the scheduler between its dispatch and
+the end of its load. A cancelled load ends with a ``cancel_valid`` pulse to its core, if the core
+took a beat, and the job is offered on ``return`` from the next cycle on. A beat or sense-buffer
+read already offered when the cancel comes stays offered until taken. Repeated cancel requests for
+one context are harmless. The load times and the pipeline are those of Kyllini-LDPC LLR generator.
 
 Soft cores
 ~~~~~~~~~~

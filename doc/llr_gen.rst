@@ -1,0 +1,240 @@
+Kyllini-LDPC LLR generator
+==========================
+
+The LLR generator ``kyl_llr_gen`` turns the sense-buffer slots of a soft launch into channel LLRs
+and streams them to a soft core, one block column of 256 lanes per cycle. It reads the job's one
+slot (one-sense load) or three slots (soft attempt) through port 2 of the sense buffer, maps every
+read bit or bit triple through the job's LLR map and sends columns 0 to nb − 1 in order. It runs one
+load at a time, serves host loads first, and hands back to the job table every launch that is
+dropped or whose load is cancelled. Its ports are those of Kyllini-LDPC units, section Soft pool,
+and its place in the start bound of an escalated host job is given in Kyllini-LDPC soft pool,
+section Start bound.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``kyl_llr_gen``
+     - ports, load settings, read issue and credits, word buffers, cancel sequence
+   * - ``kyl_llr_gen_queue``
+     - launch entries, host-first choice, cancel decode, return port, ``pending``
+   * - ``kyl_llr_gen_lanes``
+     - column count, Z-bit pick from the buffered words, LLR map, column output register
+
+Launches
+--------
+
+A launch is taken in the cycle it is offered. The generator keeps one entry per core and context,
+four in all. A context holds at most one launch, so the entry of a new launch is always empty, and
+``launch_ready`` is low only in reset or when the launch names a context whose entry is still busy,
+which an assertion reports as an error. The entries form the host queue and the background queue:
+each entry carries the launch's ``host`` bit and its arrival order among the entries. A cancel
+request names a core and context, so it finds its entry directly.
+
+When no load runs, the oldest queued host launch starts, or the oldest background launch when no
+host launch is queued. At the start the generator latches the launch, the header
+``prof_hdr[profile][bank]`` (Z and nb) and the map ``llr_map[llr_bank][llr_map]``, so the load
+does not follow later table writes. ``load_desc`` is built from the launch (``slot`` is
+``slots[0]``) and held until the next load starts, as are ``load_ctx`` and the target core.
+
+Reads and buffering
+-------------------
+
+A one-sense load reads words 0 to W − 1 of ``slots[0]``, where W = ``beats_of(hdr0)`` =
+ceil(nb · Z / 512). A soft attempt reads word w of ``slots[0]``, ``slots[1]`` and ``slots[2]`` in
+that order before word w + 1, 3 · W reads in all. Each sensing has its own word buffer
+(``kyl_fifo``, four words of 512 bits), and read data is steered to the buffer of the sensing that
+the read named. Read data returns two cycles after acceptance without backpressure, so a read is
+offered only while the credit count, the reads accepted and not yet consumed, is below the buffer
+space: four words for a one-sense load and twelve for a soft attempt. Because the three sensings
+are read in rotation, twelve credits never put more than four words into one buffer.
+
+Bit i of the codeword is bit i mod 512 of word i / 512 and lane i mod Z of block column i / Z, so a
+word holds 512 / Z whole columns. Column c takes the Z bits at offset (c mod (512 / Z)) · Z of the
+head words, and the head words are consumed with the last column of the word or with column nb − 1.
+
+Lanes
+-----
+
+Lane l of a column below Z takes ``one_sense[b0]`` of the map for a one-sense load and
+``three_sense[b0 + 2·b1 + 4·b2]`` for a soft attempt, where b0 is the lane's bit of sense 0. Lanes
+at and above Z are zero. The 5-bit values are passed as they are stored.
+
+Pipeline
+--------
+
+Cycle L is the launch handshake of a load that finds the generator idle and the sense-buffer port
+free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - L + 1
+     - the launch is in its entry and ``pending`` is high, the host-first choice starts it, and the
+       header, map and descriptor are latched
+   * - L + 2
+     - first read offered to the sense buffer
+   * - L + 3, L + 4
+     - sense-buffer read, with the data returning in L + 4 into its word buffer
+   * - L + 5
+     - word at the buffer head, Z-bit pick of column 0 from each sensing
+   * - L + 6
+     - picked bits registered (stage A), map lookup and lane mask
+   * - L + 7
+     - column 0 offered to the core from the output register (stage B)
+
+A soft attempt offers its first column in L + 9, once the third sensing of word 0 is in. Both
+stages hold their data while the next one is full, so ``load_ready`` may stay low for any number of
+cycles without loss. ``load_ready`` reaches the word-buffer pops in the same cycle, which is the
+longest path of the unit.
+
+Load times
+----------
+
+From the launch handshake to the core taking the last column, with ``load_ready`` always high and
+every read accepted when offered, a one-sense load takes max(nb, W) + 6 cycles and a soft attempt
+max(nb + 8, 3 · W + 7) cycles. A one-sense load streams one column per cycle from its first column
+to its last, and a soft attempt at Z = 256 takes one sense-buffer word per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - One-sense load
+     - Soft attempt
+   * - production (Z = 256, nb = 152, W = 76)
+     - 158
+     - 235
+   * - Z = 128 (nb = 152, W = 38)
+     - 158
+     - 160
+   * - Z = 64 (nb = 152, W = 19)
+     - 158
+     - 160
+
+A host load that must first cancel a streaming background load takes up to 6 more cycles: 163 and
+240 cycles were measured on the production profile. A cycle in which a read waits for its bank,
+because ingest or another reader has it, delays a soft attempt at Z = 256 by that cycle. A one-sense
+load at Z = 256 reads one word per two columns, so its buffer absorbs such waits. A host load that
+finds another host load streaming waits for it to end.
+
+Cancels and returns
+-------------------
+
+A background load is cancelled when a host launch is queued while it streams, at any point before
+the core takes its last column. The scheduler's ``cancel_req_valid`` with ``cancel_req_core`` and
+``cancel_req_ctx`` drops a queued launch of that context or cancels its load. A request for a
+context that holds no launch, or whose launch is already being cancelled or returned, is ignored,
+so repeated requests are harmless.
+
+A cancelled load stops offering reads and columns. A read or a column already offered stays offered
+until it is taken, because the sense buffer and the soft core both rely on a held request. Data of
+the cancelled load that is still in flight is drained from the word buffers. If the column that the
+core takes after the cancel is the last one, the load has completed and nothing is cancelled. Once
+nothing of the load is in flight, buffered or offered, the generator pulses
+``cancel_valid[core]`` with ``cancel_ctx`` for one cycle, if the core took at least one column, and
+the next load can start in the cycle of the pulse. A core that took no column has nothing to
+invalidate and gets no pulse. A dropped queued launch gets no pulse either.
+
+The job is then offered on ``return_valid`` with ``return_data`` (``job``, ``suspended`` zero). The
+return is offered no earlier than the cycle after the cancel pulse, so the core has invalidated the
+context before the job table sees the job again. Returns leave one at a time through an output
+register, lowest core and context first.
+
+``pending[c][k]`` is high from the cycle after the launch handshake until the entry is empty again:
+it falls in the cycle after the core takes the last column, or in the cycle after the return
+handshake. The context therefore stays reserved until its job is back in the table.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Function
+   * - ``launch_valid``, ``launch_ready``, ``launch``
+     - in, out, in
+     - ``kyl_soft_launch_t``
+     - soft launch from the job table
+   * - ``return_valid``, ``return_ready``, ``return_data``
+     - out, in, out
+     - ``kyl_soft_return_t``
+     - job of a dropped launch or a cancelled load, to the job table
+   * - ``cancel_req_valid``, ``cancel_req_core``, ``cancel_req_ctx``
+     - in
+     - ``soft_idx_t``, ``ctx_idx_t``
+     - cancel request from the scheduler
+   * - ``pending``
+     - out
+     - ``[2][2]`` (core, context)
+     - a launch is held for that context
+   * - ``prof_hdr``
+     - in
+     - ``kyl_prof_hdr_t [4][2]``
+     - profile headers, Z and nb
+   * - ``llr_map``
+     - in
+     - ``kyl_llr_map_t [2][8]``
+     - LLR maps by bank and index
+   * - ``sb_req_valid``, ``sb_req_ready``, ``sb_req``
+     - out, in, out
+     - ``kyl_sb_req_t``
+     - reads on port 2 of the sense buffer, ``write`` zero
+   * - ``sb_rsp_valid``, ``sb_rsp_data``
+     - in
+     - ``beat_t``
+     - read data, two cycles after acceptance
+   * - ``load_valid[2]``, ``load_ready[2]``
+     - out, in
+     -
+     - column handshake per soft core
+   * - ``load_ctx``, ``load_column``, ``load_llr``, ``load_last``, ``load_desc``
+     - out
+     - ``ctx_idx_t``, 8 bits, 256 × 5 bits, 1 bit, ``kyl_soft_load_t``
+     - column shared by both cores
+   * - ``cancel_valid[2]``, ``cancel_ctx``
+     - out
+     - ``ctx_idx_t``
+     - cancel pulse per soft core, context shared
+
+The launch, return, sense-buffer request and load descriptor types are type parameters
+(``launch_t``, ``return_t``, ``sb_req_t``, ``load_t``). In reset ``launch_ready`` is low and no
+valid output is high.
+
+Checks
+------
+
+The assertions of the three modules check that every offered launch is taken, that the read
+request, every offered column and the return hold while they wait, that read data comes exactly
+two cycles after its read and finds room in its buffer, that the credit count equals the words in
+flight and buffered and never exceeds the buffer space, that at most one entry is loading, that
+columns come in order with ``load_last`` on column nb − 1, and that a cancelled context gets no
+column until its next launch.
+
+Implementation
+--------------
+
+``make synth UNIT=kyl_llr_gen FILELIST=dv/tests/llr_gen/llr_gen.f`` meets the 2.5 ns clock at the
+slow corner with 228 ps to spare, by the synthesis tool's layout estimate, with 46,178 cells,
+10,491 of them registers, and an area of 6,710 µm². The word buffers (three of 4 × 512 bits) and
+the two column stages are flops. The longest path runs from ``load_ready`` through the stage
+enables to the sense-0 word buffer.
+
+Verification
+------------
+
+The unit testbench ``dv/tests/llr_gen`` (``make test SUITES=llr_gen``) drives launches and cancel
+requests, models the sense-buffer port with its two-cycle latency and random waits, and both cores'
+``load_ready`` with random stalls and long holds at column 0. It checks every column against a
+mapping written in Python from the rules above, every descriptor, the hold rules, the cancel and
+return order, host-first order, ``pending`` in every cycle and the load times of the table. It
+runs with the default simulator and with Verilator.
