@@ -238,10 +238,13 @@ class LlrGenBench:
                 self.error(f"{name} high in reset")
 
     async def reset(self, cycles=5):
-        """Reset in mid-traffic: every load in flight is dropped."""
+        """Reset in mid-traffic, from the falling edge the caller is at: every load is dropped.
+
+        rst_n falls at once, because read data already due would otherwise meet a cleared
+        response schedule in the next rising edge.
+        """
         dut = self.dut
         self.in_reset = True
-        await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         self.drive_idle()
         for load in self.loads:
@@ -326,6 +329,7 @@ class LlrGenBench:
             await FallingEdge(dut.clk)
             self.cycle += 1
             if self.in_reset:
+                self.drive_idle()
                 continue
             self.drive()
             await ReadOnly()
