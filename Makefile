@@ -18,7 +18,8 @@ LINT_WAIVERS := syn/lint.vlt
 SUITES ?= $(TEST_SUITES)
 SIM ?= $(SIM_DEFAULT)
 SEED ?= 1
-TEST_TIMEOUT ?= 1200
+# wall-clock guard of a whole suite; the testbenches' cycle watchdogs end a hung test long before
+TEST_TIMEOUT ?= 5400
 TEST_FILTER ?=
 KNOWN_FAILURES ?= dv/tests/known_failures.txt
 TEST_DIR := $(BUILD)/test$(if $(filter-out $(SIM_DEFAULT),$(SIM)),-$(SIM))
@@ -206,12 +207,17 @@ model:
 
 # mutants of the units whose own tests pass, run on copies of the tree
 
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell nproc)
+
+# mutants start once the suites have run when both are asked for, so the two never share the cores
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+mutants: | test
+endif
 
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
 	  --joined dv/mutants/joined.txt --known dv/mutants/known_survivors.txt \
-	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT)
 
 # equivalence proofs of surviving mutants, outside CI
 MUTANT_PROOFS := $(wildcard dv/mutants/equivalence/*.eqy)

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import os
 import shutil
 import subprocess
 import sys
@@ -23,7 +24,11 @@ def read_table(path):
         fields = line.split("\t")
         if len(fields) != len(COLUMNS):
             sys.exit(f"{path}:{number}: expected {len(COLUMNS)} fields, got {len(fields)}")
-        rows.append(dict(zip(COLUMNS, fields)))
+        row = dict(zip(COLUMNS, fields))
+        suite, _, test = row["test"].partition("::")
+        if not suite or not test:
+            sys.exit(f"{path}:{number}: {row['id']} must name one test as suite::test, not {row['test']!r}")
+        rows.append(row)
     return rows
 
 
@@ -71,9 +76,7 @@ def apply(row, tree):
 def run_test(row, tree, timeout):
     suite, _, test = row["test"].partition("::")
     command = ["make", "--no-print-directory", "test", f"SUITES={suite}", "KNOWN_FAILURES=/dev/null",
-               f"TEST_TIMEOUT={timeout}"]
-    if test:
-        command.append(f"TEST_FILTER={test}$")
+               f"TEST_TIMEOUT={timeout}", f"TEST_FILTER={test}$"]
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
     (tree / "build").mkdir(exist_ok=True)
     (tree / "build" / "mutant_test.log").write_text(result.stdout + result.stderr)
@@ -102,9 +105,9 @@ def main():
     parser.add_argument("--joined", type=Path, required=True, help="units whose mutants run, one a line")
     parser.add_argument("--known", type=Path, help="rows that may survive, one id and its reason a line")
     parser.add_argument("--build", type=Path, required=True)
-    parser.add_argument("--timeout", type=int, default=600,
-                        help="wall-clock seconds before a run is stopped as a time-out")
-    parser.add_argument("--jobs", type=int, default=1, help="rows run at once")
+    parser.add_argument("--timeout", type=int, default=5400,
+                        help="wall-clock seconds before a run is stopped as a time-out, which fails")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="rows run at once")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids")
     args = parser.parse_args()
 

@@ -20,9 +20,9 @@ LOAD_FIELDS = [("job", 7), ("slot", 6), ("profile", 2), ("bank", 1), ("gen", 8),
 FILL_REQ_FIELDS = [("profile", 2), ("bank", 1), ("soft_list", 1), ("host", 1)]
 FILL_WORD_FIELDS = [("dest", 3), ("index", 10), ("last", 1), ("data", 72)]
 RESULT_FIELDS = [("job", 7), ("core", 3), ("success", 1), ("iterations", 5),
-                 ("syndrome_weight", 13)]
+                 ("syndrome_weight", 13), ("suspended", 32)]
 HDR_FIELDS = [("job", 7), ("core", 3), ("slot", 6), ("profile", 2), ("bank", 1), ("step", 5),
-              ("decoder", 2), ("iterations", 5), ("buf_addr", 64)]
+              ("decoder", 2), ("iterations", 5), ("suspended", 32), ("buf_addr", 64)]
 
 INPUTS = ["load_valid", "load_data", "load_last", "load_desc", "fill_req_ready",
           "fill_word_valid", "fill_word", "commit_valid", "commit_profile", "commit_bank",
