@@ -9,21 +9,48 @@ module kyl_sched
     input  job_class_e [   NUM_JOBS-1:0]                  job_class,
     input  stamp_t     [   NUM_JOBS-1:0]                  job_deadline,
     input  stamp_t     [   NUM_JOBS-1:0]                  job_since,
+    input  logic       [   NUM_JOBS-1:0]                  soft_eligible,
+    input  logic       [   NUM_JOBS-1:0]                  job_abort_mark,
     // current scheduling table
     input  logic       [NUM_CLASSES-1:0][            7:0] class_weight,
     input  logic       [            3:0]                  aging_shift,
-    // the soft-core masks serve the soft pool
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [  NUM_CORES-1:0][NUM_CLASSES-1:0] class_mask,
+    input  logic       [            7:0]                  soft_share,
+    input  logic       [            7:0]                  credit_window,
+    // core state from the configuration manager; hard drains need only the enable
+    input  logic       [  NUM_CORES-1:0]                  core_enabled,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [  NUM_CORES-1:0]                  core_draining,
     /* verilator lint_on UNUSEDSIGNAL */
     // hard cores
     input  logic       [   NUM_HARD-1:0]                  core_free,
-    input  logic       [   NUM_HARD-1:0]                  core_enabled,
     input  logic       [   NUM_HARD-1:0]                  core_load_start,
+    // soft cores and the generator
+    input  ctx_state_e [   NUM_SOFT-1:0][    NUM_CTX-1:0] ctx_state,
+    input  job_id_t    [   NUM_SOFT-1:0][    NUM_CTX-1:0] ctx_job,
+    input  logic       [   NUM_SOFT-1:0][    NUM_CTX-1:0] ctx_host,
+    input  logic       [   NUM_SOFT-1:0]                  iteration_done,
+    input  logic       [   NUM_SOFT-1:0]                  iteration_host,
+    input  logic       [   NUM_SOFT-1:0][    NUM_CTX-1:0] llr_pending,
     // hard dispatch, always taken by the job table
     output logic                                          hard_dispatch_valid,
     output job_id_t                                       hard_dispatch_job,
-    output hcore_id_t                                     hard_dispatch_core
+    output hcore_id_t                                     hard_dispatch_core,
+    // soft dispatch, always taken by the job table
+    output logic                                          soft_dispatch_valid,
+    output job_id_t                                       soft_dispatch_job,
+    output soft_idx_t                                     soft_dispatch_core,
+    output ctx_idx_t                                      soft_dispatch_ctx,
+    // control of the soft cores and the generator
+    output logic       [   NUM_SOFT-1:0]                  switch_valid,
+    output ctx_idx_t   [   NUM_SOFT-1:0]                  switch_ctx,
+    output logic       [   NUM_SOFT-1:0]                  yield_valid,
+    output ctx_idx_t   [   NUM_SOFT-1:0]                  yield_ctx,
+    output logic                                          cancel_req_valid,
+    output soft_idx_t                                     cancel_req_core,
+    output ctx_idx_t                                      cancel_req_ctx,
+    // a dispatch not yet seen at its core, its loader or the generator
+    output logic       [  NUM_CORES-1:0]                  dispatch_pending
 );
 
   typedef enum logic [1:0] {
@@ -156,6 +183,52 @@ module kyl_sched
         endcase
       end
     end
+  end
+
+  // soft pool
+  logic [NUM_SOFT-1:0] soft_pending;
+
+  kyl_sched_soft u_soft (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now                (now),
+      .soft_eligible      (soft_eligible),
+      .job_abort_mark     (job_abort_mark),
+      .job_class          (job_class),
+      .job_deadline       (job_deadline),
+      .job_since          (job_since),
+      .class_weight       (class_weight),
+      .aging_shift        (aging_shift),
+      .class_mask         (class_mask[NUM_CORES-1:NUM_HARD]),
+      .soft_share         (soft_share),
+      .credit_window      (credit_window),
+      .core_enabled       (core_enabled[NUM_CORES-1:NUM_HARD]),
+      .core_draining      (core_draining[NUM_CORES-1:NUM_HARD]),
+      .ctx_state          (ctx_state),
+      .ctx_job            (ctx_job),
+      .ctx_host           (ctx_host),
+      .iteration_done     (iteration_done),
+      .iteration_host     (iteration_host),
+      .llr_pending        (llr_pending),
+      .soft_dispatch_valid(soft_dispatch_valid),
+      .soft_dispatch_job  (soft_dispatch_job),
+      .soft_dispatch_core (soft_dispatch_core),
+      .soft_dispatch_ctx  (soft_dispatch_ctx),
+      .dispatch_pending   (soft_pending),
+      .switch_valid       (switch_valid),
+      .switch_ctx         (switch_ctx),
+      .yield_valid        (yield_valid),
+      .yield_ctx          (yield_ctx),
+      .cancel_req_valid   (cancel_req_valid),
+      .cancel_req_core    (cancel_req_core),
+      .cancel_req_ctx     (cancel_req_ctx)
+  );
+
+  always_comb begin
+    for (int core = 0; core < NUM_HARD; core++) begin
+      dispatch_pending[core] = (core_state[core] == CORE_PENDING);
+    end
+    dispatch_pending[NUM_CORES-1:NUM_HARD] = soft_pending;
   end
 
 `ifndef SYNTHESIS

@@ -17,6 +17,9 @@ rtl/kyl_job_step.sv
 rtl/kyl_job_table.sv
 rtl/kyl_sched_tree.sv
 rtl/kyl_sched_elect.sv
+rtl/kyl_sched_credit.sv
+rtl/kyl_sched_ctrl.sv
+rtl/kyl_sched_soft.sv
 rtl/kyl_sched.sv
 rtl/kyl_recovery_alloc.sv
 rtl/kyl_recovery.sv

@@ -423,6 +423,21 @@ module kyl_top
       .evt_completion     (job_evt_completion)
   );
 
+  // soft-pool ports tied until the soft pool is joined
+  logic                      sched_soft_dispatch_valid;
+  job_id_t                   sched_soft_dispatch_job;
+  soft_idx_t                 sched_soft_dispatch_core;
+  ctx_idx_t                  sched_soft_dispatch_ctx;
+  logic      [ NUM_SOFT-1:0] sched_switch_valid;
+  ctx_idx_t  [ NUM_SOFT-1:0] sched_switch_ctx;
+  logic      [ NUM_SOFT-1:0] sched_yield_valid;
+  ctx_idx_t  [ NUM_SOFT-1:0] sched_yield_ctx;
+  logic                      sched_cancel_req_valid;
+  soft_idx_t                 sched_cancel_req_core;
+  ctx_idx_t                  sched_cancel_req_ctx;
+  logic      [NUM_CORES-1:0] sched_dispatch_pending;
+  logic                      unused_sched_soft;
+
   kyl_sched u_sched (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -431,16 +446,45 @@ module kyl_top
       .job_class          (job_class),
       .job_deadline       (job_deadline),
       .job_since          (job_since),
+      .soft_eligible      ('0),
+      .job_abort_mark     ('0),
       .class_weight       (class_weight),
       .aging_shift        (aging_shift),
       .class_mask         (class_mask),
+      .soft_share         (soft_share),
+      .credit_window      (credit_window),
+      .core_enabled       (core_enabled),
+      .core_draining      (core_draining),
       .core_free          (core_free),
-      .core_enabled       (core_enabled[NUM_HARD-1:0]),
       .core_load_start    (core_load_start),
+      .ctx_state          ({(NUM_SOFT * NUM_CTX) {CTX_FREE}}),
+      .ctx_job            ('0),
+      .ctx_host           ('0),
+      .iteration_done     ('0),
+      .iteration_host     ('0),
+      .llr_pending        ('0),
       .hard_dispatch_valid(hard_dispatch_valid),
       .hard_dispatch_job  (hard_dispatch_job),
-      .hard_dispatch_core (hard_dispatch_core)
+      .hard_dispatch_core (hard_dispatch_core),
+      .soft_dispatch_valid(sched_soft_dispatch_valid),
+      .soft_dispatch_job  (sched_soft_dispatch_job),
+      .soft_dispatch_core (sched_soft_dispatch_core),
+      .soft_dispatch_ctx  (sched_soft_dispatch_ctx),
+      .switch_valid       (sched_switch_valid),
+      .switch_ctx         (sched_switch_ctx),
+      .yield_valid        (sched_yield_valid),
+      .yield_ctx          (sched_yield_ctx),
+      .cancel_req_valid   (sched_cancel_req_valid),
+      .cancel_req_core    (sched_cancel_req_core),
+      .cancel_req_ctx     (sched_cancel_req_ctx),
+      .dispatch_pending   (sched_dispatch_pending)
   );
+
+  assign unused_sched_soft = ^{sched_soft_dispatch_valid, sched_soft_dispatch_job,
+                               sched_soft_dispatch_core, sched_soft_dispatch_ctx,
+                               sched_switch_valid, sched_switch_ctx, sched_yield_valid,
+                               sched_yield_ctx, sched_cancel_req_valid, sched_cancel_req_core,
+                               sched_cancel_req_ctx, sched_dispatch_pending};
 
   // reads and sense data
   kyl_recovery #(

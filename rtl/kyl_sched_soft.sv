@@ -1,0 +1,440 @@
+module kyl_sched_soft
+  import kyl_pkg::*;
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    // election vectors of the job table
+    input  stamp_t                                        now,
+    input  logic       [   NUM_JOBS-1:0]                  soft_eligible,
+    input  logic       [   NUM_JOBS-1:0]                  job_abort_mark,
+    input  job_class_e [   NUM_JOBS-1:0]                  job_class,
+    input  stamp_t     [   NUM_JOBS-1:0]                  job_deadline,
+    input  stamp_t     [   NUM_JOBS-1:0]                  job_since,
+    // current scheduling table
+    input  logic       [NUM_CLASSES-1:0][            7:0] class_weight,
+    input  logic       [            3:0]                  aging_shift,
+    input  logic       [   NUM_SOFT-1:0][NUM_CLASSES-1:0] class_mask,
+    input  logic       [            7:0]                  soft_share,
+    input  logic       [            7:0]                  credit_window,
+    // soft cores and the generator
+    input  logic       [   NUM_SOFT-1:0]                  core_enabled,
+    input  logic       [   NUM_SOFT-1:0]                  core_draining,
+    input  ctx_state_e [   NUM_SOFT-1:0][    NUM_CTX-1:0] ctx_state,
+    input  job_id_t    [   NUM_SOFT-1:0][    NUM_CTX-1:0] ctx_job,
+    input  logic       [   NUM_SOFT-1:0][    NUM_CTX-1:0] ctx_host,
+    input  logic       [   NUM_SOFT-1:0]                  iteration_done,
+    input  logic       [   NUM_SOFT-1:0]                  iteration_host,
+    input  logic       [   NUM_SOFT-1:0][    NUM_CTX-1:0] llr_pending,
+    // soft dispatch, always taken by the job table
+    output logic                                          soft_dispatch_valid,
+    output job_id_t                                       soft_dispatch_job,
+    output soft_idx_t                                     soft_dispatch_core,
+    output ctx_idx_t                                      soft_dispatch_ctx,
+    output logic       [   NUM_SOFT-1:0]                  dispatch_pending,
+    // control of the cores and the generator
+    output logic       [   NUM_SOFT-1:0]                  switch_valid,
+    output ctx_idx_t   [   NUM_SOFT-1:0]                  switch_ctx,
+    output logic       [   NUM_SOFT-1:0]                  yield_valid,
+    output ctx_idx_t   [   NUM_SOFT-1:0]                  yield_ctx,
+    output logic                                          cancel_req_valid,
+    output soft_idx_t                                     cancel_req_core,
+    output ctx_idx_t                                      cancel_req_ctx
+);
+
+  typedef enum logic [1:0] {
+    RANK_IDLE       = 2'd0,
+    RANK_BACKGROUND = 2'd1,
+    RANK_HOST       = 2'd2,
+    RANK_PROTECTED  = 2'd3
+  } rank_e;
+
+  // soft-pool election
+  logic    [NUM_CLASSES-1:0]                  winner_valid;
+  job_id_t [NUM_CLASSES-1:0]                  winner_job;
+  logic    [NUM_CLASSES-1:0][NUM_CLASSES-1:0] beats;
+
+  kyl_sched_elect u_soft_elect (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now         (now),
+      .eligible    (soft_eligible),
+      .job_class   (job_class),
+      .job_deadline(job_deadline),
+      .job_since   (job_since),
+      .class_weight(class_weight),
+      .aging_shift (aging_shift),
+      .winner_valid(winner_valid),
+      .winner_job  (winner_job),
+      .beats       (beats)
+  );
+
+  // context records, from dispatch until the generator or the core shows the job
+  logic    [NUM_SOFT-1:0][NUM_CTX-1:0] placed;
+  job_id_t [NUM_SOFT-1:0][NUM_CTX-1:0] placed_job;
+  logic    [NUM_SOFT-1:0][NUM_CTX-1:0] placed_host;
+
+  logic    [NUM_SOFT-1:0][NUM_CTX-1:0] loaded;
+  logic    [NUM_SOFT-1:0][NUM_CTX-1:0] taken;
+  job_id_t [NUM_SOFT-1:0][NUM_CTX-1:0] held_job;
+  logic    [NUM_SOFT-1:0][NUM_CTX-1:0] held_host;
+
+  always_comb begin
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        loaded[core][ctx] = (ctx_state[core][ctx] != CTX_FREE);
+        taken[core][ctx] = placed[core][ctx] || llr_pending[core][ctx] || loaded[core][ctx];
+        held_job[core][ctx] = loaded[core][ctx] ? ctx_job[core][ctx] : placed_job[core][ctx];
+        held_host[core][ctx] = loaded[core][ctx] ? ctx_host[core][ctx] : placed_host[core][ctx];
+      end
+    end
+  end
+
+  // jobs dispatched and not yet seen downstream
+  logic [NUM_JOBS-1:0] in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (placed[core][ctx]) begin
+          in_flight[placed_job[core][ctx]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // winners still eligible and of their class
+  logic [NUM_CLASSES-1:0] fresh;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      fresh[class_index] = winner_valid[class_index] && soft_eligible[winner_job[class_index]] &&
+          !in_flight[winner_job[class_index]] &&
+          (job_class[winner_job[class_index]] == job_class_e'(class_index));
+    end
+  end
+
+  // waiting work of this cycle, exact so that a stale winner never hides host work
+  logic [NUM_JOBS-1:0] host_member;
+  logic [NUM_JOBS-1:0] background_member;
+  logic                host_waiting;
+  logic                background_waiting;
+
+  always_comb begin
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      host_member[job] = soft_eligible[job] && !in_flight[job] && (job_class[job] == CLASS_HOST);
+      background_member[job] = soft_eligible[job] && !in_flight[job] &&
+          (job_class[job] != CLASS_HOST);
+    end
+  end
+
+  assign host_waiting       = |host_member;
+  assign background_waiting = |background_member;
+
+  // share credit
+  logic background_waiting_q;
+  logic credit_positive;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      background_waiting_q <= 1'b0;
+    end else begin
+      background_waiting_q <= background_waiting;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [17:0] credit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kyl_sched_credit u_credit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .soft_share        (soft_share),
+      .credit_window     (credit_window),
+      .iteration_done    (iteration_done),
+      .iteration_host    (iteration_host),
+      .background_waiting(background_waiting_q),
+      .credit            (credit),
+      .credit_positive   (credit_positive)
+  );
+
+  // core occupancy
+  logic     [NUM_SOFT-1:0] open;
+  logic     [NUM_SOFT-1:0] idle;
+  logic     [NUM_SOFT-1:0] has_free;
+  ctx_idx_t [NUM_SOFT-1:0] free_ctx;
+  logic     [NUM_SOFT-1:0] has_background;
+  logic     [NUM_SOFT-1:0] background_running;
+  logic     [NUM_SOFT-1:0] protect;
+
+  always_comb begin
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      open[core]               = core_enabled[core] && !core_draining[core];
+      idle[core]               = (taken[core] == '0);
+      has_free[core]           = (taken[core] != '1);
+      free_ctx[core]           = '0;
+      has_background[core]     = 1'b0;
+      background_running[core] = 1'b0;
+      for (int ctx = NUM_CTX - 1; ctx >= 0; ctx--) begin
+        if (!taken[core][ctx]) begin
+          free_ctx[core] = ctx_idx_t'(ctx);
+        end
+        if (taken[core][ctx] && !held_host[core][ctx]) begin
+          has_background[core] = 1'b1;
+          if (ctx_state[core][ctx] == CTX_RUNNING) begin
+            background_running[core] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // host placement: idle core, unprotected background beside, host work only, protected core
+  logic      [NUM_SOFT-1:0] host_fit;
+  rank_e     [NUM_SOFT-1:0] host_rank;
+  logic                     host_core_valid;
+  soft_idx_t                host_core;
+
+  always_comb begin
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      host_fit[core] = open[core] && class_mask[core][CLASS_HOST] && has_free[core];
+      if (idle[core]) begin
+        host_rank[core] = RANK_IDLE;
+      end else if (has_background[core]) begin
+        host_rank[core] = protect[core] ? RANK_PROTECTED : RANK_BACKGROUND;
+      end else begin
+        host_rank[core] = RANK_HOST;
+      end
+    end
+  end
+
+  always_comb begin
+    host_core_valid = 1'b0;
+    host_core       = '0;
+    for (int core = NUM_SOFT - 1; core >= 0; core--) begin
+      if (host_fit[core] && (!host_core_valid || (host_rank[core] <= host_rank[host_core]))) begin
+        host_core_valid = 1'b1;
+        host_core       = soft_idx_t'(core);
+      end
+    end
+  end
+
+  // background placement: a core with no background context, lowest number first
+  logic      [   NUM_SOFT-1:0][NUM_CLASSES-1:0] background_pick;
+  logic      [   NUM_SOFT-1:0]                  background_fit;
+  logic                                         background_core_valid;
+  soft_idx_t                                    background_core;
+  logic      [NUM_CLASSES-1:0]                  background_class;
+
+  always_comb begin
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      logic [NUM_CLASSES-1:0] allowed;
+      allowed = class_mask[core] & fresh;
+      for (int row = 0; row < NUM_CLASSES; row++) begin
+        background_pick[core][row] = (row != int'(CLASS_HOST)) && allowed[row];
+        for (int col = 1; col < NUM_CLASSES; col++) begin
+          if ((col != row) && allowed[col] && !beats[row][col]) begin
+            background_pick[core][row] = 1'b0;
+          end
+        end
+      end
+      background_fit[core] = open[core] && has_free[core] && !has_background[core] &&
+          (credit_positive || !(host_waiting && class_mask[core][CLASS_HOST])) &&
+          (background_pick[core] != '0);
+    end
+  end
+
+  always_comb begin
+    background_core_valid = 1'b0;
+    background_core       = '0;
+    for (int core = NUM_SOFT - 1; core >= 0; core--) begin
+      if (background_fit[core]) begin
+        background_core_valid = 1'b1;
+        background_core       = soft_idx_t'(core);
+      end
+    end
+    background_class = background_pick[background_core];
+  end
+
+  // one dispatch per cycle; positive credit puts background work first
+  logic host_go;
+  logic background_go;
+
+  assign host_go = fresh[CLASS_HOST] && host_core_valid &&
+      !(credit_positive && background_core_valid);
+  assign background_go = background_core_valid && !host_go;
+
+  always_comb begin
+    soft_dispatch_valid = host_go || background_go;
+    soft_dispatch_core  = host_go ? host_core : background_core;
+    soft_dispatch_ctx   = free_ctx[soft_dispatch_core];
+    soft_dispatch_job   = winner_job[CLASS_HOST];
+    if (!host_go) begin
+      soft_dispatch_job = '0;
+      for (int class_index = 1; class_index < NUM_CLASSES; class_index++) begin
+        if (background_class[class_index]) begin
+          soft_dispatch_job = winner_job[class_index];
+        end
+      end
+    end
+  end
+
+  // records of dispatched contexts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed      <= '0;
+      placed_job  <= '0;
+      placed_host <= '0;
+    end else begin
+      for (int core = 0; core < NUM_SOFT; core++) begin
+        for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+          if (soft_dispatch_valid && (soft_dispatch_core == soft_idx_t'(core)) &&
+              (soft_dispatch_ctx == ctx_idx_t'(ctx))) begin
+            placed[core][ctx]      <= 1'b1;
+            placed_job[core][ctx]  <= soft_dispatch_job;
+            placed_host[core][ctx] <= host_go;
+          end else if (llr_pending[core][ctx] || loaded[core][ctx]) begin
+            placed[core][ctx] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      dispatch_pending[core] = (placed[core] != '0);
+    end
+  end
+
+  // protection of one running background context while the credit is positive
+  logic [NUM_SOFT-1:0] protect_candidate;
+  logic [NUM_SOFT-1:0] protect_grant;
+
+  always_comb begin
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      protect_candidate[core] = background_running[core] && !core_draining[core] &&
+          (taken[core] != '1) && !(soft_dispatch_valid && (soft_dispatch_core == soft_idx_t'(core)));
+    end
+    protect_grant = '0;
+    if (credit_positive && (protect == '0)) begin
+      for (int core = NUM_SOFT - 1; core >= 0; core--) begin
+        if (protect_candidate[core]) begin
+          protect_grant = '0;
+          protect_grant[core] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      protect <= '0;
+    end else begin
+      for (int core = 0; core < NUM_SOFT; core++) begin
+        if (protect_grant[core]) begin
+          protect[core] <= 1'b1;
+        end else if (!credit_positive || core_draining[core] || !background_running[core]) begin
+          protect[core] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // switches, yields and cancels
+  kyl_sched_ctrl u_ctrl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx_state       (ctx_state),
+      .taken           (taken),
+      .held_host       (held_host),
+      .held_job        (held_job),
+      .job_abort_mark  (job_abort_mark),
+      .core_draining   (core_draining),
+      .protect         (protect),
+      .switch_valid    (switch_valid),
+      .switch_ctx      (switch_ctx),
+      .yield_valid     (yield_valid),
+      .yield_ctx       (yield_ctx),
+      .cancel_req_valid(cancel_req_valid),
+      .cancel_req_core (cancel_req_core),
+      .cancel_req_ctx  (cancel_req_ctx)
+  );
+
+`ifndef SYNTHESIS
+  // a job held by a context is never elected nor dispatched
+  function automatic logic held_by_core(job_id_t job);
+    held_by_core = 1'b0;
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if ((ctx_state[core][ctx] inside {CTX_LOADING, CTX_LOADED, CTX_RUNNING, CTX_SUSPENDED}) &&
+            (ctx_job[core][ctx] == job)) begin
+          held_by_core = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n) soft_dispatch_valid |-> !held_by_core(
+      soft_dispatch_job
+  ))
+  else $error("kyl_sched_soft: job %0d dispatched while a context holds it", soft_dispatch_job);
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class_checks
+    assert property (@(posedge clk) disable iff (!rst_n) fresh[class_index] |-> !held_by_core(
+        winner_job[class_index]
+    ))
+    else
+      $error("kyl_sched_soft: job %0d elected while a context holds it", winner_job[class_index]);
+  end
+
+  // a dispatch names an eligible job of an allowed class, a free context and an open core
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_dispatch_valid |-> soft_eligible[soft_dispatch_job] && !in_flight[soft_dispatch_job] &&
+    class_mask[soft_dispatch_core][job_class[soft_dispatch_job]] && open[soft_dispatch_core] &&
+    !taken[soft_dispatch_core][soft_dispatch_ctx])
+  else
+    $error(
+        "kyl_sched_soft: dispatch of job %0d to core %0d context %0d breaks a placement rule",
+        soft_dispatch_job,
+        soft_dispatch_core,
+        soft_dispatch_ctx
+    );
+
+  // host work first on every core that may take it while the credit is not positive
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_dispatch_valid && (job_class[soft_dispatch_job] != CLASS_HOST) && !credit_positive &&
+    class_mask[soft_dispatch_core][CLASS_HOST] |-> !host_waiting)
+  else
+    $error(
+        "kyl_sched_soft: background job %0d placed on core %0d while host work waits",
+        soft_dispatch_job,
+        soft_dispatch_core
+    );
+
+  // at most one protected core, one background context per core
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(protect))
+  else $error("kyl_sched_soft: more than one core protected");
+
+  for (genvar core = 0; core < NUM_SOFT; core++) begin : g_core_checks
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        taken[core] & ~held_host[core]
+    ) <= 1)
+    else $error("kyl_sched_soft: core %0d holds two background contexts", core);
+
+    assert property (@(posedge clk) disable iff (!rst_n) protect[core] |-> has_background[core])
+    else $error("kyl_sched_soft: core %0d protected with no background context", core);
+
+    for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+      // the generator and the core show a dispatched job as recorded
+      assert property (@(posedge clk) disable iff (!rst_n)
+        placed[core][ctx] && loaded[core][ctx] |->
+        (ctx_job[core][ctx] == placed_job[core][ctx]) &&
+        (ctx_host[core][ctx] == placed_host[core][ctx]))
+      else $error("kyl_sched_soft: core %0d context %0d loaded another job", core, ctx);
+    end
+  end
+`endif
+
+endmodule
