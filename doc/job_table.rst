@@ -118,18 +118,59 @@ Ports
      - in
      - as the job table
      - election fields
+   * - ``soft_eligible``, ``job_abort_mark``
+     - in
+     - 128 each
+     - soft-pool eligibility and abort marks
    * - ``class_weight``, ``aging_shift``, ``class_mask``
      - in
      - 4 × 8, 4, 8 × 4
      - current scheduling table
-   * - ``core_free``, ``core_enabled``, ``core_load_start``
+   * - ``soft_share``, ``credit_window``
+     - in
+     - 8 each
+     - share credit parameters of the current scheduling table
+   * - ``core_enabled``, ``core_draining``
+     - in
+     - 8 each
+     - ``CORE_ENABLE`` and the draining state of every core
+   * - ``core_free``, ``core_load_start``
      - in
      - 6 each
      - hard core status and load starts
+   * - ``ctx_state``, ``ctx_job``, ``ctx_host``
+     - in
+     - ``ctx_state_e``, 7, 1, each [2][2]
+     - context status of the soft cores
+   * - ``iteration_done``, ``iteration_host``
+     - in
+     - 2 each
+     - iteration ends of the soft cores
+   * - ``llr_pending``
+     - in
+     - [2][2]
+     - ``pending`` of the LLR generator
    * - ``hard_dispatch_valid``, ``hard_dispatch_job``, ``hard_dispatch_core``
      - out
      - 1, 7, 3
-     - dispatch
+     - hard dispatch
+   * - ``soft_dispatch_valid``, ``soft_dispatch_job``, ``soft_dispatch_core``,
+       ``soft_dispatch_ctx``
+     - out
+     - 1, 7, 1, 1
+     - soft dispatch
+   * - ``switch_valid``, ``switch_ctx``, ``yield_valid``, ``yield_ctx``
+     - out
+     - 2 each
+     - control of the soft cores
+   * - ``cancel_req_valid``, ``cancel_req_core``, ``cancel_req_ctx``
+     - out
+     - 1 each
+     - cancel request to the LLR generator
+   * - ``dispatch_pending``
+     - out
+     - 8
+     - a dispatch not yet seen at its loader, generator or core
 
 Every port is synchronous to ``clk``, and ``rst_n`` is the asynchronous reset of both modules.
 
@@ -361,28 +402,57 @@ Meetings
 Scheduler
 ---------
 
-Each class has its own tournament tree over the 128 entries, two levels per pipeline stage, so a
-winner leaves the tree four cycles after the eligibility it was elected from. The host tree prefers
-the earlier deadline as a signed 32-bit difference, then the earlier ``since``, then the lower id.
-The background trees prefer the earlier ``since``, then the lower id. A background winner then gets
-its key, (``class_weight`` << ``aging_shift``) + (``now`` − ``since``) saturating at 2^32 − 1, in
-stage 5, and the three background winners are ordered by key, then lower id, in stage 6.
+The scheduler runs two elections every cycle, one over ``hard_eligible`` for the hard pool and one
+over ``soft_eligible`` for the soft pool, each in its own ``kyl_sched_elect``. Each class has its
+own tournament tree over the 128 entries, two levels per pipeline stage, so a winner leaves the
+tree four cycles after the eligibility it was elected from. The host tree prefers the earlier
+deadline as a signed 32-bit difference, then the earlier ``since``, then the lower id. The
+background trees prefer the earlier ``since``, then the lower id. A background winner then gets its
+key, (``class_weight`` << ``aging_shift``) + (``now`` − ``since``) saturating at 2^32 − 1, in stage
+5, and the three background winners are ordered by key, then lower id, in stage 6.
 
-The pick is made from the current eligibility. A winner that is no longer ready, or whose id now
-holds a job of another class, is dropped. A core may take a job when ``core_free`` and
-``core_enabled`` are high and it has no dispatch of its own in flight. The lowest such core that has
-a choice is dispatched. A core whose mask allows host work takes the host winner while any host job
-is ready, and nothing if that winner was dropped. Any other core takes the allowed background winner
-that comes first by key. Whether a host job is ready is the OR of ``hard_eligible`` over the host
-jobs of that cycle, so a stale winner can never hide waiting host work.
+The pick is made from the current eligibility. A winner that is no longer eligible, or whose id now
+holds a job of another class, is dropped. Each pool makes at most one dispatch per cycle, and the
+hard and soft dispatch of one cycle never name the same job, because the job table makes a job
+eligible for one pool at a time.
 
-A core is pending from its dispatch to its ``core_load_start``. If ``core_free`` is still high in
-the load-start cycle, the core stays blocked until ``core_free`` is seen low, so that a core that
-shows the load late is not dispatched twice for one buffer.
+Hard pool
+~~~~~~~~~
+
+A core may take a job when ``core_free`` and ``core_enabled`` are high and it has no dispatch of
+its own in flight. The lowest such core that has a choice is dispatched. A core whose mask allows
+host work takes the host winner while any host job is ready, and nothing if that winner was
+dropped. Any other core takes the allowed background winner that comes first by key. Whether a host
+job is ready is the OR of ``hard_eligible`` over the host jobs of that cycle, so a stale winner can
+never hide waiting host work.
+
+A core is pending from its dispatch to its ``core_load_start``, and ``dispatch_pending`` shows it.
+If ``core_free`` is still high in the load-start cycle, the core stays blocked until ``core_free``
+is seen low, so that a core that shows the load late is not dispatched twice for one buffer.
 
 Stale winners cost cycles but not throughput. After a dispatch the trees may offer the same job for
 up to six more cycles, and it is dropped each time, but one loader serves all hard cores at about
 76 cycles per codeword.
+
+Soft pool
+~~~~~~~~~
+
+The soft pool follows the rules of Kyllini-LDPC soft pool, sections Contexts, Share credit,
+Placement and Drains. The soft dispatch names the job, the core and the free context that it takes,
+and is made in the cycle in which the winner leaves the trees. A winner is also dropped while the
+scheduler still holds the record of its dispatch, so a job is never dispatched twice even if
+``soft_eligible`` falls late. The host and background waiting flags are the OR of
+``soft_eligible`` over the jobs of each kind without such a record, so a stale winner never lets
+background work past a waiting host job while the credit is not positive.
+
+The switch, yield and cancel requests are registered and answer the state of the cycle before. A
+request that is repeated, or that reaches a context that has already left, is harmless to the cores
+and the generator. A new job cannot reach a context in the cycle after its request, because the
+job table and the generator take several cycles from a dispatch to the first load beat.
+
+Every soft dispatch must be answered by a launch to the generator. The scheduler holds the record
+of a dispatch until the generator's ``pending`` or the core shows it, so a dispatch that the job
+table dropped would keep its context taken for good.
 
 Limits
 ------
@@ -390,5 +460,4 @@ Limits
 Deadlines and ``since`` times are compared as signed 32-bit differences, so the order is exact for
 jobs that are eligible for less than 2^31 cycles. Within a background class the tree orders by
 ``since``, which is the key order until keys saturate. Saturated keys therefore tie by age rather
-than by id. The soft-pool election, share credit and preemption are not built. The election module
-``kyl_sched_elect`` is meant to be instantiated a second time for the soft pool.
+than by id.

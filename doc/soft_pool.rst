@@ -16,6 +16,14 @@ a context, or suspended in one, belongs to that core and context. It takes part 
 only its own core resumes it. Class masks apply to elections only, so a mask swap never strands a
 suspended job.
 
+The scheduler counts a context as taken from the cycle after its dispatch until the context is free
+again. Three signals cover that time without a gap: the scheduler's own record of the dispatch,
+kept until the generator's ``pending`` or the core's ``ctx_state`` shows the job, then the
+generator's ``pending`` until the load's last beat, then ``ctx_state`` until it returns to free.
+The record also holds the job and whether it is host work. Once the core shows the context, its
+``ctx_job`` and ``ctx_host`` are used instead. ``dispatch_pending`` of a soft core is high while
+the record of one of its contexts is held.
+
 A core switches between contexts only at a preemption point: the end of an iteration, and the start
 of the count pass that follows the last iteration. When a host context is loading at a preemption
 point of a background job that must yield, the core waits for the load to finish instead of running
@@ -31,24 +39,43 @@ scheduling table (0 to 255, in 256ths) and W its credit window in iterations.
 * Every background iteration completed subtracts 256 − s.
 * C is held within −256 · W and 256 · W.
 
+An iteration is counted from its ``iteration_done`` pulse and changes C two cycles later. A host
+iteration adds s when a background job was soft-eligible, and not yet dispatched, in the cycle
+before the pulse. The limits are applied every cycle, so a smaller window or a window of 0 takes
+effect at once. C is 0 after reset.
+
 While C is positive, a background winner takes a free soft context ahead of a host winner, so the
 host-count rule of the hard pool does not apply to the soft pool then. While C is zero or negative,
-a host winner takes a free context first. Among the background classes the winner is chosen by
-class weight plus age, as on the hard pool.
+a host winner takes a free context first, and a core whose mask allows host work takes no
+background job while a host job is soft-eligible. Among the background classes the winner is chosen
+by class weight plus age, as on the hard pool.
 
-While C is positive the background context of at most one core is protected from preemption: the
-core with the lowest number that runs a background job when C becomes positive, kept until that job
-leaves the core or C falls to zero. Every other background context yields to a host job loaded beside
-it at its next preemption point.
+While C is positive the background context of at most one core is protected from preemption. When
+no core is protected, the protection goes to the lowest-numbered core that runs a background job,
+is not draining, has its other context free and receives no dispatch in that cycle. It is kept
+until that job stops running, C falls to zero or below, or the core drains. A core with host work
+beside its background job is not protected, because that host job was placed on the promise of a
+preemption within one iteration. Every other background context yields to a host job placed beside
+it.
 
 Placement
 ---------
 
 A host winner is placed on a core that has a free context, chosen in this order: an idle core, then
-a core whose background context is not protected, then the protected core. A host job is never placed
-beside the protected context while another core has a free context, because it could not start there
-before the credit runs out or the background job ends. A background winner is placed on a core that
-has no background context and a free context, lowest number first.
+a core whose background context is not protected, then a core that holds only host work, then the
+protected core. Ties go to the lower core number. A host job beside an unprotected background
+context starts within one iteration, beside host work it waits for that job to finish, and beside
+the protected context it waits for the credit to run out or the background job to end. A host job
+is therefore never placed beside the protected context while another core has a free context. A
+background winner is placed on a core that has no background context and a free context, lowest
+number first. The job goes to the lower-numbered free context of the core. A core takes no job when
+its ``core_enabled`` is low or it is draining.
+
+While a host context is placed, loading or loaded beside a background context that is not
+protected, the scheduler requests a switch of that core to the host context in every cycle. The
+core takes the request once the host context is loading, so a core that is free at that point
+waits for the host load instead of starting the background job. A switch withheld because of the
+protection is requested as soon as the protection ends.
 
 Loads
 -----
@@ -71,6 +98,14 @@ invalidated, cancelling any load into it, and only then is its job handed back, 
 core from its channel LLRs with its iteration count reset. When no context holds work the core goes
 offline and raises the drain interrupt.
 
+The scheduler sends a yield for a background context that is loaded, running or suspended, and a
+cancel request to the generator for one that is queued or loading. It repeats the request while the
+context still holds the job, because a launch still queued in the job table is not yet known to
+the generator. The yields of one core alternate between its two contexts, and the cancel requests
+rotate over all four. A draining core loses its protection. A context whose job is marked for abort
+is sent away in the same way, host work included, and the job table completes the job as aborted
+when it comes back.
+
 Start bound
 -----------
 
@@ -85,7 +120,14 @@ starts within
    B = E + max(T_it, T_llr, T_fill)
 
 cycles of becoming eligible, because it is placed beside an unprotected background context or on an
-idle core, and at most one core is protected. For the production profile T_it stays under 760
-cycles, T_llr under 230 and T_fill under 404, so B stays under 1,000 with E up to 240 cycles. A profile whose iteration length exceeds
-1,000 − E cycles cannot meet the bound by preemption at iteration boundaries, so the bound is
-stated for the production profile.
+idle core, and at most one core is protected.
+
+E counts from the cycle in which the job becomes soft-eligible to the cycle in which its launch
+reaches the generator. The election trees take 4 cycles and the placement is made in the cycle in
+which the winner leaves them. Each host dispatch ahead of the job adds at most 5 cycles, because
+the dispatched job leaves the trees 4 cycles after its eligibility falls, and each background
+dispatch ahead of it adds 1. With positive credit at most one background dispatch per core goes
+ahead. The rest of E is the job table's dispatch queue and launch. For the production profile T_it
+stays under 760 cycles, T_llr under 230 and T_fill under 404, so B stays under 1,000 with E up to
+240 cycles. A profile whose iteration length exceeds 1,000 − E cycles cannot meet the bound by
+preemption at iteration boundaries, so the bound is stated for the production profile.

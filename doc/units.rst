@@ -107,13 +107,15 @@ step ends with ``out_done``. A failed decode (sweep limit) sends ``hard_result``
 Scheduler
 ---------
 
-``kyl_sched`` runs the hard-pool election. Inputs are the election vectors of the job table, the
-current scheduling table from ``kyl_cfg_mgr`` (class weights, aging shift, class masks), and per
-hard core ``core_free`` (a buffer can take a load), ``core_load_start`` (the loader began a load
-into it) and ``core_enabled``. It keeps a per-core pending bit from dispatch to load start, so that
-a core is not dispatched twice for one buffer. Output is one dispatch per cycle per pool at most,
-each of a job that is eligible in that cycle. The soft-pool election, share credit and preemption
-enter here later.
+``kyl_sched`` runs the elections of both pools. Inputs are the election vectors of the job table,
+the current scheduling table from ``kyl_cfg_mgr`` (class weights, aging shift, class masks, soft
+share and credit window), ``core_enabled`` and ``core_draining`` of every core, per hard core
+``core_free`` (a buffer can take a load) and ``core_load_start`` (the loader began a load into it),
+and the soft-pool inputs of the section Soft pool below. It keeps a per-core pending bit from
+dispatch to load start, so that a hard core is not dispatched twice for one buffer, and a record of
+every soft dispatch until the generator or the core shows it. Output is one dispatch per cycle per
+pool at most, each of a job that is eligible in that cycle, the control of the soft cores and the
+generator, and ``dispatch_pending[8]``.
 
 Recovery, ingest and sense buffer
 ---------------------------------

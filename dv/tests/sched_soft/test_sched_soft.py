@@ -1,0 +1,349 @@
+import os
+
+import cocotb
+
+from sched_soft_env import CLASS_HOST, LOADED, NUM_HARD, NUM_SOFT, RUNNING, SUSPENDED, Bench
+
+TEST_LIMIT_NS = 2_000_000
+RETRY, RELOCATE, SCAN = 1, 2, 3
+HOST_ONLY = 0x1
+ALL_CLASSES = 0xF
+
+
+def set_soft_masks(bench, core0, core1):
+    bench.masks[NUM_HARD] = core0
+    bench.masks[NUM_HARD + 1] = core1
+
+
+def running_on(bench, job, core):
+    return any(c.job is job and c.state == RUNNING for c in bench.cores[core].ctx)
+
+
+def expect(bench, condition, text):
+    if not condition:
+        bench.error(text)
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_host_placement_order(dut):
+    """Idle core first, then beside an unprotected background job, then beside host work."""
+    bench = Bench(dut)
+    bench.soft_share = 0
+    await bench.start()
+
+    background = bench.submit(1, RETRY, iterations=200)
+    await bench.run_until(lambda: running_on(bench, background, 0), 200, "background start")
+
+    first = bench.submit(2, CLASS_HOST, iterations=50)
+    await bench.run_until(lambda: first.placements, 100, "first host placement")
+    expect(bench, bench.placement_of(first) == 1, "first host job not on the idle core 1")
+
+    second = bench.submit(3, CLASS_HOST, iterations=50)
+    await bench.run_until(lambda: second.placements, 100, "second host placement")
+    expect(bench, bench.placement_of(second) == 0,
+           "second host job not beside the unprotected background job")
+    placed_at = second.placements[-1][0]
+    await bench.run_until(lambda: second.started_at is not None, 400, "second host start")
+    bound = bench.cores[0].iteration_length + bench.generator.load_length + 16
+    expect(bench, second.started_at is not None and second.started_at - placed_at <= bound,
+           f"second host job started {second.started_at} after its placement at {placed_at}")
+    expect(bench, any(c.job is background and c.state == SUSPENDED for c in bench.cores[0].ctx),
+           "the background job was not suspended")
+
+    third = bench.submit(4, CLASS_HOST, iterations=5)
+    await bench.run_until(lambda: third.placements, 100, "third host placement")
+    expect(bench, bench.placement_of(third) == 1,
+           "third host job not beside the host job of core 1")
+
+    await bench.run_until(lambda: not bench.table.live(), 20000, "all jobs done")
+    bench.finish()
+
+
+async def protected_scenario(bench):
+    """Core 0 runs a protected background job while core 1 serves host work only."""
+    bench.soft_share = 255
+    set_soft_masks(bench, ALL_CLASSES, HOST_ONLY)
+    await bench.start()
+
+    background = bench.submit(1, RETRY, iterations=400)
+    await bench.run_until(lambda: running_on(bench, background, 0), 200, "background start")
+    waiting = bench.submit(2, SCAN, iterations=3)
+    host = bench.submit(3, CLASS_HOST, iterations=300)
+    await bench.run_until(lambda: bench.protected == 0, 400, "protection of core 0")
+    await bench.run(1)
+    expect(bench, bench.placement_of(host) == 1, "first host job not on the idle core 1")
+    expect(bench, int(bench.dut.u_soft.protect.value) == 1, "core 0 not protected in the design")
+    return background, waiting, host
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_protected_core_last(dut):
+    """A host job goes beside host work before the protected core, which switches at credit 0."""
+    bench = Bench(dut)
+    background, waiting, host = await protected_scenario(bench)
+
+    second = bench.submit(4, CLASS_HOST, iterations=20)
+    await bench.run_until(lambda: second.placements, 100, "second host placement")
+    expect(bench, bench.placement_of(second) == 1,
+           "second host job placed beside the protected context while core 1 had room")
+
+    third = bench.submit(5, CLASS_HOST, iterations=20)
+    await bench.run_until(lambda: third.placements, 100, "third host placement")
+    expect(bench, bench.placement_of(third) == 0, "third host job not on the protected core")
+    await bench.run(600)
+    expect(bench, third.started_at is None, "the protected background job was preempted")
+    expect(bench, bench.credit > 0, "the credit fell to zero before the end of the hold")
+
+    bench.soft_share = 0
+    await bench.run_until(lambda: bench.credit <= 0, 20000, "credit at zero")
+    ended = bench.cycle
+    await bench.run_until(lambda: third.started_at is not None, 400, "third host start")
+    bound = bench.cores[0].iteration_length + 8
+    expect(bench, third.started_at is not None and third.started_at - ended <= bound,
+           f"third host job started at {third.started_at}, credit at zero at {ended}")
+
+    set_soft_masks(bench, ALL_CLASSES, ALL_CLASSES)
+    await bench.run_until(lambda: not bench.table.live(), 60000, "all jobs done")
+    bench.finish()
+
+
+async def credit_order(dut, share):
+    """Host and background work become placeable together; which one is placed first."""
+    bench = Bench(dut)
+    bench.soft_share = share
+    bench.enabled[1] = False
+    set_soft_masks(bench, HOST_ONLY, ALL_CLASSES)
+    await bench.start()
+
+    bench.submit(1, CLASS_HOST, iterations=60)
+    bench.submit(2, CLASS_HOST, iterations=60)
+    background = bench.submit(3, RELOCATE, iterations=5)
+    await bench.run(100)
+    host = bench.submit(4, CLASS_HOST, iterations=5)
+    await bench.run(200)
+    expect(bench, not host.placements and not background.placements,
+           "a job was placed with no room for it")
+
+    bench.enabled[1] = True
+    await bench.run_until(lambda: host.placements and background.placements, 200,
+                          "both placements")
+    await bench.run_until(lambda: not bench.table.live(), 20000, "all jobs done")
+    bench.finish()
+    return background.placements[0][0] < host.placements[0][0]
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_background_first_with_credit(dut):
+    """Positive credit places a waiting background job ahead of a waiting host job."""
+    background_first = await credit_order(dut, share=255)
+    assert background_first, "the host job was placed first with a positive credit"
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_host_first_without_credit(dut):
+    """With no credit a waiting host job is placed ahead of a waiting background job."""
+    background_first = await credit_order(dut, share=0)
+    assert not background_first, "the background job was placed first with no credit"
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_stale_host_winner(dut):
+    """A dropped host winner keeps background work off a core that may serve host work."""
+    bench = Bench(dut)
+    bench.soft_share = 0
+    bench.enabled[1] = False
+    await bench.start()
+
+    bench.submit(1, CLASS_HOST, iterations=60)
+    bench.submit(2, CLASS_HOST, iterations=60)
+    await bench.run(40)
+    first = bench.submit(3, CLASS_HOST, iterations=5, deadline=bench.cycle + 100)
+    second = bench.submit(4, CLASS_HOST, iterations=5, deadline=bench.cycle + 200)
+    background = bench.submit(5, SCAN, iterations=5)
+    await bench.run(40)
+
+    bench.enabled[1] = True
+    await bench.run_until(lambda: second.placements, 100, "second host placement")
+    expect(bench, [p[1] for p in first.placements + second.placements] == [1, 1],
+           "the host jobs were not placed on core 1")
+    expect(bench, not background.placements or
+           background.placements[0][0] > second.placements[0][0],
+           "the background job went ahead of a waiting host job")
+    await bench.run_until(lambda: not bench.table.live(), 20000, "all jobs done")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_credit_window(dut):
+    """The credit saturates at 256 times the window and follows a smaller window at once."""
+    bench = Bench(dut)
+    bench.soft_share = 200
+    bench.credit_window = 2
+    set_soft_masks(bench, HOST_ONLY, HOST_ONLY)
+    await bench.start()
+
+    bench.submit(1, SCAN, iterations=3)
+    bench.submit(2, CLASS_HOST, iterations=30)
+    await bench.run_until(lambda: bench.credit == 512, 2000, "credit at 512")
+    bench.credit_window = 1
+    await bench.run(4)
+    expect(bench, bench.credit == 256, f"credit {bench.credit} after the window shrank")
+    bench.credit_window = 0
+    await bench.run(4)
+    expect(bench, bench.credit == 0, f"credit {bench.credit} with a window of 0")
+
+    bench.credit_window = 16
+    bench.soft_share = 16
+    set_soft_masks(bench, ALL_CLASSES, ALL_CLASSES)
+    await bench.run_until(lambda: not bench.table.live(), 20000, "all jobs done")
+    expect(bench, bench.credit < 0, f"credit {bench.credit} after background iterations")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_drain_keeps_host_context(dut):
+    """A drain keeps the loading host job on its core and sends the background job away."""
+    bench = Bench(dut)
+    bench.soft_share = 0
+    bench.enabled[1] = False
+    bench.generator.load_length = 40
+    await bench.start()
+
+    background = bench.submit(1, RETRY, iterations=100)
+    await bench.run_until(lambda: running_on(bench, background, 0), 200, "background start")
+    host = bench.submit(2, CLASS_HOST, iterations=10)
+    await bench.run_until(lambda: any(c.job is host for c in bench.cores[0].ctx), 200,
+                          "host load")
+    bench.enabled[0] = False
+    bench.draining[0] = True
+    await bench.run_until(lambda: not bench.draining[0], 5000, "end of the drain")
+    expect(bench, host.outcome is not None and host.outcome[0] == "done",
+           "the host job did not finish on the draining core")
+    expect(bench, len(host.placements) == 1, "the host job was placed twice")
+    expect(bench, background.state == "eligible", "the background job did not return")
+
+    bench.enabled[1] = True
+    await bench.run_until(lambda: background.state == "done", 20000, "background done")
+    expect(bench, [p[1] for p in background.placements] == [0, 1],
+           f"background placements {background.placements}")
+
+    # a queued background launch on a draining core is cancelled
+    bench.enabled[0] = True
+    bench.enabled[1] = False
+    bench.generator.stalled = True
+    queued = bench.submit(3, SCAN, iterations=4)
+    await bench.run_until(lambda: queued.placements, 100, "queued placement")
+    await bench.run(10)
+    bench.enabled[0] = False
+    bench.draining[0] = True
+    await bench.run_until(lambda: queued.state == "eligible", 100, "queued job returned")
+    bench.generator.stalled = False
+    bench.enabled[1] = True
+    await bench.run_until(lambda: not bench.table.live(), 20000, "all jobs done")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_abort_every_state(dut):
+    """Aborted jobs leave queued, loading, loaded, running and suspended contexts."""
+    bench = Bench(dut)
+    bench.soft_share = 0
+    await bench.start()
+
+    # queued at the generator
+    bench.generator.stalled = True
+    queued = bench.submit(1, SCAN, iterations=5)
+    await bench.run_until(lambda: queued.placements, 100, "queued placement")
+    await bench.run(8)
+    bench.table.abort(1, bench.cycle)
+    await bench.run_until(lambda: queued.outcome is not None, 100, "queued abort")
+    bench.generator.stalled = False
+
+    # loading
+    bench.generator.load_length = 60
+    loading = bench.submit(2, RETRY, iterations=5)
+    await bench.run_until(lambda: any(c.job is loading for c in bench.cores[0].ctx), 100,
+                          "load start")
+    bench.table.abort(2, bench.cycle)
+    await bench.run_until(lambda: loading.outcome is not None, 100, "loading abort")
+    bench.generator.load_length = 12
+
+    # running, then suspended beside a host job, then loaded beside a running host job
+    running = bench.submit(3, RETRY, iterations=100)
+    await bench.run_until(lambda: running_on(bench, running, 0), 200, "running")
+    bench.table.abort(3, bench.cycle)
+    await bench.run_until(lambda: running.outcome is not None, 200, "running abort")
+
+    bench.enabled[1] = False
+    suspended = bench.submit(4, RETRY, iterations=100)
+    await bench.run_until(lambda: running_on(bench, suspended, 0), 200, "running")
+    host = bench.submit(5, CLASS_HOST, iterations=30)
+    await bench.run_until(
+        lambda: any(c.job is suspended and c.state == SUSPENDED for c in bench.cores[0].ctx),
+        300, "suspension")
+    bench.table.abort(4, bench.cycle)
+    await bench.run_until(lambda: suspended.outcome is not None, 100, "suspended abort")
+
+    loaded = bench.submit(6, CLASS_HOST, iterations=5)
+    await bench.run_until(
+        lambda: any(c.job is loaded and c.state == LOADED for c in bench.cores[0].ctx), 300,
+        "loaded beside the host job")
+    bench.table.abort(6, bench.cycle)
+    await bench.run_until(lambda: loaded.outcome is not None, 100, "loaded abort")
+
+    await bench.run_until(lambda: not bench.table.live(), 20000, "all jobs done")
+    for job in (queued, loading, running, suspended, loaded):
+        expect(bench, job.outcome[0] == "aborted", f"job {job.job} ended {job.outcome}")
+    expect(bench, host.outcome[0] == "done", f"host job ended {host.outcome}")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=20 * TEST_LIMIT_NS, timeout_unit="ns")
+async def test_random_traffic(dut):
+    """Mixed host and background traffic with aborts, drains, masks and credit changes."""
+    seed = int(os.environ.get("SEED", "1"))
+    bench = Bench(dut, seed)
+    bench.eligible_lag = 2
+    rng = bench.rng
+    for core in bench.cores:
+        core.iteration_length = 24
+        core.unload_length = 4
+    bench.generator.load_length = 10
+    await bench.start()
+
+    cycles = int(os.environ.get("KYL_SCHED_SOFT_CYCLES", "12000"))
+    for _ in range(cycles):
+        live = {j.job for j in bench.table.live()}
+        if rng.random() < 0.03 and len(live) < 24:
+            free = [n for n in range(128) if n not in live]
+            cls = CLASS_HOST if rng.random() < 0.4 else rng.choice([RETRY, RELOCATE, SCAN])
+            bench.submit(rng.choice(free), cls, iterations=rng.randint(1, 12),
+                         deadline=bench.cycle + rng.randint(100, 5000))
+        if rng.random() < 0.002 and live:
+            bench.table.abort(rng.choice(sorted(live)), bench.cycle)
+        if rng.random() < 0.001:
+            core = rng.randrange(NUM_SOFT)
+            if bench.enabled[core] and bench.enabled[1 - core]:
+                bench.enabled[core] = False
+                bench.draining[core] = True
+        if rng.random() < 0.002:
+            for core in range(NUM_SOFT):
+                if not bench.enabled[core] and not bench.draining[core]:
+                    bench.enabled[core] = True
+        if rng.random() < 0.002:
+            bench.soft_share = rng.choice([0, 16, 64, 128, 255])
+            bench.credit_window = rng.choice([0, 1, 4, 16, 255])
+        if rng.random() < 0.001:
+            set_soft_masks(bench, rng.choice([HOST_ONLY, ALL_CLASSES, 0xE, 0x5]),
+                           rng.choice([HOST_ONLY, ALL_CLASSES, 0xA]))
+        await bench.tick()
+
+    set_soft_masks(bench, ALL_CLASSES, ALL_CLASSES)
+    await bench.run_until(lambda: not any(bench.draining), 5000, "drains ended")
+    bench.enabled = [True] * NUM_SOFT
+    await bench.run_until(lambda: not bench.table.live(), 40000, "all jobs done")
+    hosts = sum(1 for d in bench.dispatches if d[4])
+    dut._log.info(f"{len(bench.dispatches)} dispatches, {hosts} host, "
+                  f"{len(bench.switches)} switch cycles")
+    expect(bench, hosts > 20 and len(bench.dispatches) - hosts > 20, "too little traffic")
+    bench.finish()
