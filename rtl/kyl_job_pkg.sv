@@ -9,24 +9,29 @@ package kyl_job_pkg;
   localparam int unsigned MISCORR_W = 4;
   localparam int unsigned SLOT_COUNT_W = 2;
 
-  typedef enum logic [2:0] {
-    JOB_FREE     = 3'd0,
-    JOB_QUEUED   = 3'd1,
-    JOB_READING  = 3'd2,
-    JOB_READY    = 3'd3,
-    JOB_CORE     = 3'd4,
-    JOB_ABORTING = 3'd5,
-    JOB_DONE     = 3'd6
+  typedef enum logic [3:0] {
+    JOB_FREE       = 4'd0,
+    JOB_QUEUED     = 4'd1,
+    JOB_READING    = 4'd2,
+    JOB_READY      = 4'd3,
+    JOB_CORE       = 4'd4,
+    JOB_ABORTING   = 4'd5,
+    JOB_DONE       = 4'd6,
+    JOB_SOFT_READY = 4'd7,
+    JOB_SOFT       = 4'd8
   } job_state_e;
 
-  typedef enum logic [2:0] {
-    EVENT_SUBMIT      = 3'd0,
-    EVENT_DISPATCH    = 3'd1,
-    EVENT_ABORT       = 3'd2,
-    EVENT_READ        = 3'd3,
-    EVENT_READ_DONE   = 3'd4,
-    EVENT_OUT_DONE    = 3'd5,
-    EVENT_HARD_RESULT = 3'd6
+  typedef enum logic [3:0] {
+    EVENT_SUBMIT        = 4'd0,
+    EVENT_DISPATCH      = 4'd1,
+    EVENT_ABORT         = 4'd2,
+    EVENT_READ          = 4'd3,
+    EVENT_READ_DONE     = 4'd4,
+    EVENT_OUT_DONE      = 4'd5,
+    EVENT_HARD_RESULT   = 4'd6,
+    EVENT_SOFT_DISPATCH = 4'd7,
+    EVENT_SOFT_RESULT   = 4'd8,
+    EVENT_SOFT_RETURN   = 4'd9
   } event_kind_e;
 
   // payload ram entry
@@ -57,15 +62,17 @@ package kyl_job_pkg;
     stamp_t                  stamp;
   } job_entry_t;
 
-  // one event in the payload pipeline
+  // one event in the payload pipeline, the submission fields travel beside it
   typedef struct packed {
     event_kind_e     kind;
     job_id_t         job;
     stamp_t          taken;
-    kyl_sub_t        sub;
+    stamp_t          suspended;
     kyl_binding_t    binding;
     logic            prof_valid;
     hcore_id_t       core;
+    soft_idx_t       soft_core;
+    ctx_idx_t        ctx;
     kyl_read_done_t  read_done;
     kyl_out_done_t   out_done;
     kyl_dec_result_t result;
@@ -78,32 +85,27 @@ package kyl_job_pkg;
     logic                set_state;
     job_state_e          next_state;
     logic                abortable;
-    logic                add_wait;
-    logic                add_exec;
-    stamp_t              elapsed;
+    stamp_t              wait_add;
+    stamp_t              exec_add;
     logic                complete;
     cpl_status_e         status;
     logic                read;
+    logic                three_sense;
+    logic                release_slot;
     logic [OFFSET_W-1:0] offset_idx;
     logic [BEAT_IDX_W:0] beats;
     logic                launch;
     hcore_id_t           core;
+    logic                soft_launch;
+    soft_idx_t           soft_core;
+    ctx_idx_t            ctx;
     logic                enqueue;
     logic                advance;
+    step_t               next_step;
     logic                set_deadline;
     stamp_t              deadline;
     logic                miscorrection;
     logic                hard_fail;
   } job_outcome_t;
-
-  // completion queue entry with what is released as it leaves
-  typedef struct packed {
-    kyl_cpl_t                record;
-    logic                    counted;
-    prof_idx_t               profile;
-    kyl_binding_t            binding;
-    logic [SLOT_COUNT_W-1:0] slot_count;
-    slot_t [2:0]             slots;
-  } job_cpl_entry_t;
 
 endpackage

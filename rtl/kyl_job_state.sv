@@ -9,9 +9,11 @@ module kyl_job_state
     input  logic                      submit_valid,
     input  job_id_t                   submit_job,
     input  job_class_e                submit_class,
-    // hard dispatch
+    // hard and soft dispatch
     input  logic                      dispatch_valid,
     input  job_id_t                   dispatch_job,
+    input  logic                      soft_dispatch_valid,
+    input  job_id_t                   soft_dispatch_job,
     // abort request, taken in the cycle it is seen
     input  logic                      abort_valid,
     input  job_id_t                   abort_job,
@@ -33,21 +35,27 @@ module kyl_job_state
     output logic       [NUM_JOBS-1:0] job_live,
     output logic       [NUM_JOBS-1:0] job_aborted,
     output logic       [NUM_JOBS-1:0] hard_eligible,
+    output logic       [NUM_JOBS-1:0] soft_eligible,
     output job_class_e [NUM_JOBS-1:0] job_class,
     output stamp_t     [NUM_JOBS-1:0] job_deadline,
     output stamp_t     [NUM_JOBS-1:0] job_since
 );
 
-  // abort decision
+  // abort decision, a dispatch in the same cycle stands
   logic abort_dispatched;
+  logic abort_waiting;
 
-  assign abort_live       = job_live[abort_job];
-  assign abort_dispatched = dispatch_valid && (dispatch_job == abort_job);
-  assign abort_wake       = abort_valid && (job_state[abort_job] == JOB_READY) && !abort_dispatched;
+  assign abort_live = job_live[abort_job];
+  assign abort_dispatched = (dispatch_valid && (dispatch_job == abort_job)) ||
+      (soft_dispatch_valid && (soft_dispatch_job == abort_job));
+  assign abort_waiting = (job_state[abort_job] == JOB_READY) ||
+      (job_state[abort_job] == JOB_SOFT_READY);
+  assign abort_wake = abort_valid && abort_waiting && !abort_dispatched;
 
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_job
     logic submit_hit;
     logic dispatch_hit;
+    logic soft_dispatch_hit;
     logic abort_hit;
     logic wake_hit;
     logic update_hit;
@@ -56,6 +64,7 @@ module kyl_job_state
 
     assign submit_hit         = submit_valid && (submit_job == job_id_t'(job));
     assign dispatch_hit       = dispatch_valid && (dispatch_job == job_id_t'(job));
+    assign soft_dispatch_hit  = soft_dispatch_valid && (soft_dispatch_job == job_id_t'(job));
     assign abort_hit          = abort_valid && (abort_job == job_id_t'(job));
     assign wake_hit           = abort_wake && (abort_job == job_id_t'(job));
     assign update_hit         = update_valid && (update_job == job_id_t'(job));
@@ -64,6 +73,7 @@ module kyl_job_state
 
     assign job_live[job]      = (job_state[job] != JOB_FREE);
     assign hard_eligible[job] = (job_state[job] == JOB_READY);
+    assign soft_eligible[job] = (job_state[job] == JOB_SOFT_READY);
 
     // state and abort mark
     always_ff @(posedge clk or negedge rst_n) begin
@@ -79,6 +89,8 @@ module kyl_job_state
           job_state[job] <= update_state;
         end else if (dispatch_hit) begin
           job_state[job] <= JOB_CORE;
+        end else if (soft_dispatch_hit) begin
+          job_state[job] <= JOB_SOFT;
         end else if (wake_hit) begin
           job_state[job] <= JOB_ABORTING;
         end
@@ -106,11 +118,12 @@ module kyl_job_state
       end
     end
 
-    // since holds the dispatch or abort time once the job leaves the ready state
+    // since holds the dispatch or abort time once the job leaves an eligible state
     always_ff @(posedge clk) begin
-      if (dispatch_hit || wake_hit) begin
+      if (dispatch_hit || soft_dispatch_hit || wake_hit) begin
         job_since[job] <= now;
-      end else if (update_hit && (update_state == JOB_READY)) begin
+      end else if (update_hit && ((update_state == JOB_READY) || (update_state == JOB_SOFT_READY)))
+      begin
         job_since[job] <= update_since;
       end
     end
@@ -127,6 +140,14 @@ module kyl_job_state
   else $error("kyl_job_state: dispatch of job %0d that is not ready", dispatch_job);
 
   assert property (@(posedge clk) disable iff (!rst_n)
+    soft_dispatch_valid |-> job_state[soft_dispatch_job] == JOB_SOFT_READY)
+  else $error("kyl_job_state: soft dispatch of job %0d that is not soft-ready", soft_dispatch_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dispatch_valid && soft_dispatch_valid |-> dispatch_job != soft_dispatch_job)
+  else $error("kyl_job_state: job %0d dispatched to both pools", dispatch_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
     free_valid |-> job_state[free_job] == JOB_DONE)
   else $error("kyl_job_state: free of job %0d that is not done", free_job);
 
@@ -135,11 +156,16 @@ module kyl_job_state
   else $error("kyl_job_state: write-back and dispatch meet on job %0d", update_job);
 
   assert property (@(posedge clk) disable iff (!rst_n)
+    update_valid && soft_dispatch_valid |-> update_job != soft_dispatch_job)
+  else $error("kyl_job_state: write-back and soft dispatch meet on job %0d", update_job);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
     update_valid && free_valid |-> update_job != free_job)
   else $error("kyl_job_state: write-back and free meet on job %0d", update_job);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    update_valid |-> job_state[update_job] != JOB_FREE && job_state[update_job] != JOB_READY)
+    update_valid |-> job_state[update_job] != JOB_FREE && job_state[update_job] != JOB_READY &&
+    job_state[update_job] != JOB_SOFT_READY)
   else
     $error(
         "kyl_job_state: write-back to job %0d in state %s", update_job, job_state[update_job].name()

@@ -1,10 +1,13 @@
 module kyl_job_step
   import kyl_pkg::*;
   import kyl_job_pkg::*;
-(
+#(
+    parameter type sub_t = kyl_sub_t
+) (
     // the job ids of the event are used by the table only
     /* verilator lint_off UNUSEDSIGNAL */
     input  job_event_t                                        event_data,
+    input  sub_t                                              sub,
     /* verilator lint_on UNUSEDSIGNAL */
     input  job_entry_t                                        stored,
     input  stamp_t                                            since,
@@ -18,18 +21,18 @@ module kyl_job_step
     output job_outcome_t                                      outcome
 );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  kyl_sub_t       sub;
-  /* verilator lint_on UNUSEDSIGNAL */
-  job_entry_t     admitted;
-  logic           budget_ok;
-  logic           start_ok;
-  logic           descriptor_ok;
-  logic           more_steps;
-  stamp_t         event_time;
-  kyl_prof_hdr0_t header;
-
-  assign sub = event_data.sub;
+  job_entry_t                admitted;
+  logic                      budget_ok;
+  logic                      start_ok;
+  logic                      descriptor_ok;
+  logic                      more_steps;
+  logic                      soft_attempt;
+  step_t                     failed_step;
+  stamp_t                    event_time;
+  stamp_t                    elapsed;
+  logic           [TIME_W:0] ran;
+  stamp_t                    run_cycles;
+  kyl_prof_hdr0_t            header;
 
   // admission checks
   assign budget_ok = (sub.iter_budget != '0) && (sub.iter_budget <= ITER_W'(MAX_ITER));
@@ -70,22 +73,33 @@ module kyl_job_step
     end
   end
 
+  // ladder position
+  assign soft_attempt = (stored.step == STEP_SOFT);
   assign more_steps = ({1'b0, stored.step} < (STEP_W + 1)'(stored.retry_length));
+  assign failed_step = more_steps ? stored.step + 1'b1 : STEP_SOFT;
   assign header = prof_hdr0[stored.profile][stored.binding.profile_bank];
 
   // dispatch and abort times wait in the since field
-  assign event_time = ((event_data.kind == EVENT_DISPATCH) || (event_data.kind == EVENT_ABORT)) ?
+  assign event_time = ((event_data.kind == EVENT_DISPATCH) ||
+      (event_data.kind == EVENT_SOFT_DISPATCH) || (event_data.kind == EVENT_ABORT)) ?
       since : event_data.taken;
+  assign elapsed = event_time - stored.stamp;
+
+  // suspended cycles move from execution to wait
+  assign ran = {1'b0, elapsed} - {1'b0, event_data.suspended};
+  assign run_cycles = ran[TIME_W] ? '0 : ran[TIME_W-1:0];
 
   always_comb begin
     outcome = '0;
     outcome.entry = stored;
     outcome.next_state = JOB_DONE;
     outcome.status = STATUS_OK;
-    outcome.elapsed = event_time - stored.stamp;
-    outcome.offset_idx = (stored.step == STEP_FIRST) ? '0 : retry_offset;
+    outcome.offset_idx = ((stored.step == STEP_FIRST) || soft_attempt) ? '0 : retry_offset;
     outcome.beats = beats_of(header);
     outcome.core = event_data.core;
+    outcome.soft_core = event_data.soft_core;
+    outcome.ctx = event_data.ctx;
+    outcome.next_step = stored.step;
 
     case (event_data.kind)
       EVENT_SUBMIT: begin
@@ -101,27 +115,27 @@ module kyl_job_step
         if (stored.rejected) begin
           outcome.complete = 1'b1;
           outcome.status   = STATUS_REJECTED;
-        end else if (stored.step == STEP_SOFT) begin
-          // no soft cores, so the soft attempt ends the ladder at once
-          outcome.complete = 1'b1;
-          outcome.status   = STATUS_UNCORRECTABLE;
         end else begin
-          outcome.read       = 1'b1;
-          outcome.next_state = JOB_READING;
-          outcome.abortable  = 1'b1;
+          // the soft attempt gives up the job's slot before it gathers three
+          outcome.write        = soft_attempt;
+          outcome.three_sense  = soft_attempt;
+          outcome.release_slot = soft_attempt && (stored.slot_count != '0);
+          outcome.read         = 1'b1;
+          outcome.next_state   = JOB_READING;
+          outcome.abortable    = 1'b1;
         end
       end
 
       EVENT_READ_DONE: begin
         outcome.write            = 1'b1;
         outcome.set_state        = 1'b1;
-        outcome.entry.slot_count = SLOT_COUNT_W'(1);
+        outcome.entry.slot_count = soft_attempt ? SLOT_COUNT_W'(3) : SLOT_COUNT_W'(1);
         outcome.entry.slots      = event_data.read_done.slots;
         if (event_data.read_done.read_error) begin
           outcome.complete = 1'b1;
           outcome.status   = STATUS_READ_ERROR;
         end else begin
-          outcome.next_state  = JOB_READY;
+          outcome.next_state  = soft_attempt ? JOB_SOFT_READY : JOB_READY;
           outcome.entry.stamp = event_data.taken;
           outcome.abortable   = 1'b1;
         end
@@ -130,35 +144,72 @@ module kyl_job_step
       EVENT_DISPATCH: begin
         outcome.write       = 1'b1;
         outcome.launch      = 1'b1;
-        outcome.add_wait    = 1'b1;
+        outcome.wait_add    = elapsed;
+        outcome.entry.stamp = since;
+      end
+
+      EVENT_SOFT_DISPATCH: begin
+        outcome.write       = 1'b1;
+        outcome.soft_launch = 1'b1;
+        outcome.wait_add    = elapsed;
         outcome.entry.stamp = since;
       end
 
       EVENT_HARD_RESULT: begin
+        // the same data goes on to a one-sense soft decode
         outcome.write                 = 1'b1;
         outcome.set_state             = 1'b1;
-        outcome.add_exec              = 1'b1;
+        outcome.exec_add              = run_cycles;
+        outcome.wait_add              = event_data.suspended;
         outcome.hard_fail             = 1'b1;
         outcome.entry.decoder         = DECODER_HARD;
         outcome.entry.iterations      = event_data.result.iterations;
         outcome.entry.syndrome_weight = event_data.result.syndrome_weight;
         outcome.entry.corr_0to1       = '0;
         outcome.entry.corr_1to0       = '0;
-        if (more_steps) begin
-          outcome.enqueue    = 1'b1;
-          outcome.advance    = 1'b1;
-          outcome.next_state = JOB_QUEUED;
-          outcome.abortable  = 1'b1;
-        end else begin
+        outcome.entry.stamp           = event_data.taken;
+        outcome.next_state            = JOB_SOFT_READY;
+        outcome.abortable             = 1'b1;
+      end
+
+      EVENT_SOFT_RESULT: begin
+        outcome.write                 = 1'b1;
+        outcome.set_state             = 1'b1;
+        outcome.exec_add              = run_cycles;
+        outcome.wait_add              = event_data.suspended;
+        outcome.entry.decoder         = DECODER_SOFT;
+        outcome.entry.iterations      = event_data.result.iterations;
+        outcome.entry.syndrome_weight = event_data.result.syndrome_weight;
+        outcome.entry.corr_0to1       = '0;
+        outcome.entry.corr_1to0       = '0;
+        if (soft_attempt) begin
           outcome.complete = 1'b1;
           outcome.status   = STATUS_UNCORRECTABLE;
+        end else begin
+          outcome.enqueue    = 1'b1;
+          outcome.advance    = 1'b1;
+          outcome.next_step  = failed_step;
+          outcome.next_state = JOB_QUEUED;
+          outcome.abortable  = 1'b1;
         end
+      end
+
+      EVENT_SOFT_RETURN: begin
+        // handed back before its decode ended, so it restarts from its channel llrs
+        outcome.write       = 1'b1;
+        outcome.set_state   = 1'b1;
+        outcome.exec_add    = run_cycles;
+        outcome.wait_add    = event_data.suspended;
+        outcome.entry.stamp = event_data.taken;
+        outcome.next_state  = JOB_SOFT_READY;
+        outcome.abortable   = 1'b1;
       end
 
       EVENT_OUT_DONE: begin
         outcome.write                 = 1'b1;
         outcome.set_state             = 1'b1;
-        outcome.add_exec              = 1'b1;
+        outcome.exec_add              = run_cycles;
+        outcome.wait_add              = event_data.suspended;
         outcome.entry.decoder         = event_data.out_done.decoder;
         outcome.entry.iterations      = event_data.out_done.iterations;
         outcome.entry.syndrome_weight = '0;
@@ -171,25 +222,30 @@ module kyl_job_step
           outcome.complete = 1'b1;
           outcome.status   = STATUS_OK;
         end else begin
-          // miscorrection fails the step like a failed decode
+          // a miscorrection fails the decode like a failed one of the same decoder
           outcome.miscorrection = 1'b1;
           if (stored.miscorrections != '1) begin
             outcome.entry.miscorrections = stored.miscorrections + 1'b1;
           end
-          if (more_steps) begin
-            outcome.enqueue    = 1'b1;
-            outcome.advance    = 1'b1;
-            outcome.next_state = JOB_QUEUED;
-            outcome.abortable  = 1'b1;
-          end else begin
+          if (event_data.out_done.decoder != DECODER_SOFT) begin
+            outcome.entry.stamp = event_data.taken;
+            outcome.next_state  = JOB_SOFT_READY;
+            outcome.abortable   = 1'b1;
+          end else if (soft_attempt) begin
             outcome.complete = 1'b1;
             outcome.status   = STATUS_UNCORRECTABLE;
+          end else begin
+            outcome.enqueue    = 1'b1;
+            outcome.advance    = 1'b1;
+            outcome.next_step  = failed_step;
+            outcome.next_state = JOB_QUEUED;
+            outcome.abortable  = 1'b1;
           end
         end
       end
 
       EVENT_ABORT: begin
-        outcome.add_wait  = 1'b1;
+        outcome.wait_add  = elapsed;
         outcome.set_state = 1'b1;
         outcome.complete  = 1'b1;
         outcome.status    = STATUS_ABORTED;

@@ -1,13 +1,16 @@
 module kyl_job_table
   import kyl_pkg::*;
   import kyl_job_pkg::*;
-(
+#(
+    parameter type sub_t = kyl_sub_t,
+    parameter type cpl_t = kyl_cpl_t
+) (
     input  logic                                                clk,
     input  logic                                                rst_n,
     // submission
     input  logic                                                sub_valid,
     output logic                                                sub_ready,
-    input  kyl_sub_t                                            sub_data,
+    input  sub_t                                                sub_data,
     // binding
     input  logic             [ NUM_PROFILES-1:0]                cur_profile_bank,
     input  gen_t             [ NUM_PROFILES-1:0]                cur_profile_gen,
@@ -29,6 +32,8 @@ module kyl_job_table
     input  kyl_prof_hdr_t    [ NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr,
     // elections
     output logic             [     NUM_JOBS-1:0]                hard_eligible,
+    output logic             [     NUM_JOBS-1:0]                soft_eligible,
+    output logic             [     NUM_JOBS-1:0]                job_abort_mark,
     output job_class_e       [     NUM_JOBS-1:0]                job_class,
     output stamp_t           [     NUM_JOBS-1:0]                job_deadline,
     output stamp_t           [     NUM_JOBS-1:0]                job_since,
@@ -37,10 +42,17 @@ module kyl_job_table
     input  logic                                                hard_dispatch_valid,
     input  job_id_t                                             hard_dispatch_job,
     input  hcore_id_t                                           hard_dispatch_core,
-    // launch
+    input  logic                                                soft_dispatch_valid,
+    input  job_id_t                                             soft_dispatch_job,
+    input  soft_idx_t                                           soft_dispatch_core,
+    input  ctx_idx_t                                            soft_dispatch_ctx,
+    // launches
     output logic                                                launch_valid,
     input  logic                                                launch_ready,
     output kyl_hard_launch_t                                    launch_data,
+    output logic                                                soft_launch_valid,
+    input  logic                                                soft_launch_ready,
+    output kyl_soft_launch_t                                    soft_launch,
     // reads
     output logic                                                read_req_valid,
     input  logic                                                read_req_ready,
@@ -51,17 +63,26 @@ module kyl_job_table
     output logic                                                slot_release_valid,
     output logic             [ SLOT_COUNT_W-1:0]                slot_release_count,
     output slot_t            [              2:0]                slot_release_slots,
-    // results
+    // results and returns
     input  logic             [     NUM_HARD-1:0]                hard_result_valid,
     output logic             [     NUM_HARD-1:0]                hard_result_ready,
     input  kyl_dec_result_t  [     NUM_HARD-1:0]                hard_result,
+    input  logic             [     NUM_SOFT-1:0]                soft_result_valid,
+    output logic             [     NUM_SOFT-1:0]                soft_result_ready,
+    input  kyl_dec_result_t  [     NUM_SOFT-1:0]                soft_result,
+    input  logic             [     NUM_SOFT-1:0]                soft_return_valid,
+    output logic             [     NUM_SOFT-1:0]                soft_return_ready,
+    input  kyl_soft_return_t [     NUM_SOFT-1:0]                soft_return,
+    input  logic                                                llr_return_valid,
+    output logic                                                llr_return_ready,
+    input  kyl_soft_return_t                                    llr_return,
     input  logic                                                out_done_valid,
     output logic                                                out_done_ready,
     input  kyl_out_done_t                                       out_done,
     // completion
     output logic                                                cpl_valid,
     input  logic                                                cpl_ready,
-    output kyl_cpl_t                                            cpl_data,
+    output cpl_t                                                cpl_data,
     // control
     input  logic                                                abort_valid,
     input  job_id_t                                             abort_job,
@@ -77,30 +98,15 @@ module kyl_job_table
     output logic                                                evt_completion
 );
 
-  localparam int unsigned CPL_DEPTH = 4;
-  localparam int unsigned READ_DEPTH = 4;
-  localparam int unsigned LAUNCH_DEPTH = 8;
-  localparam int unsigned DISPATCH_DEPTH = 8;
-  localparam int unsigned CPL_LEVEL_W = $clog2(CPL_DEPTH + 1);
-  localparam int unsigned READ_LEVEL_W = $clog2(READ_DEPTH + 1);
-  localparam int unsigned LAUNCH_LEVEL_W = $clog2(LAUNCH_DEPTH + 1);
-  localparam int unsigned DISPATCH_LEVEL_W = $clog2(DISPATCH_DEPTH + 1);
-  localparam int unsigned QUEUE_LEVEL_W = $clog2(NUM_JOBS + 1);
-
-  // event sources of the payload pipeline
-  localparam int unsigned SRC_DISPATCH = 0;
-  localparam int unsigned SRC_ABORT = 1;
-  localparam int unsigned SRC_READ = 2;
-  localparam int unsigned SRC_READ_DONE = 3;
-  localparam int unsigned SRC_OUT_DONE = 4;
-  localparam int unsigned SRC_RESULT = 5;
-  localparam int unsigned NUM_SOURCES = SRC_RESULT + NUM_HARD;
-  localparam int unsigned SOURCE_W = $clog2(NUM_SOURCES);
-
+  // completion queue entry with what is released as it leaves
   typedef struct packed {
-    job_id_t   job;
-    hcore_id_t core;
-  } dispatch_t;
+    cpl_t                    record;
+    logic                    counted;
+    prof_idx_t               profile;
+    kyl_binding_t            binding;
+    logic [SLOT_COUNT_W-1:0] slot_count;
+    slot_t [2:0]             slots;
+  } cpl_entry_t;
 
   // time base
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,37 +132,46 @@ module kyl_job_table
   logic                        s2_valid;
   job_id_t                     s2_job;
   job_outcome_t                s2_outcome;
+  // the slots of the head are released by the output queues
+  /* verilator lint_off UNUSEDSIGNAL */
+  cpl_entry_t                  cpl_head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kyl_job_state u_state (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .now           (now),
-      .submit_valid  (submit_take),
-      .submit_job    (sub_data.job),
-      .submit_class  (sub_data.job_class),
-      .dispatch_valid(hard_dispatch_valid),
-      .dispatch_job  (hard_dispatch_job),
-      .abort_valid   (abort_ack),
-      .abort_job     (abort_job),
-      .abort_live    (abort_live),
-      .abort_wake    (abort_wake),
-      .update_valid  (update_valid),
-      .update_job    (s2_job),
-      .update_state  (update_state),
-      .update_since  (s2_outcome.entry.stamp),
-      .deadline_valid(s2_valid && s2_outcome.set_deadline),
-      .deadline_job  (s2_job),
-      .deadline      (s2_outcome.deadline),
-      .free_valid    (free_valid),
-      .free_job      (cpl_data.job),
-      .job_state     (job_state),
-      .job_live      (job_live),
-      .job_aborted   (job_aborted),
-      .hard_eligible (hard_eligible),
-      .job_class     (job_class),
-      .job_deadline  (job_deadline),
-      .job_since     (job_since)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now                (now),
+      .submit_valid       (submit_take),
+      .submit_job         (sub_data.job),
+      .submit_class       (sub_data.job_class),
+      .dispatch_valid     (hard_dispatch_valid),
+      .dispatch_job       (hard_dispatch_job),
+      .soft_dispatch_valid(soft_dispatch_valid),
+      .soft_dispatch_job  (soft_dispatch_job),
+      .abort_valid        (abort_ack),
+      .abort_job          (abort_job),
+      .abort_live         (abort_live),
+      .abort_wake         (abort_wake),
+      .update_valid       (update_valid),
+      .update_job         (s2_job),
+      .update_state       (update_state),
+      .update_since       (s2_outcome.entry.stamp),
+      .deadline_valid     (s2_valid && s2_outcome.set_deadline),
+      .deadline_job       (s2_job),
+      .deadline           (s2_outcome.deadline),
+      .free_valid         (free_valid),
+      .free_job           (cpl_head.record.job),
+      .job_state          (job_state),
+      .job_live           (job_live),
+      .job_aborted        (job_aborted),
+      .hard_eligible      (hard_eligible),
+      .soft_eligible      (soft_eligible),
+      .job_class          (job_class),
+      .job_deadline       (job_deadline),
+      .job_since          (job_since)
   );
+
+  assign job_abort_mark = job_aborted;
 
   // submission and duplicate check
   logic submit_dup;
@@ -172,269 +187,65 @@ module kyl_job_table
   assign abort_refused = !abort_live;
   assign abort_take    = abort_ack && abort_live;
 
-  // levels and push readies of queues sized never to fill feed only the assertions
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [DISPATCH_LEVEL_W-1:0] dispatch_level;
-  logic      [   QUEUE_LEVEL_W-1:0] abort_level;
-  logic      [   QUEUE_LEVEL_W-1:0] queue_level;
-  logic                             dispatch_push_ready;
-  logic                             abort_push_ready;
-  logic                             queue_push_ready;
-  logic                             cpl_push_ready;
-  logic                             read_push_ready;
-  logic                             launch_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // dispatch queue, at most one entry per pending hard core
-  logic                             dispatch_pop_valid;
-  logic                             dispatch_pop_ready;
-  dispatch_t                        dispatch_head;
-
-  kyl_fifo #(
-      .T    (dispatch_t),
-      .DEPTH(DISPATCH_DEPTH)
-  ) u_dispatch_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(hard_dispatch_valid),
-      .push_ready(dispatch_push_ready),
-      .push_data ('{job: hard_dispatch_job, core: hard_dispatch_core}),
-      .pop_valid (dispatch_pop_valid),
-      .pop_ready (dispatch_pop_ready),
-      .pop_data  (dispatch_head),
-      .level     (dispatch_level)
-  );
-
-  // aborted ready jobs, each at most once
-  logic    abort_pop_valid;
-  logic    abort_pop_ready;
-  job_id_t abort_head;
-
-  kyl_fifo #(
-      .T    (job_id_t),
-      .DEPTH(NUM_JOBS)
-  ) u_abort_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(abort_wake),
-      .push_ready(abort_push_ready),
-      .push_data (abort_job),
-      .pop_valid (abort_pop_valid),
-      .pop_ready (abort_pop_ready),
-      .pop_data  (abort_head),
-      .level     (abort_level)
-  );
-
-  // jobs waiting to issue the read of their step, each at most once
-  logic    queue_push;
-  logic    queue_pop_valid;
-  logic    queue_pop_ready;
-  job_id_t queue_head;
-
-  kyl_fifo #(
-      .T    (job_id_t),
-      .DEPTH(NUM_JOBS)
-  ) u_read_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(queue_push),
-      .push_ready(queue_push_ready),
-      .push_data (s2_job),
-      .pop_valid (queue_pop_valid),
-      .pop_ready (queue_pop_ready),
-      .pop_data  (queue_head),
-      .level     (queue_level)
-  );
-
-  // output queues
-  logic                                  cpl_push;
-  job_cpl_entry_t                        cpl_push_data;
-  job_cpl_entry_t                        cpl_head;
-  logic             [   CPL_LEVEL_W-1:0] cpl_level;
-  logic                                  read_push;
-  kyl_read_req_t                         read_push_data;
-  logic             [  READ_LEVEL_W-1:0] read_level;
-  logic                                  launch_push;
-  kyl_hard_launch_t                      launch_push_data;
-  logic             [LAUNCH_LEVEL_W-1:0] launch_level;
-
-  kyl_fifo #(
-      .T    (job_cpl_entry_t),
-      .DEPTH(CPL_DEPTH)
-  ) u_cpl_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(cpl_push),
-      .push_ready(cpl_push_ready),
-      .push_data (cpl_push_data),
-      .pop_valid (cpl_valid),
-      .pop_ready (cpl_ready),
-      .pop_data  (cpl_head),
-      .level     (cpl_level)
-  );
-
-  kyl_fifo #(
-      .T    (kyl_read_req_t),
-      .DEPTH(READ_DEPTH)
-  ) u_read_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(read_push),
-      .push_ready(read_push_ready),
-      .push_data (read_push_data),
-      .pop_valid (read_req_valid),
-      .pop_ready (read_req_ready),
-      .pop_data  (read_req),
-      .level     (read_level)
-  );
-
-  kyl_fifo #(
-      .T    (kyl_hard_launch_t),
-      .DEPTH(LAUNCH_DEPTH)
-  ) u_launch_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(launch_push),
-      .push_ready(launch_push_ready),
-      .push_data (launch_push_data),
-      .pop_valid (launch_valid),
-      .pop_ready (launch_ready),
-      .pop_data  (launch_data),
-      .level     (launch_level)
-  );
-
-  // pipeline occupancy, for output room
+  // stage 0: one event a cycle, an admission first
+  logic       queue_push;
+  logic       issue;
+  job_event_t granted;
+  job_event_t s0_event;
   logic       s1_valid;
   job_event_t s1_event;
-  logic       s1_may_cpl;
-  logic       s1_may_read;
-  logic       s1_may_launch;
-  logic       s2_may_cpl;
-  logic       s2_may_read;
-  logic       s2_may_launch;
+  sub_t       s1_sub;
   logic       cpl_room;
   logic       read_room;
   logic       launch_room;
+  logic       soft_launch_room;
+  logic       release_room;
 
-  assign s1_may_cpl = s1_valid && (s1_event.kind != EVENT_SUBMIT) &&
-      (s1_event.kind != EVENT_DISPATCH);
-  assign s1_may_read = s1_valid && (s1_event.kind == EVENT_READ);
-  assign s1_may_launch = s1_valid && (s1_event.kind == EVENT_DISPATCH);
-  assign s2_may_cpl = s2_valid && (s2_outcome.complete || s2_outcome.abortable);
-  assign s2_may_read = s2_valid && s2_outcome.read;
-  assign s2_may_launch = s2_valid && s2_outcome.launch;
-
-  // an event issues only if every queue it may fill has room behind the two stages ahead
-  assign cpl_room = ({1'b0, cpl_level} + (CPL_LEVEL_W + 1)'(s1_may_cpl) +
-      (CPL_LEVEL_W + 1)'(s2_may_cpl)) < (CPL_LEVEL_W + 1)'(CPL_DEPTH);
-  assign read_room = ({1'b0, read_level} + (READ_LEVEL_W + 1)'(s1_may_read) +
-      (READ_LEVEL_W + 1)'(s2_may_read)) < (READ_LEVEL_W + 1)'(READ_DEPTH);
-  assign launch_room = ({1'b0, launch_level} + (LAUNCH_LEVEL_W + 1)'(s1_may_launch) +
-      (LAUNCH_LEVEL_W + 1)'(s2_may_launch)) < (LAUNCH_LEVEL_W + 1)'(LAUNCH_DEPTH);
-
-  // source heads
-  logic    [NUM_SOURCES-1:0] source_valid;
-  job_id_t [NUM_SOURCES-1:0] source_job;
-  logic    [NUM_SOURCES-1:0] source_room;
-  logic    [NUM_SOURCES-1:0] source_request;
-
-  always_comb begin
-    source_valid[SRC_DISPATCH]  = dispatch_pop_valid;
-    source_job[SRC_DISPATCH]    = dispatch_head.job;
-    source_room[SRC_DISPATCH]   = launch_room;
-    source_valid[SRC_ABORT]     = abort_pop_valid;
-    source_job[SRC_ABORT]       = abort_head;
-    source_room[SRC_ABORT]      = cpl_room;
-    source_valid[SRC_READ]      = queue_pop_valid;
-    source_job[SRC_READ]        = queue_head;
-    source_room[SRC_READ]       = cpl_room && read_room;
-    source_valid[SRC_READ_DONE] = read_done_valid;
-    source_job[SRC_READ_DONE]   = read_done.job;
-    source_room[SRC_READ_DONE]  = cpl_room;
-    source_valid[SRC_OUT_DONE]  = out_done_valid;
-    source_job[SRC_OUT_DONE]    = out_done.job;
-    source_room[SRC_OUT_DONE]   = cpl_room;
-    for (int core = 0; core < NUM_HARD; core++) begin
-      source_valid[SRC_RESULT+core] = hard_result_valid[core];
-      source_job[SRC_RESULT+core]   = hard_result[core].job;
-      source_room[SRC_RESULT+core]  = cpl_room;
-    end
-  end
-
-  // admissions take the stage outright, so they never wait, and duplicates take nothing
-  assign source_request = source_valid & source_room & {NUM_SOURCES{!submit_take}};
-
-  logic [NUM_SOURCES-1:0] grant;
-  logic [   SOURCE_W-1:0] grant_index;
-  logic                   grant_valid;
-  logic                   issue;
-
-  kyl_rr_arb #(
-      .N(NUM_SOURCES)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (source_request),
-      .advance    (issue),
-      .grant      (grant),
-      .grant_index(grant_index),
-      .grant_valid(grant_valid)
+  kyl_job_source u_source (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now                (now),
+      .submit_take        (submit_take),
+      .cpl_room           (cpl_room),
+      .read_room          (read_room),
+      .launch_room        (launch_room),
+      .soft_launch_room   (soft_launch_room),
+      .release_room       (release_room),
+      .hard_dispatch_valid(hard_dispatch_valid),
+      .hard_dispatch_job  (hard_dispatch_job),
+      .hard_dispatch_core (hard_dispatch_core),
+      .soft_dispatch_valid(soft_dispatch_valid),
+      .soft_dispatch_job  (soft_dispatch_job),
+      .soft_dispatch_core (soft_dispatch_core),
+      .soft_dispatch_ctx  (soft_dispatch_ctx),
+      .abort_wake         (abort_wake),
+      .abort_job          (abort_job),
+      .queue_push         (queue_push),
+      .queue_job          (s2_job),
+      .read_done_valid    (read_done_valid),
+      .read_done_ready    (read_done_ready),
+      .read_done          (read_done),
+      .out_done_valid     (out_done_valid),
+      .out_done_ready     (out_done_ready),
+      .out_done           (out_done),
+      .llr_return_valid   (llr_return_valid),
+      .llr_return_ready   (llr_return_ready),
+      .llr_return         (llr_return),
+      .soft_result_valid  (soft_result_valid),
+      .soft_result_ready  (soft_result_ready),
+      .soft_result        (soft_result),
+      .soft_return_valid  (soft_return_valid),
+      .soft_return_ready  (soft_return_ready),
+      .soft_return        (soft_return),
+      .hard_result_valid  (hard_result_valid),
+      .hard_result_ready  (hard_result_ready),
+      .hard_result        (hard_result),
+      .issue              (issue),
+      .event_data         (granted)
   );
 
-  assign issue              = grant_valid && rst_n;
-
-  // a result or output completion is timed from the cycle it was first offered, so the
-  // cycles it waits for the event stage are not charged to the job's execution
-  logic   [NUM_SOURCES-1:0] source_waiting;
-  stamp_t [NUM_SOURCES-1:0] source_offered;
-  stamp_t                   offered_at;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      source_waiting <= '0;
-    end else begin
-      source_waiting <= source_valid & ~({NUM_SOURCES{issue}} & grant);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int source = 0; source < NUM_SOURCES; source++) begin
-      if (!source_waiting[source]) begin
-        source_offered[source] <= now;
-      end
-    end
-  end
-
   always_comb begin
-    offered_at = now;
-    for (int source = 0; source < NUM_SOURCES; source++) begin
-      if (grant[source] && source_waiting[source]) begin
-        offered_at = source_offered[source];
-      end
-    end
-  end
-  assign dispatch_pop_ready = issue && grant[SRC_DISPATCH];
-  assign abort_pop_ready    = issue && grant[SRC_ABORT];
-  assign queue_pop_ready    = issue && grant[SRC_READ];
-  assign read_done_ready    = issue && grant[SRC_READ_DONE];
-  assign out_done_ready     = issue && grant[SRC_OUT_DONE];
-
-  always_comb begin
-    for (int core = 0; core < NUM_HARD; core++) begin
-      hard_result_ready[core] = issue && grant[SRC_RESULT+core];
-    end
-  end
-
-  // stage 0: pick one event and read its entry
-  job_event_t s0_event;
-
-  always_comb begin
-    s0_event = '0;
-    // a read counts as in from the end of its last packet, not from its turn here
-    s0_event.taken = grant[SRC_READ_DONE] ? read_done.ready_at : offered_at;
-    s0_event.sub = sub_data;
-    s0_event.read_done = read_done;
-    s0_event.out_done = out_done;
+    s0_event = granted;
     s0_event.binding = '{
         profile_bank: cur_profile_bank[sub_data.profile],
         profile_gen: cur_profile_gen[sub_data.profile],
@@ -442,34 +253,10 @@ module kyl_job_table
         retry_bank: cur_retry_bank
     };
     s0_event.prof_valid = prof_valid[sub_data.profile];
-    for (int source = 0; source < NUM_SOURCES; source++) begin
-      if (grant[source]) begin
-        s0_event.job = source_job[source];
-      end
-    end
-    s0_event.core   = dispatch_head.core;
-    s0_event.result = hard_result[0];
-
     if (submit_take) begin
-      s0_event.kind = EVENT_SUBMIT;
-      s0_event.job  = sub_data.job;
-    end else begin
-      case (int'(grant_index))
-        SRC_DISPATCH:  s0_event.kind = EVENT_DISPATCH;
-        SRC_ABORT:     s0_event.kind = EVENT_ABORT;
-        SRC_READ:      s0_event.kind = EVENT_READ;
-        SRC_READ_DONE: s0_event.kind = EVENT_READ_DONE;
-        SRC_OUT_DONE:  s0_event.kind = EVENT_OUT_DONE;
-        default: begin
-          s0_event.kind = EVENT_HARD_RESULT;
-          for (int core = 0; core < NUM_HARD; core++) begin
-            if (int'(grant_index) == SRC_RESULT + core) begin
-              s0_event.result = hard_result[core];
-              s0_event.core   = hcore_id_t'(core);
-            end
-          end
-        end
-      endcase
+      s0_event.kind  = EVENT_SUBMIT;
+      s0_event.job   = sub_data.job;
+      s0_event.taken = now;
     end
   end
 
@@ -512,13 +299,19 @@ module kyl_job_table
     if (submit_take || issue) begin
       s1_event <= s0_event;
     end
+    if (submit_take) begin
+      s1_sub <= sub_data;
+    end
   end
 
   // stage 1: decide the outcome
   job_outcome_t s1_outcome;
 
-  kyl_job_step u_step (
+  kyl_job_step #(
+      .sub_t(sub_t)
+  ) u_step (
       .event_data  (s1_event),
+      .sub         (s1_sub),
       .stored      (stored),
       .since       (job_since[s1_event.job]),
       .prof_hdr0   (prof_hdr0),
@@ -546,115 +339,100 @@ module kyl_job_table
   end
 
   // stage 2: time totals, write-back and outputs
-  logic                  aborted;
-  logic                  complete;
-  logic       [TIME_W:0] wait_sum;
-  logic       [TIME_W:0] exec_sum;
-  stamp_t                wait_total;
-  stamp_t                exec_total;
-  job_entry_t            entry;
+  logic             aborted;
+  logic             complete;
+  cpl_t             record;
+  cpl_entry_t       cpl_push_data;
+  kyl_read_req_t    read_push_data;
+  kyl_hard_launch_t launch_push_data;
+  kyl_soft_launch_t soft_launch_push_data;
 
   // an abort taken in this very cycle still lands on the step boundary being written
   assign aborted = s2_valid && s2_outcome.abortable &&
       (job_aborted[s2_job] || (abort_take && (abort_job == s2_job)));
   assign complete = s2_valid && (s2_outcome.complete || aborted);
-  assign entry = s2_outcome.entry;
 
-  assign wait_sum = {1'b0, entry.wait_cycles} +
-      {1'b0, (s2_outcome.add_wait ? s2_outcome.elapsed : stamp_t'(0))};
-  assign exec_sum = {1'b0, entry.exec_cycles} +
-      {1'b0, (s2_outcome.add_exec ? s2_outcome.elapsed : stamp_t'(0))};
-  assign wait_total = wait_sum[TIME_W] ? '1 : wait_sum[TIME_W-1:0];
-  assign exec_total = exec_sum[TIME_W] ? '1 : exec_sum[TIME_W-1:0];
+  kyl_job_commit #(
+      .cpl_t(cpl_t)
+  ) u_commit (
+      .job             (s2_job),
+      .outcome         (s2_outcome),
+      .aborted         (aborted),
+      .write_entry     (write_entry),
+      .record          (record),
+      .read_data       (read_push_data),
+      .launch_data     (launch_push_data),
+      .soft_launch_data(soft_launch_push_data)
+  );
 
-  always_comb begin
-    write_entry = entry;
-    write_entry.wait_cycles = wait_total;
-    write_entry.exec_cycles = exec_total;
-    if (s2_outcome.advance && !aborted) begin
-      write_entry.step = entry.step + 1'b1;
-    end
-  end
-
-  // job state
   assign update_valid = s2_valid && s2_outcome.set_state;
   assign update_state = aborted ? JOB_DONE : s2_outcome.next_state;
-
-  // completion record
-  assign cpl_push = complete;
+  assign queue_push   = s2_valid && s2_outcome.enqueue && !aborted;
 
   always_comb begin
-    cpl_push_data = '0;
-    cpl_push_data.record = '{
-        job: s2_job,
-        tag: entry.tag,
-        status: (aborted ? STATUS_ABORTED : s2_outcome.status),
-        job_class: entry.job_class,
-        decoder: entry.decoder,
-        final_step: entry.step,
-        iterations: entry.iterations,
-        syndrome_weight: entry.syndrome_weight,
-        corr_0to1: entry.corr_0to1,
-        corr_1to0: entry.corr_1to0,
-        miscorrections: entry.miscorrections,
-        wait_cycles: wait_total,
-        exec_cycles: exec_total
-    };
-    cpl_push_data.counted = !entry.rejected;
-    cpl_push_data.profile = entry.profile;
-    cpl_push_data.binding = entry.binding;
-    cpl_push_data.slot_count = entry.slot_count;
-    cpl_push_data.slots = entry.slots;
+    cpl_push_data            = '0;
+    cpl_push_data.record     = record;
+    cpl_push_data.counted    = !s2_outcome.entry.rejected;
+    cpl_push_data.profile    = s2_outcome.entry.profile;
+    cpl_push_data.binding    = s2_outcome.entry.binding;
+    cpl_push_data.slot_count = s2_outcome.entry.slot_count;
+    cpl_push_data.slots      = s2_outcome.entry.slots;
   end
 
-  // read of the step
-  assign read_push = s2_valid && s2_outcome.read && !aborted;
+  kyl_job_outq #(
+      .entry_t(cpl_entry_t)
+  ) u_outq (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s1_valid             (s1_valid),
+      .s1_kind              (s1_event.kind),
+      .s2_valid             (s2_valid),
+      .s2_outcome           (s2_outcome),
+      .cpl_room             (cpl_room),
+      .read_room            (read_room),
+      .launch_room          (launch_room),
+      .soft_launch_room     (soft_launch_room),
+      .release_room         (release_room),
+      .cpl_push             (complete),
+      .cpl_push_data        (cpl_push_data),
+      .read_push            (s2_valid && s2_outcome.read && !aborted),
+      .read_push_data       (read_push_data),
+      .launch_push          (s2_valid && s2_outcome.launch),
+      .launch_push_data     (launch_push_data),
+      .soft_launch_push     (s2_valid && s2_outcome.soft_launch),
+      .soft_launch_push_data(soft_launch_push_data),
+      .release_push         (s2_valid && s2_outcome.release_slot && !aborted),
+      .release_push_slot    (s2_outcome.entry.slots[0]),
+      .cpl_valid            (cpl_valid),
+      .cpl_ready            (cpl_ready),
+      .cpl_head             (cpl_head),
+      .read_req_valid       (read_req_valid),
+      .read_req_ready       (read_req_ready),
+      .read_req             (read_req),
+      .launch_valid         (launch_valid),
+      .launch_ready         (launch_ready),
+      .launch_data          (launch_data),
+      .soft_launch_valid    (soft_launch_valid),
+      .soft_launch_ready    (soft_launch_ready),
+      .soft_launch          (soft_launch),
+      .slot_release_valid   (slot_release_valid),
+      .slot_release_count   (slot_release_count),
+      .slot_release_slots   (slot_release_slots)
+  );
 
-  assign read_push_data = '{
-          job: s2_job,
-          job_class: entry.job_class,
-          die: entry.die,
-          page: entry.page,
-          offset_idx: s2_outcome.offset_idx,
-          transfer_only: (entry.step == STEP_FIRST),
-          three_sense: 1'b0,
-          holds_slot: (entry.slot_count != '0),
-          slot: entry.slots[0],
-          beats: s2_outcome.beats
-      };
-
-  // launch to the hard loader
-  assign launch_push = s2_valid && s2_outcome.launch;
-
-  assign launch_push_data = '{
-          job: s2_job,
-          core: s2_outcome.core,
-          slot: entry.slots[0],
-          profile: entry.profile,
-          bank: entry.binding.profile_bank,
-          gen: entry.binding.profile_gen,
-          step: entry.step,
-          buf_addr: {entry.buf_line, LINE_SHIFT'(0)}
-      };
-
-  assign queue_push = s2_valid && s2_outcome.enqueue && !aborted;
-
-  // release as the record enters the completion queue
-  assign free_valid = cpl_valid && cpl_ready;
-  assign cpl_data = cpl_head.record;
-  assign ref_dec_valid = free_valid && cpl_head.counted;
+  // ids and references are freed as the record leaves the completion queue
+  assign free_valid      = cpl_valid && cpl_ready;
+  assign cpl_data        = cpl_head.record;
+  assign ref_dec_valid   = free_valid && cpl_head.counted;
   assign ref_dec_profile = cpl_head.profile;
   assign ref_dec_binding = cpl_head.binding;
-  assign slot_release_valid = free_valid && (cpl_head.slot_count != '0);
-  assign slot_release_count = cpl_head.slot_count;
-  assign slot_release_slots = cpl_head.slots;
 
   // references of an admitted job, raised in the cycle after the banks were sampled
   logic s1_submit;
 
   assign s1_submit       = s1_valid && (s1_event.kind == EVENT_SUBMIT);
   assign ref_inc_valid   = s1_submit && !s1_outcome.entry.rejected;
-  assign ref_inc_profile = s1_event.sub.profile;
+  assign ref_inc_profile = s1_sub.profile;
   assign ref_inc_binding = s1_event.binding;
   assign evt_rejected    = s1_submit && s1_outcome.entry.rejected;
 
@@ -685,31 +463,7 @@ module kyl_job_table
   end
 
 `ifndef SYNTHESIS
-  // queues that are sized never to fill
-  assert property (@(posedge clk) disable iff (!rst_n) hard_dispatch_valid |-> dispatch_push_ready)
-  else $error("kyl_job_table: dispatch queue full");
-  assert property (@(posedge clk) disable iff (!rst_n) abort_wake |-> abort_push_ready)
-  else $error("kyl_job_table: abort queue full");
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_push_ready)
-  else $error("kyl_job_table: read queue full");
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> cpl_push_ready)
-  else $error("kyl_job_table: completion queue overrun");
-  assert property (@(posedge clk) disable iff (!rst_n) read_push |-> read_push_ready)
-  else $error("kyl_job_table: read request queue overrun");
-  assert property (@(posedge clk) disable iff (!rst_n) launch_push |-> launch_push_ready)
-  else $error("kyl_job_table: launch queue overrun");
-
-  // inputs hold while waiting
-  assert property (@(posedge clk) disable iff (!rst_n)
-    read_done_valid && !read_done_ready |=> read_done_valid && $stable(
-      read_done
-  ))
-  else $error("kyl_job_table: read_done changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_done_valid && !out_done_ready |=> out_done_valid && $stable(
-      out_done
-  ))
-  else $error("kyl_job_table: out_done changed while waiting");
+  // an abort request holds while waiting
   assert property (@(posedge clk) disable iff (!rst_n)
     abort_valid && !abort_ack |=> abort_valid && $stable(
       abort_job
@@ -721,8 +475,16 @@ module kyl_job_table
     read_done_valid && read_done_ready |-> job_state[read_done.job] == JOB_READING)
   else $error("kyl_job_table: read_done for job %0d that has no read out", read_done.job);
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_done_valid && out_done_ready |-> job_state[out_done.job] == JOB_CORE)
-  else $error("kyl_job_table: out_done for job %0d that no core holds", out_done.job);
+    out_done_valid && out_done_ready && out_done.decoder == DECODER_SOFT |->
+    job_state[out_done.job] == JOB_SOFT)
+  else $error("kyl_job_table: soft out_done for job %0d that no soft core holds", out_done.job);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_done_valid && out_done_ready && out_done.decoder != DECODER_SOFT |->
+    job_state[out_done.job] == JOB_CORE)
+  else $error("kyl_job_table: hard out_done for job %0d that no hard core holds", out_done.job);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr_return_valid && llr_return_ready |-> job_state[llr_return.job] == JOB_SOFT)
+  else $error("kyl_job_table: llr_return of job %0d that is not in the soft pool", llr_return.job);
 
   // one payload event per cycle, never two of one job in flight
   assert property (@(posedge clk) disable iff (!rst_n) !(submit_take && issue))
@@ -741,32 +503,82 @@ module kyl_job_table
 
   // every completion names a job that is done, and a done job has its record queued
   assert property (@(posedge clk) disable iff (!rst_n)
-    complete |-> job_state[s2_job] != JOB_FREE && job_state[s2_job] != JOB_READY)
+    complete |-> job_state[s2_job] != JOB_FREE && job_state[s2_job] != JOB_READY &&
+    job_state[s2_job] != JOB_SOFT_READY)
   else $error("kyl_job_table: completion of job %0d in state %s", s2_job, job_state[s2_job].name());
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid |-> job_state[cpl_data.job] == JOB_DONE)
   else $error("kyl_job_table: queued record of job %0d that is not done", cpl_data.job);
 
-  // each live job waits in at most one internal queue
+  // the soft attempt gives up exactly the one slot it holds before it gathers three
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(abort_level) + 32'(queue_level) + 32'(dispatch_level) <= NUM_JOBS)
-  else $error("kyl_job_table: internal queues hold more entries than jobs");
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(dispatch_level) <= NUM_HARD)
-  else $error("kyl_job_table: more dispatches waiting than hard cores");
+    s2_valid && s2_outcome.release_slot |-> s2_outcome.entry.slot_count == SLOT_COUNT_W'(1) &&
+    s2_outcome.read && s2_outcome.three_sense)
+  else $error("kyl_job_table: soft attempt of job %0d releases a slot it does not hold", s2_job);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_valid && s2_outcome.read |-> s2_outcome.three_sense == (s2_outcome.entry.step == STEP_SOFT))
+  else $error("kyl_job_table: read of job %0d has the wrong number of sensings", s2_job);
 
   // submissions are taken in every cycle out of reset
   assert property (@(posedge clk) disable iff (!rst_n) sub_valid |-> sub_ready)
   else $error("kyl_job_table: submission refused out of reset");
+
+  // a job holds at most one soft context, from its soft dispatch to the event that ends the
+  // decode, and soft events come only from the context that holds the job
+  logic      [NUM_JOBS-1:0] in_context;
+  soft_idx_t [NUM_JOBS-1:0] context_core;
+  logic                     soft_end;
+  job_id_t                  soft_end_job;
+
+  always_comb begin
+    soft_end     = 1'b0;
+    soft_end_job = '0;
+    if (out_done_valid && out_done_ready && (out_done.decoder == DECODER_SOFT)) begin
+      soft_end     = 1'b1;
+      soft_end_job = out_done.job;
+    end
+    if (llr_return_valid && llr_return_ready) begin
+      soft_end     = 1'b1;
+      soft_end_job = llr_return.job;
+    end
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      if (soft_result_valid[core] && soft_result_ready[core]) begin
+        soft_end     = 1'b1;
+        soft_end_job = soft_result[core].job;
+      end
+      if (soft_return_valid[core] && soft_return_ready[core]) begin
+        soft_end     = 1'b1;
+        soft_end_job = soft_return[core].job;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_context   <= '0;
+      context_core <= '0;
+    end else begin
+      if (soft_end) begin
+        in_context[soft_end_job] <= 1'b0;
+      end
+      if (soft_dispatch_valid) begin
+        in_context[soft_dispatch_job]   <= 1'b1;
+        context_core[soft_dispatch_job] <= soft_dispatch_core;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_dispatch_valid |-> !in_context[soft_dispatch_job])
+  else $error("kyl_job_table: job %0d placed in a second soft context", soft_dispatch_job);
+  assert property (@(posedge clk) disable iff (!rst_n) soft_end |-> in_context[soft_end_job])
+  else $error("kyl_job_table: soft event of job %0d that holds no soft context", soft_end_job);
+  assert property (@(posedge clk) disable iff (!rst_n) (soft_eligible & in_context) == '0)
+  else $error("kyl_job_table: a soft-eligible job is held by a soft context");
 `endif
 
   for (genvar core = 0; core < NUM_HARD; core++) begin : g_result_checks
 `ifndef SYNTHESIS
-    assert property (@(posedge clk) disable iff (!rst_n)
-      hard_result_valid[core] && !hard_result_ready[core] |=>
-      hard_result_valid[core] && $stable(
-        hard_result[core]
-    ))
-    else $error("kyl_job_table: hard result of core %0d changed while waiting", core);
     assert property (@(posedge clk) disable iff (!rst_n)
       hard_result_valid[core] && hard_result_ready[core] |->
       !hard_result[core].success && job_state[hard_result[core].job] == JOB_CORE)
@@ -775,6 +587,33 @@ module kyl_job_table
           "kyl_job_table: hard result of core %0d for job %0d is not a failed decode",
           core,
           hard_result[core].job
+      );
+`endif
+  end
+
+  for (genvar core = 0; core < NUM_SOFT; core++) begin : g_soft_checks
+`ifndef SYNTHESIS
+
+    // a soft-ready job never has a soft event
+    assert property (@(posedge clk) disable iff (!rst_n)
+      soft_result_valid[core] && soft_result_ready[core] |->
+      !soft_result[core].success && job_state[soft_result[core].job] == JOB_SOFT &&
+      context_core[soft_result[core].job] == soft_idx_t'(core))
+    else
+      $error(
+          "kyl_job_table: soft result of core %0d for job %0d is not a failed decode it holds",
+          core,
+          soft_result[core].job
+      );
+    assert property (@(posedge clk) disable iff (!rst_n)
+      soft_return_valid[core] && soft_return_ready[core] |->
+      job_state[soft_return[core].job] == JOB_SOFT &&
+      context_core[soft_return[core].job] == soft_idx_t'(core))
+    else
+      $error(
+          "kyl_job_table: soft return of core %0d for job %0d that it does not hold",
+          core,
+          soft_return[core].job
       );
 `endif
   end

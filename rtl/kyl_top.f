@@ -14,6 +14,9 @@ rtl/kyl_cfg_mgr.sv
 rtl/kyl_profile_store.sv
 rtl/kyl_job_state.sv
 rtl/kyl_job_step.sv
+rtl/kyl_job_source.sv
+rtl/kyl_job_outq.sv
+rtl/kyl_job_commit.sv
 rtl/kyl_job_table.sv
 rtl/kyl_sched_tree.sv
 rtl/kyl_sched_elect.sv

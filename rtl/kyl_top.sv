@@ -357,7 +357,12 @@ module kyl_top
   );
 
   // jobs and scheduling
-  kyl_job_table u_job_table (
+  // the soft pool is not attached yet, so its inputs are tied off and its outputs left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  kyl_job_table #(
+      .sub_t(sub_t),
+      .cpl_t(cpl_t)
+  ) u_job_table (
       .clk                (clk),
       .rst_n              (rst_n),
       .sub_valid          (sub_valid),
@@ -381,6 +386,8 @@ module kyl_top
       .retry_length       (retry_length),
       .prof_hdr           (prof_hdr),
       .hard_eligible      (hard_eligible),
+      .soft_eligible      (),
+      .job_abort_mark     (),
       .job_class          (job_class),
       .job_deadline       (job_deadline),
       .job_since          (job_since),
@@ -388,9 +395,16 @@ module kyl_top
       .hard_dispatch_valid(hard_dispatch_valid),
       .hard_dispatch_job  (hard_dispatch_job),
       .hard_dispatch_core (hard_dispatch_core),
+      .soft_dispatch_valid(1'b0),
+      .soft_dispatch_job  ('0),
+      .soft_dispatch_core ('0),
+      .soft_dispatch_ctx  ('0),
       .launch_valid       (launch_valid),
       .launch_ready       (launch_ready),
       .launch_data        (launch_data),
+      .soft_launch_valid  (),
+      .soft_launch_ready  (1'b0),
+      .soft_launch        (),
       .read_req_valid     (read_req_valid),
       .read_req_ready     (read_req_ready),
       .read_req           (read_req),
@@ -403,6 +417,15 @@ module kyl_top
       .hard_result_valid  (hard_result_valid),
       .hard_result_ready  (hard_result_ready),
       .hard_result        (hard_result),
+      .soft_result_valid  ('0),
+      .soft_result_ready  (),
+      .soft_result        ('0),
+      .soft_return_valid  ('0),
+      .soft_return_ready  (),
+      .soft_return        ('0),
+      .llr_return_valid   (1'b0),
+      .llr_return_ready   (),
+      .llr_return         ('0),
       .out_done_valid     (out_done_valid),
       .out_done_ready     (out_done_ready),
       .out_done           (out_done),
@@ -422,6 +445,7 @@ module kyl_top
       .evt_hard_fail      (evt_hard_fail),
       .evt_completion     (job_evt_completion)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   kyl_sched u_sched (
       .clk                (clk),
