@@ -197,16 +197,17 @@ Recovery ladder
 Step 0 is the first read of the submitted page. Steps 1 to n, n being the length of the job's retry
 list, are re-reads at offset index ``offsets[s − 1]``. Step 16 is the soft attempt. Each step from 0
 to n reads the job's one slot and is decoded by a hard core. When the hard decode fails, or succeeds
-with a bad CRC, the same data is decoded by a soft core with the one-sense map, and when that also
-fails the job goes to step s + 1, or to step 16 after step n. The soft attempt releases the job's
-slot, reserves three, reads the three sensings (``sense_idx`` 0, 1 and 2, ``offset_idx`` 0) and
-decodes on a soft core with the three-sense map. When that fails the job completes as uncorrectable
-with the syndrome weight of that decode.
+with a bad CRC, the same data is decoded by a soft core with the one-sense map, without a new read.
+When that also fails, or succeeds with a bad CRC, the job goes to step s + 1, or to step 16 after
+step n, and keeps its slot. The soft attempt releases the job's slot, reserves three, reads the three
+sensings (``sense_idx`` 0, 1 and 2, ``offset_idx`` 0) and decodes on a soft core with the
+three-sense map. When that fails, or succeeds with a bad CRC, the job completes as uncorrectable
+with the syndrome weight of that decode, which is 0 after a bad CRC. A job that starts at step 16
+goes straight to the three-sense read.
 
-The build that has no soft cores skips every soft decode: a failed hard decode at step s goes on to
-step s + 1 when s < n and completes as uncorrectable at step n, and a job that reaches or starts at
-step 16 completes as uncorrectable with the syndrome weight of its last hard decode, or 0 when it had
-none.
+Every bad CRC counts as a miscorrection. A soft decode that is handed back before it ends, after a
+yield, a cancelled load or a drain, is not a failure. The job waits for another soft decode of the
+same step, which starts again from its channel LLRs.
 
 A read error completes the job at once with status read error. A DMA error completes it with status
 DMA error. A successful step with a good CRC completes it with status ok.

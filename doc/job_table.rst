@@ -1,12 +1,14 @@
 Job table and hard-pool scheduler
 =================================
 
-The job table ``kyl_job_table`` holds the 128 jobs, indexed by job id. The fields that elections
-read every cycle are kept in flops: the job state, class, absolute deadline, the ``since`` time and
-the abort mark. All other fields are kept in a payload RAM (``kyl_ram_2p``, 128 words), which is
-accessed by a three-stage event pipeline. The scheduler ``kyl_sched`` reads the election fields,
+The job table ``kyl_job_table`` holds the 128 jobs, indexed by job id, and runs the recovery ladder
+of each. The fields that elections read every cycle are kept in flops: the job state, class,
+absolute deadline, the ``since`` time and the abort mark. All other fields are kept in a payload RAM
+(``kyl_ram_2p``, 128 words), which is accessed by a three-stage event pipeline. The table exports
+two eligibility vectors, one per pool. The scheduler ``kyl_sched`` reads the election fields,
 elects one job per class for the hard pool and dispatches at most one job per cycle to the lowest
-free hard core that can take it. The build described here has no soft cores.
+free hard core that can take it. Soft dispatches come from the scheduler's soft-pool election, and
+the table answers each with a launch to the LLR generator.
 
 Ports
 -----
@@ -20,7 +22,7 @@ Ports
      - Function
    * - ``sub_valid``, ``sub_ready``, ``sub_data``
      - in, out, in
-     - ``kyl_sub_t``
+     - ``sub_t``
      - submission
    * - ``cur_profile_bank``, ``cur_profile_gen``, ``prof_valid``
      - in
@@ -50,7 +52,15 @@ Ports
      - in
      - ``kyl_prof_hdr_t`` [4][2]
      - profile headers, for the packet length
-   * - ``hard_eligible``, ``job_class``, ``job_deadline``, ``job_since``
+   * - ``hard_eligible``, ``soft_eligible``
+     - out
+     - [128] each
+     - the job waits for a hard or a soft decode and is on no core
+   * - ``job_abort_mark``
+     - out
+     - [128]
+     - the job has an abort pending
+   * - ``job_class``, ``job_deadline``, ``job_since``
      - out
      - [128] each
      - election fields
@@ -61,11 +71,20 @@ Ports
    * - ``hard_dispatch_valid``, ``hard_dispatch_job``, ``hard_dispatch_core``
      - in
      - 1, 7, 3
-     - dispatch, always taken
+     - hard dispatch, always taken
+   * - ``soft_dispatch_valid``, ``soft_dispatch_job``, ``soft_dispatch_core``,
+       ``soft_dispatch_ctx``
+     - in
+     - 1, 7, ``soft_idx_t``, ``ctx_idx_t``
+     - soft dispatch to a free context, always taken
    * - ``launch_valid``, ``launch_ready``, ``launch_data``
      - out, in, out
      - ``kyl_hard_launch_t``
      - launch to the hard loader
+   * - ``soft_launch_valid``, ``soft_launch_ready``, ``soft_launch``
+     - out, in, out
+     - ``kyl_soft_launch_t``
+     - launch to the LLR generator
    * - ``read_req_valid``, ``read_req_ready``, ``read_req``
      - out, in, out
      - ``kyl_read_req_t``
@@ -77,18 +96,30 @@ Ports
    * - ``slot_release_valid``, ``slot_release_count``, ``slot_release_slots``
      - out
      - 1, 2, 3 × 6
-     - slots of a completed job
+     - slots of a completed job, or the slot given up for the soft attempt
    * - ``hard_result_valid``, ``hard_result_ready``, ``hard_result``
      - in, out, in
      - [6], ``kyl_dec_result_t``
      - failed decode of each hard core
+   * - ``soft_result_valid``, ``soft_result_ready``, ``soft_result``
+     - in, out, in
+     - [2], ``kyl_dec_result_t``
+     - failed decode of each soft core
+   * - ``soft_return_valid``, ``soft_return_ready``, ``soft_return``
+     - in, out, in
+     - [2], ``kyl_soft_return_t``
+     - job handed back by each soft core
+   * - ``llr_return_valid``, ``llr_return_ready``, ``llr_return``
+     - in, out, in
+     - ``kyl_soft_return_t``
+     - job handed back by the LLR generator
    * - ``out_done_valid``, ``out_done_ready``, ``out_done``
      - in, out, in
      - ``kyl_out_done_t``
      - output of a step written
    * - ``cpl_valid``, ``cpl_ready``, ``cpl_data``
      - out, in, out
-     - ``kyl_cpl_t``
+     - ``cpl_t``
      - completion record to the completion queue
    * - ``abort_valid``, ``abort_job``, ``abort_ack``, ``abort_refused``
      - in, in, out, out
@@ -106,6 +137,9 @@ Ports
      - out
      - 6 each
      - counter events by hard core
+
+The type parameters ``sub_t`` and ``cpl_t`` default to ``kyl_sub_t`` and ``kyl_cpl_t``. A
+replacement must have at least the fields of the default, with the same names and widths.
 
 .. list-table:: ``kyl_sched``
    :header-rows: 1
@@ -152,21 +186,30 @@ Job states
      - a read request is out and ``read_done`` has not been taken
      - the read-done event
    * - ready
-     - the read is in and the job is eligible for the hard pool (``hard_eligible``)
-     - a dispatch, or an abort
+     - the read is in and the job waits for a hard decode (``hard_eligible``)
+     - a hard dispatch, or an abort
    * - core
      - a hard core holds the step, from its dispatch to its failed result or ``out_done``
      - the result or out-done event
+   * - soft-ready
+     - the job waits for a soft decode and is on no core (``soft_eligible``)
+     - a soft dispatch, or an abort
+   * - soft
+     - the soft pool holds the job, from its soft dispatch to its failed result, its return or
+       ``out_done``
+     - the result, return or out-done event
    * - aborting
-     - the job was aborted while ready and its completion waits in the abort queue
+     - the job was aborted while ready or soft-ready and its completion waits in the abort queue
      - the abort event
    * - done
      - the completion record waits in the completion queue of the table
      - ``kyl_cpl`` taking the record
 
 A job is live in every state except free. The state changes to queued in the cycle after the
-submission is taken, to core in the cycle after the dispatch, and to free in the cycle after the
-record is taken.
+submission is taken, to core or soft in the cycle after the dispatch, and to free in the cycle after
+the record is taken. A job that is loading into a soft context, loaded, running or suspended there
+is in the soft state, so it is never soft-eligible while a context holds it. The soft state is left
+only through an event of the core or generator that holds the job.
 
 Payload
 -------
@@ -180,14 +223,16 @@ Payload
        budget
      - the submission
    * - binding (profile bank and generation, LLR bank, retry bank), rejected flag, retry list
-       length, step
+       length
      - the submission
+   * - step
+     - the submission, and a failed soft decode or soft miscorrection that moves the job on
    * - slot count and slots
-     - the read-done event
+     - the read-done event, and the read event of the soft attempt, which clears them
    * - decoder, iterations, syndrome weight, correction counts, miscorrections
      - the result and out-done events
    * - wait and execution totals, timestamp
-     - the read-done, dispatch, result and out-done events
+     - the read-done, dispatch, result, return and out-done events
 
 The retry list length is looked up once at admission, in the bound retry bank. Later steps use the
 stored length, and a re-read looks up its offset in the bound bank. Both are stable because the bank
@@ -205,41 +250,82 @@ served in rotation.
 
    * - Source
      - Event
-     - Queue that must have room
-   * - dispatch queue (8 entries)
-     - dispatch
+     - Queues that must have room
+   * - hard dispatch queue (8 entries)
+     - hard dispatch
      - launch queue
+   * - soft dispatch queue (4 entries)
+     - soft dispatch
+     - soft launch queue
    * - abort queue (128 entries)
-     - abort of a ready job
+     - abort of a ready or soft-ready job
      - completion queue
    * - read queue (128 entries)
      - read of a step, or completion of a job that never reads
-     - completion queue and read request queue
+     - completion, read request and release queues
    * - ``read_done``
      - read done
      - completion queue
    * - ``out_done``
      - out done
      - completion queue
-   * - ``hard_result`` of core 0 to 5
+   * - ``llr_return``
+     - return
+     - completion queue
+   * - ``soft_result`` of soft core 0 and 1
+     - failed soft decode
+     - completion queue
+   * - ``soft_return`` of soft core 0 and 1
+     - return
+     - completion queue
+   * - ``hard_result`` of hard core 0 to 5
      - failed hard decode
      - completion queue
 
 An event issues only if each output queue it may fill has a free entry for it after the events
-already in stages 1 and 2. The completion and read request queues hold 4 entries and the launch
-queue 8. The dispatch queue never fills, because a core has at most one dispatch waiting for its
-load start. The abort and read queues never fill, because a job waits in at most one of them.
+already in stages 1 and 2. The completion, read request and soft launch queues hold 4 entries, the
+launch queue 8 and the release queue 2. The hard dispatch queue never fills, because a core has at
+most one dispatch waiting for its load start, and the soft dispatch queue never fills, because the
+scheduler dispatches only to a free context and there are four. The abort and read queues never
+fill, because a job waits in at most one of them.
 
 Stage 1 decides the outcome from the event and the entry. It drives the retry lookup, computes the
-packet length from the profile header of the bound bank and subtracts the timestamp from the event
-time. Stage 2 adds the elapsed time to the wait or execution total with saturation, writes the entry
-back, updates the job state and pushes the read request, launch or completion record.
+packet length from the profile header of the bound bank, subtracts the timestamp from the event time
+and the event's suspended cycles from that. Stage 2 adds the two parts to the wait and execution
+totals with saturation, writes the entry back, updates the job state and pushes the read request,
+launch, release or completion record.
 
 The read of stage 0 and the write of stage 2 share no port, so the payload RAM serves one event per
 cycle with no stall. A read in the cycle of a write to the same address returns the old word, so an
 event must not issue while an earlier event of the same job is in stage 1 or 2. This cannot happen,
 because each event of a job answers an output of the previous one that has passed through a
 registered queue. An assertion checks it.
+
+Soft launch
+-----------
+
+The soft dispatch event pushes a ``kyl_soft_launch_t`` into the soft launch queue, which is offered on
+``soft_launch_valid``. Its fields are taken from the payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``job``, ``core``, ``ctx``
+     - the job and the context of the dispatch
+   * - ``host``
+     - the job's class is host
+   * - ``three_sense``
+     - the step is 16
+   * - ``slots``
+     - the job's slots, sense index k in entry k; entries 1 and 2 are zero for a one-sense decode
+   * - ``profile``, ``bank``, ``gen``
+     - the profile and its bound bank and generation
+   * - ``llr_bank``, ``llr_map``
+     - the bound LLR-map bank and the job's map
+   * - ``step``, ``iter_budget``, ``buf_addr``
+     - from the payload
 
 Ladder
 ------
@@ -258,7 +344,7 @@ Ladder
      - completion, status rejected
    * - read
      - step 16
-     - completion, status uncorrectable, syndrome weight of the last hard decode or 0
+     - the job's slot released if it holds one, three-sense read request, state reading
    * - read
      - otherwise
      - read request, state reading
@@ -266,17 +352,29 @@ Ladder
      - read error
      - completion, status read error
    * - read done
+     - step 16
+     - state soft-ready
+   * - read done
      - otherwise
      - state ready
-   * - dispatch
+   * - hard or soft dispatch
      - any
-     - launch to the hard loader, wait total updated
+     - launch to the hard loader or the LLR generator, wait total updated
    * - failed hard decode
-     - step below the retry list length
+     - any
+     - state soft-ready, for a one-sense soft decode of the same read
+   * - failed soft decode
+     - step below n
      - step + 1, queued for its re-read
-   * - failed hard decode
-     - otherwise
+   * - failed soft decode
+     - step n
+     - step 16, queued for the soft attempt
+   * - failed soft decode
+     - step 16
      - completion, status uncorrectable, with the decode's syndrome weight
+   * - return
+     - any
+     - state soft-ready
    * - out done
      - DMA error
      - completion, status DMA error
@@ -285,16 +383,20 @@ Ladder
      - completion, status ok
    * - out done
      - CRC bad
-     - miscorrection counted, then as a failed hard decode with syndrome weight 0
+     - miscorrection counted, then as a failed decode of the same decoder with syndrome weight 0
    * - abort
      - any
      - completion, status aborted
 
-The read request of step 0 has ``transfer_only`` set and offset 0. A request at step s of 1 to 15
-carries offset ``offsets[s − 1]`` of the bound retry bank, and it has ``holds_slot`` set once the
-job has a slot. The final step of a record is the step of its last decode or failed read, and the
-start step for a job that never read. A failed hard decode clears the correction counts, because
-the core sends no data for it.
+Here n is the retry list length, stored at admission. The read request of step 0 has
+``transfer_only`` set and offset 0. A request at step s of 1 to 15 carries offset ``offsets[s − 1]``
+of the bound retry bank, and it has ``holds_slot`` set once the job has a slot. The request of step
+16 has ``three_sense`` set, offset 0 and no slot. Recovery gathers three slots for it and returns them
+in sense order in ``read_done``.
+
+The final step of a record is the step of its last decode or failed read, and the start step for a
+job that never read. ``decoder``, ``iterations`` and ``syndrome_weight`` follow the decode that ended
+the job. A failed decode clears the correction counts, because the core sends no data for it.
 
 Admission and completion
 ------------------------
@@ -308,32 +410,69 @@ pulses instead, and the job holds no references. The absolute deadline is the su
 
 The record is built in stage 2 and waits in the completion queue of the table. In the cycle that
 ``kyl_cpl`` takes it, the state returns to free, ``ref_dec`` names the profile and binding unless
-the job was rejected, and ``slot_release`` names the job's slots if it holds any. The counter events
-``evt_completion`` and ``evt_uncorrectable`` pulse in the next cycle. ``evt_hard_decode`` pulses for
+the job was rejected, and ``slot_release`` names the job's slots if it holds any.
+
+The read event of the soft attempt pushes the job's slot into the release queue before the read
+request leaves, and the queue offers it on ``slot_release`` in a cycle in which no record is taken,
+because a record's release has the port first. The release and the three-sense request can reach
+recovery in either order. Recovery frees the slot without waiting for the request, and the gathering
+request takes it as soon as it is free. The counter events
+``evt_completion`` and ``evt_uncorrectable`` pulse in the cycle after a record is taken. ``evt_hard_decode`` pulses for
 the dispatched core in the cycle after the dispatch, and ``evt_hard_fail`` and ``evt_miscorrection``
 in the cycle after stage 2 of their event.
 
 Time accounting
 ---------------
 
-``now`` counts cycles from 0 after reset and wraps at 2^32. The totals use one timestamp per job.
-For each step, the wait total grows by the cycles from ``read_done.ready_at`` to the dispatch, the
-dispatch cycle included. ``ready_at`` is the cycle in which recovery saw the read's last packet end,
-so the cycles that the read's completion spends queued in recovery and in the event pipeline count
-as wait, and ``job_since`` of a ready job is that cycle too. A job aborted while ready adds the cycles up to and including
-the abort cycle. The execution total grows, for each dispatched step, by the cycle in which its
-result or ``out_done`` was first offered minus the dispatch cycle. A register per event source holds
-the cycle of the offer while the source waits for the event stage, so that wait is not charged. Both totals saturate at 2^32 − 1.
+``now`` counts cycles from 0 after reset and wraps at 2^32. The totals use one timestamp per job,
+which is also ``job_since`` while the job is eligible. A job waits from the moment it becomes eligible
+for either pool, and executes from a dispatch to the first offer of the event that ends it there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Wait total
+     - Execution total
+     - Timestamp
+   * - read done, not failed
+     -
+     -
+     - ``read_done.ready_at``
+   * - hard or soft dispatch
+     - + dispatch cycle − timestamp
+     -
+     - dispatch cycle
+   * - failed decode, return or out done
+     - + ``suspended``
+     - + offer cycle − timestamp − ``suspended``
+     - offer cycle
+   * - abort of a ready or soft-ready job
+     - + abort cycle − timestamp
+     -
+     -
+
+``ready_at`` is the cycle in which recovery saw the read's last packet end, so the cycles that the
+read's completion spends queued in recovery and in the event pipeline count as wait. The offer cycle
+is the first cycle in which the source offered the event. A register per event source holds it while
+the source waits for the event stage, so that wait is not charged to execution. A failed decode
+leaves the job soft-ready with the offer cycle as its timestamp, so the cycles up to the soft
+dispatch count as wait, and a returned job does the same. ``suspended`` is the number of cycles the
+job spent suspended in its soft context, which the core reports with every result, return and
+output, and which is zero for a hard decode and for a return of the LLR generator. The execution
+part is taken as zero if ``suspended`` exceeds it. Both totals saturate at 2^32 − 1.
 
 Abort
 -----
 
 ``abort_ack`` is high in every cycle in which ``abort_valid`` is high. ``abort_refused`` is high
-when the id is not live. A live job is marked. If it is ready and not dispatched in that cycle, it
-leaves the ready state at once and its completion goes through the abort queue. Otherwise the mark
-is read at the next step boundary: the read event, the read-done event, or the result or out-done
-event. There the job completes with status aborted, unless its status was already decided (rejected,
-uncorrectable, read error, DMA error or ok).
+when the id is not live. A live job is marked, and the mark is exported on ``job_abort_mark``. If the
+job is ready or soft-ready and not dispatched in that cycle, it leaves that state at once and its
+completion goes through the abort queue. Otherwise the mark is read at the next step boundary: the
+read event, the read-done event, or the result, return or out-done event. There the job completes
+with status aborted, unless its status was already decided (rejected, uncorrectable, read error, DMA
+error or ok). The scheduler yields or cancels a soft context that holds a marked job, so the job
+reaches its boundary without finishing its decode.
 
 Meetings
 --------
@@ -349,8 +488,8 @@ Meetings
      - the submission is a duplicate
    * - submission and abort of the same id
      - the abort is refused
-   * - abort and dispatch of the same job
-     - the dispatch stands and the job completes after its decode
+   * - abort and a hard or soft dispatch of the same job
+     - the dispatch stands and the job completes at the end of its decode, or at its return
    * - abort and the stage-2 write of the same job
      - the abort counts at that boundary
    * - abort and the record of the same job taken
