@@ -28,7 +28,7 @@ module kyl_job_step
   logic                      more_steps;
   logic                      soft_attempt;
   step_t                     failed_step;
-  stamp_t                    event_time;
+  stamp_t                    waited;
   stamp_t                    elapsed;
   logic           [TIME_W:0] ran;
   stamp_t                    run_cycles;
@@ -79,13 +79,11 @@ module kyl_job_step
   assign failed_step = more_steps ? stored.step + 1'b1 : STEP_SOFT;
   assign header = prof_hdr0[stored.profile][stored.binding.profile_bank];
 
-  // dispatch and abort times wait in the since field
-  assign event_time = ((event_data.kind == EVENT_DISPATCH) ||
-      (event_data.kind == EVENT_SOFT_DISPATCH) || (event_data.kind == EVENT_ABORT)) ?
-      since : event_data.taken;
-  assign elapsed = event_time - stored.stamp;
+  // dispatch and abort times wait in the since field, the other events carry their offer time
+  assign waited = since - stored.stamp;
+  assign elapsed = event_data.taken - stored.stamp;
 
-  // suspended cycles move from execution to wait
+  // suspended cycles move from execution to wait; the since lookup is kept off this path
   assign ran = {1'b0, elapsed} - {1'b0, event_data.suspended};
   assign run_cycles = ran[TIME_W] ? '0 : ran[TIME_W-1:0];
 
@@ -144,14 +142,14 @@ module kyl_job_step
       EVENT_DISPATCH: begin
         outcome.write       = 1'b1;
         outcome.launch      = 1'b1;
-        outcome.wait_add    = elapsed;
+        outcome.wait_add    = waited;
         outcome.entry.stamp = since;
       end
 
       EVENT_SOFT_DISPATCH: begin
         outcome.write       = 1'b1;
         outcome.soft_launch = 1'b1;
-        outcome.wait_add    = elapsed;
+        outcome.wait_add    = waited;
         outcome.entry.stamp = since;
       end
 
@@ -245,7 +243,7 @@ module kyl_job_step
       end
 
       EVENT_ABORT: begin
-        outcome.wait_add  = elapsed;
+        outcome.wait_add  = waited;
         outcome.set_state = 1'b1;
         outcome.complete  = 1'b1;
         outcome.status    = STATUS_ABORTED;
