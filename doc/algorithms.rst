@@ -199,8 +199,8 @@ list, are re-reads at offset index ``offsets[s − 1]``. Step 16 is the soft att
 to n reads the job's one slot and is decoded by a hard core. When the hard decode fails, or succeeds
 with a bad CRC, the same data is decoded by a soft core with the one-sense map, without a new read.
 When that also fails, or succeeds with a bad CRC, the job goes to step s + 1, or to step 16 after
-step n, and keeps its slot. The soft attempt releases the job's slot, reserves three, reads the three
-sensings (``sense_idx`` 0, 1 and 2, ``offset_idx`` 0) and decodes on a soft core with the
+step n, and keeps its slot. The soft attempt releases the job's slot, reserves three, reads the
+three sensings (``sense_idx`` 0, 1 and 2, ``offset_idx`` 0) and decodes on a soft core with the
 three-sense map. When that fails, or succeeds with a bad CRC, the job completes as uncorrectable
 with the syndrome weight of that decode, which is 0 after a bad CRC. A job that starts at step 16
 goes straight to the three-sense read.

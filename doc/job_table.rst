@@ -209,7 +209,9 @@ A job is live in every state except free. The state changes to queued in the cyc
 submission is taken, to core or soft in the cycle after the dispatch, and to free in the cycle after
 the record is taken. A job that is loading into a soft context, loaded, running or suspended there
 is in the soft state, so it is never soft-eligible while a context holds it. The soft state is left
-only through an event of the core or generator that holds the job.
+only through an event of the core or generator that holds the job. Assertions check that a job is
+placed in at most one soft context at a time, and that no soft result, return or soft output
+arrives for a job that is soft-ready.
 
 Payload
 -------
@@ -304,8 +306,8 @@ registered queue. An assertion checks it.
 Soft launch
 -----------
 
-The soft dispatch event pushes a ``kyl_soft_launch_t`` into the soft launch queue, which is offered on
-``soft_launch_valid``. Its fields are taken from the payload.
+The soft dispatch event pushes a ``kyl_soft_launch_t`` into the soft launch queue, which offers it
+on ``soft_launch_valid``. Its fields are taken from the payload.
 
 .. list-table::
    :header-rows: 1
@@ -389,14 +391,14 @@ Ladder
      - completion, status aborted
 
 Here n is the retry list length, stored at admission. The read request of step 0 has
-``transfer_only`` set and offset 0. A request at step s of 1 to 15 carries offset ``offsets[s − 1]``
-of the bound retry bank, and it has ``holds_slot`` set once the job has a slot. The request of step
-16 has ``three_sense`` set, offset 0 and no slot. Recovery gathers three slots for it and returns them
-in sense order in ``read_done``.
+``transfer_only`` set and offset 0. A request at step s of 1 to 15 carries offset
+``offsets[s − 1]`` of the bound retry bank, and it has ``holds_slot`` set once the job has a slot.
+The request of step 16 has ``three_sense`` set, offset 0 and no slot. Recovery gathers three slots
+for it and returns them in sense order in ``read_done``.
 
 The final step of a record is the step of its last decode or failed read, and the start step for a
-job that never read. ``decoder``, ``iterations`` and ``syndrome_weight`` follow the decode that ended
-the job. A failed decode clears the correction counts, because the core sends no data for it.
+job that never read. ``decoder``, ``iterations`` and ``syndrome_weight`` follow the decode that
+ended the job. A failed decode clears the correction counts, because the core sends no data for it.
 
 Admission and completion
 ------------------------
@@ -416,17 +418,20 @@ The read event of the soft attempt pushes the job's slot into the release queue 
 request leaves, and the queue offers it on ``slot_release`` in a cycle in which no record is taken,
 because a record's release has the port first. The release and the three-sense request can reach
 recovery in either order. Recovery frees the slot without waiting for the request, and the gathering
-request takes it as soon as it is free. The counter events
-``evt_completion`` and ``evt_uncorrectable`` pulse in the cycle after a record is taken. ``evt_hard_decode`` pulses for
-the dispatched core in the cycle after the dispatch, and ``evt_hard_fail`` and ``evt_miscorrection``
-in the cycle after stage 2 of their event.
+request takes it as soon as it is free.
+
+The counter events ``evt_completion`` and ``evt_uncorrectable`` pulse in the cycle after a record is
+taken. ``evt_hard_decode`` pulses for the dispatched core in the cycle after the dispatch, and
+``evt_hard_fail`` and ``evt_miscorrection`` in the cycle after stage 2 of their event. A
+miscorrection is counted for a bad CRC after a hard or a soft decode.
 
 Time accounting
 ---------------
 
 ``now`` counts cycles from 0 after reset and wraps at 2^32. The totals use one timestamp per job,
-which is also ``job_since`` while the job is eligible. A job waits from the moment it becomes eligible
-for either pool, and executes from a dispatch to the first offer of the event that ends it there.
+which is also ``job_since`` while the job is eligible. A job waits from the moment it becomes
+eligible for either pool, and executes from a dispatch to the first offer of the event that ends it
+there.
 
 .. list-table::
    :header-rows: 1
@@ -466,13 +471,13 @@ Abort
 -----
 
 ``abort_ack`` is high in every cycle in which ``abort_valid`` is high. ``abort_refused`` is high
-when the id is not live. A live job is marked, and the mark is exported on ``job_abort_mark``. If the
-job is ready or soft-ready and not dispatched in that cycle, it leaves that state at once and its
-completion goes through the abort queue. Otherwise the mark is read at the next step boundary: the
-read event, the read-done event, or the result, return or out-done event. There the job completes
-with status aborted, unless its status was already decided (rejected, uncorrectable, read error, DMA
-error or ok). The scheduler yields or cancels a soft context that holds a marked job, so the job
-reaches its boundary without finishing its decode.
+when the id is not live. A live job is marked, and the mark is exported on ``job_abort_mark``. If
+the job is ready or soft-ready and not dispatched in that cycle, it leaves that state at once and
+its completion goes through the abort queue. Otherwise the mark is read at the next step boundary:
+the read event, the read-done event, or the result, return or out-done event. There the job
+completes with status aborted, unless its status was already decided (rejected, uncorrectable, read
+error, DMA error or ok). The scheduler yields or cancels a soft context that holds a marked job, so
+the job reaches its boundary without finishing its decode.
 
 Meetings
 --------
