@@ -141,9 +141,8 @@ The soft core decodes by layered offset min-sum in fixed point. Channel LLRs are
 values in −15 to 15, positive meaning bit 0. Posteriors P are 7-bit signed values saturating at ±63.
 Check-to-variable messages have a sign and a 5-bit magnitude. The magnitude stays at or below 31,
 half the posterior range, because with messages up to 62 a converged word whose posteriors sit at
-±63 gives Q = 1 in the next iteration and collapses; the check of a clean iteration always runs that
-iteration. Each check keeps its minimum m1, second
-minimum m2 and the position of m1 within the layer, and each edge keeps its sign.
+±63 gives Q = 1 in the next iteration and collapses. Each check keeps its minimum m1, second minimum
+m2 and the position of m1 within the layer, and each edge keeps its sign.
 
 Iteration t visits the layers in soft-list order. For each circulant (j, k) of layer i, lane c:
 
@@ -158,19 +157,24 @@ where m is m2 for the edge at the position of m1 and m1 otherwise, and its sign 
 other edges' signs. The posterior is written back as P = sat7(Q + R_new). A read of a posterior
 whose write-back from the previous layer is pending waits for it.
 
-The decisions are x = (P < 0). While it reads a layer, the core also forms the parity of each check
-of the layer from the signs of the posteriors as read, and at each write-back it notes whether any
-sign changed. An iteration is clean when every check's parity was zero and no write-back changed a
-sign. The signs then held still for the whole iteration and every check was formed from them, so
-H·x = 0 exactly. The decoder stops with success after the first clean iteration and reports the
-number of iterations run, counting that one. When the iteration budget is used up without a clean
-iteration, it makes one more pass over the list without updates to count the unsatisfied checks of
-x, and reports the budget as its iteration count with that weight. A count pass that finds no
-unsatisfied check reports success with the budget as its iteration count.
+Let x_0 = (L < 0) be the decisions of the channel LLRs and x_t = (P < 0) the decisions when
+iteration t ends. While it runs iteration t + 1, the decoder forms the syndrome H·x_t of the kept
+word, layer by layer: for each circulant (j, k) of layer i and lane c it adds
+x_t[j·Z + ((c + k) mod Z)] to check i·Z + c over GF(2). Each layer of the soft list is one block
+row, so these parities are exactly H·x_t.
 
-A clean iteration costs one iteration more than a check of H·x between iterations would, and needs
-no syndrome hardware beyond a 256-bit parity per layer. The end of every iteration and the start of
-the count pass are the preemption points of the soft pool.
+* When H·x_t = 0, the decode ends with success after iteration t + 1. It delivers x_t and reports
+  t + 1, the number of iterations run.
+* Otherwise iteration t + 2 follows, until the iteration budget B has run.
+* After iteration B, when H·x_(B−1) ≠ 0, a count pass over the list without updates counts the
+  unsatisfied checks of x_B. With a weight of zero the decode succeeds, delivers x_B and reports B.
+  Otherwise it fails and reports B and that weight.
+
+A word whose decisions satisfy every check at the end of an iteration is therefore the word
+delivered, whatever the next iteration does to its posteriors. Posteriors at ±63 stand for larger
+sums, so an iteration that follows a converged word can still turn one of its signs. The check of
+x_t runs beside iteration t + 1 and costs no cycle. The end of every iteration and the start of the
+count pass are the preemption points of the soft pool.
 
 LLR maps
 ~~~~~~~~

@@ -114,8 +114,9 @@ class SoftSchedule:
 def decode_fixed_batch(profile, llr, budget, ms_offset=None, schedule=None, trace=None):
     """Decode channel LLRs (B, N), positive meaning 0. Returns success, x, iterations, weight.
 
-    The weight is that of the count pass, so it is 0 for a success. When trace is a list, every
-    iteration appends the clean flags and the syndrome weight of x after it, one per codeword.
+    x is the delivered word and the weight that of the count pass, so it is 0 for a success.
+    When trace is a list, every iteration appends the clean flags and the syndrome weight of the
+    decisions after it, one per codeword.
     """
     return _decode_fixed(profile, llr, budget, ms_offset, schedule, trace)[:4]
 
@@ -136,10 +137,18 @@ def _decode_fixed(profile, llr, budget, ms_offset, schedule, trace, cap=MAG_MAX)
     success = np.zeros(batch, dtype=bool)
     iterations = np.full(batch, budget, dtype=np.int64)
     active = np.ones(batch, dtype=bool)
+    kept = post < 0
+    delivered = kept.copy()
 
     for iteration in range(budget):
         dirty = np.zeros(batch, dtype=bool)
+        kept_fail = np.zeros(batch, dtype=bool)
         for layer in schedule.layers:
+            # exact syndrome of the kept word, one layer at a time
+            kept_parity = np.bitwise_xor.reduce(
+                np.stack([kept[:, col][:, index] for _, col, index in layer]), axis=0)
+            kept_fail |= kept_parity.any(axis=1)
+
             read = np.stack([post[:, col][:, index] for _, col, index in layer])
             q = sat(read - messages[[edge for edge, _, _ in layer]], POST_MAX)
             magnitude = np.minimum(np.abs(q), cap)
@@ -166,19 +175,22 @@ def _decode_fixed(profile, llr, budget, ms_offset, schedule, trace, cap=MAG_MAX)
             after = (post < 0).astype(np.uint8).reshape(batch, -1)
             trace.append((~dirty, profile.syndrome(after).sum(axis=1)))
 
-        # first clean iteration
-        done = active & ~dirty
+        # the kept word of the iteration before is delivered when its syndrome is zero
+        done = active & ~kept_fail
         success |= done
         iterations[done] = iteration + 1
+        delivered[done] = kept[done]
         active &= ~done
+        kept = np.where(active[:, None, None], post < 0, kept)
         if not active.any():
             break
 
     # count pass of the decodes that used up their budget
-    x = (post < 0).astype(np.uint8).reshape(batch, -1)
+    delivered[active] = kept[active]
+    x = delivered.astype(np.uint8).reshape(batch, -1)
     weight = profile.syndrome(x).sum(axis=1).astype(np.int64)
     success |= active & (weight == 0)
-    return success, x, iterations, weight, post.reshape(batch, -1)
+    return success, x, iterations, weight, post.reshape(batch, -1), active
 
 
 def decode_fixed(profile, llr, budget, ms_offset=None, trace=None, message_cap=MAG_MAX):
@@ -188,14 +200,12 @@ def decode_fixed(profile, llr, budget, ms_offset=None, trace=None, message_cap=M
     tell the cap apart.
     """
     steps = []
-    success, x, iterations, weight, post = _decode_fixed(profile, np.asarray(llr)[None, :],
-                                                         budget, ms_offset, None, steps,
-                                                         message_cap)
+    success, x, iterations, weight, post, counted = _decode_fixed(
+        profile, np.asarray(llr)[None, :], budget, ms_offset, None, steps, message_cap)
     if trace is not None:
         trace += [(bool(clean[0]), int(after[0])) for clean, after in steps]
-    counted = not any(bool(clean[0]) for clean, _ in steps)
-    return SoftResult(bool(success[0]), x[0], int(iterations[0]), int(weight[0]), counted,
-                      post[0])
+    return SoftResult(bool(success[0]), x[0], int(iterations[0]), int(weight[0]),
+                      bool(counted[0]), post[0])
 
 
 def decode_reference(profile, llr, budget, ms_offset=None):
@@ -216,10 +226,17 @@ def decode_reference(profile, llr, budget, ms_offset=None):
     def clip(value):
         return max(-POST_MAX, min(POST_MAX, value))
 
+    kept = [int(p < 0) for p in post]
     for iteration in range(budget):
-        clean = True
+        kept_zero = True
         for layer_index, layer in enumerate(layers):
             for c in range(z):
+                check = 0
+                for _, col, shift in layer:
+                    check ^= kept[col * z + (c + shift) % z]
+                if check:
+                    kept_zero = False
+
                 reads = []
                 qs = []
                 for position, (_, col, shift) in enumerate(layer):
@@ -238,11 +255,6 @@ def decode_reference(profile, llr, budget, ms_offset=None):
                 parity = 0
                 for q in qs:
                     parity ^= int(q < 0)
-                check = 0
-                for p in reads:
-                    check ^= int(p < 0)
-                if check:
-                    clean = False
 
                 for position, (_, col, shift) in enumerate(layer):
                     m = m2 if position == where else m1
@@ -252,11 +264,11 @@ def decode_reference(profile, llr, budget, ms_offset=None):
                     old[(layer_index, position, c)] = r_new
                     bit = col * z + (c + shift) % z
                     post[bit] = clip(qs[position] + r_new)
-                    if (post[bit] < 0) != (reads[position] < 0):
-                        clean = False
-        x = np.array([int(p < 0) for p in post], dtype=np.uint8)
-        if clean:
-            return SoftResult(True, x, iteration + 1, 0, False, np.array(post))
+        if kept_zero:
+            return SoftResult(True, np.array(kept, dtype=np.uint8), iteration + 1, 0, False,
+                              np.array(post))
+        kept = [int(p < 0) for p in post]
+    x = np.array(kept, dtype=np.uint8)
     weight = int(profile.syndrome(x).sum())
     return SoftResult(weight == 0, x, budget, weight, True, np.array(post))
 

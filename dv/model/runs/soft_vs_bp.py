@@ -34,8 +34,8 @@ def frames(profile, count, ebn0_db, seed):
 
 
 def frame_errors(profile, decoder, words, llr, options, batch=250):
-    """Frame errors, mean iterations, and the errors of fixed-point decodes that had reached
-    H x = 0 after an iteration that was not clean."""
+    """Frame errors, mean iterations, and the failed fixed-point decodes that had reached H x = 0
+    at the end of an iteration."""
     errors = 0
     iterations = 0
     collapses = 0
@@ -47,13 +47,13 @@ def frame_errors(profile, decoder, words, llr, options, batch=250):
             trace = []
             success, x, used, _ = soft.decode_fixed_batch(profile, quantized, options.budget,
                                                           options.offset, trace=trace)
-            for clean, weight in trace:
-                converged |= ~clean & (weight == 0)
+            for _, weight in trace:
+                converged |= weight == 0
         else:
             success, x, used = soft.decode_bp_batch(profile, chunk, options.bp_iterations)
         wrong = ~success | (x != words[start:start + batch]).any(axis=1)
         errors += int(wrong.sum())
-        collapses += int((wrong & converged).sum())
+        collapses += int((~success & converged).sum())
         iterations += int(used.sum())
     return errors, iterations / len(words), collapses
 
