@@ -21,6 +21,7 @@ module kyl_soft_check
 
     // memory data, one cycle after the issue
     input post_vec_t post_data,
+    input lane_vec_t kept_data,
     input lane_vec_t sign_data,
     input record_t   record_data,
 
@@ -37,8 +38,8 @@ module kyl_soft_check
     output logic                    record_write,
     output logic      [LAYER_W-1:0] record_layer,
 
-    // stop rule and count pass
-    output logic             parity_fail,
+    // syndrome of the kept word: a failed check, and the weight of the count pass
+    output logic             kept_fail,
     output logic [SYN_W-1:0] weight,
     output logic             busy
 );
@@ -98,6 +99,7 @@ module kyl_soft_check
   logic s2_last;
   logic [LAYER_W-1:0] s2_layer;
   post_vec_t s2_post;
+  lane_vec_t s2_kept;
   lane_vec_t s2_sign;
   record_t old_record;
 
@@ -116,6 +118,7 @@ module kyl_soft_check
       s2_last  <= s1_last;
       s2_layer <= s1_layer;
       s2_post  <= post_data;
+      s2_kept  <= kept_data;
       s2_sign  <= sign_data;
       if (s1_first && decode && !pass_zero_messages) begin
         old_record <= record_data;
@@ -131,7 +134,9 @@ module kyl_soft_check
   logic [LAYER_W-1:0] s3_layer;
   post_vec_t s3_post;
   post_vec_t s3_old;
+  lane_vec_t s3_kept;
   post_vec_t rotated;
+  lane_vec_t kept_rotated;
   post_vec_t old_message;
 
   kyl_soft_rotate #(
@@ -142,6 +147,16 @@ module kyl_soft_check
       .amount  (s2_circ.shift),
       .data_in (s2_post),
       .data_out(rotated)
+  );
+
+  kyl_soft_rotate #(
+      .ELEM_W(1),
+      .UP    (1'b0)
+  ) u_kept_rotate (
+      .data_z  (pass_z),
+      .amount  (s2_circ.shift),
+      .data_in (s2_kept),
+      .data_out(kept_rotated)
   );
 
   always_comb begin
@@ -175,6 +190,7 @@ module kyl_soft_check
       s3_layer <= s2_layer;
       s3_post  <= rotated;
       s3_old   <= old_message;
+      s3_kept  <= kept_rotated;
     end
   end
 
@@ -187,7 +203,7 @@ module kyl_soft_check
   post_vec_t s4_q;
   mag_vec_t s4_magnitude;
   lane_vec_t s4_q_negative;
-  lane_vec_t s4_read_negative;
+  lane_vec_t s4_kept;
   post_vec_t q;
   mag_vec_t magnitude;
 
@@ -225,9 +241,9 @@ module kyl_soft_check
       s4_layer     <= s3_layer;
       s4_q         <= q;
       s4_magnitude <= magnitude;
+      s4_kept      <= s3_kept;
       for (int lane = 0; lane < LANES; lane++) begin
-        s4_q_negative[lane]    <= q[lane][POST_W-1];
-        s4_read_negative[lane] <= s3_post[lane][POST_W-1];
+        s4_q_negative[lane] <= q[lane][POST_W-1];
       end
     end
   end
@@ -237,7 +253,7 @@ module kyl_soft_check
   mag_vec_t  min_second;
   pos_vec_t  min_position;
   lane_vec_t min_signs;
-  lane_vec_t min_parity;
+  lane_vec_t kept_parity;
 
   always_ff @(posedge clk) begin
     if (s4_valid) begin
@@ -251,7 +267,7 @@ module kyl_soft_check
         second   = s4_first ? MAG_W'(MAG_MAX) : min_second[lane];
         position = s4_first ? '0 : min_position[lane];
         signs    = s4_first ? 1'b0 : min_signs[lane];
-        parity   = s4_first ? 1'b0 : min_parity[lane];
+        parity   = s4_first ? 1'b0 : kept_parity[lane];
         if (s4_magnitude[lane] < lowest) begin
           min_lowest[lane]   <= s4_magnitude[lane];
           min_second[lane]   <= lowest;
@@ -261,16 +277,15 @@ module kyl_soft_check
           min_second[lane]   <= (s4_magnitude[lane] < second) ? s4_magnitude[lane] : second;
           min_position[lane] <= position;
         end
-        min_signs[lane]  <= signs ^ s4_q_negative[lane];
-        min_parity[lane] <= parity ^ s4_read_negative[lane];
+        min_signs[lane]   <= signs ^ s4_q_negative[lane];
+        kept_parity[lane] <= parity ^ s4_kept[lane];
       end
     end
   end
 
-  assign qbuf_push = s4_valid && decode;
+  assign qbuf_push   = s4_valid && decode;
   assign qbuf_data.q = s4_q;
-  assign qbuf_data.read_negative = s4_read_negative;
-  assign qbuf_circ = s4_circ;
+  assign qbuf_circ   = s4_circ;
 
   // s5: layer closed, min-finder complete
   logic s5_done;
@@ -299,7 +314,7 @@ module kyl_soft_check
   logic [GROUPS-1:0][GROUP_SUM_W-1:0] f_group_sum;
   lane_vec_t syndrome;
 
-  assign syndrome = min_parity & active_lanes;
+  assign syndrome = kept_parity & active_lanes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,7 +350,7 @@ module kyl_soft_check
   assign layer_done   = s5_done && decode;
   assign layer_degree = s5_degree;
   assign record_write = f_write;
-  assign parity_fail  = f_fail;
+  assign kept_fail    = f_fail;
 
   // unsatisfied checks of the count pass
   logic [ LAYER_SUM_W-1:0] layer_sum;

@@ -37,7 +37,6 @@ module kyl_soft_core
     input logic [CTX_W-1:0] switch_ctx,
     input logic             yield_valid,
     input logic [CTX_W-1:0] yield_ctx,
-    input logic             drain,
 
     // status
     output ctx_state_e [CONTEXTS-1:0] ctx_state,
@@ -48,12 +47,12 @@ module kyl_soft_core
     output logic                      idle,
 
     // failed decodes and jobs handed back
-    output logic            result_valid,
-    input  logic            result_ready,
-    output kyl_dec_result_t result,
-    output logic            return_valid,
-    input  logic            return_ready,
-    output job_id_t         return_job,
+    output logic             result_valid,
+    input  logic             result_ready,
+    output kyl_dec_result_t  result,
+    output logic             return_valid,
+    input  logic             return_ready,
+    output kyl_soft_return_t return_data,
 
     // decisions of a successful decode
     output logic         out_valid,
@@ -82,6 +81,7 @@ module kyl_soft_core
   // contexts and passes
   kyl_soft_load_t [   CONTEXTS-1:0]             ctx_desc;
   logic           [   CONTEXTS-1:0][ITER_W-1:0] ctx_iterations;
+  stamp_t         [   CONTEXTS-1:0]             ctx_suspended;
   logic                                         start;
   logic           [      CTX_W-1:0]             start_ctx;
   pass_e                                        start_kind;
@@ -90,6 +90,7 @@ module kyl_soft_core
   logic                                         pass_zero_messages;
   z_sel_e                                       pass_z;
   logic           [            2:0]             pass_offset;
+  logic                                         pass_bank;
   logic                                         pass_busy;
 
   // issue
@@ -102,6 +103,7 @@ module kyl_soft_core
 
   // memories
   post_vec_t                                    post_data;
+  lane_vec_t                                    kept_data;
   lane_vec_t                                    sign_data;
   record_t                                      record_data;
 
@@ -115,7 +117,7 @@ module kyl_soft_core
   lane_vec_t                                    layer_signs;
   logic                                         record_write;
   logic           [    LAYER_W-1:0]             record_layer;
-  logic                                         parity_fail;
+  logic                                         kept_fail;
   logic           [      SYN_W-1:0]             pass_weight;
   logic                                         check_busy;
 
@@ -129,7 +131,6 @@ module kyl_soft_core
   logic                                         post_write;
   logic           [      COL_W-1:0]             post_write_column;
   post_vec_t                                    post_write_data;
-  logic                                         sign_change;
   logic                                         update_busy;
 
   // output
@@ -137,6 +138,7 @@ module kyl_soft_core
   logic           [      CTX_W-1:0]             unload_start_ctx;
   logic                                         unload_busy;
   logic           [      CTX_W-1:0]             unload_ctx;
+  logic                                         unload_bank;
   logic                                         unload_done;
   logic                                         x_read;
   logic           [   X_ADDR_W-1:0]             x_pair;
@@ -144,7 +146,7 @@ module kyl_soft_core
   logic                                         unused_desc;
 
   // a load opens into a free context whose cache has no fill outstanding
-  assign load_open  = (ctx_state[load_ctx] == CTX_FREE) && !drain && cache_idle[load_ctx];
+  assign load_open  = (ctx_state[load_ctx] == CTX_FREE) && cache_idle[load_ctx];
   assign load_ready = rst_n && ((ctx_state[load_ctx] == CTX_LOADING) || load_open);
   assign load_fire  = load_valid && load_ready;
   assign load_claim = load_fire && (ctx_state[load_ctx] == CTX_FREE);
@@ -204,24 +206,26 @@ module kyl_soft_core
       .pass_zero_messages(pass_zero_messages),
       .pass_z            (pass_z),
       .pass_offset       (pass_offset),
+      .pass_bank         (pass_bank),
       .pass_busy         (pass_busy),
-      .parity_fail       (parity_fail),
-      .sign_change       (sign_change),
+      .kept_fail         (kept_fail),
       .pass_weight       (pass_weight),
       .unload_start      (unload_start),
       .unload_start_ctx  (unload_start_ctx),
       .unload_busy       (unload_busy),
       .unload_ctx        (unload_ctx),
+      .unload_bank       (unload_bank),
       .unload_done       (unload_done),
       .result_valid      (result_valid),
       .result_ready      (result_ready),
       .result            (result),
       .return_valid      (return_valid),
       .return_ready      (return_ready),
-      .return_job        (return_job),
+      .return_data       (return_data),
       .ctx_state         (ctx_state),
       .ctx_desc          (ctx_desc),
       .ctx_iterations    (ctx_iterations),
+      .ctx_suspended     (ctx_suspended),
       .iteration_done    (iteration_done),
       .iteration_host    (iteration_host),
       .idle              (idle)
@@ -261,14 +265,18 @@ module kyl_soft_core
       .load_llr     (load_llr),
       .update_write (post_write),
       .update_ctx   (pass_ctx),
+      .update_bank  (!pass_bank),
       .update_column(post_write_column),
       .update_post  (post_write_data),
       .read         (issue_valid),
       .read_ctx     (pass_ctx),
+      .read_bank    (pass_bank),
       .read_column  (issue_circ.column),
       .read_data    (post_data),
+      .read_kept    (kept_data),
       .unload_read  (x_read),
       .unload_ctx   (unload_ctx),
+      .unload_bank  (unload_bank),
       .unload_pair  (x_pair),
       .unload_data  (x_data)
   );
@@ -316,6 +324,7 @@ module kyl_soft_core
       .issue_last        (issue_last),
       .issue_layer       (issue_layer),
       .post_data         (post_data),
+      .kept_data         (kept_data),
       .sign_data         (sign_data),
       .record_data       (record_data),
       .qbuf_push         (qbuf_push),
@@ -327,7 +336,7 @@ module kyl_soft_core
       .layer_signs       (layer_signs),
       .record_write      (record_write),
       .record_layer      (record_layer),
-      .parity_fail       (parity_fail),
+      .kept_fail         (kept_fail),
       .weight            (pass_weight),
       .busy              (check_busy)
   );
@@ -360,7 +369,6 @@ module kyl_soft_core
       .post_write       (post_write),
       .post_write_column(post_write_column),
       .post_write_data  (post_write_data),
-      .sign_change      (sign_change),
       .busy             (update_busy)
   );
 
@@ -393,7 +401,7 @@ module kyl_soft_core
   assign out_hdr.step       = ctx_desc[unload_ctx].step;
   assign out_hdr.decoder    = DECODER_SOFT;
   assign out_hdr.iterations = ctx_iterations[unload_ctx];
-  assign out_hdr.suspended  = '0;
+  assign out_hdr.suspended  = ctx_suspended[unload_ctx];
   assign out_hdr.buf_addr   = ctx_desc[unload_ctx].buf_addr;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_status
@@ -497,7 +505,6 @@ module kyl_soft_core
         commit_valid,
         switch_valid,
         yield_valid,
-        drain,
         result_ready,
         return_ready,
         out_ready

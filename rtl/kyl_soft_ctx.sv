@@ -34,9 +34,9 @@ module kyl_soft_ctx
     output logic               pass_zero_messages,
     output z_sel_e             pass_z,
     output logic   [      2:0] pass_offset,
+    output logic               pass_bank,
     input  logic               pass_busy,
-    input  logic               parity_fail,
-    input  logic               sign_change,
+    input  logic               kept_fail,
     input  logic   [SYN_W-1:0] pass_weight,
 
     // output stream
@@ -44,26 +44,29 @@ module kyl_soft_ctx
     output logic [CTX_W-1:0] unload_start_ctx,
     input  logic             unload_busy,
     input  logic [CTX_W-1:0] unload_ctx,
+    output logic             unload_bank,
     input  logic             unload_done,
 
     // failed decodes and returned jobs
-    output logic            result_valid,
-    input  logic            result_ready,
-    output kyl_dec_result_t result,
-    output logic            return_valid,
-    input  logic            return_ready,
-    output job_id_t         return_job,
+    output logic             result_valid,
+    input  logic             result_ready,
+    output kyl_dec_result_t  result,
+    output logic             return_valid,
+    input  logic             return_ready,
+    output kyl_soft_return_t return_data,
 
     // status
     output ctx_state_e     [CONTEXTS-1:0]             ctx_state,
     output kyl_soft_load_t [CONTEXTS-1:0]             ctx_desc,
     output logic           [CONTEXTS-1:0][ITER_W-1:0] ctx_iterations,
+    output stamp_t         [CONTEXTS-1:0]             ctx_suspended,
     output logic                                      iteration_done,
     output logic                                      iteration_host,
     output logic                                      idle
 );
 
   localparam logic [ITER_W-1:0] ITER_MAX = '1;
+  localparam stamp_t SUSPENDED_MAX = '1;
 
   typedef enum logic [1:0] {
     FINISH_OUTPUT,
@@ -76,10 +79,11 @@ module kyl_soft_ctx
   logic    [CONTEXTS-1:0]            yield_pending;
   logic    [CONTEXTS-1:0]            out_started;
   logic    [CONTEXTS-1:0][SYN_W-1:0] ctx_weight;
+  logic    [CONTEXTS-1:0]            word_bank;
 
   logic                              running;
   logic                              pipe_busy;
-  logic                              unclean;
+  logic                              kept_dirty;
   logic                              switch_pending;
   logic    [   CTX_W-1:0]            switch_target;
   logic                              switch_live;
@@ -110,6 +114,7 @@ module kyl_soft_ctx
   logic                              core_free;
   logic                              pick_valid;
   logic    [   CTX_W-1:0]            pick;
+  logic                              start_bank;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_events
     assign holds_job[c] = (ctx_state[c] == CTX_LOADING) || (ctx_state[c] == CTX_LOADED) ||
@@ -118,7 +123,8 @@ module kyl_soft_ctx
     assign load_first[c] = load_fire && (load_ctx == CTX_W'(c)) && (ctx_state[c] == CTX_FREE);
     assign load_end[c] = load_fire && (load_ctx == CTX_W'(c)) && load_last;
     assign cancel_now[c] = cancel_valid && (cancel_ctx == CTX_W'(c)) && holds_job[c];
-    assign yield_now[c] = yield_valid && (yield_ctx == CTX_W'(c));
+    assign yield_now[c] = yield_valid && (yield_ctx == CTX_W'(c)) &&
+        (ctx_state[c] != CTX_FREE) && (ctx_state[c] != CTX_UNLOADING);
     assign startable[c] = waiting[c] && ((ctx_state[c] != CTX_LOADED) || cache_complete[c]) &&
         !(yield_pending[c] || yield_now[c] || cancel_now[c]);
     assign start_here[c] = start && (start_ctx == CTX_W'(c)) && (ctx_state[c] != CTX_RUNNING);
@@ -128,7 +134,8 @@ module kyl_soft_ctx
   // a switch holds while its target still has a job to run
   assign switch_live = switch_pending && holds_job[switch_target] && !yield_pending[switch_target];
 
-  // outcome of the pass that just drained
+  // outcome of the pass that just drained: a decode pass whose kept word had no failed check ends
+  // the decode, and so does the count pass
   assign pass_end = running && !pipe_busy;
   assign decode = (pass_kind == PASS_DECODE);
   assign iterations_next = (ctx_iterations[pass_ctx] == ITER_MAX) ? ITER_MAX :
@@ -141,7 +148,7 @@ module kyl_soft_ctx
     end_finish   = FINISH_OUTPUT;
     if (!decode) begin
       end_finish = (pass_weight == '0) ? FINISH_OUTPUT : FINISH_RESULT;
-    end else if (unclean) begin
+    end else if (kept_dirty) begin
       if (yield_pending[pass_ctx] || yield_now[pass_ctx]) begin
         end_finish = FINISH_RETURN;
       end else begin
@@ -177,6 +184,9 @@ module kyl_soft_ctx
   assign start_ctx = keeps_running ? pass_ctx : pick;
   assign start_kind = keeps_running ? end_next_kind : next_kind[pick];
 
+  // iteration t keeps its decisions in bank t mod 2, and the pass after it reads them there
+  assign start_bank = keeps_running ? iterations_next[0] : ctx_iterations[pick][0];
+
   // the drain is seen one cycle late, which keeps the pipeline valids off the decision path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,7 +205,8 @@ module kyl_soft_ctx
       pass_zero_messages <= 1'b1;
       pass_z             <= Z_256;
       pass_offset        <= '0;
-      unclean            <= 1'b0;
+      pass_bank          <= 1'b0;
+      kept_dirty         <= 1'b0;
     end else begin
       if (start) begin
         running            <= 1'b1;
@@ -204,13 +215,14 @@ module kyl_soft_ctx
         pass_zero_messages <= !keeps_running && (ctx_iterations[pick] == '0);
         pass_z             <= cache_header[start_ctx].hdr0.z_sel;
         pass_offset        <= cache_header[start_ctx].hdr1.ms_offset;
-        unclean            <= 1'b0;
+        pass_bank          <= start_bank;
+        kept_dirty         <= 1'b0;
       end else begin
         if (pass_end) begin
           running <= 1'b0;
         end
-        if (parity_fail || sign_change) begin
-          unclean <= 1'b1;
+        if (kept_fail) begin
+          kept_dirty <= 1'b1;
         end
       end
     end
@@ -235,6 +247,7 @@ module kyl_soft_ctx
       ctx_state      <= {CONTEXTS{CTX_FREE}};
       ctx_iterations <= '0;
       ctx_weight     <= '0;
+      word_bank      <= '0;
       finish         <= {CONTEXTS{FINISH_OUTPUT}};
       next_kind      <= {CONTEXTS{PASS_DECODE}};
       yield_pending  <= '0;
@@ -248,7 +261,7 @@ module kyl_soft_ctx
               ctx_iterations[c] <= '0;
               ctx_weight[c]     <= '0;
               next_kind[c]      <= PASS_DECODE;
-              yield_pending[c]  <= yield_now[c];
+              yield_pending[c]  <= 1'b0;
               out_started[c]    <= 1'b0;
             end
           end
@@ -288,6 +301,7 @@ module kyl_soft_ctx
               if (end_finishes) begin
                 ctx_state[c]     <= CTX_UNLOADING;
                 finish[c]        <= end_finish;
+                word_bank[c]     <= pass_bank;
                 yield_pending[c] <= 1'b0;
               end else if (end_suspends) begin
                 ctx_state[c] <= CTX_SUSPENDED;
@@ -308,6 +322,21 @@ module kyl_soft_ctx
           end
           default: ctx_state[c] <= CTX_FREE;
         endcase
+      end
+    end
+  end
+
+  // cycles spent suspended since the load, saturating
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_suspended <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (load_first[c]) begin
+          ctx_suspended[c] <= '0;
+        end else if ((ctx_state[c] == CTX_SUSPENDED) && (ctx_suspended[c] != SUSPENDED_MAX)) begin
+          ctx_suspended[c] <= ctx_suspended[c] + 1'b1;
+        end
       end
     end
   end
@@ -377,8 +406,10 @@ module kyl_soft_ctx
   assign result.success         = 1'b0;
   assign result.iterations      = ctx_iterations[result_ctx];
   assign result.syndrome_weight = ctx_weight[result_ctx];
-  assign result.suspended       = '0;
-  assign return_job             = ctx_desc[return_ctx].job;
+  assign result.suspended       = ctx_suspended[result_ctx];
+  assign return_data.job        = ctx_desc[return_ctx].job;
+  assign return_data.suspended  = ctx_suspended[return_ctx];
+  assign unload_bank            = word_bank[unload_ctx];
 
   // status
   always_ff @(posedge clk or negedge rst_n) begin
@@ -429,7 +460,7 @@ module kyl_soft_ctx
   else $error("kyl_soft_ctx: result changed while waiting");
   assert property (@(posedge clk) disable iff (!rst_n)
     return_valid && !return_ready |=> return_valid && $stable(
-      return_job
+      return_data
   ))
   else $error("kyl_soft_ctx: returned job changed while waiting");
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

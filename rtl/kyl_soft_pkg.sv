@@ -35,6 +35,7 @@ package kyl_soft_pkg;
   localparam int unsigned POST_ROW_W = LANES * POST_W;
   localparam int unsigned POST_ADDR_W = $clog2(MAX_NB);
   localparam int unsigned X_BANKS = 2;
+  localparam int unsigned WORD_BANKS = 2;
   localparam int unsigned X_DEPTH = MAX_NB / X_BANKS;
   localparam int unsigned X_ADDR_W = $clog2(X_DEPTH);
 
@@ -61,11 +62,8 @@ package kyl_soft_pkg;
 
   localparam int unsigned RECORD_W = $bits(record_t);
 
-  // q buffer entry: q and the posterior sign as read, check order
-  typedef struct packed {
-    lane_vec_t read_negative;
-    post_vec_t q;
-  } qbuf_data_t;
+  // q buffer entry in check order
+  typedef struct packed {post_vec_t q;} qbuf_data_t;
 
   // circulant in flight
   typedef struct packed {

@@ -11,21 +11,26 @@ module kyl_soft_post
     input logic [COL_W-1:0]            load_column,
     input logic [LANES-1:0][LLR_W-1:0] load_llr,
 
-    // write-back of the running context
+    // write-back of the running context, decisions into one bank
     input logic                  update_write,
     input logic      [CTX_W-1:0] update_ctx,
+    input logic                  update_bank,
     input logic      [COL_W-1:0] update_column,
     input post_vec_t             update_post,
 
-    // read of the running context, data one cycle later
+    // read of the running context, data one cycle later: posteriors, and the kept decisions of
+    // the other bank
     input  logic                  read,
     input  logic      [CTX_W-1:0] read_ctx,
+    input  logic                  read_bank,
     input  logic      [COL_W-1:0] read_column,
     output post_vec_t             read_data,
+    output lane_vec_t             read_kept,
 
     // decisions of two neighbouring columns, data one cycle later
     input  logic                           unload_read,
     input  logic [   CTX_W-1:0]            unload_ctx,
+    input  logic                           unload_bank,
     input  logic [X_ADDR_W-1:0]            unload_pair,
     output logic [ X_BANKS-1:0][LANES-1:0] unload_data
 );
@@ -34,9 +39,12 @@ module kyl_soft_post
   lane_vec_t load_negative;
   lane_vec_t update_negative;
   logic [CTX_W-1:0] read_ctx_q;
+  logic read_bank_q;
+  logic read_odd_q;
   logic [CTX_W-1:0] unload_ctx_q;
+  logic unload_bank_q;
   post_vec_t [CONTEXTS-1:0] post_data;
-  logic [CONTEXTS-1:0][X_BANKS-1:0][LANES-1:0] x_data;
+  logic [CONTEXTS-1:0][WORD_BANKS-1:0][X_BANKS-1:0][LANES-1:0] x_data;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -48,15 +56,19 @@ module kyl_soft_post
 
   always_ff @(posedge clk) begin
     if (read) begin
-      read_ctx_q <= read_ctx;
+      read_ctx_q  <= read_ctx;
+      read_bank_q <= read_bank;
+      read_odd_q  <= read_column[0];
     end
     if (unload_read) begin
-      unload_ctx_q <= unload_ctx;
+      unload_ctx_q  <= unload_ctx;
+      unload_bank_q <= unload_bank;
     end
   end
 
   assign read_data   = post_data[read_ctx_q];
-  assign unload_data = x_data[unload_ctx_q];
+  assign read_kept   = x_data[read_ctx_q][read_bank_q][read_odd_q];
+  assign unload_data = x_data[unload_ctx_q][unload_bank_q];
 
   // a context is written by its load or by its own write-back, never both in one cycle
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
@@ -90,27 +102,36 @@ module kyl_soft_post
         .read_data    (post_data[c])
     );
 
-    // decisions, even and odd columns in their own banks
-    for (genvar bank = 0; bank < X_BANKS; bank++) begin : g_bank
-      logic x_write;
-      logic x_read;
+    // decisions: a load writes both banks, a write-back its own; even and odd columns apart
+    for (genvar bank = 0; bank < WORD_BANKS; bank++) begin : g_bank
+      for (genvar half = 0; half < X_BANKS; half++) begin : g_half
+        logic x_write;
+        logic kept_read;
+        logic pair_read;
+        logic x_read;
+        logic [X_ADDR_W-1:0] x_address;
 
-      assign x_write = post_write && (write_column[0] == 1'(bank));
-      assign x_read  = unload_read && (unload_ctx == CTX_W'(c));
+        assign x_write = (loading || (updating && (update_bank == 1'(bank)))) &&
+            (write_column[0] == 1'(half));
+        assign kept_read = post_read && (read_bank == 1'(bank)) && (read_column[0] == 1'(half));
+        assign pair_read = unload_read && (unload_ctx == CTX_W'(c)) && (unload_bank == 1'(bank));
+        assign x_read = kept_read || pair_read;
+        assign x_address = pair_read ? unload_pair : read_column[X_ADDR_W:1];
 
-      kyl_ram_2p #(
-          .WIDTH(LANES),
-          .DEPTH(X_DEPTH)
-      ) u_x (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .write_enable (x_write),
-          .write_address(write_column[X_ADDR_W:1]),
-          .write_data   (write_negative),
-          .read_enable  (x_read),
-          .read_address (unload_pair),
-          .read_data    (x_data[c][bank])
-      );
+        kyl_ram_2p #(
+            .WIDTH(LANES),
+            .DEPTH(X_DEPTH)
+        ) u_x (
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .write_enable (x_write),
+            .write_address(write_column[X_ADDR_W:1]),
+            .write_data   (write_negative),
+            .read_enable  (x_read),
+            .read_address (x_address),
+            .read_data    (x_data[c][bank][half])
+        );
+      end
     end
   end
 
@@ -121,6 +142,12 @@ module kyl_soft_post
   assert property (@(posedge clk) disable iff (!rst_n)
     read && update_write |-> (read_ctx == update_ctx))
   else $error("kyl_soft_post: read and write-back of different contexts");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read && unload_read |-> (read_ctx != unload_ctx))
+  else $error("kyl_soft_post: kept word and output of context %0d read in one cycle", read_ctx);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read && update_write |-> (read_bank != update_bank))
+  else $error("kyl_soft_post: kept decisions read from the bank being written");
   assert property (@(posedge clk) disable iff (!rst_n)
     unload_read |-> (unload_pair < X_ADDR_W'(X_DEPTH)))
   else $error("kyl_soft_post: decision pair %0d beyond the memory", unload_pair);

@@ -29,17 +29,11 @@ module kyl_soft_update
     output logic      [COL_W-1:0] post_write_column,
     output post_vec_t             post_write_data,
 
-    // stop rule
-    output logic sign_change,
     output logic busy
 );
 
   localparam logic [POST_W:0] SUM_MAX = (POST_W + 1)'(POST_MAX);
   localparam logic [POST_W:0] SUM_MIN = -(POST_W + 1)'(POST_MAX);
-
-  lane_vec_t active_lanes;
-
-  assign active_lanes = lane_mask(pass_z);
 
   // w0: q buffer read, one circulant a cycle from the layer's close
   logic [POS_W-1:0] remaining;
@@ -86,7 +80,6 @@ module kyl_soft_update
   logic [INDEX_W-1:0] w3_index;
   post_vec_t w3_post;
   lane_vec_t w3_message_negative;
-  lane_vec_t w3_read_negative;
   post_vec_t new_post;
   lane_vec_t message_negative;
 
@@ -125,17 +118,14 @@ module kyl_soft_update
       w3_index            <= w2_circ.index;
       w3_post             <= new_post;
       w3_message_negative <= message_negative;
-      w3_read_negative    <= w2_data.read_negative;
     end
   end
 
-  // w3: back to column order, sign changes, edge signs
+  // w3: back to column order, edge signs
   logic w4_valid;
-  logic w4_change;
   logic [COL_W-1:0] w4_column;
   post_vec_t w4_post;
   post_vec_t column_post;
-  lane_vec_t new_negative;
 
   kyl_soft_rotate #(
       .ELEM_W(POST_W),
@@ -147,23 +137,15 @@ module kyl_soft_update
       .data_out(column_post)
   );
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      new_negative[lane] = w3_post[lane][POST_W-1];
-    end
-  end
-
   assign sign_write       = w3_valid;
   assign sign_write_index = w3_index;
   assign sign_write_data  = w3_message_negative;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w4_valid  <= 1'b0;
-      w4_change <= 1'b0;
+      w4_valid <= 1'b0;
     end else begin
-      w4_valid  <= w3_valid;
-      w4_change <= w3_valid && (((new_negative ^ w3_read_negative) & active_lanes) != '0);
+      w4_valid <= w3_valid;
     end
   end
 
@@ -178,7 +160,6 @@ module kyl_soft_update
   assign post_write        = w4_valid;
   assign post_write_column = w4_column;
   assign post_write_data   = w4_post;
-  assign sign_change       = w4_change;
 
   assign busy              = (remaining != '0) || w1_valid || w2_valid || w3_valid || w4_valid;
 

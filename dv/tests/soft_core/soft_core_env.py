@@ -36,14 +36,16 @@ LOAD_FIELDS = [("job", 7), ("slot", 6), ("profile", 2), ("bank", 1), ("gen", 8),
 FILL_REQ_FIELDS = [("profile", 2), ("bank", 1), ("soft_list", 1), ("host", 1)]
 FILL_WORD_FIELDS = [("dest", 3), ("index", 10), ("last", 1), ("data", 72)]
 RESULT_FIELDS = [("job", 7), ("core", 3), ("success", 1), ("iterations", 5),
-                 ("syndrome_weight", 13)]
+                 ("syndrome_weight", 13), ("suspended", 32)]
+RETURN_FIELDS = [("job", 7), ("suspended", 32)]
 HDR_FIELDS = [("job", 7), ("core", 3), ("slot", 6), ("profile", 2), ("bank", 1), ("step", 5),
-              ("decoder", 2), ("iterations", 5), ("buf_addr", 64)]
+              ("decoder", 2), ("iterations", 5), ("suspended", 32), ("buf_addr", 64)]
+SUSPENDED_MAX = (1 << 32) - 1
 
 INPUTS = ["load_valid", "load_ctx", "load_column", "load_llr", "load_last", "load_desc",
           "cancel_valid", "cancel_ctx", "fill_req_ready", "fill_word_valid", "fill_word",
           "commit_valid", "commit_profile", "commit_bank", "switch_valid", "switch_ctx",
-          "yield_valid", "yield_ctx", "drain", "result_ready", "return_ready", "out_ready"]
+          "yield_valid", "yield_ctx", "result_ready", "return_ready", "out_ready"]
 OUTPUTS = ["load_ready", "fill_req_valid", "iteration_done", "result_valid", "return_valid",
            "out_valid"]
 
@@ -169,7 +171,6 @@ class SoftCoreBench:
         # control
         self.commit_queue = deque()
         self.pulses = deque()
-        self.drain = 0
 
         # monitors
         self.held = {}
@@ -180,6 +181,8 @@ class SoftCoreBench:
         self.iteration_pulses = []
         self.ctx_jobs = [None] * CONTEXTS
         self.pass_started = [None] * CONTEXTS
+        self.suspended = [0] * CONTEXTS
+        self.reported_suspended = []
         self.state_log = []
         self.watchers = []
         self.cancelled = {}
@@ -228,6 +231,7 @@ class SoftCoreBench:
         self.held = {}
         self.out_beats, self.out_hdr = [], None
         self.ctx_jobs = [None] * CONTEXTS
+        self.suspended = [0] * CONTEXTS
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         for _ in range(cycles):
@@ -325,12 +329,10 @@ class SoftCoreBench:
         return 2 * total + margin
 
     # control
-    def pulse(self, name, ctx):
-        """One-cycle pulse of switch, yield or cancel in the next cycle."""
-        self.pulses.append((name, ctx))
-
-    def set_drain(self, value):
-        self.drain = int(value)
+    def pulse(self, name, ctx, cycles=1):
+        """Pulse of switch, yield or cancel from the next cycle on, repeated over cycles."""
+        for _ in range(cycles):
+            self.pulses.append((name, ctx))
 
     # one loop for every driver and monitor
     async def run(self):
@@ -416,6 +418,7 @@ class SoftCoreBench:
         job = load["job"]
         if load["index"] == 0:
             self.ctx_jobs[load["ctx"]] = job
+            self.suspended[load["ctx"]] = 0
         load["index"] += 1
         self.load_beat = None
         if load["index"] == len(load["words"]):
@@ -490,7 +493,7 @@ class SoftCoreBench:
             dut.commit_profile.value = self.rng.getrandbits(2)
             dut.commit_bank.value = self.rng.getrandbits(1)
 
-    # switch, yield, cancel, drain
+    # switch, yield, cancel
     def drive_control(self):
         dut = self.dut
         names = {"switch": (dut.switch_valid, dut.switch_ctx),
@@ -507,7 +510,6 @@ class SoftCoreBench:
             else:
                 valid.value = 0
                 target.value = self.rng.getrandbits(1)
-        dut.drain.value = self.drain
         if "cancel" in fired:
             ctx = fired["cancel"]
             job = self.ctx_jobs[ctx]
@@ -559,6 +561,8 @@ class SoftCoreBench:
                 if (seen_job, seen_host) != (job.job, job.host):
                     self.error(f"context {ctx}: ctx_job {seen_job} ctx_host {seen_host}, expected "
                                f"{job.job} {job.host}")
+            if now == SUSPENDED:
+                self.suspended[ctx] = min(self.suspended[ctx] + 1, SUSPENDED_MAX)
             if now == FREE and before != FREE:
                 self.context_freed(ctx)
         running = [ctx for ctx, s in enumerate(states) if s == RUNNING]
@@ -627,9 +631,9 @@ class SoftCoreBench:
     def watch_return(self, ready):
         dut = self.dut
         valid = int(dut.return_valid.value)
-        job_id = int(dut.return_job.value) if valid else None
-        if self.handshake("return", valid, job_id, ready):
-            self.check_return(job_id)
+        word = int(dut.return_data.value) if valid else None
+        if self.handshake("return", valid, word, ready):
+            self.check_return(unpack(RETURN_FIELDS, word))
 
     def watch_output(self, ready):
         dut = self.dut
@@ -652,6 +656,14 @@ class SoftCoreBench:
             self.error(f"job {job.job}: {job.iterations_seen} iteration_done pulses, expected "
                        f"{count}")
 
+    def check_suspended(self, job, how, seen):
+        """Cycles in which the job's context was seen suspended since its load."""
+        want = self.suspended[job.ctx]
+        self.reported_suspended.append((job.job, how, seen))
+        if seen != want:
+            self.error(f"job {job.job}: {how} reports {seen} suspended cycles, the context was "
+                       f"suspended for {want}")
+
     def check_decode_allowed(self, job, how):
         if job.outcome not in ("decode", "either"):
             self.error(f"job {job.job}: {how}, expected {job.outcome}")
@@ -671,14 +683,16 @@ class SoftCoreBench:
             self.error(f"job {job.job}: result (core, success, iterations, weight) {seen}, "
                        f"expected {want}")
         self.check_iterations(job, job.budget)
+        self.check_suspended(job, "result", result["suspended"])
         self.finish(job, "result")
 
-    def check_return(self, job_id):
-        job = self.job_in_flight(job_id, "return")
+    def check_return(self, data):
+        job = self.job_in_flight(data["job"], "return")
         if job is None:
             return
         if job.outcome not in ("return", "either"):
             self.error(f"job {job.job} handed back, expected {job.outcome}")
+        self.check_suspended(job, "return", data["suspended"])
         self.finish(job, "return")
 
     def take_beat(self, data, last, hdr_word):
@@ -712,6 +726,7 @@ class SoftCoreBench:
         for name, value in want_hdr.items():
             if hdr[name] != value:
                 self.error(f"job {job.job}: out_hdr.{name} {hdr[name]}, expected {value}")
+        self.check_suspended(job, "out_hdr", hdr["suspended"])
         if len(words) != profile.beats:
             self.error(f"job {job.job}: {len(words)} output words, expected {profile.beats}")
         want = bits_to_words(expected.x, profile.beats)

@@ -123,7 +123,7 @@ def single_layer_profile(rng, z, extra=None, shared=None, max_n=6000):
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
 async def test_error_free_every_z(dut):
-    """Error-free codewords of every Z stop after one clean iteration, on both contexts."""
+    """Error-free codewords of every Z are confirmed in the first iteration, on both contexts."""
     bench = await bench_for(dut, "error_free")
     placed = []
     for index, name in enumerate(SHIPPED):
@@ -329,8 +329,8 @@ async def test_count_pass_success(dut):
                                 magnitude=bench.rng.randint(2, 8))
             trace = []
             full = soft.decode_fixed(profile, llr, 30, trace=trace)
-            # the budget ends at the first iteration after which H x = 0 but signs still moved
-            zero = [t for t, (clean, weight) in enumerate(trace) if weight == 0 and not clean]
+            # the budget ends at the first iteration after which H x = 0
+            zero = [t for t, (_, weight) in enumerate(trace) if weight == 0]
             if not zero or not full.success:
                 continue
             budget = zero[0] + 1
@@ -342,52 +342,70 @@ async def test_count_pass_success(dut):
             found += 1
             if found == 2:
                 break
-    assert placed, "no stimulus ends its budget with H x = 0 and an unclean iteration"
+    assert placed, "no stimulus ends its budget with H x = 0"
     dut._log.info(f"count pass successes at budgets {[j.budget for j, _ in placed]}")
     await run_jobs(bench, placed)
     bench.report()
 
 
+def kept_word_cases(bench, profile, count, sigma, scale, tries):
+    """Words whose decisions reach H x = 0 at an iteration end and change in the next iteration,
+    so only the kept word is a codeword; those that lose the zero syndrome come first."""
+    lost = []
+    moved = []
+    for _ in range(tries):
+        x = codeword(bench, profile)
+        llr = gaussian_llr(bench, x, sigma, scale)
+        trace = []
+        result = soft.decode_fixed(profile, llr, 30, trace=trace)
+        zero = [t for t, (_, weight) in enumerate(trace) if weight == 0]
+        if not result.success or result.count_pass or not zero:
+            continue
+        if result.iterations != zero[0] + 2:
+            raise AssertionError(f"model stopped at {result.iterations}, H x = 0 after "
+                                 f"{zero[0] + 1}")
+        if trace[zero[0] + 1][1] > 0:
+            lost.append((x, llr))
+        elif not trace[zero[0] + 1][0]:
+            moved.append((x, llr))
+        if len(lost) >= count:
+            break
+    return (lost + moved)[:count], len(lost)
+
+
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
-async def test_clean_iteration_stop(dut):
-    """The decode stops after the first clean iteration, not at the first zero syndrome."""
-    bench = await bench_for(dut, "clean_stop")
-    names = ["heavy", "z64", "z128"]
+async def test_kept_word_stop(dut):
+    """The decode ends one iteration after its decisions first reach H x = 0 and delivers those
+    decisions, also when that iteration turns signs or loses the zero syndrome."""
+    bench = await bench_for(dut, "kept_word_stop")
+    names = ["heavy", "z64", "z128", "production"]
     for index, name in enumerate(names):
         bench.write_bank(index, 1, load_profile(name), gen=40 + index)
     placed = []
-    for index in range(3):
+    lost_total = 0
+    for index, name in enumerate(names):
         profile = bench.banks[(index, 1)][0]
-        found = 0
-        for _ in range(300):
-            x = codeword(bench, profile)
-            llr = one_sense_llr(bench, profile, x, bench.rng.choice([5e-3, 1e-2, 2e-2]),
-                                magnitude=bench.rng.randint(2, 8))
-            trace = []
-            result = soft.decode_fixed(profile, llr, 30, trace=trace)
-            zero = [t for t, (clean, weight) in enumerate(trace) if weight == 0]
-            if not result.success or result.count_pass or not zero:
-                continue
-            if zero[0] + 1 == result.iterations:
-                continue
+        ebn0 = 4.4 if name != "heavy" else 5.0
+        sigma = (2 * profile.kb / profile.nb * 10 ** (ebn0 / 10)) ** -0.5
+        cases, lost = kept_word_cases(bench, profile, 2, sigma, 3.0, 150 if name == "heavy" else 40)
+        lost_total += lost
+        for x, llr in cases:
             job = bench.make_job(len(placed), index, 1, llr, 30, host=bench.rng.getrandbits(1),
                                  codeword=x)
-            dut._log.info(f"job {job.job}: H x = 0 after iteration {zero[0] + 1}, first clean "
-                          f"iteration {result.iterations}")
             placed.append((job, len(placed) & 1))
-            found += 1
-            if found == 2:
-                break
-    assert placed, "no stimulus reaches H x = 0 before its first clean iteration"
+        dut._log.info(f"{name}: {len(cases)} words, {lost} of them lose H x = 0 in the "
+                      f"confirming iteration")
+    assert placed, "no word changes its decisions after reaching H x = 0"
+    assert lost_total, "no word loses H x = 0 in the iteration after reaching it"
     await run_jobs(bench, placed)
     bench.report()
 
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
-async def test_converged_clean_iteration(dut):
-    """High-SNR words that reach H x = 0 with saturated posteriors run their clean iteration and
-    succeed, where messages up to 62 would collapse them."""
-    bench = await bench_for(dut, "converged_clean")
+async def test_converged_saturated(dut):
+    """High-SNR words that reach H x = 0 with saturated posteriors are delivered, where messages
+    up to 62 would collapse them."""
+    bench = await bench_for(dut, "converged_saturated")
     names = ["z64", "heavy", "production"]
     for index, name in enumerate(names):
         bench.write_bank(index, 0, load_profile(name), gen=50 + index)
@@ -401,17 +419,13 @@ async def test_converged_clean_iteration(dut):
         for _ in range(120):
             x = codeword(bench, profile)
             llr = gaussian_llr(bench, x, sigma)
-            trace = []
-            result = soft.decode_fixed(profile, llr, 30, trace=trace)
-            zero = [t for t, (_, weight) in enumerate(trace) if weight == 0]
+            result = soft.decode_fixed(profile, llr, 30)
             if not result.success or result.count_pass or (result.x != x).any():
-                continue
-            if not zero or zero[0] + 1 == result.iterations:
                 continue
             if (np.abs(result.posteriors) == soft.POST_MAX).mean() < 0.5:
                 continue
             old = soft.decode_fixed(profile, llr, 30, message_cap=63)
-            if old.success and (old.x == x).all():
+            if old.success and (old.x == x).all() and old.iterations == result.iterations:
                 spare.append((x, llr))
                 continue
             chosen.append((x, llr))
@@ -422,17 +436,18 @@ async def test_converged_clean_iteration(dut):
             job = bench.make_job(len(placed), index, 0, llr, 30, host=bench.rng.getrandbits(1),
                                  codeword=x)
             placed.append((job, len(placed) & 1))
-        dut._log.info(f"{profile.name}: {len(chosen)} of 2 words collapse with messages up to 62, "
-                      f"iterations {[j.expected.iterations for j, _ in placed[-2:]]}")
-    assert telling, "no word found that messages up to 62 would collapse"
+        dut._log.info(f"{profile.name}: {len(chosen)} of 2 words decode otherwise with messages "
+                      f"up to 62, iterations {[j.expected.iterations for j, _ in placed[-2:]]}")
+    assert telling, "no word found that messages up to 62 would decode otherwise"
     await run_jobs(bench, placed)
     bench.report()
 
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
-async def test_yield_meets_clean_iteration(dut):
-    """A yield waiting at the end of a clean iteration is dropped and the decode succeeds."""
-    bench = await bench_for(dut, "yield_clean", out_ready_rate=1.0, return_ready_rate=1.0)
+async def test_yield_meets_kept_word(dut):
+    """A yield waiting at the end of the iteration that confirms the kept word is dropped and the
+    decode succeeds."""
+    bench = await bench_for(dut, "yield_kept", out_ready_rate=1.0, return_ready_rate=1.0)
     profile = load_profile("heavy")
     bench.write_bank(0, 0, profile, gen=21)
     for case in range(3):
@@ -444,7 +459,7 @@ async def test_yield_meets_clean_iteration(dut):
         bench.pulse("yield", case & 1)
         await bench.wait_job(job, 3 * iteration_estimate(profile) + 500)
         if job.finished_how != "output":
-            bench.error(f"job {job.job}: yield in its clean iteration ended it by "
+            bench.error(f"job {job.job}: yield in its confirming iteration ended it by "
                         f"{job.finished_how}, expected its output")
 
         # the dropped yield must not reach the next job of that context
@@ -818,45 +833,172 @@ async def test_cancel(dut):
 
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
-async def test_drain(dut):
-    """Drain refuses new loads only: a running host job ends and a yielded one comes back."""
-    bench = await bench_for(dut, "drain")
+async def test_loads_open_after_yield(dut):
+    """With no drain input, a load opens into every free context: a yielded background job comes
+    back and the context loads a host job at once, while the other context keeps running."""
+    bench = await bench_for(dut, "loads_after_yield")
     profile = load_profile("heavy")
     bench.write_bank(2, 1, profile, gen=8)
     background = long_job(bench, 1, 2, 1, host=0, at_least=10, rber=4e-2)
+    runner = long_job(bench, 2, 2, 1, host=1, at_least=6, rber=4e-2)
     await start_background(bench, background, 0, 1)
-    bench.set_drain(1)
-    x = codeword(bench, profile)
-    refused = bench.make_job(2, 2, 1, one_sense_llr(bench, profile, x, 2e-3), 10, host=1,
-                             codeword=x)
-    bench.submit(refused, 1)
-
-    def no_load_under_drain():
-        if bench.drain and bench.load is not None and bench.load["index"] > 0 and \
-                bench.load["job"] is refused:
-            bench.error("a load opened while drain was high")
-            bench.watchers.remove(no_load_under_drain)
-    bench.watchers.append(no_load_under_drain)
+    bench.submit(runner, 1)
     background.outcome = "return"
     bench.pulse("yield", 0)
     await bench.wait_job(background, 3 * iteration_estimate(profile) + 500)
-    await bench.cycles(200)
-    if refused.load_started_at is None or bench.states[1] != FREE:
-        bench.error(f"context 1 {bench.state_text(bench.states)} under drain")
-    bench.set_drain(0)
-    await bench.wait_job(refused, bench.budget_cycles([refused]))
-    if no_load_under_drain in bench.watchers:
-        bench.watchers.remove(no_load_under_drain)
-
-    # drain raised during a load: the load completes and the host job runs to its end
     x = codeword(bench, profile)
-    host = bench.make_job(3, 2, 1, one_sense_llr(bench, profile, x, 5e-3), 30, host=1,
+    host = bench.make_job(3, 2, 1, one_sense_llr(bench, profile, x, 2e-3), 10, host=1,
                           codeword=x)
     bench.submit(host, 0)
-    await bench.wait_until(lambda: bench.loading(0), 500, "host load start")
-    bench.set_drain(1)
-    await bench.wait_job(host, bench.budget_cycles([host]))
-    bench.set_drain(0)
+    await bench.wait_until(lambda: host.loaded_at is not None, 4 * profile.nb + 200,
+                           "load into the freed context")
+
+    # the returned job loads again and decodes from its channel LLRs
+    background.outcome = "decode"
+    bench.submit(background, 0)
+    await bench.wait_all(bench.budget_cycles([background, runner, host]))
+    await bench.settle()
+    bench.report()
+
+
+def suspended_job(bench, job_id, prof_index, bank, fail):
+    return long_job(bench, job_id, prof_index, bank, host=0, at_least=6, rber=4e-2, fail=fail)
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_suspended_counts(dut):
+    """Results, returns and outputs carry the cycles their context spent suspended since its
+    load, over one or more suspensions, and zero for a job never suspended."""
+    bench = await bench_for(dut, "suspended_counts")
+    profile = load_profile("heavy")
+    small = load_profile("z64")
+    bench.write_bank(0, 0, profile, gen=1)
+    bench.write_bank(1, 0, small, gen=2)
+    for case, ending in enumerate(["output", "result", "return", "output"]):
+        background = suspended_job(bench, 10 + case, 0, 0, fail=(ending == "result"))
+        ctx = case & 1
+        await start_background(bench, background, ctx, 1)
+        hosts = []
+        for turn in range(1 + (case == 3)):
+            x = codeword(bench, small)
+            host = bench.make_job(20 + 2 * case + turn, 1, 0,
+                                  one_sense_llr(bench, small, x, bench.rng.choice([0.0, 4e-3])),
+                                  30, host=1, codeword=x)
+            hosts.append(host)
+            bench.submit(host, 1 - ctx)
+            await switch_to(bench, 1 - ctx)
+            await bench.wait_until(lambda: bench.states[ctx] == SUSPENDED or
+                                   background.done.is_set(), 4 * iteration_estimate(profile),
+                                   "background suspended")
+            if ending == "return" and not background.done.is_set():
+                await bench.cycles(bench.rng.randint(1, 50))
+                background.outcome = "return"
+                bench.pulse("yield", ctx)
+            await bench.wait_job(host, bench.budget_cycles([host]) + 2 * ITERATION_LIMIT)
+        await bench.wait_all(bench.budget_cycles([background]))
+        reported = {job: (how, seen) for job, how, seen in bench.reported_suspended}
+        dut._log.info(f"case {case}: background ended by {background.finished_how}, suspended "
+                      f"{reported.get(background.job)}; hosts "
+                      f"{[reported.get(h.job) for h in hosts]}")
+        if background.finished_how != ending and background.expected.iterations > 2:
+            bench.error(f"case {case}: background ended by {background.finished_how}, expected "
+                        f"{ending}")
+        if reported.get(background.job, (None, 0))[1] == 0 and \
+                background.finished_how in ("output", "result", "return"):
+            bench.error(f"case {case}: background reported no suspended cycle")
+        for host in hosts:
+            if reported.get(host.job, (None, 0))[1] != 0:
+                bench.error(f"host job {host.job} reported suspended cycles")
+    await bench.settle()
+    bench.report()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_yield_and_switch_one_point(dut):
+    """A yield of the running background context and a switch to the host context meet at one
+    preemption point: the background job is handed back and the host context runs, or the core
+    waits for the host load."""
+    bench = await bench_for(dut, "yield_switch", return_ready_rate=1.0, out_ready_rate=1.0)
+    profile = load_profile("z64")
+    bench.write_bank(0, 0, profile, gen=3)
+    for case in range(4):
+        ctx = case & 1
+        waits = case >= 2
+        background = long_job(bench, 10 + case, 0, 0, host=0, at_least=8)
+        background.outcome = "return"
+        await start_background(bench, background, ctx, 2)
+        x = codeword(bench, profile)
+        host = bench.make_job(20 + case, 0, 0, one_sense_llr(bench, profile, x, 3e-3), 30,
+                              host=1, codeword=x)
+        seen_before = background.iterations_seen
+        bench.submit(host, 1 - ctx)
+        if waits:
+            await bench.wait_until(lambda: bench.loading(1 - ctx), 500, "host load start")
+        else:
+            await bench.wait_until(lambda: host.loaded_at is not None, 4 * profile.nb + 500,
+                                   "host load")
+        bench.pulse("yield", ctx)
+        bench.pulse("switch", 1 - ctx)
+        await bench.wait_job(background, 2 * iteration_estimate(profile) + 500)
+        if background.iterations_seen != seen_before + 1:
+            bench.error(f"case {case}: background handed back after "
+                        f"{background.iterations_seen - seen_before} more iterations, expected 1")
+        await bench.wait_until(lambda: host.started_at is not None,
+                               4 * profile.nb + 2 * ITERATION_LIMIT, "host start")
+        if waits and host.loaded_at is not None and host.started_at < host.loaded_at:
+            bench.error(f"case {case}: host started before its load ended")
+        if not waits and host.started_at - background.finished_at > ITERATION_LIMIT:
+            bench.error(f"case {case}: host started {host.started_at - background.finished_at} "
+                        f"cycles after the background job was handed back")
+        await bench.wait_job(host, bench.budget_cycles([host]))
+    await bench.settle()
+    bench.report()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_repeated_requests(dut):
+    """Yields and switches held for many cycles act once: a yield held through the pass, the
+    hand-back and the free context that follows returns one job only, and a held switch to a
+    running context is harmless."""
+    bench = await bench_for(dut, "repeated_requests", return_ready_rate=0.3)
+    profile = load_profile("z64")
+    bench.write_bank(0, 1, profile, gen=4)
+    for case in range(3):
+        ctx = case & 1
+        job = long_job(bench, 10 + case, 0, 1, host=0, at_least=6)
+        job.outcome = "return"
+        other = long_job(bench, 20 + case, 0, 1, host=1, at_least=3)
+        await start_background(bench, job, ctx, 1)
+        bench.submit(other, 1 - ctx)
+
+        # held from the middle of a pass until well after the context is free
+        bench.pulse("yield", ctx, cycles=2 * iteration_estimate(profile))
+        await bench.wait_job(job, 2 * iteration_estimate(profile) + 500)
+        await bench.wait_until(lambda: not bench.pulses, 3 * iteration_estimate(profile),
+                               "end of the held yield")
+        if bench.states[ctx] != FREE:
+            bench.error(f"case {case}: context {ctx} {bench.state_text(bench.states)} after "
+                        f"its held yield")
+
+        # the next job of that context is untouched
+        follower = long_job(bench, 30 + case, 0, 1, host=case & 1, at_least=3)
+        bench.submit(follower, ctx)
+        await bench.wait_all(bench.budget_cycles([follower, other]))
+
+    # a switch held on the running context and on the one beside it
+    first = long_job(bench, 40, 0, 1, host=0, at_least=6)
+    second = long_job(bench, 41, 0, 1, host=1, at_least=3)
+    bench.submit(first, 0)
+    await bench.wait_until(lambda: first.started_at is not None, 4 * profile.nb + 2000,
+                           "first start")
+    bench.pulse("switch", 0, cycles=3 * iteration_estimate(profile))
+    bench.submit(second, 1)
+    await bench.wait_until(lambda: second.loaded_at is not None, 4 * profile.nb + 2000,
+                           "second load")
+    bench.pulses.clear()
+    bench.pulse("switch", 1, cycles=iteration_estimate(profile) * 2)
+    await bench.wait_all(bench.budget_cycles([first, second]))
+    bench.pulses.clear()
     await bench.settle()
     bench.report()
 
