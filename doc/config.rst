@@ -248,25 +248,50 @@ Core drains
 -----------
 
 ``core_enabled`` to the scheduler is ``CORE_ENABLE`` itself, so elections for a core stop in the
-first cycle in which its bit reads as zero. A hard core has finished its work in a cycle in which
-all of these hold:
+first cycle in which its bit reads as zero. The configuration manager judges every core, hard or
+soft, by the same three inputs. A core has finished its work in a cycle in which all of these hold:
 
-* the core reports ``idle``;
-* the scheduler has no dispatch pending to it (``dispatch_pending``), from the edge after a dispatch
-  to the load start;
-* the hard loader holds no launch for it (``load_pending``), from the acceptance of the launch to
-  the last beat taken by the core.
+.. list-table::
+   :header-rows: 1
 
-The core must hold ``idle`` low from the edge after the first beat of a load until the decode and
-any output of it are done, so that the three inputs leave no gap. The scheduler must not dispatch
-to a core in a cycle in which its ``core_enabled`` bit is low.
+   * - Input
+     - Hard core (0 to 5)
+     - Soft core (6 and 7)
+   * - ``core_idle``
+     - the core's ``idle``: both codeword buffers empty
+     - the core's ``idle``: both contexts free
+   * - ``dispatch_pending`` low
+     - no dispatch from the scheduler waits for its load start
+     - no dispatch from the scheduler waits to be taken by the LLR generator
+   * - ``load_pending`` low
+     - the hard loader holds no launch for the core, from the acceptance of the launch to the last
+       beat taken by the core
+     - the generator's ``pending`` is low for both contexts of the core
+
+Each source must raise its signal no later than the edge at which the previous one drops, so that
+the three inputs leave no gap. A hard core holds ``idle`` low from the edge after the first beat of
+a load until the decode and any output of it are done. A soft core holds ``idle`` low from the edge
+after the first beat of a load into a context until that context is free again, which includes the
+output of a successful decode and the hand-back of a yielded job. The scheduler keeps
+``dispatch_pending`` of a soft core high from the edge after the dispatch until the edge after the
+generator has taken the launch, and never dispatches to a core in a cycle in which its
+``core_enabled`` bit is low.
 
 In every cycle in which a core's enable bit is low and the core is online, the configuration
 manager either takes it offline, when the core has finished, or marks it draining. Going offline
 clears the online and draining bits of ``CORE_STATUS`` and pulses ``drain_done`` at the same edge.
 A core whose bit is set again is online from the next cycle, its draining bit clears and no
-``drain_done`` is made. The soft cores (bits 7 and 6) hold no work yet and go offline at the edge
-after their bit clears.
+``drain_done`` is made. Which contexts of a draining soft core finish and which are handed back is
+decided by the scheduler, as the soft-pool document describes under Drains. The configuration
+manager only waits for the core to be empty.
+
+Until the soft pool is joined in ``kyl_top``, the soft cores' inputs are tied to idle with nothing
+pending, so a soft core goes offline at the edge after its bit clears.
+
+Jobs hold their bank references from admission to completion, whatever core decodes them, so the
+reference counts need nothing for the soft pool. The commit broadcast (``commit_valid``) reaches
+every core, soft cores included. It is made only for a bank that was rewritten, and such a bank had
+no reference when it was written, so no resident soft context can be using it.
 
 Fill bus
 --------

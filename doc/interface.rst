@@ -513,7 +513,8 @@ above 64, because a background soft attempt must be able to hold three slots. Ra
 the named field bits only; other bits of the write are ignored. ``RING_BASE_LO``,
 ``RING_BASE_HI`` and ``RING_SIZE`` refuse writes while ``CTRL.RING_EN`` is set, and ``RING_SIZE``
 refuses a value that is not a power of two from 2 to 65,536. ``ABORT`` refuses an id that is not
-live. ``CORE_ENABLE`` refuses a write that would leave no hard core enabled.
+live. ``CORE_ENABLE`` refuses a write that would leave no hard core enabled. A write that clears
+both soft-core bits is taken.
 
 ``IRQ_STATUS.CPL`` is set when the completions entered since it was last cleared reach
 ``IRQ_COAL_COUNT``, or when ``IRQ_COAL_TIMER`` is nonzero and that many cycles have passed since
@@ -589,9 +590,17 @@ Cores and drains
 ----------------
 
 Clearing a bit of ``CORE_ENABLE`` drains that core: it takes part in no further election, finishes
-the work it holds, then goes offline, clears its ``CORE_STATUS`` draining bit and sets
+the work it must keep, then goes offline, clears its ``CORE_STATUS`` draining bit and sets
 ``IRQ_STATUS.DRAIN``. Setting the bit again puts the core back online at once, also while it
-drains. A hard core finishes both of its buffers, including a load in progress.
+drains. ``CORE_STATUS`` shows both bits for all eight cores, and a core is never draining while
+offline. A hard core finishes both of its buffers, including a load in progress. A soft core
+finishes its host contexts and hands its background jobs back to the job table, which restarts them
+on an enabled soft core (see the soft-pool document, Drains).
+
+Both soft cores may be drained and left offline together. Soft work then waits in the job table,
+host work included, until a soft core is enabled again, so firmware must not leave the soft pool
+offline while it relies on the start bound of escalated host jobs. At least one hard core must stay
+enabled, because every job starts with a hard decode.
 
 Abort
 -----

@@ -56,9 +56,9 @@ module kyl_cfg_mgr
     // core drains
     input  logic [NUM_CORES-1:0] core_enable,
     output logic [NUM_CORES-1:0] core_enabled,
-    input  logic [ NUM_HARD-1:0] hard_idle,
-    input  logic [ NUM_HARD-1:0] dispatch_pending,
-    input  logic [ NUM_HARD-1:0] load_pending,
+    input  logic [NUM_CORES-1:0] core_idle,
+    input  logic [NUM_CORES-1:0] dispatch_pending,
+    input  logic [NUM_CORES-1:0] load_pending,
     output logic [NUM_CORES-1:0] core_online,
     output logic [NUM_CORES-1:0] core_draining,
     output logic [NUM_CORES-1:0] drain_done
@@ -361,15 +361,8 @@ module kyl_cfg_mgr
   assign credit_window = window_bank[cur_bank[TABLE_SCHED]];
   assign class_mask    = mask_bank[cur_bank[TABLE_SCHED]];
 
-  // drains: a hard core is done when idle with nothing dispatched or loading towards it
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_drain
-    if (c < NUM_HARD) begin : g_hard
-      assign drain_ready[c] = hard_idle[c] && !dispatch_pending[c] && !load_pending[c];
-    end else begin : g_soft
-      // soft cores have no hardware yet and hold no work
-      assign drain_ready[c] = 1'b1;
-    end
-  end
+  // a draining core is done when idle with nothing dispatched or loading towards it
+  assign drain_ready = core_idle & ~dispatch_pending & ~load_pending;
 
   assign core_enabled = core_enable;
 
@@ -460,10 +453,18 @@ module kyl_cfg_mgr
   else $error("kyl_cfg_mgr: enabled core not brought online");
   assert property (@(posedge clk) disable iff (!rst_n) (drain_done & core_online) == '0)
   else $error("kyl_cfg_mgr: drain done while the core is online");
+  assert property (@(posedge clk) disable iff (!rst_n) (drain_done & ~$past(core_online)) == '0)
+  else $error("kyl_cfg_mgr: drain done for a core that was already offline");
+  assert property (@(posedge clk) disable iff (!rst_n) (drain_done & ~$past(drain_ready)) == '0)
+  else $error("kyl_cfg_mgr: core taken offline while it still held work");
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {tbl_req_valid, commit_req_valid, ref_inc_valid, ref_dec_valid, core_enable}
   ))
   else $error("kyl_cfg_mgr: unknown control input");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {core_idle, dispatch_pending, load_pending}
+  ))
+  else $error("kyl_cfg_mgr: unknown drain input");
 `endif
 
 endmodule

@@ -329,9 +329,10 @@ module kyl_top
       .class_mask        (class_mask),
       .core_enable       (core_enable),
       .core_enabled      (core_enabled),
-      .hard_idle         (hard_idle),
-      .dispatch_pending  (dispatch_pending),
-      .load_pending      (load_pending),
+      // soft cores read as idle with nothing pending until the soft pool is joined
+      .core_idle         ({{NUM_SOFT{1'b1}}, hard_idle}),
+      .dispatch_pending  ({{NUM_SOFT{1'b0}}, dispatch_pending}),
+      .load_pending      ({{NUM_SOFT{1'b0}}, load_pending}),
       .core_online       (core_online),
       .core_draining     (core_draining),
       .drain_done        (drain_done)
