@@ -1,3 +1,4 @@
+rtl/kyl_ram_pkg.sv
 rtl/kyl_fifo.sv
 rtl/kyl_skid.sv
 rtl/kyl_rr_arb.sv

@@ -1,4 +1,6 @@
-module kyl_ram_1p #(
+module kyl_ram_1p
+  import kyl_ram_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 2,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -13,9 +15,7 @@ module kyl_ram_1p #(
 );
 
   localparam int unsigned BITS = WIDTH * DEPTH;
-  localparam int unsigned FLOP_LIMIT = 4096;
-  localparam int unsigned MAX_TILES = 256;
-  localparam int unsigned NUM_MACROS = 15;
+  localparam ram_kind_e KIND = RAM_ONE_PORT;
 
   // simulation keeps the plain array unless the tiling itself is under test
 `ifdef SYNTHESIS
@@ -25,91 +25,7 @@ module kyl_ram_1p #(
 `else
   localparam bit MACROS_ON = 1'b0;
 `endif
-  localparam bit TILED = MACROS_ON && (BITS > FLOP_LIMIT);
-
-  // platform one-port macros: width, depth and footprint with the
-  // 2 um placement halo, in 0.001 um2
-  function automatic int unsigned macro_width(int unsigned index);
-    case (index)
-      0: return 256;
-      1: return 256;
-      2: return 39;
-      3: return 32;
-      4: return 34;
-      5: return 64;
-      6: return 21;
-      7: return 25;
-      8: return 28;
-      9: return 128;
-      10: return 64;
-      11: return 46;
-      12: return 8;
-      13: return 20;
-      default: return 22;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_depth(int unsigned index);
-    case (index)
-      0: return 256;
-      1: return 64;
-      2: return 2048;
-      3: return 256;
-      4: return 256;
-      5: return 128;
-      6: return 64;
-      7: return 64;
-      8: return 64;
-      9: return 256;
-      10: return 256;
-      11: return 32;
-      12: return 512;
-      13: return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic longint unsigned macro_area(int unsigned index);
-    case (index)
-      0: return 3278000;  // fakeram7_256x256
-      1: return 1892300;  // fakeram7_64x256
-      2: return 4150698;  // fakeram7_2048x39
-      3: return 568560;  // fakeram7_256x32
-      4: return 594780;  // fakeram7_256x34
-      5: return 530432;  // fakeram7_128x64
-      6: return 144552;  // fakeram7_64x21
-      7: return 171100;  // fakeram7_64x25
-      8: return 186300;  // fakeram7_64x28
-      9: return 1823360;  // fakeram_256x128
-      10: return 953120;  // fakeram_256x64
-      11: return 153216;  // fakeram_32x46
-      12: return 376280;  // fakeram_512x8
-      13: return 141664;  // fakeram_64x20
-      default: return 150328;  // fakeram_64x22
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_count(int unsigned index);
-    return ((WIDTH + macro_width(index) - 1) / macro_width(index)) *
-        ((DEPTH + macro_depth(index) - 1) / macro_depth(index));
-  endfunction
-
-  // least total macro area, the first listed on a tie
-  function automatic int unsigned best_macro();
-    longint unsigned best_area;
-    longint unsigned area;
-    int unsigned best;
-    best      = 0;
-    best_area = longint'(tile_count(0)) * macro_area(0);
-    for (int unsigned index = 1; index < NUM_MACROS; index++) begin
-      area = longint'(tile_count(index)) * macro_area(index);
-      if (area < best_area) begin
-        best      = index;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
+  localparam bit TILED = MACROS_ON && (BITS > RAM_FLOP_LIMIT);
 
   if (WIDTH < 1 || DEPTH < 2) begin : g_bad_size
     $error("kyl_ram_1p: WIDTH must be at least 1 and DEPTH at least 2");
@@ -128,9 +44,9 @@ module kyl_ram_1p #(
       end
     end
   end else begin : g_macros
-    localparam int unsigned MACRO = best_macro();
-    localparam int unsigned TILE_W = macro_width(MACRO);
-    localparam int unsigned TILE_D = macro_depth(MACRO);
+    localparam int unsigned MACRO = best_macro(KIND, WIDTH, DEPTH);
+    localparam int unsigned TILE_W = macro_width(KIND, MACRO);
+    localparam int unsigned TILE_D = macro_depth(KIND, MACRO);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_D);
     localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
     localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
@@ -138,13 +54,13 @@ module kyl_ram_1p #(
     localparam int unsigned FULL_W = TILE_ADDR_W + ROW_W;
     localparam int unsigned WIDE_W = COLS * TILE_W;
 
-    if (ROWS * COLS > MAX_TILES) begin : g_too_many
+    if (ROWS * COLS > RAM_MAX_TILES) begin : g_too_many
       $error(
           "kyl_ram_1p: %0d x %0d needs %0d macros, above the limit of %0d",
           WIDTH,
           DEPTH,
           ROWS * COLS,
-          MAX_TILES
+          RAM_MAX_TILES
       );
     end
 

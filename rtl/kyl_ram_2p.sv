@@ -1,4 +1,6 @@
-module kyl_ram_2p #(
+module kyl_ram_2p
+  import kyl_ram_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 2,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -14,9 +16,7 @@ module kyl_ram_2p #(
 );
 
   localparam int unsigned BITS = WIDTH * DEPTH;
-  localparam int unsigned FLOP_LIMIT = 4096;
-  localparam int unsigned MAX_TILES = 256;
-  localparam int unsigned NUM_MACROS = 3;
+  localparam ram_kind_e KIND = RAM_TWO_PORT;
 
   // simulation keeps the plain array unless the tiling itself is under test
 `ifdef SYNTHESIS
@@ -26,55 +26,7 @@ module kyl_ram_2p #(
 `else
   localparam bit MACROS_ON = 1'b0;
 `endif
-  localparam bit TILED = MACROS_ON && (BITS > FLOP_LIMIT);
-
-  // platform register files: width, depth and footprint with the
-  // 2 um placement halo, in 0.001 um2
-  function automatic int unsigned macro_width(int unsigned index);
-    case (index)
-      0: return 64;
-      1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_depth(int unsigned index);
-    case (index)
-      0: return 128;
-      1: return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic longint unsigned macro_area(int unsigned index);
-    case (index)
-      0: return 464736;  // fakeregfile_128x64
-      1: return 395520;  // fakeregfile_64x64
-      default: return 209664;  // fakeregfile_32x46
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_count(int unsigned index);
-    return ((WIDTH + macro_width(index) - 1) / macro_width(index)) *
-        ((DEPTH + macro_depth(index) - 1) / macro_depth(index));
-  endfunction
-
-  // least total macro area, the first listed on a tie
-  function automatic int unsigned best_macro();
-    longint unsigned best_area;
-    longint unsigned area;
-    int unsigned best;
-    best      = 0;
-    best_area = longint'(tile_count(0)) * macro_area(0);
-    for (int unsigned index = 1; index < NUM_MACROS; index++) begin
-      area = longint'(tile_count(index)) * macro_area(index);
-      if (area < best_area) begin
-        best      = index;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
+  localparam bit TILED = MACROS_ON && (BITS > RAM_FLOP_LIMIT);
 
   if (WIDTH < 1 || DEPTH < 2) begin : g_bad_size
     $error("kyl_ram_2p: WIDTH must be at least 1 and DEPTH at least 2");
@@ -95,9 +47,9 @@ module kyl_ram_2p #(
       end
     end
   end else begin : g_macros
-    localparam int unsigned MACRO = best_macro();
-    localparam int unsigned TILE_W = macro_width(MACRO);
-    localparam int unsigned TILE_D = macro_depth(MACRO);
+    localparam int unsigned MACRO = best_macro(KIND, WIDTH, DEPTH);
+    localparam int unsigned TILE_W = macro_width(KIND, MACRO);
+    localparam int unsigned TILE_D = macro_depth(KIND, MACRO);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_D);
     localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
     localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
@@ -105,13 +57,13 @@ module kyl_ram_2p #(
     localparam int unsigned FULL_W = TILE_ADDR_W + ROW_W;
     localparam int unsigned WIDE_W = COLS * TILE_W;
 
-    if (ROWS * COLS > MAX_TILES) begin : g_too_many
+    if (ROWS * COLS > RAM_MAX_TILES) begin : g_too_many
       $error(
           "kyl_ram_2p: %0d x %0d needs %0d macros, above the limit of %0d",
           WIDTH,
           DEPTH,
           ROWS * COLS,
-          MAX_TILES
+          RAM_MAX_TILES
       );
     end
 

@@ -2,6 +2,7 @@ rtl/kyl_pkg.sv
 rtl/kyl_hard_pkg.sv
 rtl/kyl_job_pkg.sv
 rtl/kyl_crc32_table.sv
+rtl/kyl_ram_pkg.sv
 rtl/kyl_fifo.sv
 rtl/kyl_skid.sv
 rtl/kyl_rr_arb.sv

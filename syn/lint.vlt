@@ -8,3 +8,7 @@ lint_off -rule UNUSEDPARAM -file "*kyl_pkg.sv"
 
 // each macro family keeps its models together in one file
 lint_off -rule DECLFILENAME -file "*dv/macros/*"
+
+// the cells are linted one at a time from one file list, and the skid and the arbiter use no RAM
+// constant
+lint_off -rule UNUSEDPARAM -file "*kyl_ram_pkg.sv"
