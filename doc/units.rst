@@ -50,6 +50,14 @@ Common cells
        ``read_data``; read data one cycle after the read; a read of the address written in the
        same cycle returns the old data
 
+A FIFO whose ``DEPTH`` times the width of ``T`` passes 4,096 bits keeps its entries in a
+``kyl_ram_2p`` of ``DEPTH`` words and passes them through a two-entry output queue of flops, whose
+head drives ``pop_data``. A read is issued only when the queue has room for the word, counting the
+word still in flight and a pop in the same cycle. Its ports and timing are those of the flop form:
+``push_ready`` is low only when ``level`` equals ``DEPTH``, an entry pushed into an empty FIFO is at
+the output in the next cycle, and one entry can be popped in every cycle. A FIFO of one or two
+entries stays in flops at any width.
+
 RAM contents are not reset. Above 4,096 bits the wrappers are built from the platform's macros in
 synthesis and from behavioural models in simulation.
 

@@ -10,6 +10,8 @@ INPUTS = (
     "fifo4_push_valid fifo4_push_data fifo4_pop_ready "
     "fifo1_push_valid fifo1_push_data fifo1_pop_ready "
     "fifo5_push_valid fifo5_push_data fifo5_pop_ready "
+    "fifor_push_valid fifor_push_data fifor_pop_ready "
+    "fifow_push_valid fifow_push_data fifow_pop_ready "
     "skid_in_valid skid_in_data skid_out_ready "
     "arb_request arb_advance "
     "ram1s_enable ram1s_write ram1s_address ram1s_write_data "

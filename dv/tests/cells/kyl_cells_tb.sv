@@ -5,6 +5,11 @@ module kyl_cells_tb;
     logic [8:0] value;
   } entry_t;
 
+  typedef struct packed {
+    logic [1:0]   kind;
+    logic [127:0] payload;
+  } wide_entry_t;
+
   logic        clk;
   logic        rst_n;
 
@@ -78,6 +83,53 @@ module kyl_cells_tb;
       .pop_ready (fifo5_pop_ready),
       .pop_data  (fifo5_pop_data),
       .level     (fifo5_level)
+  );
+
+  // fifos past the flop limit, built on the two-port RAM
+  logic        fifor_push_valid;
+  logic        fifor_push_ready;
+  logic [15:0] fifor_push_data;
+  logic        fifor_pop_valid;
+  logic        fifor_pop_ready;
+  logic [15:0] fifor_pop_data;
+  logic [ 8:0] fifor_level;
+
+  kyl_fifo #(
+      .T    (logic [15:0]),
+      .DEPTH(300)
+  ) u_fifor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifor_push_valid),
+      .push_ready(fifor_push_ready),
+      .push_data (fifor_push_data),
+      .pop_valid (fifor_pop_valid),
+      .pop_ready (fifor_pop_ready),
+      .pop_data  (fifor_pop_data),
+      .level     (fifor_level)
+  );
+
+  logic              fifow_push_valid;
+  logic              fifow_push_ready;
+  wide_entry_t       fifow_push_data;
+  logic              fifow_pop_valid;
+  logic              fifow_pop_ready;
+  wide_entry_t       fifow_pop_data;
+  logic        [5:0] fifow_level;
+
+  kyl_fifo #(
+      .T    (wide_entry_t),
+      .DEPTH(33)
+  ) u_fifow (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifow_push_valid),
+      .push_ready(fifow_push_ready),
+      .push_data (fifow_push_data),
+      .pop_valid (fifow_pop_valid),
+      .pop_ready (fifow_pop_ready),
+      .pop_data  (fifow_pop_data),
+      .level     (fifow_level)
   );
 
   // skid buffer

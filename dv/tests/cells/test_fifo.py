@@ -106,32 +106,89 @@ async def fifo_depth5_struct_random(dut):
         await driver.run(800, push_rate, pop_rate)
 
 
-@cocotb.test()
-async def fifo_reset_mid_traffic(dut):
-    rng = await start(dut, "fifo_reset_mid_traffic")
-    driver = FifoDriver(dut, rng, "fifo5", 5, 13)
+async def reset_mid_traffic(dut, rng, prefix, depth, width, push_rate=0.9, pop_rate=0.3,
+                            low=20, high=120):
+    driver = FifoDriver(dut, rng, prefix, depth, width)
     for _ in range(4):
-        await driver.run(rng.randrange(20, 120), 0.9, 0.3)
+        await driver.run(rng.randrange(low, high), push_rate, pop_rate)
         assert driver.model.entries, "the reset should meet a fifo that holds entries"
 
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
-        signal(dut, "fifo5", "push_valid").value = 1
-        signal(dut, "fifo5", "pop_ready").value = 1
+        signal(dut, prefix, "push_valid").value = 1
+        signal(dut, prefix, "pop_ready").value = 1
         for _ in range(2):
             await ReadOnly()
-            assert int(signal(dut, "fifo5", "push_ready").value) == 0, "push_ready high in reset"
-            assert int(signal(dut, "fifo5", "pop_valid").value) == 0, "pop_valid high in reset"
-            assert int(signal(dut, "fifo5", "level").value) == 0, "level not cleared in reset"
+            assert int(signal(dut, prefix, "push_ready").value) == 0, "push_ready high in reset"
+            assert int(signal(dut, prefix, "pop_valid").value) == 0, "pop_valid high in reset"
+            assert int(signal(dut, prefix, "level").value) == 0, "level not cleared in reset"
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         driver.reset()
 
         # the first cycle after reset accepts a push
-        value = rng.getrandbits(13)
-        signal(dut, "fifo5", "push_valid").value = 1
-        signal(dut, "fifo5", "push_data").value = value
-        signal(dut, "fifo5", "pop_ready").value = 0
+        value = rng.getrandbits(width)
+        signal(dut, prefix, "push_valid").value = 1
+        signal(dut, prefix, "push_data").value = value
+        signal(dut, prefix, "pop_ready").value = 0
         await ReadOnly()
-        assert int(signal(dut, "fifo5", "push_ready").value) == 1, "push refused in the first cycle after reset"
+        assert int(signal(dut, prefix, "push_ready").value) == 1, "push refused in the first cycle after reset"
         driver.model.entries.append(value)
+    # the entries from before the last reset are gone and the new one comes out first
+    await driver.run(4 * depth, 0.5, 0.9)
+
+
+async def fill_and_empty(dut, rng, prefix, depth, width):
+    """Fill to full with the pop side stalled and hold an offer there, drain to empty, then
+    run at full rate from half full, where the pop side must see an entry in every cycle."""
+    driver = FifoDriver(dut, rng, prefix, depth, width)
+    pushes, _ = await driver.run(depth + 20, 1.0, 0.0)
+    assert pushes == depth, f"{pushes} pushes accepted before full, expected {depth}"
+    assert driver.offered is not None, "no offer waiting at full"
+    # the waiting offer goes in with the first pop
+    _, pops = await driver.run(depth + 20, 0.0, 1.0)
+    assert pops == depth + 1 and not driver.model.entries, \
+        f"{pops} pops to empty, expected {depth + 1}"
+    if depth >= 4:
+        await driver.run(depth // 2, 1.0, 0.0)
+        _, pops = await driver.run(3 * depth, 1.0, 1.0)
+        assert pops == 3 * depth, f"{pops} pops in {3 * depth} cycles at full rate"
+
+
+@cocotb.test()
+async def fifo_reset_mid_traffic(dut):
+    rng = await start(dut, "fifo_reset_mid_traffic")
+    await reset_mid_traffic(dut, rng, "fifo5", 5, 13)
+
+
+@cocotb.test()
+async def fifo_flops_fill_and_empty(dut):
+    rng = await start(dut, "fifo_flops_fill_and_empty")
+    await fill_and_empty(dut, rng, "fifo5", 5, 13)
+    await fill_and_empty(dut, rng, "fifo1", 1, 8)
+
+
+@cocotb.test()
+async def fifo_ram_random(dut):
+    """Deep and wide FIFOs past the flop limit, on the tiled two-port RAM."""
+    rng = await start(dut, "fifo_ram_random")
+    for prefix, depth, width in (("fifor", 300, 16), ("fifow", 33, 130)):
+        driver = FifoDriver(dut, rng, prefix, depth, width)
+        for push_rate, pop_rate in ((0.9, 0.3), (0.3, 0.9), (0.7, 0.7), (1.0, 1.0), (0.95, 0.9),
+                                    (0.6, 0.65)):
+            pushes, pops = await driver.run(1500, push_rate, pop_rate)
+            assert pushes > 300 and pops > 300, f"too little traffic: {pushes} pushes, {pops} pops"
+
+
+@cocotb.test()
+async def fifo_ram_fill_and_empty(dut):
+    rng = await start(dut, "fifo_ram_fill_and_empty")
+    await fill_and_empty(dut, rng, "fifor", 300, 16)
+    await fill_and_empty(dut, rng, "fifow", 33, 130)
+
+
+@cocotb.test()
+async def fifo_ram_reset_mid_traffic(dut):
+    rng = await start(dut, "fifo_ram_reset_mid_traffic")
+    await reset_mid_traffic(dut, rng, "fifor", 300, 16, low=100, high=600)
+    await reset_mid_traffic(dut, rng, "fifow", 33, 130)
