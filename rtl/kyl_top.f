@@ -36,6 +36,20 @@ rtl/kyl_hard_engine.sv
 rtl/kyl_hard_cache.sv
 rtl/kyl_hard_cwbuf.sv
 rtl/kyl_hard_core.sv
+rtl/kyl_llr_gen_queue.sv
+rtl/kyl_llr_gen_lanes.sv
+rtl/kyl_llr_gen.sv
+rtl/kyl_soft_pkg.sv
+rtl/kyl_soft_rotate.sv
+rtl/kyl_soft_cache.sv
+rtl/kyl_soft_issue.sv
+rtl/kyl_soft_post.sv
+rtl/kyl_soft_check.sv
+rtl/kyl_soft_qbuf.sv
+rtl/kyl_soft_update.sv
+rtl/kyl_soft_unload.sv
+rtl/kyl_soft_ctx.sv
+rtl/kyl_soft_core.sv
 rtl/kyl_out_arb.sv
 rtl/kyl_crc32.sv
 rtl/kyl_post_check.sv

@@ -189,12 +189,56 @@ module kyl_top
   kyl_hard_load_t                                           load_desc;
   logic             [       NUM_HARD-1:0]                   core_load_start;
   logic             [       NUM_HARD-1:0]                   load_pending;
-  logic             [       NUM_HARD-1:0]                   dispatch_pending;
+  logic             [      NUM_CORES-1:0]                   dispatch_pending;
   logic             [       NUM_HARD-1:0]                   core_free;
   logic             [       NUM_HARD-1:0]                   hard_idle;
   logic             [       NUM_HARD-1:0]                   hard_result_valid;
   logic             [       NUM_HARD-1:0]                   hard_result_ready;
   kyl_dec_result_t  [       NUM_HARD-1:0]                   hard_result;
+
+  // soft pool
+  logic             [       NUM_JOBS-1:0]                   soft_eligible;
+  logic             [       NUM_JOBS-1:0]                   job_abort_mark;
+  logic                                                     soft_dispatch_valid;
+  job_id_t                                                  soft_dispatch_job;
+  soft_idx_t                                                soft_dispatch_core;
+  ctx_idx_t                                                 soft_dispatch_ctx;
+  logic                                                     soft_launch_valid;
+  logic                                                     soft_launch_ready;
+  kyl_soft_launch_t                                         soft_launch;
+  logic                                                     llr_return_valid;
+  logic                                                     llr_return_ready;
+  kyl_soft_return_t                                         llr_return;
+  logic                                                     cancel_req_valid;
+  soft_idx_t                                                cancel_req_core;
+  ctx_idx_t                                                 cancel_req_ctx;
+  logic             [       NUM_SOFT-1:0][     NUM_CTX-1:0] llr_pending;
+  logic             [       NUM_SOFT-1:0]                   llr_core_pending;
+  logic             [       NUM_SOFT-1:0]                   soft_load_valid;
+  logic             [       NUM_SOFT-1:0]                   soft_load_ready;
+  ctx_idx_t                                                 soft_load_ctx;
+  logic             [          COL_W-1:0]                   soft_load_column;
+  logic             [          MAX_Z-1:0][       LLR_W-1:0] soft_load_llr;
+  logic                                                     soft_load_last;
+  kyl_soft_load_t                                           soft_load_desc;
+  logic             [       NUM_SOFT-1:0]                   soft_cancel_valid;
+  ctx_idx_t                                                 soft_cancel_ctx;
+  logic             [       NUM_SOFT-1:0]                   switch_valid;
+  ctx_idx_t         [       NUM_SOFT-1:0]                   switch_ctx;
+  logic             [       NUM_SOFT-1:0]                   yield_valid;
+  ctx_idx_t         [       NUM_SOFT-1:0]                   yield_ctx;
+  ctx_state_e       [       NUM_SOFT-1:0][     NUM_CTX-1:0] ctx_state;
+  job_id_t          [       NUM_SOFT-1:0][     NUM_CTX-1:0] ctx_job;
+  logic             [       NUM_SOFT-1:0][     NUM_CTX-1:0] ctx_host;
+  logic             [       NUM_SOFT-1:0]                   iteration_done;
+  logic             [       NUM_SOFT-1:0]                   iteration_host;
+  logic             [       NUM_SOFT-1:0]                   soft_idle;
+  logic             [       NUM_SOFT-1:0]                   soft_result_valid;
+  logic             [       NUM_SOFT-1:0]                   soft_result_ready;
+  kyl_dec_result_t  [       NUM_SOFT-1:0]                   soft_result;
+  logic             [       NUM_SOFT-1:0]                   soft_return_valid;
+  logic             [       NUM_SOFT-1:0]                   soft_return_ready;
+  kyl_soft_return_t [       NUM_SOFT-1:0]                   soft_return;
 
   // output path
   logic             [      NUM_CORES-1:0]                   core_out_valid;
@@ -329,10 +373,9 @@ module kyl_top
       .class_mask        (class_mask),
       .core_enable       (core_enable),
       .core_enabled      (core_enabled),
-      // soft cores read as idle with nothing pending until the soft pool is joined
-      .core_idle         ({{NUM_SOFT{1'b1}}, hard_idle}),
-      .dispatch_pending  ({{NUM_SOFT{1'b0}}, dispatch_pending}),
-      .load_pending      ({{NUM_SOFT{1'b0}}, load_pending}),
+      .core_idle         ({soft_idle, hard_idle}),
+      .dispatch_pending  (dispatch_pending),
+      .load_pending      ({llr_core_pending, load_pending}),
       .core_online       (core_online),
       .core_draining     (core_draining),
       .drain_done        (drain_done)
@@ -358,8 +401,6 @@ module kyl_top
   );
 
   // jobs and scheduling
-  // the soft pool is not attached yet, so its inputs are tied off and its outputs left open
-  /* verilator lint_off PINCONNECTEMPTY */
   kyl_job_table #(
       .sub_t(sub_t),
       .cpl_t(cpl_t)
@@ -387,8 +428,8 @@ module kyl_top
       .retry_length       (retry_length),
       .prof_hdr           (prof_hdr),
       .hard_eligible      (hard_eligible),
-      .soft_eligible      (),
-      .job_abort_mark     (),
+      .soft_eligible      (soft_eligible),
+      .job_abort_mark     (job_abort_mark),
       .job_class          (job_class),
       .job_deadline       (job_deadline),
       .job_since          (job_since),
@@ -396,16 +437,16 @@ module kyl_top
       .hard_dispatch_valid(hard_dispatch_valid),
       .hard_dispatch_job  (hard_dispatch_job),
       .hard_dispatch_core (hard_dispatch_core),
-      .soft_dispatch_valid(1'b0),
-      .soft_dispatch_job  ('0),
-      .soft_dispatch_core ('0),
-      .soft_dispatch_ctx  ('0),
+      .soft_dispatch_valid(soft_dispatch_valid),
+      .soft_dispatch_job  (soft_dispatch_job),
+      .soft_dispatch_core (soft_dispatch_core),
+      .soft_dispatch_ctx  (soft_dispatch_ctx),
       .launch_valid       (launch_valid),
       .launch_ready       (launch_ready),
       .launch_data        (launch_data),
-      .soft_launch_valid  (),
-      .soft_launch_ready  (1'b0),
-      .soft_launch        (),
+      .soft_launch_valid  (soft_launch_valid),
+      .soft_launch_ready  (soft_launch_ready),
+      .soft_launch        (soft_launch),
       .read_req_valid     (read_req_valid),
       .read_req_ready     (read_req_ready),
       .read_req           (read_req),
@@ -418,15 +459,15 @@ module kyl_top
       .hard_result_valid  (hard_result_valid),
       .hard_result_ready  (hard_result_ready),
       .hard_result        (hard_result),
-      .soft_result_valid  ('0),
-      .soft_result_ready  (),
-      .soft_result        ('0),
-      .soft_return_valid  ('0),
-      .soft_return_ready  (),
-      .soft_return        ('0),
-      .llr_return_valid   (1'b0),
-      .llr_return_ready   (),
-      .llr_return         ('0),
+      .soft_result_valid  (soft_result_valid),
+      .soft_result_ready  (soft_result_ready),
+      .soft_result        (soft_result),
+      .soft_return_valid  (soft_return_valid),
+      .soft_return_ready  (soft_return_ready),
+      .soft_return        (soft_return),
+      .llr_return_valid   (llr_return_valid),
+      .llr_return_ready   (llr_return_ready),
+      .llr_return         (llr_return),
       .out_done_valid     (out_done_valid),
       .out_done_ready     (out_done_ready),
       .out_done           (out_done),
@@ -446,22 +487,6 @@ module kyl_top
       .evt_hard_fail      (evt_hard_fail),
       .evt_completion     (job_evt_completion)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // soft-pool ports tied until the soft pool is joined
-  logic                      sched_soft_dispatch_valid;
-  job_id_t                   sched_soft_dispatch_job;
-  soft_idx_t                 sched_soft_dispatch_core;
-  ctx_idx_t                  sched_soft_dispatch_ctx;
-  logic      [ NUM_SOFT-1:0] sched_switch_valid;
-  ctx_idx_t  [ NUM_SOFT-1:0] sched_switch_ctx;
-  logic      [ NUM_SOFT-1:0] sched_yield_valid;
-  ctx_idx_t  [ NUM_SOFT-1:0] sched_yield_ctx;
-  logic                      sched_cancel_req_valid;
-  soft_idx_t                 sched_cancel_req_core;
-  ctx_idx_t                  sched_cancel_req_ctx;
-  logic      [NUM_CORES-1:0] sched_dispatch_pending;
-  logic                      unused_sched_soft;
 
   kyl_sched u_sched (
       .clk                (clk),
@@ -471,8 +496,8 @@ module kyl_top
       .job_class          (job_class),
       .job_deadline       (job_deadline),
       .job_since          (job_since),
-      .soft_eligible      ('0),
-      .job_abort_mark     ('0),
+      .soft_eligible      (soft_eligible),
+      .job_abort_mark     (job_abort_mark),
       .class_weight       (class_weight),
       .aging_shift        (aging_shift),
       .class_mask         (class_mask),
@@ -482,34 +507,28 @@ module kyl_top
       .core_draining      (core_draining),
       .core_free          (core_free),
       .core_load_start    (core_load_start),
-      .ctx_state          ({(NUM_SOFT * NUM_CTX) {CTX_FREE}}),
-      .ctx_job            ('0),
-      .ctx_host           ('0),
-      .iteration_done     ('0),
-      .iteration_host     ('0),
-      .llr_pending        ('0),
+      .ctx_state          (ctx_state),
+      .ctx_job            (ctx_job),
+      .ctx_host           (ctx_host),
+      .iteration_done     (iteration_done),
+      .iteration_host     (iteration_host),
+      .llr_pending        (llr_pending),
       .hard_dispatch_valid(hard_dispatch_valid),
       .hard_dispatch_job  (hard_dispatch_job),
       .hard_dispatch_core (hard_dispatch_core),
-      .soft_dispatch_valid(sched_soft_dispatch_valid),
-      .soft_dispatch_job  (sched_soft_dispatch_job),
-      .soft_dispatch_core (sched_soft_dispatch_core),
-      .soft_dispatch_ctx  (sched_soft_dispatch_ctx),
-      .switch_valid       (sched_switch_valid),
-      .switch_ctx         (sched_switch_ctx),
-      .yield_valid        (sched_yield_valid),
-      .yield_ctx          (sched_yield_ctx),
-      .cancel_req_valid   (sched_cancel_req_valid),
-      .cancel_req_core    (sched_cancel_req_core),
-      .cancel_req_ctx     (sched_cancel_req_ctx),
-      .dispatch_pending   (sched_dispatch_pending)
+      .soft_dispatch_valid(soft_dispatch_valid),
+      .soft_dispatch_job  (soft_dispatch_job),
+      .soft_dispatch_core (soft_dispatch_core),
+      .soft_dispatch_ctx  (soft_dispatch_ctx),
+      .switch_valid       (switch_valid),
+      .switch_ctx         (switch_ctx),
+      .yield_valid        (yield_valid),
+      .yield_ctx          (yield_ctx),
+      .cancel_req_valid   (cancel_req_valid),
+      .cancel_req_core    (cancel_req_core),
+      .cancel_req_ctx     (cancel_req_ctx),
+      .dispatch_pending   (dispatch_pending)
   );
-
-  assign unused_sched_soft = ^{sched_soft_dispatch_valid, sched_soft_dispatch_job,
-                               sched_soft_dispatch_core, sched_soft_dispatch_ctx,
-                               sched_switch_valid, sched_switch_ctx, sched_yield_valid,
-                               sched_yield_ctx, sched_cancel_req_valid, sched_cancel_req_core,
-                               sched_cancel_req_ctx, sched_dispatch_pending};
 
   // reads and sense data
   kyl_recovery #(
@@ -573,9 +592,88 @@ module kyl_top
       .rsp_data (sb_rsp_data)
   );
 
-  // the llr generator port stays idle until the soft pool is built
-  assign sb_req_valid[SB_PORT_LLR] = 1'b0;
-  assign sb_req[SB_PORT_LLR]       = '0;
+  // soft pool
+  kyl_llr_gen u_llr_gen (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .launch_valid    (soft_launch_valid),
+      .launch_ready    (soft_launch_ready),
+      .launch          (soft_launch),
+      .return_valid    (llr_return_valid),
+      .return_ready    (llr_return_ready),
+      .return_data     (llr_return),
+      .cancel_req_valid(cancel_req_valid),
+      .cancel_req_core (cancel_req_core),
+      .cancel_req_ctx  (cancel_req_ctx),
+      .pending         (llr_pending),
+      .prof_hdr        (prof_hdr),
+      .llr_map         (llr_map),
+      .sb_req_valid    (sb_req_valid[SB_PORT_LLR]),
+      .sb_req_ready    (sb_req_ready[SB_PORT_LLR]),
+      .sb_req          (sb_req[SB_PORT_LLR]),
+      .sb_rsp_valid    (sb_rsp_valid[SB_PORT_LLR]),
+      .sb_rsp_data     (sb_rsp_data[SB_PORT_LLR]),
+      .load_valid      (soft_load_valid),
+      .load_ready      (soft_load_ready),
+      .load_ctx        (soft_load_ctx),
+      .load_column     (soft_load_column),
+      .load_llr        (soft_load_llr),
+      .load_last       (soft_load_last),
+      .load_desc       (soft_load_desc),
+      .cancel_valid    (soft_cancel_valid),
+      .cancel_ctx      (soft_cancel_ctx)
+  );
+
+  for (genvar i = 0; i < NUM_SOFT; i++) begin : g_soft
+    localparam int unsigned CORE = NUM_HARD + i;
+
+    kyl_soft_core #(
+        .CORE_ID(CORE)
+    ) u_core (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .load_valid     (soft_load_valid[i]),
+        .load_ready     (soft_load_ready[i]),
+        .load_ctx       (soft_load_ctx),
+        .load_column    (soft_load_column),
+        .load_llr       (soft_load_llr),
+        .load_last      (soft_load_last),
+        .load_desc      (soft_load_desc),
+        .cancel_valid   (soft_cancel_valid[i]),
+        .cancel_ctx     (soft_cancel_ctx),
+        .fill_req_valid (fill_req_valid[CORE]),
+        .fill_req_ready (fill_req_ready[CORE]),
+        .fill_req       (fill_req[CORE]),
+        .fill_word_valid(fill_word_valid),
+        .fill_word      (fill_word),
+        .commit_valid   (commit_valid),
+        .commit_profile (commit_profile),
+        .commit_bank    (commit_bank),
+        .switch_valid   (switch_valid[i]),
+        .switch_ctx     (switch_ctx[i]),
+        .yield_valid    (yield_valid[i]),
+        .yield_ctx      (yield_ctx[i]),
+        .ctx_state      (ctx_state[i]),
+        .ctx_job        (ctx_job[i]),
+        .ctx_host       (ctx_host[i]),
+        .iteration_done (iteration_done[i]),
+        .iteration_host (iteration_host[i]),
+        .idle           (soft_idle[i]),
+        .result_valid   (soft_result_valid[i]),
+        .result_ready   (soft_result_ready[i]),
+        .result         (soft_result[i]),
+        .return_valid   (soft_return_valid[i]),
+        .return_ready   (soft_return_ready[i]),
+        .return_data    (soft_return[i]),
+        .out_valid      (core_out_valid[CORE]),
+        .out_ready      (core_out_ready[CORE]),
+        .out_data       (core_out_data[CORE]),
+        .out_last       (core_out_last[CORE]),
+        .out_hdr        (core_out_hdr[CORE])
+    );
+
+    assign llr_core_pending[i] = |llr_pending[i];
+  end
 
   // hard pool
   kyl_hard_loader #(
@@ -632,37 +730,6 @@ module kyl_top
         .out_hdr        (core_out_hdr[c])
     );
   end
-
-  // soft pool inputs, tied off until it is built
-  for (genvar c = NUM_HARD; c < NUM_CORES; c++) begin : g_soft_tie
-    assign fill_req_valid[c] = 1'b0;
-    assign fill_req[c]       = '0;
-    assign core_out_valid[c] = 1'b0;
-    assign core_out_data[c]  = '0;
-    assign core_out_last[c]  = 1'b0;
-    assign core_out_hdr[c]   = '0;
-  end
-
-  // a hard core counts as pending from its dispatch to the load start
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dispatch_pending <= '0;
-    end else begin
-      for (int c = 0; c < NUM_HARD; c++) begin
-        if (core_load_start[c]) begin
-          dispatch_pending[c] <= 1'b0;
-        end else if (hard_dispatch_valid && (hard_dispatch_core == hcore_id_t'(c))) begin
-          dispatch_pending[c] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // outputs that only the soft pool will read
-  logic unused_soft;
-
-  assign unused_soft = ^{core_out_ready[NUM_CORES-1:NUM_HARD], fill_req_ready[NUM_CORES-1:NUM_HARD],
-                         core_enabled[NUM_CORES-1:NUM_HARD], soft_share, credit_window, llr_map};
 
   // the queue's own pulse counts completions, and the job table's matches it
   logic unused_job_completion;
