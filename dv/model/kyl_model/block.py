@@ -4,10 +4,12 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .profile import HDR0_WIDTHS, HDR1_WIDTHS, Profile, decode_hard_word, unpack_fields
+from .profile import (HDR0_WIDTHS, HDR1_WIDTHS, SOFT_ENTRY_WIDTHS, Profile, decode_hard_word,
+                      unpack_fields)
 
 NUM_JOBS = 128
 NUM_HARD = 6
+NUM_SOFT = 2
 NUM_SLOTS = 64
 NUM_PROFILES = 4
 NUM_TABLES = 7
@@ -241,15 +243,29 @@ def header_refusal(hdr0, hdr1):
     return None
 
 
+def soft_list_of(words, count):
+    """Soft list entries (layer, column, shift) from the store words; layers count the last flags."""
+    entries = []
+    layer = 0
+    for index in range(count):
+        word = words.get(64 + index // 4, 0)
+        last, shift, column = unpack_fields(word >> (17 * (index % 4)), SOFT_ENTRY_WIDTHS)
+        entries.append((layer, column, shift))
+        layer += last
+    return entries
+
+
 def profile_from_words(words):
-    """The code a core decodes with, from the header and hard list of a profile bank."""
+    """The code a core decodes with, from the header and both lists of a profile bank."""
     h = header_fields(words.get(0, 0), words.get(1, 0))
     hard_list = [decode_hard_word(words.get(512 + i, 0)) for i in range(h["hard_words"])]
     base = sorted({(row, col, shift) for col, pairs, _ in hard_list for row, shift in pairs})
+    soft_list = soft_list_of(words, h["soft_count"])
     return Profile(z=64 << h["z_sel"], mb=h["mb"], nb=h["nb"], kb=h["kb"],
                    user_bytes=h["user_bytes"], meta_bytes=h["meta_bytes"], base=base,
                    ms_offset=h["ms_offset"], bf_weight=h["bf_weight"],
-                   sweep_limit=h["sweep_limit"], thresholds=h["thresholds"], hard_list=hard_list)
+                   sweep_limit=h["sweep_limit"], thresholds=h["thresholds"], hard_list=hard_list,
+                   soft_list=soft_list)
 
 
 def beats_of(n):
@@ -329,7 +345,22 @@ class Binding:
 
 
 @dataclass
+class Output:
+    """The data writes of one zero-syndrome decode, and what the job looked like after it."""
+    step: int
+    decoder: int
+    check: object
+    beats: dict
+    state: tuple = None
+    first_aw_cycle: int = None
+    last_b_cycle: int = None
+    writes_seen: dict = field(default_factory=dict)
+    dma_error: bool = False
+
+
+@dataclass
 class StepRecord:
+    """One read of the ladder (three packets for the soft attempt) and the decodes of its data."""
     step: int
     offset_idx: int
     request: dict = None
@@ -337,12 +368,36 @@ class StepRecord:
     read_in_cycle: int = None
     read_error: bool = False
     decode: object = None
-    check: object = None
-    beats: list = None
-    first_aw_cycle: int = None
-    last_b_cycle: int = None
-    writes_seen: dict = field(default_factory=dict)
-    dma_error: bool = False
+    soft: object = None
+    outputs: list = field(default_factory=list)
+    requests: list = field(default_factory=list)
+    sensings: dict = field(default_factory=dict)
+    failed_packets: int = 0
+
+    @property
+    def packets(self):
+        return 3 if self.step == STEP_SOFT else 1
+
+    # the last output of the step, for tests written before the soft steps
+    @property
+    def beats(self):
+        return self.outputs[-1].beats if self.outputs else None
+
+    @property
+    def check(self):
+        return self.outputs[-1].check if self.outputs else None
+
+    @property
+    def first_aw_cycle(self):
+        return self.outputs[-1].first_aw_cycle if self.outputs else None
+
+    @property
+    def last_b_cycle(self):
+        return self.outputs[-1].last_b_cycle if self.outputs else None
+
+    @property
+    def writes_seen(self):
+        return self.outputs[-1].writes_seen if self.outputs else {}
 
 
 class Table:
@@ -374,7 +429,10 @@ class Job:
         self.expected = None
         self.abort_requested = False
         self.slot = None
+        self.slots = []
         self.done = False
+        self.outputs = []
+        self.prefixes = []
         self.reject_reason = None
         self.completion = None
 
@@ -389,8 +447,6 @@ class Job:
 
 class BlockModel:
     def __init__(self, codec, soft_cores=0):
-        if soft_cores:
-            raise NotImplementedError("the soft steps of the ladder are not modelled")
         self.codec = codec
         self.soft_cores = soft_cores
         self.reset()
@@ -568,9 +624,8 @@ class BlockModel:
             tbl = self.regs[REG_TBL_ADDR]
             return Value(self.refcount_of((tbl >> 16) & 7, (tbl >> 12) & 1)), None
         if address == REG_SLOT_STATUS:
-            held = sum(1 for job in self.jobs.values() if job.slot is not None)
-            background = sum(1 for job in self.jobs.values()
-                             if job.slot is not None and not job.host)
+            held = sum(len(job.slots) for job in self.jobs.values())
+            background = sum(len(job.slots) for job in self.jobs.values() if not job.host)
             return Value((NUM_SLOTS - held) | (background << 16)), None
         if address == REG_RING_TAIL:
             return Value(self.ring_tail & 0x1FFFF), None
@@ -632,29 +687,62 @@ class BlockModel:
         profile_table.refcount[binding.profile_bank] += 1
         self.tables[TABLE_LLR].refcount[binding.llr_bank] += 1
         self.tables[TABLE_RETRY].refcount[binding.retry_bank] += 1
-        if job.step == STEP_SOFT:
+        if job.step == STEP_SOFT and not self.soft_cores:
             self.finish(job, STATUS_UNCORRECTABLE)
         return "admitted", job
 
     # ladder
     def expected_request(self, job):
-        """Fields of the next sense request of a job, slot and sequence left out."""
+        """Fields of the next sense request of a job, slot and sequence left out. The sensings of
+        the soft attempt may come in any order, so sense_idx is then the set still to come."""
         step = job.step
-        return dict(job=job.id, die=job.sub["die"], page=job.sub["page"],
-                    offset_idx=0 if step == 0 else job.offsets[step - 1], sense_idx=0,
-                    transfer_only=int(step == 0), beats=beats_of(job.profile.n),
-                    epoch=self.regs[REG_EPOCH])
+        fields = dict(job=job.id, die=job.sub["die"], page=job.sub["page"],
+                      offset_idx=0 if step in (0, STEP_SOFT) else job.offsets[step - 1],
+                      sense_idx=0, transfer_only=int(step == 0), beats=beats_of(job.profile.n),
+                      epoch=self.regs[REG_EPOCH])
+        if step == STEP_SOFT:
+            record = job.steps[-1] if job.steps and job.steps[-1].step == STEP_SOFT else None
+            asked = {r["sense_idx"] for r in record.requests} if record else set()
+            fields["sense_idx"] = {0, 1, 2} - asked
+        return fields
+
+    def read_open(self, job):
+        """The job's current read has requests still to come or packets still open."""
+        if not job.steps or job.steps[-1].read_in_cycle is not None:
+            return False
+        return True
 
     def request_issued(self, job, request, cycle):
-        record = StepRecord(job.step, request["offset_idx"], request, cycle)
-        job.steps.append(record)
+        record = job.steps[-1] if job.steps else None
+        if record is None or record.read_in_cycle is not None or record.step != job.step or \
+                len(record.requests) >= record.packets:
+            record = StepRecord(job.step, request["offset_idx"], request, cycle)
+            job.steps.append(record)
+            if job.step == STEP_SOFT:
+                job.slot = None
+                job.slots = []
+        record.requests.append(request)
         if job.slot is None:
             job.slot = request["slot"]
+        if request["slot"] not in job.slots:
+            job.slots.append(request["slot"])
         self.count("sense_reqs")
         return record
 
-    def read_done(self, job, y=None, read_error=False, cycle=None):
-        """The packet of the job's current step has ended; returns the step record."""
+    def packet_done(self, job, request, bits, read_error=False, cycle=None):
+        """One packet of the job's current read ended. Returns the step record once the whole read
+        is in, else None."""
+        record = job.steps[-1]
+        record.sensings[request["sense_idx"]] = bits
+        record.failed_packets += int(bool(read_error))
+        if len(record.sensings) < record.packets:
+            return None
+        reads = [record.sensings[k] for k in sorted(record.sensings)]
+        return self.read_done(job, y=reads[0], read_error=record.failed_packets > 0, cycle=cycle,
+                              sensings=reads)
+
+    def read_done(self, job, y=None, read_error=False, cycle=None, sensings=None):
+        """The read of the job's current step has ended; returns the step record."""
         record = job.steps[-1]
         record.read_in_cycle = cycle
         if read_error:
@@ -666,14 +754,22 @@ class BlockModel:
             self.finish(job, STATUS_ABORTED, failed_step=record.step)
             return record
 
+        job.prefixes = [self.prefix(job)]
+        if record.step == STEP_SOFT:
+            reads = sensings if sensings is not None else [y, y, y]
+            llr = self.llr_map(job).map_three(*reads[:3])
+            if self.soft_decode(job, record, llr, reads[0]):
+                return record
+            self.finish(job, STATUS_UNCORRECTABLE)
+            return record
+
         self.count("hard_decodes")
         result = self.codec.decode(job.profile, y)
         record.decode = result
         job.last_decode = (DECODER_HARD, record.step, result.sweeps, result.syndrome_weight)
         if result.success:
             check = self.codec.check(job.profile, result.x, y)
-            record.check = check
-            record.beats = self.output_beats(job, check.data)
+            self.add_output(job, record, DECODER_HARD, check)
             if check.crc_ok:
                 self.finish(job, STATUS_OK, check=check)
                 return record
@@ -681,12 +777,58 @@ class BlockModel:
             self.count("miscorrections")
         else:
             self.count("hard_fails")
+        job.prefixes.append(self.prefix(job))
+
+        if self.soft_cores:
+            llr = self.llr_map(job).map_one(y)
+            if self.soft_decode(job, record, llr, y):
+                return record
 
         if job.step < len(job.offsets):
             job.step += 1
+        elif self.soft_cores:
+            job.step = STEP_SOFT
         else:
             self.finish(job, STATUS_UNCORRECTABLE)
         return record
+
+    def llr_map(self, job):
+        from .soft import LlrMap
+        words = self.tables[TABLE_LLR].words[job.binding.llr_bank]
+        return LlrMap.from_word(words.get(job.sub["llr_map"], 0))
+
+    def soft_decode(self, job, record, llr, read0):
+        """A soft decode of the step's data; True when it completes the job with status ok."""
+        result = self.codec.soft_decode(job.profile, llr, job.sub["iter_budget"])
+        record.soft = result
+        weight = 0 if result.success else result.syndrome_weight
+        job.last_decode = (DECODER_SOFT, record.step, result.iterations, weight)
+        if result.success:
+            check = self.codec.check(job.profile, result.x, read0)
+            self.add_output(job, record, DECODER_SOFT, check)
+            if check.crc_ok:
+                self.finish(job, STATUS_OK, check=check)
+                return True
+            job.miscorrections = min(job.miscorrections + 1, 15)
+            self.count("miscorrections")
+        job.prefixes.append(self.prefix(job))
+        return False
+
+    def prefix(self, job):
+        """What a record of the job says if it ends here: decoder, step, iterations, weight and
+        miscorrections."""
+        if job.last_decode is None:
+            return (DECODER_NONE, job.step, 0, 0, job.miscorrections)
+        decoder, step, iterations, weight = job.last_decode
+        return (decoder, step, iterations, weight, job.miscorrections)
+
+    def add_output(self, job, record, decoder, check):
+        output = Output(record.step, decoder, check, self.output_beats(job, check.data))
+        output.state = (job.last_decode, job.miscorrections,
+                        {name: list(value) for name, value in self.counters.items()})
+        record.outputs.append(output)
+        job.outputs.append(output)
+        return output
 
     def output_beats(self, job, data):
         beats = {}
@@ -698,33 +840,60 @@ class BlockModel:
                                                                    "little"), strobe)
         return beats
 
-    def dma_error(self, job):
-        """A data write of the job's last decoded step had an error response."""
-        record = next(r for r in reversed(job.steps) if r.beats is not None)
+    def dma_error(self, job, output=None):
+        """A data write of one output of the job had an error response. The job completes with
+        status DMA error at that output's decode, and the decodes the model ran after it never
+        happen."""
+        output = output or job.outputs[-1]
         self.count("dma_errors")
-        if record.dma_error:
+        if output.dma_error:
             return
-        record.dma_error = True
+        output.dma_error = True
+        record = next(r for r in job.steps if output in r.outputs)
         if record is not job.steps[-1]:
             raise AssertionError(f"job {job.id}: DMA error after the job went on to another read")
+        if output is not job.outputs[-1] or not job.done or \
+                job.expected["status"].exact != STATUS_OK:
+            job.last_decode, job.miscorrections, counters = output.state
+            dma_errors = self.counters["dma_errors"]
+            self.counters = {name: list(value) for name, value in counters.items()}
+            self.counters["dma_errors"] = dma_errors
+            del job.outputs[job.outputs.index(output) + 1:]
+            del record.outputs[record.outputs.index(output) + 1:]
         job.step = record.step
         self.finish(job, STATUS_DMA_ERROR)
 
     def abort(self, job):
-        """ABORT of a live job. A read still outstanding ends the job when its packet ends; a job
-        whose read is in completes aborted, or with the status its running decode decides."""
+        """ABORT of a live job. A read still outstanding ends the job when its packets end; a job
+        whose read is in completes aborted at its next boundary, or with the status its running
+        decode decides."""
         job.abort_requested = True
         if job.steps and job.steps[-1].read_in_cycle is None:
             return
+        prefixes = job.prefixes or [self.prefix(job)]
         if job.done:
             decided = job.expected["status"].exact
             if decided in (STATUS_OK, STATUS_UNCORRECTABLE):
                 job.expected["status"] = Value(choices={decided, STATUS_ABORTED},
                                                reason="abort raced the decode")
+                self.widen(job, prefixes + [self.prefix(job)])
             return
         self.finish(job, STATUS_ABORTED)
+        self.widen(job, prefixes + [self.prefix(job)])
         job.expected["final_step"] = Value(choices={job.step, job.steps[-1].step},
                                            reason="aborted between steps")
+
+    def widen(self, job, prefixes):
+        """Accept any of the ends of the decodes of the last read in the fields they set."""
+        for index, name in enumerate(("decoder", "final_step", "iterations", "syndrome_weight",
+                                      "miscorrections")):
+            seen = {p[index] for p in prefixes}
+            current = job.expected[name]
+            if current.exact is not None:
+                seen.add(current.exact)
+            elif current.choices:
+                seen |= set(current.choices)
+            job.expected[name] = Value(choices=seen, reason="abort met the decodes of a read")
 
     def finish(self, job, status, check=None, failed_step=None):
         """Decide the completion record of a job."""

@@ -39,6 +39,23 @@ class BenchError(AssertionError):
     pass
 
 
+def soft_floor(profile, result):
+    """Fewest cycles a soft core can spend on a decode: one block column a cycle for the load, one
+    circulant a cycle for each iteration, and the count pass of a decode without a clean
+    iteration."""
+    counted = getattr(result, "count_pass", not result.success)
+    return profile.nb + profile.soft_count * (result.iterations + int(counted))
+
+
+def soft_pool_present(dut):
+    """The build has the soft pool when the job table's soft eligibility is at the top."""
+    try:
+        dut.soft_eligible
+    except AttributeError:
+        return False
+    return True
+
+
 def random_pauses(rng, probability):
     while True:
         yield rng.random() < probability
@@ -91,7 +108,8 @@ class Bench:
         self.nprng = np.random.default_rng(seed)
         self.log = logging.getLogger("cocotb.bench")
         self.codec = codec or codes.Codec()
-        self.model = BlockModel(self.codec)
+        self.soft_cores = block.NUM_SOFT if soft_pool_present(dut) else 0
+        self.model = BlockModel(self.codec, soft_cores=self.soft_cores)
         self.cpl_ready_probability = cpl_ready
         self.sub_gap = sub_gap
         self.axi_pause = axi_pause
@@ -473,15 +491,25 @@ class Bench:
             self.error(f"sense request for job {job.id} after its completion was decided "
                        f"({STATUS_NAMES.get(job.expected['status'].exact, job.expected['status'])})")
             return
-        if job.steps and job.steps[-1].read_in_cycle is None:
-            self.error(f"job {job.id}: second sense request while its read is outstanding")
+        soft_attempt = job.step == block.STEP_SOFT
+        if job.steps and job.steps[-1].read_in_cycle is None and not (
+                soft_attempt and job.steps[-1].step == block.STEP_SOFT
+                and len(job.steps[-1].requests) < 3):
+            self.error(f"job {job.id}: another sense request while its read is outstanding")
         expected = self.model.expected_request(job)
         for name, value in expected.items():
-            if request[name] != value:
+            wrong = request[name] not in value if isinstance(value, set) else request[name] != value
+            if wrong:
                 self.error(f"job {job.id} step {job.step}: sense request {name} {request[name]}, "
                            f"expected {value}")
         slot = request["slot"]
-        if job.slot is not None and slot != job.slot:
+        if soft_attempt:
+            record = job.steps[-1] if job.steps and job.steps[-1].step == block.STEP_SOFT and \
+                job.steps[-1].read_in_cycle is None else None
+            if record is not None and slot in [r["slot"] for r in record.requests]:
+                self.error(f"job {job.id}: two sensings of the soft attempt into slot {slot}")
+            self.cover["soft attempt sensing"] += 1
+        elif job.slot is not None and slot != job.slot:
             self.error(f"job {job.id}: re-read into slot {slot}, the job holds slot {job.slot}")
         if slot in self.open_slots:
             other = self.open_slots[slot]
@@ -495,6 +523,7 @@ class Bench:
         record = self.model.request_issued(job, request, self.cycle)
         record.bits = bits
         record.faults = faults
+        request["bits"] = bits
         for hook in self.on_request:
             hook(request, job)
 
@@ -502,10 +531,37 @@ class Bench:
         request = packet.request
         self.open_slots.pop(request["slot"], None)
         job = self.model.jobs.get(request["job"])
-        if job is None or not job.steps or job.steps[-1].request is not request:
+        if job is None or not job.steps or not any(r is request for r in job.steps[-1].requests):
             self.error(f"packet end for job {request['job']} that the model does not expect")
             return
-        self.model.read_done(job, y=job.steps[-1].bits, read_error=packet.read_error, cycle=cycle)
+        record = self.model.packet_done(job, request, request["bits"],
+                                        read_error=packet.read_error, cycle=cycle)
+        if record is not None:
+            self.ladder_cover(job, record)
+
+    def ladder_cover(self, job, record):
+        """Name the path that the model took with the data of one read."""
+        hard_result = record.decode
+        soft_result = record.soft
+        if record.read_error or (hard_result is None and soft_result is None):
+            return
+        if record.step == block.STEP_SOFT:
+            self.cover["three-sense " + ("success" if soft_result.success else "failure")] += 1
+            if job.done and job.expected["status"].exact == block.STATUS_OK:
+                self.cover["soft attempt ok"] += 1
+            elif job.done:
+                self.cover["soft attempt uncorrectable"] += 1
+            return
+        if soft_result is None:
+            return
+        kind = "one-sense " + ("success" if soft_result.success else "failure")
+        self.cover[kind] += 1
+        if job.done and job.expected["status"].exact == block.STATUS_OK:
+            self.cover[f"hard fail, one-sense ok at step {'0' if record.step == 0 else 's'}"] += 1
+        elif job.step == block.STEP_SOFT:
+            self.cover["one-sense failure to the soft attempt"] += 1
+        else:
+            self.cover["one-sense failure to a re-read"] += 1
 
     # AXI write channels
     async def ram_write(self, address, data):
@@ -562,14 +618,14 @@ class Bench:
         burst.resp = resp
         if bid == DATA_ID:
             job = self.job_of(burst.addr)
-            if job is None:
+            output = getattr(burst, "output", None)
+            if job is None or output is None:
                 return
-            record = next((r for r in reversed(job.steps) if r.beats is not None), None)
-            record.last_b_cycle = cycle
+            output.last_b_cycle = cycle
             if resp != 0:
                 if burst.addr != job.buf_addr:
                     self.cover["write error after the first burst"] += 1
-                self.model.dma_error(job)
+                self.model.dma_error(job, output)
         else:
             self.model.ring_written(resp == 0)
 
@@ -582,14 +638,20 @@ class Bench:
         return job
 
     def data_burst(self, burst):
+        """Data of the job's oldest output whose writes are not all seen; the outputs of a job are
+        written one after the other, because a soft decode of a read waits for the out-done of its
+        hard decode."""
         job = self.job_of(burst.addr)
         if job is None:
             return
-        record = next((r for r in reversed(job.steps) if r.beats is not None), None)
+        record = next((o for o in job.outputs if len(o.writes_seen) < len(o.beats)), None)
         if record is None:
             self.error(f"job {job.id}: data write at {burst.addr:#x} with no zero-syndrome decode "
                        f"in the model")
             return
+        burst.output = record
+        self.cover[f"output of a {'soft' if record.decoder == block.DECODER_SOFT else 'hard'} "
+                   f"decode"] += 1
         if record.first_aw_cycle is None:
             record.first_aw_cycle = burst.cycle
         end = burst.addr + 64 * (burst.length + 1)
@@ -604,8 +666,8 @@ class Bench:
                            f"{len(record.beats)}-beat output at {job.buf_addr:#x}")
                 continue
             if address in record.writes_seen:
-                self.error(f"job {job.id}: beat at {address:#x} written twice in step "
-                           f"{record.step}")
+                self.error(f"job {job.id}: beat at {address:#x} written twice by one decode of "
+                           f"step {record.step}")
             record.writes_seen[address] = (data, strobe)
             want_data, want_strobe = record.beats[address]
             if strobe != want_strobe:
@@ -681,7 +743,7 @@ class Bench:
             self.check_buffer(job)
         self.check_times(job, record)
         self.model.entered_queue(job)
-        if job.slot is not None:
+        if job.slots:
             for slot, owner in list(self.open_slots.items()):
                 if owner == job.id and record["status"] != block.STATUS_READ_ERROR:
                     self.error(f"job {job.id} completed while its packet into slot {slot} is open")
@@ -690,7 +752,7 @@ class Bench:
             hook(job, record)
 
     def check_buffer(self, job):
-        record = next((r for r in reversed(job.steps) if r.beats is not None), None)
+        record = job.outputs[-1] if job.outputs else None
         if record is None:
             return
         missing = [a for a in record.beats if a not in record.writes_seen]
@@ -706,11 +768,14 @@ class Bench:
             self.error(f"job {job.id}: host buffer differs from the decoded user data and metadata")
 
     def check_times(self, job, record):
-        """Wait and execution totals against the testbench's events. Execution is at least the
-        decode floor and the output span of each step, and both totals fit between the end of
-        each read and the end of its step. With strict_times the totals must also cover each
-        step up to ELIGIBLE_SLACK cycles after its last beat, a number that the interface
-        document does not give."""
+        """Wait and execution totals against the testbench's events.
+
+        Execution is at least the decode floor of every decode and the output span of every
+        output. Both totals together fit between the end of each read and the end of the work on
+        its data (the next request, the completion, or the last write response of its final
+        output). With strict_times the totals must also cover each successful step up to
+        ELIGIBLE_SLACK cycles after its last beat, a number that the interface document does not
+        give."""
         wait, execute = record["wait_cycles"], record["exec_cycles"]
         steps = [s for s in job.steps if s.read_in_cycle is not None and not s.read_error]
         if job.expected["status"].choices is not None or job.abort_requested:
@@ -719,27 +784,7 @@ class Bench:
             if wait or execute:
                 self.error(f"job {job.id}: wait {wait} exec {execute} without a decoded read")
             return
-        profile = job.profile
-        words = profile.hard_words
-        beats = block.beats_of(profile.n)
-        low = high = exec_low = 0
-        for step in steps:
-            result = step.decode
-            if result is None:
-                continue
-            sweeps = max(0, result.sweeps - 1) if result.success else profile.sweep_limit
-            # the syndrome is built while the codeword loads
-            decode = max(beats + 1, words + 7) + words * sweeps
-            exec_low += decode
-            if step.beats is not None and step.last_b_cycle is not None:
-                exec_low += step.last_b_cycle - step.first_aw_cycle
-                low += step.last_b_cycle - step.read_in_cycle - ELIGIBLE_SLACK
-                high += step.last_b_cycle - step.read_in_cycle + OUTPUT_SLACK
-            else:
-                later = job.steps[job.steps.index(step) + 1:]
-                end = later[0].request_cycle if later else job.complete_cycle
-                low += decode
-                high += end - step.read_in_cycle
+        low, high, exec_low = self.time_bounds(job, steps)
         total = wait + execute
         if total > high or execute < exec_low:
             self.error(f"job {job.id}: wait {wait} + exec {execute} = {total}, the testbench's "
@@ -748,6 +793,39 @@ class Bench:
             self.error(f"job {job.id}: wait {wait} + exec {execute} = {total} leaves "
                        f"{high - OUTPUT_SLACK - total} cycles after its reads uncounted, more than "
                        f"{ELIGIBLE_SLACK}")
+        if any(s.soft is not None for s in steps):
+            self.cover["time bounds of a soft completion"] += 1
+
+    def time_bounds(self, job, steps):
+        """(low, high, exec_low) of wait plus execution, from the testbench's event times."""
+        profile = job.profile
+        words = profile.hard_words
+        beats = block.beats_of(profile.n)
+        low = high = exec_low = 0
+        for step in steps:
+            floor = 0
+            result = step.decode
+            if result is not None:
+                sweeps = max(0, result.sweeps - 1) if result.success else profile.sweep_limit
+                # the syndrome is built while the codeword loads
+                floor += max(beats + 1, words + 7) + words * sweeps
+            if step.soft is not None:
+                floor += soft_floor(profile, step.soft)
+            exec_low += floor
+            for output in step.outputs:
+                if output.last_b_cycle is not None:
+                    exec_low += output.last_b_cycle - output.first_aw_cycle
+            final = step.outputs[-1] if step.outputs else None
+            if final is not None and final is job.outputs[-1] and \
+                    job.expected["status"].exact == STATUS_OK and final.last_b_cycle is not None:
+                low += final.last_b_cycle - step.read_in_cycle - ELIGIBLE_SLACK
+                high += final.last_b_cycle - step.read_in_cycle + OUTPUT_SLACK
+            else:
+                later = job.steps[job.steps.index(step) + 1:]
+                end = later[0].request_cycle if later else job.complete_cycle
+                low += floor
+                high += end - step.read_in_cycle
+        return low, high, exec_low
 
     # APB
     async def write(self, address, data, expect=None, live_ids=None, strobe=-1):

@@ -3,7 +3,7 @@ from pathlib import Path
 
 import numpy as np
 
-from kyl_model import channel, crc, encoder, hard
+from kyl_model import channel, crc, encoder, hard, soft
 from kyl_model.profile import Profile
 
 PROFILE_DIR = Path(__file__).resolve().parents[1] / "cases" / "profiles"
@@ -38,6 +38,9 @@ class Codec:
 
     def decode(self, profile, y):
         return hard.decode(profile, y)
+
+    def soft_decode(self, profile, llr, budget):
+        return soft.decode_fixed(profile, llr, budget)
 
     def check(self, profile, x, read0):
         return CheckResult(*crc.check(profile, x, read0))

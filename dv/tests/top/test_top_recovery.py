@@ -12,7 +12,8 @@ RETRY = {0: [], 1: [10, 20, 30], 2: list(range(1, 16)), 3: [200, 128]}
 @cocotb.test()
 async def test_recovery_ladder(dut):
     """Re-reads at the offsets of each retry list, miscorrections, the last step and the start
-    steps, in the build without soft cores."""
+    steps; with soft cores every failed read also goes through a one-sense soft decode, and the
+    ladder ends with the soft attempt."""
     bench = Bench(dut, seed=701, max_cycles=300_000)
     await bench.start()
     profile = codes.get_profile("mid")
@@ -44,16 +45,22 @@ async def test_recovery_ladder(dut):
     bench.submit(21, always_bad, retry_list=1)
     await bench.drain()
 
+    # with soft cores every zero-syndrome read with a bad CRC is miscorrected twice, hard and soft,
+    # and job 21 miscorrects once more in the soft attempt
     by_id = {job.id: job.completion for _, job in bench.completions}
-    if by_id[20]["miscorrections"] != 2 or by_id[20]["status"] != block.STATUS_OK:
+    soft = bool(bench.soft_cores)
+    if by_id[20]["miscorrections"] != (4 if soft else 2) or by_id[20]["status"] != block.STATUS_OK:
         bench.error(f"job 20: {by_id[20]}")
-    if by_id[21]["miscorrections"] != 4 or by_id[21]["status"] != block.STATUS_UNCORRECTABLE:
+    if by_id[21]["miscorrections"] != (9 if soft else 4) or \
+            by_id[21]["status"] != block.STATUS_UNCORRECTABLE:
         bench.error(f"job 21: {by_id[21]}")
     requests = [r for r in bench.seq_model.requests if r["job"] == 8]
-    if [r["offset_idx"] for r in requests] != [0] + RETRY[2]:
+    offsets = [0] + RETRY[2] + ([0, 0, 0] if soft and by_id[8]["final_step"] == 16 else [])
+    if [r["offset_idx"] for r in requests] != offsets:
         bench.error(f"job 8 read at offsets {[r['offset_idx'] for r in requests]}")
-    if any(r["job"] == 7 for r in bench.seq_model.requests):
-        bench.error("job 7, started at the soft attempt, issued a sense request")
+    senses = sorted(r["sense_idx"] for r in bench.seq_model.requests if r["job"] == 7)
+    if senses != ([0, 1, 2] if soft else []):
+        bench.error(f"job 7, started at the soft attempt, sensed {senses}")
     await bench.finish()
 
 
