@@ -244,7 +244,7 @@ def header_refusal(hdr0, hdr1):
 
 
 def soft_list_of(words, count):
-    """Soft list entries (layer, column, shift) from the store words; layers count the last flags."""
+    """Soft list entries (layer, column, shift) from the store words, layers counted by flags."""
     entries = []
     layer = 0
     for index in range(count):
