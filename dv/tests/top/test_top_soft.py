@@ -203,7 +203,9 @@ async def test_soft_z_changes(dut):
 
 @cocotb.test()
 async def test_soft_host_burst_at_limit(dut):
-    """A host burst fills the table while both soft cores run decodes to the iteration limit."""
+    """A host burst fills the table while both soft cores run decodes to the iteration limit, and
+    a deep-retry job that starts at the soft attempt gathers its three slots from the slots that
+    the host reads free."""
     bench = SoftBench(dut, seed=1104, max_cycles=400_000, watch=True, cpl_ready=0.9)
     await bench.start()
     await bench.start_watch()
@@ -220,7 +222,8 @@ async def test_soft_host_burst_at_limit(dut):
                          "both soft cores to run")
 
     # the burst's reads wait until every id is live
-    burst = list(range(2, block.NUM_JOBS))
+    burst = list(range(2, block.NUM_JOBS - 1))
+    gathering = block.NUM_JOBS - 1
     bench.seq_model.fault_for = lambda request: [Fault("hold")] if request["job"] in burst else []
 
     def full(sub, kind, job):
@@ -230,8 +233,13 @@ async def test_soft_host_burst_at_limit(dut):
             bench.cover["table full while both soft cores decode"] += 1
     bench.on_submit.append(full)
     subs = [bench.submit(job, bench.new_page(light, rber=0.002), profile=1) for job in burst]
+    page = bench.find_page(light, "heavy", lambda s, ok, t: ok, offsets=None, seed=310)
+    subs.append(bench.submit(gathering, page, profile=1, job_class=1, start_step=16,
+                             llr_map=soft_env.MAP_OF["heavy"]))
     await bench.wait_for(lambda: not bench.sub_queue and bench.sub_driving is None, 20_000,
                          "the burst to be taken")
+    await bench.cycles(200)
+    release = bench.cycle
     bench.seq_model.release()
     bench.seq_model.fault_for = lambda request: []
     await bench.wait_subs(subs, 100_000)
@@ -245,7 +253,25 @@ async def test_soft_host_burst_at_limit(dut):
         record = expect_status(bench, job, STATUS_UNCORRECTABLE)
         if record["iterations"] != 30:
             bench.error(f"job {job}: {record['iterations']} iterations, expected the limit of 30")
-    bench.expect_cover("table full while both soft cores decode")
+
+    # the gathering request takes the first slots that the host reads free
+    sensings = requests_of(bench, gathering)
+    if len(sensings) != 3 or min(r["cycle"] for r in sensings) < release:
+        bench.error(f"job {gathering}: sensings at {[r['cycle'] for r in sensings]}, expected "
+                    f"three after the release at {release}")
+    else:
+        last = max(r["cycle"] for r in sensings)
+        ahead = [r for r in bench.seq_model.requests if r["job"] in burst and
+                 release <= r["cycle"] < last]
+        waiting = [r for r in bench.seq_model.requests if r["job"] in burst and
+                   r["cycle"] >= release]
+        if len(ahead) > 6:
+            bench.error(f"{len(ahead)} host reads took slots while job {gathering} gathered its "
+                        f"three")
+        if len(waiting) > len(ahead) + 20:
+            bench.cover["three slots gathered under host reads"] += 1
+    bench.expect_cover("table full while both soft cores decode",
+                       "three slots gathered under host reads")
     await bench.finish()
 
 
