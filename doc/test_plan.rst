@@ -3,8 +3,11 @@ Kyllini-LDPC test plan
 
 The top-level testbench drives ``kyl_top`` at its ports only and predicts every result with a
 transaction-level model of the block written from the interface and algorithms documents. The
-model decodes the data of each read with the hard decoder model and the post-decode check, so the
-expected completion, host data and sense requests of a job follow from the bits the testbench sent.
+model decodes the data of each read with the hard decoder model, the soft decoder model with the
+job's LLR map and the post-decode check, so the expected completion, host data and sense requests
+of a job follow from the bits the testbench sent. The testbench finds the soft pool by the job
+table's ``soft_eligible`` vector at the top and then models the soft steps of the ladder; without
+it, it models the build that has no soft cores.
 Tests are cocotb coroutines on fixed seeds. They run on the simulator and are kept free of
 simulator-specific calls, so the same suite also runs on Verilator for coverage.
 
@@ -52,8 +55,9 @@ Every test also checks the following, on every transfer.
   and execution cycles are checked against bounds from the testbench's own event times (below).
 * Every sense request carries the job's die, page, offset of its current step, sense index 0,
   ``transfer_only`` on the first read only, the packet length of the bound profile and the current
-  epoch. A job's re-reads use its slot, a slot is never armed while a packet into it is open, and
-  the sequence number of a slot grows by one per request.
+  epoch. The soft attempt asks for sense indices 0, 1 and 2 at offset 0, in any order, into three
+  different slots. A job's re-reads use its slot, a slot is never armed while a packet into it is
+  open, and the sequence number of a slot grows by one per request.
 * Every AXI burst has size 6, INCR, cache 0011, protection 000, a 64-byte aligned address, at most
   16 beats for data, no 4 KB crossing and ``wlast`` on its last beat. Data beats lie in the buffer
   of a live job and match the model's decision, with the strobes of the last beat cut at the end of
@@ -70,7 +74,9 @@ Time accounting
 ~~~~~~~~~~~~~~~
 
 For each decoded step the execution total must be at least the load (one cycle per slot word),
-the syndrome build and the sweeps reported, plus the span of the step's data writes. Wait plus
+the syndrome build and the sweeps reported, plus the span of the step's data writes. A soft decode
+adds its load (one cycle per block column) and one cycle per circulant for every iteration, and for
+the count pass when no iteration was clean. Wait plus
 execution must not exceed the time from the last beat of each read to the end of its step, and
 must cover, within 16 cycles, the time from the last beat of a read to the last write response of
 its output. The interface document counts wait time from the end of a read, at most 4 cycles after
@@ -292,6 +298,56 @@ background sense request is judged against ``SLOT_QUOTA``.
 ``KYL_LONG=1 make test SUITES=top_sched`` adds ``test_acceptance_swaps_and_drains_long`` with 200
 profile swaps and 20 drains, about seven minutes.
 
+Soft decodes and the ladder
+---------------------------
+
+The ``test_top_soft`` module of the ``top`` suite runs the soft steps of the ladder at the ports.
+Every read comes from the threshold-voltage channel's stored cells, so the three sensings of a
+soft attempt are of the same cells as the reads before it, and each job uses the LLR map measured
+on a channel like its own. A test picks each page by running the model's decoders on it, so that
+every path of the ladder is taken, and fails when a path's cover point is not reached. The soft
+contexts are watched through the probes ``ctx_state``, ``ctx_job`` and ``ctx_host`` of each soft
+core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``test_soft_decodes_per_profile``
+     - on the Z = 64, Z = 128 and production profiles: a failed hard decode then a one-sense
+       success, a three-sense success from start step 16, an uncorrectable soft attempt, and a
+       soft attempt at a budget of 2
+     - soft data and metadata, correction counts, iterations, syndrome weight of an uncorrectable
+       completion
+   * - ``test_soft_ladder``
+     - hard fail then one-sense success with no new read; step 0 failing on both decoders then a
+       re-read that decodes hard or soft; every read failing then a three-sense success; every
+       step failing; start steps 1, 2 (the last re-read) and 16; no retry list
+     - recovery ladder with soft cores, ``final_step``, sense requests of the soft attempt
+   * - ``test_soft_z_changes``
+     - soft core 7 disabled; Z = 64, 128 and 256 jobs alternating on soft core 6, two of them
+       resident at once
+     - per-context Z and schedule caches
+   * - ``test_soft_host_burst_at_limit``
+     - both soft cores on production decodes that run to 30 iterations; 125 host jobs with held
+       reads and a deep-retry job at the soft attempt fill the table; the reads are released
+     - full table beside busy soft cores, R8: the three-slot request takes the first freed slots
+       while host reads wait
+   * - ``test_soft_abort``
+     - aborts of a job running on a soft core, of one loading, and of a background job suspended
+       beside a host job
+     - abort on the soft pool
+   * - ``test_soft_time_accounting``
+     - lone one-sense, three-sense and re-read jobs; a background soft attempt suspended for a
+       host job on the only soft core; the bounds of Time accounting with the 16-cycle cover
+     - soft wait and execution totals, suspended cycles counted as wait
+
+The tests run in about four minutes together. ``KYL_LONG=1`` lengthens the Z sequence of
+``test_soft_z_changes``.
+
 Soft pool, planned
 ------------------
 
@@ -314,9 +370,6 @@ are not in the block yet. Their rules are in the soft-pool section of the specif
    * - quota-held gathering request
      - S1. Background quota of 4 held by four background jobs, one of which reaches the soft
        attempt; host reads keep getting slots while the gathering request waits
-   * - gathering under host load
-     - R8. Table full of host reads and a deep-retry job starting at the soft attempt; its three
-       slots are gathered and it completes within a bound
    * - drain with a loaded host context
      - S5. A host job loaded beside a running background job on a core that is then drained; the
        host job finishes on that core and starts within the bound
