@@ -344,6 +344,11 @@ core.
      - lone one-sense, three-sense and re-read jobs; a background soft attempt suspended for a
        host job on the only soft core; the bounds of Time accounting with the 16-cycle cover
      - soft wait and execution totals, suspended cycles counted as wait
+   * - ``test_soft_quota_gathering``
+     - a quota of 4, three background jobs holding slots with held reads and a fourth failing into
+       the soft attempt; 20 host jobs, then the held reads released
+     - S1: host reads are granted while the quota holds the gathering request, which completes
+       once background slots are freed
 
 The tests run in about four minutes together. ``KYL_LONG=1`` lengthens the Z sequence of
 ``test_soft_z_changes``.
@@ -367,9 +372,6 @@ are not in the block yet. Their rules are in the soft-pool section of the specif
    * - placement beside the protected context
      - S3. Positive credit, both soft cores on background jobs with core 0 protected; the host job
        goes to core 1 and starts within the bound
-   * - quota-held gathering request
-     - S1. Background quota of 4 held by four background jobs, one of which reaches the soft
-       attempt; host reads keep getting slots while the gathering request waits
    * - drain with a loaded host context
      - S5. A host job loaded beside a running background job on a core that is then drained; the
        host job finishes on that core and starts within the bound

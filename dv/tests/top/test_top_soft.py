@@ -382,3 +382,45 @@ async def test_soft_time_accounting(dut):
                     f"suspended cycles")
     bench.expect_cover("time bounds of a soft completion")
     await bench.finish()
+
+
+@cocotb.test()
+async def test_soft_quota_gathering(dut):
+    """A background soft attempt that the slot quota holds back while it gathers: host reads keep
+    getting slots, and the attempt completes once background slots are freed."""
+    bench = SoftBench(dut, seed=1107, max_cycles=200_000)
+    await bench.start()
+    profile = codes.get_profile("mid")
+    await bench.setup_soft({0: profile})
+    quota = 4
+    await bench.write(block.REG_SLOT_QUOTA, quota)
+
+    # three background reads held, and a fourth background job that fails into the soft attempt
+    held = [0, 1, 2]
+    bench.seq_model.fault_for = lambda request: [Fault("hold")] if request["job"] in held else []
+    for job in held:
+        bench.submit(job, bench.new_page(profile), job_class=2)
+    page = bench.find_page(profile, "heavy", all_fail_three_ok, offsets=(), seed=700)
+    bench.submit(3, page, job_class=2, llr_map=soft_env.MAP_OF["heavy"])
+    await bench.wait_for(lambda: 3 in bench.model.jobs and
+                         bench.model.jobs[3].step == block.STEP_SOFT, 20_000,
+                         "job 3 to fail into the soft attempt")
+    await bench.cycles(1000)
+
+    hosts = [bench.submit(job, bench.new_page(profile, rber=0.002)) for job in range(10, 30)]
+    await bench.wait_subs(hosts, 30_000)
+    early = requests_of(bench, 3)[1:]
+    if early:
+        bench.error(f"job 3 sensed {len(early)} times for its soft attempt with the quota full")
+    else:
+        bench.cover["host reads granted while a background attempt gathers"] += 1
+
+    bench.seq_model.release()
+    bench.seq_model.fault_for = lambda request: []
+    await bench.drain(limit=60_000)
+    expect_status(bench, 3, STATUS_OK)
+    if not soft_attempt_reads(reads_of(bench, 3)[1:]):
+        bench.error(f"job 3 read {reads_of(bench, 3)}, expected its first read and the soft attempt")
+    bench.expect_cover("host reads granted while a background attempt gathers")
+    await bench.write(block.REG_SLOT_QUOTA, 48)
+    await bench.finish()
