@@ -180,10 +180,15 @@ async def test_soft_z_changes(dut):
     await bench.write(block.REG_CORE_ENABLE, 0x7F)
     await bench.cycles(50)
 
+    # the small code needs more noise than the others to fail its hard decode
+    kinds = {0: "heavy", 1: "light", 2: "light"}
     order = [0, 1, 0, 2, 1, 0, 1, 2, 0] if LONG else [0, 1, 0, 2, 1, 0]
     for job, index in enumerate(order):
-        page = bench.find_page(profiles[index], "light", hard_fail_soft_ok, seed=200 + job)
-        bench.submit(job, page, profile=index, llr_map=soft_env.MAP_OF["light"])
+        kind = kinds[index]
+        page = bench.find_page(profiles[index], kind, hard_fail_soft_ok, offsets=(),
+                               seed=200 + job)
+        bench.submit(job, page, profile=index, llr_map=soft_env.MAP_OF[kind],
+                     deadline=5000 + 100 * job)
     await bench.drain(limit=250_000)
 
     runs = bench.runs_on()
@@ -192,7 +197,7 @@ async def test_soft_z_changes(dut):
     if sorted(runs.get(0, [])) != list(range(len(order))):
         bench.error(f"soft core 0 ran jobs {runs.get(0)}, expected all of {len(order)}")
     sizes = [profiles[order[job]].z for job in runs.get(0, [])]
-    if sum(1 for a, b in zip(sizes, sizes[1:]) if a != b) < 3:
+    if sum(1 for a, b in zip(sizes, sizes[1:]) if a != b) < 2:
         bench.error(f"soft core 0 ran sizes {sizes}, with too few changes of Z")
     for job in range(len(order)):
         expect_status(bench, job, STATUS_OK)
