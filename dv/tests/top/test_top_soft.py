@@ -76,7 +76,7 @@ async def test_soft_decodes_per_profile(dut):
         cases = [
             ("light", hard_fail_soft_ok, dict(start_step=0)),
             ("medium", lambda s, ok, three: ok, dict(start_step=16)),
-            ("hopeless", lambda s, ok, three: not ok, dict(start_step=16)),
+            ("hopeless", lambda s, ok, three: not ok, dict(start_step=16, iter_budget=4)),
             ("medium", lambda s, ok, three: not ok and three.iterations == 2,
              dict(start_step=16, iter_budget=2)),
         ]
