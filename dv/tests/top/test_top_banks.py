@@ -8,6 +8,9 @@ from kyl_model.profile import HDR0_WIDTHS, HDR1_WIDTHS, pack_fields
 import codes
 from bench import Bench
 
+# hard core 0 and both soft cores
+ONE_HARD_CORE = 0xC1
+
 LONG = os.environ.get("KYL_LONG", "0") == "1"
 
 
@@ -75,7 +78,7 @@ async def test_profile_rewrite_between_jobs(dut):
     on a core whose schedule cache held the old one."""
     bench = Bench(dut, seed=602, max_cycles=200_000)
     await bench.start()
-    await bench.write(block.REG_CORE_ENABLE, 0x01)
+    await bench.write(block.REG_CORE_ENABLE, ONE_HARD_CORE)
     sequence = ["tiny", "tiny_b", "tiny_c", "tiny", "tiny_c", "tiny_b", "mid", "tiny"]
     await bench.setup({})
     job = 0

@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from kyl_model import block
 from kyl_model.block import SCHED_WORD0_RESET, SCHED0, sched_word1
@@ -7,6 +8,8 @@ import codes
 from bench import ELIGIBLE_SLACK, Bench
 
 ALL_CLASSES = [0xF] * 8
+# hard core 0 and both soft cores
+ONE_HARD_CORE = 0xC1
 NO_CLASSES = [0] * 8
 
 
@@ -78,7 +81,7 @@ async def test_deadline_order(dut):
     profile = codes.get_profile("tiny")
     await bench.setup({0: profile})
     await stall_elections(bench)
-    await bench.write(block.REG_CORE_ENABLE, 0x01)
+    await bench.write(block.REG_CORE_ENABLE, ONE_HARD_CORE)
     jobs = list(range(10))
     deadlines = bench.rng.sample(range(50_000, 90_000, 997), len(jobs))
     for job, deadline in zip(jobs, deadlines):
@@ -102,36 +105,61 @@ async def test_deadline_order(dut):
     await bench.finish()
 
 
+async def watch_soft_eligible(bench, first):
+    """First cycle at which each job became eligible for a soft decode, that is the end of its
+    failed hard decode in a build with the soft pool."""
+    while True:
+        await RisingEdge(bench.dut.clk)
+        value = bench.dut.soft_eligible.value
+        if not value.is_resolvable:
+            continue
+        bits = value.to_unsigned()
+        for job in range(block.NUM_JOBS):
+            if bits >> job & 1 and job not in first:
+                first[job] = bench.cycle
+
+
 @cocotb.test()
 async def test_six_hard_cores_busy(dut):
     """Twelve long decodes finish in about two decode times on six cores, and take at least
-    twelve on one."""
+    twelve on one. With the soft pool a failed hard decode ends when its job becomes eligible for
+    the soft pool, so the span runs to that point."""
     bench = Bench(dut, seed=403, max_cycles=300_000, cpl_ready=1.0)
     await bench.start()
     profile = codes.get_profile("mid")
     await bench.setup({0: profile})
     floor = decode_floor(profile, failed=True)
     spans = {}
-    for enable in (0x3F, 0x01):
+    for enable in (0xFF, ONE_HARD_CORE):
         await bench.write(block.REG_CORE_ENABLE, enable)
         await stall_elections(bench)
         start = len(bench.completions)
         jobs = list(range(12))
         for job in jobs:
-            bench.submit(job, bench.new_page(profile, rber=0.08))
+            bench.submit(job, bench.new_page(profile, rber=0.08), iter_budget=1)
         await reads_in(bench, jobs)
+        first = {}
+        watcher = cocotb.start_soon(watch_soft_eligible(bench, first)) if bench.soft_cores \
+            else None
         await bench.load_sched(SCHED_WORD0_RESET, sched_word1(ALL_CLASSES))
         opened = bench.apb_commit_cycles[-1]
         await bench.drain()
-        spans[enable] = bench.completions[-1][0] - opened
+        if watcher is not None:
+            watcher.cancel()
+            if sorted(first) != jobs:
+                bench.error(f"jobs {sorted(set(jobs) - set(first))} never became eligible for "
+                            f"the soft pool")
+            spans[enable] = max(first.values(), default=opened) - opened
+        else:
+            spans[enable] = bench.completions[-1][0] - opened
         if len(bench.completions) - start != 12:
             bench.error("not every long decode completed")
-    if spans[0x3F] > 3 * floor + 300:
-        bench.error(f"twelve decodes of at least {floor} cycles took {spans[0x3F]} cycles on six "
+    if spans[0xFF] > 3 * floor + 300:
+        bench.error(f"twelve decodes of at least {floor} cycles took {spans[0xFF]} cycles on six "
                     f"cores")
-    if spans[0x01] < 12 * floor:
-        bench.error(f"twelve decodes of at least {floor} cycles took {spans[0x01]} cycles on one "
-                    f"core")
+    if spans[ONE_HARD_CORE] < 12 * floor:
+        bench.error(f"twelve decodes of at least {floor} cycles took {spans[ONE_HARD_CORE]} "
+                    f"cycles on one core")
     await bench.write(block.REG_CORE_ENABLE, 0xFF)
     await bench.finish()
 
@@ -155,11 +183,11 @@ async def test_time_accounting(dut):
             bench.error(f"lone job {job.id} waited {job.completion['wait_cycles']} cycles")
 
     # a queue on one core: each job waits for the decodes ahead of it
-    await bench.write(block.REG_CORE_ENABLE, 0x01)
+    await bench.write(block.REG_CORE_ENABLE, ONE_HARD_CORE)
     await stall_elections(bench)
     start = len(bench.completions)
     for job in range(10, 18):
-        bench.submit(job, bench.new_page(profile, rber=0.08))
+        bench.submit(job, bench.new_page(profile, rber=0.08), iter_budget=1)
     await reads_in(bench, range(10, 18))
     await bench.load_sched(SCHED_WORD0_RESET, sched_word1(ALL_CLASSES))
     await bench.drain()
@@ -194,7 +222,7 @@ async def test_background_aging(dut):
     await bench.start()
     profile = codes.get_profile("mid")
     await bench.setup({0: profile})
-    await bench.write(block.REG_CORE_ENABLE, 0x01)
+    await bench.write(block.REG_CORE_ENABLE, ONE_HARD_CORE)
     shift = 4
     weight = 64
     word0 = SCHED0.pack(aging_shift=shift, credit_window=16, soft_share=64, weight2=weight)
@@ -202,12 +230,13 @@ async def test_background_aging(dut):
 
     stream = list(range(30))
     for job in stream[:6]:
-        bench.submit(job, bench.new_page(profile, rber=0.08), job_class=2)
+        bench.submit(job, bench.new_page(profile, rber=0.08), job_class=2, iter_budget=1)
     pending = list(stream[6:])
 
     def refill(job, record):
         if pending and job.sub["job_class"] == 2:
-            bench.submit(pending.pop(0), bench.new_page(profile, rber=0.08), job_class=2)
+            bench.submit(pending.pop(0), bench.new_page(profile, rber=0.08), job_class=2,
+                         iter_budget=1)
     bench.on_completion.append(refill)
     await bench.cycles(300)
     bench.submit(100, bench.new_page(profile, rber=0.002), job_class=3)
