@@ -1,0 +1,782 @@
+import collections
+import hashlib
+import statistics
+
+import numpy as np
+from cocotb.handle import ArrayObject, HierarchyArrayObject
+
+from kyl_model import block, soft
+from kyl_model.block import (DECODER_HARD, DECODER_SOFT, STATUS_ABORTED, STATUS_OK,
+                             STATUS_READ_ERROR, STATUS_UNCORRECTABLE, STEP_SOFT, TABLE_LLR,
+                             TABLE_SCHED, BlockModel, StepRecord, beats_of, header_fields,
+                             profile_from_words)
+
+import codes
+from bench import OUTPUT_SLACK, BenchError, Page
+from sched_env import SCHED0, SchedBench
+
+SOFT_CORES = 2
+SOFT_CORE_BASE = 6
+START_BOUND = 1000
+SOFT_LIST_BASE = 64
+
+CTX_FREE = 0
+CTX_LOADING = 1
+CTX_LOADED = 2
+CTX_RUNNING = 3
+CTX_SUSPENDED = 4
+CTX_UNLOADING = 5
+CTX_NAMES = {0: "free", 1: "loading", 2: "loaded", 3: "running", 4: "suspended", 5: "unloading"}
+HOLDING = (CTX_LOADING, CTX_LOADED, CTX_RUNNING, CTX_SUSPENDED)
+
+# cycles a job may stay soft-eligible while a context already holds it, at a dispatch or a return
+ELIGIBLE_OVERLAP = 3
+
+# longest iteration of the production profile in the soft-core document, with margin
+PRODUCTION_ITERATION = 760
+
+# host schedule-cache fill with a fill of 2 + 256 words ahead of it on the bus
+FILL_BOUND = 404
+
+
+def soft_list_of(words, count):
+    """(layer, column, shift) of each soft-list entry, layers split at the last-in-layer flags."""
+    entries = []
+    layer = 0
+    for index in range(count):
+        word = words.get(SOFT_LIST_BASE + index // 4, 0)
+        entry = (word >> (17 * (index % 4))) & 0x1FFFF
+        entries.append((layer, entry & 0xFF, (entry >> 8) & 0xFF))
+        if entry >> 16:
+            layer += 1
+    return entries
+
+
+def llr_map_of(word):
+    values = []
+    for index in range(10):
+        field = (word >> (5 * index)) & 0x1F
+        values.append(field - 32 if field >= 16 else field)
+    # -16 is outside the map's range and is taken as the hardware would, saturated
+    values = [max(v, -soft.LLR_MAX) for v in values]
+    return soft.LlrMap(values[:2], values[2:])
+
+
+# block model with the soft steps of the ladder
+
+class SoftBlockModel(BlockModel):
+    """The block model of the build with soft cores: a failed hard decode (or a miscorrection)
+    goes to a one-sense soft decode of the same data, and the soft attempt reads three sensings
+    into three slots and decodes them with the three-sense map."""
+
+    def __init__(self, codec):
+        self.codec = codec
+        self.soft_cores = SOFT_CORES
+        self.reset()
+
+    def reset(self):
+        super().reset()
+        self.soft_profiles = {}
+        self.soft_decodes = []
+        self.decode_memo = {}
+
+    def soft_profile(self, job):
+        table_id, bank = job.sub["profile"], job.binding.profile_bank
+        table = self.tables[table_id]
+        key = (table_id, bank, table.serial[bank])
+        if key not in self.soft_profiles:
+            words = table.words[bank]
+            count = header_fields(words.get(0, 0), words.get(1, 0))["soft_count"]
+            profile = profile_from_words(words)
+            profile.soft_list = soft_list_of(words, count)
+            self.soft_profiles[key] = profile
+        return self.soft_profiles[key]
+
+    def llr_map(self, job):
+        words = self.tables[TABLE_LLR].words[job.binding.llr_bank]
+        return llr_map_of(words.get(job.sub["llr_map"], 0))
+
+    def submit(self, sub, cycle=0, live_ids=None):
+        kind, job = super().submit(sub, cycle, live_ids)
+        if kind == "admitted" and job.step == STEP_SOFT:
+            job.done = False
+            job.expected = None
+        if job is not None:
+            job.soft_slots = []
+        return kind, job
+
+    def expected_request(self, job, sense_idx=0):
+        if job.step != STEP_SOFT:
+            return super().expected_request(job)
+        return dict(job=job.id, die=job.sub["die"], page=job.sub["page"], offset_idx=0,
+                    sense_idx=sense_idx, transfer_only=0, beats=beats_of(job.profile.n),
+                    epoch=self.regs[block.REG_EPOCH])
+
+    def read_done(self, job, y=None, read_error=False, cycle=None, reads=None):
+        record = job.steps[-1]
+        record.read_in_cycle = cycle
+        if read_error:
+            self.count("read_errors")
+            self.finish(job, STATUS_READ_ERROR, failed_step=record.step)
+            return record
+        if job.abort_requested:
+            self.finish(job, STATUS_ABORTED, failed_step=record.step)
+            return record
+
+        if job.step == STEP_SOFT:
+            llr = self.llr_map(job).map_three(*reads)
+            if not self.soft_decode(job, record, llr, reads[0]):
+                self.finish(job, STATUS_UNCORRECTABLE)
+            return record
+
+        self.count("hard_decodes")
+        result = self.codec.decode(job.profile, y)
+        record.decode = result
+        job.last_decode = (DECODER_HARD, record.step, result.sweeps, result.syndrome_weight)
+        if result.success:
+            check = self.codec.check(job.profile, result.x, y)
+            record.check = check
+            record.beats = self.output_beats(job, check.data)
+            if check.crc_ok:
+                self.finish(job, STATUS_OK, check=check)
+                return record
+            job.miscorrections = min(job.miscorrections + 1, 15)
+            self.count("miscorrections")
+            record.hard_beats = record.beats
+        else:
+            self.count("hard_fails")
+
+        llr = self.llr_map(job).map_one(y)
+        if self.soft_decode(job, record, llr, y):
+            return record
+        if job.step < len(job.offsets):
+            job.step += 1
+        else:
+            job.step = STEP_SOFT
+            job.slot = None
+        return record
+
+    def soft_decode(self, job, record, llr, read0):
+        """Decode on a soft core; True when the job ends ok."""
+        profile = self.soft_profile(job)
+        budget = job.sub["iter_budget"]
+        key = (id(profile), budget, hashlib.sha1(np.asarray(llr, dtype=np.int8)).hexdigest())
+        result = self.decode_memo.get(key)
+        if result is None:
+            result = soft.decode_fixed(profile, llr, budget)
+            self.decode_memo[key] = result
+        record.soft = result
+        self.soft_decodes.append((job.id, job.sub["job_class"], record.step, budget, result))
+        job.last_decode = (DECODER_SOFT, record.step, result.iterations,
+                           0 if result.success else result.syndrome_weight)
+        if not result.success:
+            return False
+        check = self.codec.check(job.profile, result.x, read0)
+        if getattr(record, "hard_beats", None) is not None:
+            raise AssertionError(f"job {job.id}: a hard miscorrection and a soft output in one "
+                                 f"step, which this model does not follow")
+        record.check = check
+        record.beats = self.output_beats(job, check.data)
+        if check.crc_ok:
+            self.finish(job, STATUS_OK, check=check)
+            return True
+        job.miscorrections = min(job.miscorrections + 1, 15)
+        self.count("miscorrections")
+        return False
+
+
+# pages
+
+def busy_page(bench, profile, rate=0.2, die=None):
+    """A page whose every sensing is the codeword with independent errors at a high rate, so no
+    decoder converges on it."""
+    return bench.new_page(profile, rber=rate, die=die)
+
+
+def escalating_page(bench, hard_profile, soft_profile, rate, max_iterations, die=None,
+                    tries=40):
+    """A page whose first read the hard decoder fails and the one-sense soft decode corrects in at
+    most max_iterations, both decided by the model."""
+    llr_map = llr_map_of(block.llr_map_word([7, -7], [7, 5, 3, 1, -1, -3, -5, -7]))
+    for _ in range(tries):
+        user = bench.nprng.integers(0, 256, hard_profile.user_bytes, dtype=np.uint8).tobytes()
+        meta = bench.nprng.integers(0, 256, hard_profile.meta_bytes, dtype=np.uint8).tobytes()
+        x = codes.encode(hard_profile, user, meta)
+        y = codes.flip_at_rate(x, rate, bench.nprng)
+        if bench.codec.decode(hard_profile, y).success:
+            continue
+        result = soft.decode_fixed(soft_profile, llr_map.map_one(y), max_iterations)
+        if not result.success or not np.array_equal(result.x, x):
+            continue
+        key = (bench.next_page % 256 if die is None else die, bench.next_page)
+        bench.next_page += 1
+        bench.pages[key] = Page(hard_profile, x, user, meta, {(0, 0): y}, {"default": 0.0},
+                                seed=bench.seed * 100003 + key[1])
+        return key
+    raise AssertionError(f"no escalating page at rate {rate} in {tries} tries")
+
+
+def sweep_variant(profile, sweep_limit):
+    """The same code with another hard sweep limit; the soft list and N are unchanged."""
+    variant = profile.copy()
+    variant.sweep_limit = sweep_limit
+    variant.name = f"{profile.name}_s{sweep_limit}"
+    return variant
+
+
+# probes of the soft pool
+
+def child(handle, name):
+    found = getattr(handle, name, None)
+    if found is None:
+        raise BenchError(f"soft-pool probe {name} is missing under {handle._path}")
+    return found
+
+
+def soft_core_handle(dut, index):
+    try:
+        generate = dut.g_soft
+        scope = generate[index] if isinstance(generate, HierarchyArrayObject) else \
+            dut._id(f"g_soft[{index}]", extended=False)
+        return scope.u_core
+    except (AttributeError, KeyError, IndexError, TypeError) as exc:
+        raise BenchError(f"soft core g_soft[{index}].u_core is not in the design: {exc!r}")
+
+
+def read_lanes(handle, count):
+    """Values of a port with one entry per context, packed or unpacked; None while any bit is
+    unknown."""
+    if isinstance(handle, ArrayObject):
+        values = []
+        for index in range(count):
+            value = handle[index].value
+            if not value.is_resolvable:
+                return None
+            values.append(int(value) if len(value) == 1 else value.to_unsigned())
+        return values
+    value = handle.value
+    if not value.is_resolvable:
+        return None
+    width = len(value) // count
+    word = value.to_unsigned() if len(value) > 1 else int(value)
+    return [(word >> (width * index)) & ((1 << width) - 1) for index in range(count)]
+
+
+def read_bit(handle):
+    value = handle.value
+    return int(value) if value.is_resolvable else 0
+
+
+class Context:
+    def __init__(self, core, ctx):
+        self.core = core
+        self.ctx = ctx
+        self.state = CTX_FREE
+        self.job = 0
+        self.host = 0
+        self.since = 0
+        self.iterations = 0
+        self.loaded_at = None
+        self.iteration_cycles = []
+        self.log = [(0, CTX_FREE, 0, 0)]
+
+    def at(self, cycle):
+        """(state, job, host) in force at a cycle."""
+        for when, state, job, host in reversed(self.log):
+            if when <= cycle:
+                return state, job, host
+        return CTX_FREE, 0, 0
+
+    @property
+    def holding(self):
+        return self.state != CTX_FREE
+
+    def __repr__(self):
+        return (f"core {self.core} ctx {self.ctx} {CTX_NAMES.get(self.state, self.state)} job "
+                f"{self.job}{' host' if self.host else ''}")
+
+
+class Credit:
+    """The share credit of the soft-pool document, computed from the probes as an interval
+    [low, high] wherever the testbench cannot tell the order of two events."""
+
+    def __init__(self, probes):
+        self.probes = probes
+        self.low = self.high = 0
+        self.history = [(0, 0, 0)]
+        self.clamped = 0
+        self.protected = None
+        self.protections = []
+
+    def share(self):
+        table = self.probes.bench.model.tables[TABLE_SCHED]
+        fields = SCHED0.unpack(table.words[table.current][0])
+        return fields["soft_share"], fields["credit_window"]
+
+    def iteration(self, cycle, host):
+        share, window = self.share()
+        limit = 256 * window
+        if host:
+            always, ever = self.probes.background_waiting(cycle - 4, cycle)
+            self.low += share if always else 0
+            self.high += share if ever else 0
+        else:
+            self.low -= 256 - share
+            self.high -= 256 - share
+        low, high = max(-limit, min(limit, self.low)), max(-limit, min(limit, self.high))
+        if (low, high) != (self.low, self.high):
+            self.clamped += 1
+        was_positive = self.low > 0
+        self.low, self.high = low, high
+        self.history.append((cycle, self.low, self.high))
+
+        # the lowest core that runs a background job when the credit becomes positive
+        if self.high <= 0:
+            self.protected = None
+        if self.low > 0 and not was_positive and self.protected is None:
+            for core in self.probes.contexts:
+                running = [c for c in core if c.state == CTX_RUNNING and not c.host]
+                if running:
+                    self.protected = (running[0].core, running[0].ctx, running[0].job)
+                    self.protections.append((cycle, self.protected))
+                    break
+
+    def at(self, cycle):
+        index = len(self.history) - 1
+        while index > 0 and self.history[index][0] > cycle:
+            index -= 1
+        return self.history[index][1:]
+
+    def surely_positive(self, low_cycle, high_cycle):
+        return all(self.at(c)[0] > 0 for c in self.changes(low_cycle, high_cycle))
+
+    def surely_not_positive(self, low_cycle, high_cycle):
+        return all(self.at(c)[1] <= 0 for c in self.changes(low_cycle, high_cycle))
+
+    def changes(self, low_cycle, high_cycle):
+        return [low_cycle] + [c for c, _, _ in self.history if low_cycle < c <= high_cycle]
+
+
+class SoftProbes:
+    """Samples soft_eligible and the context ports of both soft cores every cycle, measures
+    starts, counts iterations per context and checks the context rules of the soft pool."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        dut = bench.dut
+        self.eligible_handle = child(dut, "soft_eligible")
+        self.handles = []
+        for index in range(SOFT_CORES):
+            core = soft_core_handle(dut, index)
+            self.handles.append({name: child(core, name) for name in
+                                 ("ctx_state", "ctx_job", "ctx_host", "iteration_done",
+                                  "iteration_host")})
+        self.contexts = [[Context(core, ctx) for ctx in range(2)] for core in range(SOFT_CORES)]
+        self.eligible = 0
+        self.background_mask = 0
+        self.rise = {}
+        self.fall = {}
+        self.starts = []
+        self.transitions = []
+        self.iterations = []
+        self.cancelled_loads = []
+        self.snapshots = collections.deque(maxlen=400)
+        self.eligible_log = collections.deque(maxlen=8)
+        self.suspended_on = {}
+        self.overlap = collections.Counter()
+        self.holding_out = [None] * SOFT_CORES
+        self.iteration_limit = PRODUCTION_ITERATION
+        self.credit = Credit(self)
+        self.listeners = []
+        self.unknown_reported = False
+        self.violations = collections.Counter()
+        self.loads_seen = 0
+        self.suspensions = 0
+        self.dispatched = {}
+        self.returns = []
+        self.background_rises = None
+
+    def admitted(self, sub, kind, job):
+        bit = 1 << sub["job"]
+        if kind == "admitted" and sub["job_class"] != block.CLASS_HOST:
+            self.background_mask |= bit
+        elif kind != "dup":
+            self.background_mask &= ~bit
+
+    def violation(self, kind, message):
+        self.violations[kind] += 1
+        if self.violations[kind] <= 3:
+            self.bench.error(f"{kind}: {message}")
+
+    # sampling
+    def read_eligible(self):
+        handle = self.eligible_handle
+        if isinstance(handle, ArrayObject):
+            vector = 0
+            for job in range(block.NUM_JOBS):
+                if read_bit(handle[job]):
+                    vector |= 1 << job
+            return vector
+        value = handle.value
+        if not value.is_resolvable:
+            return None
+        return value.to_unsigned()
+
+    def sample(self, cycle):
+        vector = self.read_eligible()
+        if vector is None:
+            if not self.unknown_reported:
+                self.bench.error("soft_eligible holds unknown bits out of reset")
+                self.unknown_reported = True
+            vector = self.eligible
+        rises = vector & ~self.eligible
+        falls = self.eligible & ~vector
+        if rises & self.background_mask and self.background_rises is not None:
+            for job in bits_of(rises & self.background_mask):
+                ahead = bin(self.eligible & self.background_mask).count("1")
+                self.background_rises.setdefault(job, []).append((cycle, ahead))
+        for job in bits_of(rises):
+            self.rise[job] = cycle
+            if self.dispatched.pop(job, None) is not None:
+                self.returns.append((cycle, job))
+        for job in bits_of(falls):
+            self.fall[job] = cycle
+            self.dispatched[job] = cycle
+        self.eligible = vector
+        self.eligible_log.append((cycle, vector))
+
+        for core, handles in enumerate(self.handles):
+            states = read_lanes(handles["ctx_state"], 2)
+            jobs = read_lanes(handles["ctx_job"], 2)
+            if states is None or jobs is None:
+                if not self.unknown_reported:
+                    self.bench.error(f"soft core {core}: ctx_state or ctx_job unknown out of reset")
+                    self.unknown_reported = True
+                continue
+            hosts = None
+            for ctx, context in enumerate(self.contexts[core]):
+                if states[ctx] != context.state or (states[ctx] != CTX_FREE and
+                                                    jobs[ctx] != context.job):
+                    hosts = hosts or read_lanes(handles["ctx_host"], 2) or [0, 0]
+                    self.transition(cycle, context, states[ctx], jobs[ctx], hosts[ctx])
+            if read_bit(handles["iteration_done"]):
+                self.iteration_done(cycle, core, read_bit(handles["iteration_host"]))
+        self.check(cycle)
+        self.snapshots.append((cycle, [[(c.state, c.job, c.host) for c in core]
+                                       for core in self.contexts]))
+
+    def transition(self, cycle, context, state, job, host):
+        old, old_job = context.state, context.job
+        self.transitions.append((cycle, context.core, context.ctx, old, state, job, host))
+        if old in (CTX_LOADING, CTX_LOADED) and state == CTX_FREE and not context.host:
+            self.cancelled_loads.append((cycle, context.core, context.ctx, old_job))
+        if old == CTX_SUSPENDED and (state != CTX_RUNNING or job != old_job):
+            self.suspended_on.pop(old_job, None)
+        new_load = state in (CTX_LOADING, CTX_LOADED) and (old in (CTX_FREE, CTX_UNLOADING)
+                                                          or job != old_job)
+        if new_load:
+            self.loads_seen += 1
+            context.iterations = 0
+            context.iteration_cycles = []
+            context.loaded_at = cycle
+            where = self.suspended_on.get(job)
+            if where is not None and where != (context.core, context.ctx):
+                self.violation("R5", f"job {job} loads into core {context.core} ctx "
+                                     f"{context.ctx} while it is suspended on core {where[0]} "
+                                     f"ctx {where[1]}")
+        if state == CTX_LOADED and old == CTX_LOADING:
+            # ctx_job and ctx_host name the new load from here on
+            self.check_placement(context.loaded_at or cycle, context, job, host)
+        if state == CTX_SUSPENDED and old != CTX_SUSPENDED:
+            self.suspensions += 1
+            self.suspended_on[job] = (context.core, context.ctx)
+        if state == CTX_RUNNING:
+            self.dispatched.pop(job, None)
+        if state == CTX_RUNNING and old != CTX_RUNNING and old != CTX_SUSPENDED:
+            rise = self.rise.pop(job, None)
+            if rise is not None:
+                self.starts.append(dict(job=job, host=host, rise=rise, start=cycle,
+                                        core=context.core, ctx=context.ctx))
+        context.state, context.job, context.host = state, job, host
+        context.since = cycle
+        context.log.append((cycle, state, job, host))
+        protected = self.credit.protected
+        if protected is not None and (protected[0] == context.core and
+                                      protected[1] == context.ctx and
+                                      (state not in HOLDING or job != protected[2])):
+            self.credit.protected = None
+        for listener in list(self.listeners):
+            listener("state", cycle, context)
+
+    def iteration_done(self, cycle, core, host):
+        chosen = None
+        for snap_cycle, snap in self.snapshots:
+            if not 1 <= cycle - snap_cycle <= 3:
+                continue
+            for ctx in range(2):
+                state, _, ctx_host = snap[core][ctx]
+                if state == CTX_RUNNING and ctx_host == host:
+                    chosen = ctx
+            if chosen is not None and cycle - snap_cycle <= 2:
+                break
+        if chosen is None:
+            self.violation("iteration", f"iteration_done on soft core {core} with no "
+                                        f"{'host' if host else 'background'} context running "
+                                        f"in the cycles before it")
+            self.credit.iteration(cycle, host)
+            return
+        context = self.contexts[core][chosen]
+        context.iterations += 1
+        context.iteration_cycles.append(cycle)
+        self.iterations.append((cycle, core, chosen, context.job, host))
+        self.credit.iteration(cycle, host)
+        for listener in list(self.listeners):
+            listener("iteration", cycle, context)
+
+    # rules
+    def background_waiting(self, low, high):
+        entries = [vector for cycle, vector in self.eligible_log if low <= cycle <= high]
+        if not entries:
+            entries = [self.eligible]
+        waiting = [bool(vector & self.background_mask) for vector in entries]
+        return all(waiting), any(waiting)
+
+    def holding(self):
+        return [c for core in self.contexts for c in core if c.state in HOLDING]
+
+    def check(self, cycle):
+        seen = {}
+        for context in self.holding():
+            if context.state == CTX_LOADING:
+                # ctx_job may still name the previous load of the context
+                continue
+            other = seen.get(context.job)
+            if other is not None:
+                self.violation("R5", f"job {context.job} held by {other} and {context} at once")
+            seen[context.job] = context
+            if self.eligible >> context.job & 1:
+                self.overlap[context.job] += 1
+                if self.overlap[context.job] == ELIGIBLE_OVERLAP + 1:
+                    self.violation("R5", f"job {context.job} is soft-eligible while {context}")
+            else:
+                self.overlap[context.job] = 0
+        for core in range(SOFT_CORES):
+            background = [c for c in self.contexts[core] if c.holding and not c.host]
+            if len(background) > 1:
+                self.violation("placement", f"soft core {core} holds two background contexts: "
+                                            f"{background}")
+        self.check_holding_out(cycle)
+
+    def check_holding_out(self, cycle):
+        """A background context that runs beside a loaded host context past one iteration and
+        a fill has not yielded at its preemption point. At most one core may do so, and only
+        while the credit is positive."""
+        limit = self.iteration_limit + FILL_BOUND + 64
+        late = []
+        for core in range(SOFT_CORES):
+            states = self.contexts[core]
+            runs = any(c.state == CTX_RUNNING and not c.host for c in states)
+            waits = any(c.state == CTX_LOADED and c.host for c in states)
+            if runs and waits:
+                if self.holding_out[core] is None:
+                    self.holding_out[core] = cycle
+                if cycle - self.holding_out[core] > limit:
+                    late.append(core)
+            else:
+                self.holding_out[core] = None
+        if len(late) > 1:
+            self.violation("R1", f"both soft cores keep a background job running beside a loaded "
+                                 f"host job for over {limit} cycles")
+        for core in late:
+            since = self.holding_out[core]
+            if self.credit.surely_not_positive(since, cycle):
+                self.violation("R1", f"soft core {core} keeps a background job running beside a "
+                                     f"loaded host job since cycle {since} with the credit never "
+                                     f"positive")
+
+    def check_placement(self, cycle, context, job, host):
+        """A host job goes to an idle core before a core that holds a background job."""
+        if not host:
+            return
+        since = self.fall.get(job, cycle)
+        window = [snap for c, snap in self.snapshots if since <= c < cycle]
+        if not window or cycle - since > len(self.snapshots):
+            return
+        mine = context.core
+        for other in range(SOFT_CORES):
+            if other == mine:
+                continue
+            other_idle = all(all(state == CTX_FREE for state, _, _ in snap[other])
+                             for snap in window)
+            mine_busy = all(any(state != CTX_FREE for state, _, _ in snap[mine])
+                            for snap in window)
+            if other_idle and mine_busy:
+                self.violation("S3", f"host job {job} placed on soft core {mine}, which holds "
+                                     f"work, while soft core {other} was idle")
+
+    # views for the tests
+    def track_background_rises(self):
+        """Keep every rise of a background job with the background jobs eligible before it."""
+        self.background_rises = {}
+
+    def context_of(self, job):
+        return next((c for c in self.holding() if c.job == job), None)
+
+    def host_starts(self):
+        return [s for s in self.starts if s["host"]]
+
+    def iteration_lengths(self):
+        lengths = []
+        for core in self.contexts:
+            for context in core:
+                cycles = context.iteration_cycles
+                lengths += [b - a for a, b in zip(cycles, cycles[1:])]
+        return lengths
+
+    def class_iterations(self, low=0, high=None):
+        host = background = 0
+        for cycle, _, _, _, is_host in self.iterations:
+            if cycle >= low and (high is None or cycle <= high):
+                if is_host:
+                    host += 1
+                else:
+                    background += 1
+        return host, background
+
+
+def bits_of(vector):
+    index = 0
+    while vector:
+        if vector & 1:
+            yield index
+        vector >>= 1
+        index += 1
+
+
+# the top-level bench with the soft steps and the probes
+
+class SoftBench(SchedBench):
+    def __init__(self, dut, seed, **kwargs):
+        super().__init__(dut, seed, **kwargs)
+        self.model = SoftBlockModel(self.codec)
+        self.probes = None
+
+    async def start(self):
+        await super().start()
+        self.probes = SoftProbes(self)
+        self.on_submit.append(self.probes.admitted)
+
+    def sample(self):
+        super().sample()
+        if self.probes is not None:
+            self.probes.sample(self.cycle)
+
+    # soft attempt: three requests and three packets
+    def sense_request(self, request, bits, faults):
+        job = self.model.jobs.get(request["job"])
+        if job is None or job.done or job.step != STEP_SOFT:
+            super().sense_request(request, bits, faults)
+            return
+        record = job.steps[-1] if job.steps else None
+        if record is None or getattr(record, "requests", None) is None or \
+                len(record.requests) == 3:
+            if record is not None and record.read_in_cycle is None:
+                self.error(f"job {job.id}: soft-attempt request while its read is outstanding")
+            record = StepRecord(STEP_SOFT, 0, request, self.cycle)
+            record.requests = []
+            record.reads = [None, None, None]
+            record.ends = 0
+            record.failed = False
+            job.steps.append(record)
+        sense = len(record.requests)
+        for name, value in self.model.expected_request(job, sense).items():
+            if request[name] != value:
+                self.error(f"job {job.id} soft attempt, request {sense}: {name} {request[name]}, "
+                           f"expected {value}")
+        slot = request["slot"]
+        if slot in self.open_slots:
+            self.error(f"job {job.id}: slot {slot} armed while job {self.open_slots[slot]} has a "
+                       f"packet open in it")
+        if slot in job.soft_slots:
+            self.error(f"job {job.id}: slot {slot} given twice to one soft attempt")
+        if slot in self.seq_by_slot and request["seq"] != (self.seq_by_slot[slot] + 1) & 0xF:
+            self.error(f"slot {slot}: sequence {request['seq']} follows {self.seq_by_slot[slot]}")
+        self.seq_by_slot[slot] = request["seq"]
+        self.open_slots[slot] = job.id
+        job.soft_slots.append(slot)
+        record.requests.append(request)
+        record.reads[min(sense, 2)] = bits
+        self.model.count("sense_reqs")
+        for hook in self.on_request:
+            hook(request, job)
+
+    def packet_end(self, packet, cycle):
+        request = packet.request
+        job = self.model.jobs.get(request["job"])
+        record = job.steps[-1] if job is not None and job.steps else None
+        requests = getattr(record, "requests", None) or []
+        if not any(r is request for r in requests):
+            super().packet_end(packet, cycle)
+            return
+        self.open_slots.pop(request["slot"], None)
+        record.ends += 1
+        record.failed |= packet.read_error
+        if record.ends == 3:
+            job.soft_slots = []
+            self.model.read_done(job, read_error=record.failed, cycle=cycle, reads=record.reads)
+
+    def check_times(self, job, record):
+        """Wait and execution against the testbench's events, soft decodes included: both fit
+        between the end of each read and the end of its step, and execution covers the fewest
+        cycles of each decode."""
+        wait, execute = record["wait_cycles"], record["exec_cycles"]
+        if job.expected["status"].choices is not None or job.abort_requested:
+            return
+        steps = [s for s in job.steps if s.read_in_cycle is not None and not s.read_error]
+        if not steps:
+            if wait or execute:
+                self.error(f"job {job.id}: wait {wait} exec {execute} without a decoded read")
+            return
+        profile = job.profile
+        words = profile.hard_words
+        beats = beats_of(profile.n)
+        high = exec_low = 0
+        for step in steps:
+            result = step.decode
+            if result is not None:
+                sweeps = max(0, result.sweeps - 1) if result.success else profile.sweep_limit
+                exec_low += max(beats + 1, words + 7) + words * sweeps
+            decoded = getattr(step, "soft", None)
+            if decoded is not None:
+                exec_low += profile.nb + decoded.iterations * profile.soft_count
+            if step.beats is not None and step.last_b_cycle is not None and step is steps[-1]:
+                high += step.last_b_cycle - step.read_in_cycle + OUTPUT_SLACK
+            else:
+                later = job.steps[job.steps.index(step) + 1:]
+                end = later[0].request_cycle if later else job.complete_cycle
+                high += end - step.read_in_cycle
+        total = wait + execute
+        if total > high or execute < exec_low:
+            self.error(f"job {job.id}: wait {wait} + exec {execute} = {total}, the testbench's "
+                       f"events allow at most {high}, with exec at least {exec_low}")
+
+    # waiting on the pool
+    async def wait_job(self, job_id, limit, what=None):
+        await self.wait_for(lambda: job_id not in self.model.jobs, limit,
+                            what or f"job {job_id} to complete")
+
+    def soft_decodes_of(self, klass=None):
+        return [d for d in self.model.soft_decodes if klass is None or (d[1] != 0) == (klass != 0)]
+
+    def check_budgets(self, job_ids, budget):
+        """The model's soft decodes of these jobs used their whole budget without a clean
+        iteration, so each kept its core busy for the budget."""
+        short = [(job, result.iterations) for job, _, _, _, result in self.model.soft_decodes
+                 if job in job_ids and (result.success or result.iterations != budget)]
+        if short:
+            self.error(f"background decodes ended before {budget} iterations in the model: "
+                       f"{short[:6]}")
+
+
+def median(values, default):
+    return statistics.median(values) if values else default

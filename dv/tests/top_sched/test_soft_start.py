@@ -1,0 +1,276 @@
+import os
+
+import cocotb
+
+from kyl_model import block
+
+import codes
+from sched_env import Traffic, sched_word0
+from soft_env import (CTX_LOADING, CTX_RUNNING, HOLDING, START_BOUND, SoftBench, busy_page,
+                      escalating_page, median, sweep_variant)
+
+LONG = os.environ.get("KYL_LONG") == "1"
+
+BACKGROUND_BUDGET = 30
+BACKGROUND_LIVE = 10
+BACKGROUND_PROFILE = 0
+HOST_PROFILE = 1
+HOST_DIE = 9
+WINDOW = 16
+
+# first guesses, replaced by the medians of what the run measures
+ITERATION_GUESS = 659
+LATENCY_GUESS = 450
+LOAD_GAP_GUESS = 660
+
+FILLERS = [("random", 64), ("cold", 64), ("random", 255), ("credit", 255)]
+PHASES = ("credit", "llr_busy", "count_pass", "cold")
+
+
+class Trials:
+    """Escalated host jobs, one at a time, each released at a chosen phase of the background
+    work on both soft cores."""
+
+    def __init__(self, bench, host_code, soft_code):
+        self.bench = bench
+        self.host_code = host_code
+        self.soft_code = soft_code
+        self.hosts = Traffic(bench, ids=range(100, 128))
+        self.latencies = []
+        self.load_gaps = []
+        self.records = []
+        self.share = 64
+        self.pending_llr = False
+        self.filler = 0
+        self.hits = {phase: 0 for phase in PHASES}
+        bench.probes.listeners.append(self.watch)
+        self.count_pass_starts = {}
+
+    # estimates
+    @property
+    def iteration(self):
+        return int(median(self.bench.probes.iteration_lengths(), ITERATION_GUESS))
+
+    @property
+    def latency(self):
+        return int(median(self.latencies, LATENCY_GUESS))
+
+    @property
+    def load_gap(self):
+        return int(median(self.load_gaps, LOAD_GAP_GUESS))
+
+    def watch(self, kind, cycle, context):
+        """Note where each background count pass begins and how long until the next background
+        load on that core."""
+        if context.host:
+            return
+        if kind == "iteration" and context.iterations == BACKGROUND_BUDGET:
+            self.count_pass_starts[context.core] = cycle
+        if kind == "state" and context.state == CTX_RUNNING and \
+                context.iterations == BACKGROUND_BUDGET:
+            self.count_pass_starts[context.core] = cycle
+        if kind == "state" and context.state == CTX_LOADING:
+            begun = self.count_pass_starts.pop(context.core, None)
+            if begun is not None and cycle - begun < 3000:
+                self.load_gaps.append(cycle - begun)
+
+    def background_contexts(self):
+        return [c for core in self.bench.probes.contexts for c in core
+                if c.state in HOLDING and not c.host]
+
+    # phases
+    def next_phase(self):
+        if self.pending_llr:
+            self.pending_llr = False
+            return "llr_busy", 64
+        lead = max((c.iterations for c in self.background_contexts()
+                    if c.iterations < BACKGROUND_BUDGET), default=0)
+        if lead >= BACKGROUND_BUDGET - 4:
+            self.pending_llr = True
+            return "count_pass", 64
+        phase = FILLERS[self.filler % len(FILLERS)]
+        self.filler += 1
+        return phase
+
+    async def release_at(self, cycle):
+        if cycle > self.bench.cycle:
+            await self.bench.cycles(cycle - self.bench.cycle)
+
+    async def trigger(self, phase):
+        bench = self.bench
+        rng = bench.rng
+        iteration = self.iteration
+        if phase == "count_pass":
+            lead = None
+            start = bench.cycle
+            while lead is None:
+                ready = [c for c in self.background_contexts()
+                         if BACKGROUND_BUDGET - 2 <= c.iterations < BACKGROUND_BUDGET]
+                if ready:
+                    lead = max(ready, key=lambda c: c.iterations)
+                elif bench.cycle - start > 40 * iteration:
+                    bench.error("no background job reached its last iterations")
+                    return
+                else:
+                    await bench.cycles(8)
+            last = lead.iteration_cycles[-1]
+            if lead.iterations == BACKGROUND_BUDGET - 2:
+                last += iteration
+            await self.release_at(last + rng.randint(32, iteration - 32) - self.latency)
+        elif phase == "llr_busy":
+            start = bench.cycle
+            while not self.count_pass_starts:
+                if bench.cycle - start > 40 * iteration:
+                    bench.error("no background count pass began")
+                    return
+                await bench.cycles(8)
+            begun = max(self.count_pass_starts.values())
+            await self.release_at(begun + self.load_gap + rng.randint(24, 170) - self.latency)
+        else:
+            await bench.cycles(rng.randint(0, 2 * iteration))
+
+    def classify(self, phase, start):
+        """The conditions in force when the host job became eligible and was placed."""
+        probes = self.bench.probes
+        rise = start["rise"]
+        found = set()
+        if phase == "cold":
+            found.add("cold")
+        if probes.credit.at(rise)[0] > 0:
+            found.add("credit")
+        for core in probes.contexts:
+            for context in core:
+                state, job, host = context.at(rise)
+                if state == CTX_LOADING and not host:
+                    found.add("llr_busy")
+        placed = probes.contexts[start["core"]]
+        for context in placed:
+            state, job, host = context.at(start["start"] - 1)
+            if host or state not in HOLDING:
+                continue
+            done = sum(1 for cycle, core, ctx, j, _ in probes.iterations
+                       if core == context.core and ctx == context.ctx and j == job and
+                       cycle <= start["start"] and cycle >= self.loaded_since(context, job))
+            if done >= BACKGROUND_BUDGET - 1:
+                found.add("count_pass")
+        return found
+
+    @staticmethod
+    def loaded_since(context, job):
+        since = 0
+        previous = None
+        for cycle, state, j, _ in context.log:
+            if j == job and state == CTX_LOADING and previous != (CTX_LOADING, j):
+                since = cycle
+            previous = (state, j)
+        return since
+
+    async def run_one(self, number):
+        bench = self.bench
+        phase, share = self.next_phase()
+        if share != self.share:
+            await bench.set_sched(word0=sched_word0(soft_share=share, credit_window=WINDOW))
+            self.share = share
+        if phase == "cold":
+            # the host job binds to a new generation, so no core holds its schedule caches
+            await bench.write(block.REG_COMMIT, HOST_PROFILE)
+        page = escalating_page(bench, self.host_code, self.soft_code, 0.0005, 3, die=HOST_DIE)
+        bench.hold(page)
+        job = self.hosts.submit(page, profile=HOST_PROFILE, job_class=0, iter_budget=4)
+        await bench.wait_for(lambda: any(p.request["job"] == job for p in bench.seq_model.held),
+                             5_000, f"host job {job} to request its data")
+        await self.trigger(phase)
+        released = bench.cycle
+        bench.release_pages([page])
+
+        def started():
+            return next((s for s in bench.probes.host_starts()
+                         if s["job"] == job and s["rise"] >= released), None)
+        await bench.wait_for(lambda: started() is not None, 20_000,
+                             f"host job {job} to start on a soft core")
+        start = started()
+        self.latencies.append(start["rise"] - released)
+        found = self.classify(phase, start)
+        for name in found:
+            self.hits[name] += 1
+        figure = start["start"] - start["rise"]
+        self.records.append((number, phase, sorted(found), figure, start["core"]))
+        bench.log.info("trial %d (%s, share %d): eligible at %d, running on soft core %d at %d, "
+                       "%d cycles; conditions %s", number, phase, share, start["rise"],
+                       start["core"], start["start"], figure, ", ".join(sorted(found)) or "none")
+        if figure > START_BOUND:
+            bench.error(f"trial {number} ({phase}): host job {job} started {figure} cycles after "
+                        f"it became eligible, bound {START_BOUND}")
+        await bench.wait_job(job, 40_000)
+        await bench.cycles(bench.rng.randint(0, 200))
+
+
+async def escalated_start(dut, trials, least_hits, seed, max_cycles):
+    bench = SoftBench(dut, seed=seed, max_cycles=max_cycles, cpl_ready=1.0, sreq_ready=1.0,
+                      latency=(0, 4), axis_pause=0.0, sub_gap=0.0)
+    await bench.start()
+    production = codes.get_profile("production")
+    host_code = sweep_variant(production, 1)
+    await bench.setup({BACKGROUND_PROFILE: production, HOST_PROFILE: host_code}, epoch=0x3C)
+    # both banks of the host profile hold the code, so a commit alone makes the caches cold
+    await bench.load_profile(HOST_PROFILE, host_code, commit=False)
+    await bench.set_sched(word0=sched_word0(soft_share=64, credit_window=WINDOW))
+
+    # background soft attempts that never converge, on three channels
+    pages = [busy_page(bench, production, die=die) for die in (0, 1, 2)]
+    background = Traffic(bench, ids=range(0, 100))
+    running = [True]
+
+    def submit_background(*_):
+        if running[0]:
+            background.submit(bench.rng.choice(pages), profile=BACKGROUND_PROFILE,
+                              job_class=bench.rng.choice([2, 3]), start_step=16,
+                              iter_budget=BACKGROUND_BUDGET)
+    background.on_done.append(submit_background)
+    for _ in range(BACKGROUND_LIVE):
+        submit_background()
+    await bench.wait_for(lambda: sum(1 for core in bench.probes.contexts for c in core
+                                     if c.state == CTX_RUNNING and not c.host) == 2,
+                         20_000, "background jobs running on both soft cores")
+
+    runner = Trials(bench, host_code, production)
+    number = 0
+    while number < trials or (min(runner.hits.values()) < least_hits and number < 2 * trials):
+        await runner.run_one(number)
+        number += 1
+    running[0] = False
+
+    figures = [record[3] for record in runner.records]
+    worst = max(figures)
+    worst_record = runner.records[figures.index(worst)]
+    bench.log.info("escalated host start: worst %d cycles over %d trials (trial %d, %s), bound "
+                   "%d; conditions reached %s; iteration %d, eligible latency %d, count pass to "
+                   "next background load %d", worst, len(figures), worst_record[0],
+                   worst_record[1], START_BOUND, runner.hits, runner.iteration, runner.latency,
+                   runner.load_gap)
+    missing = [phase for phase, hits in runner.hits.items() if hits < least_hits]
+    if missing:
+        bench.error(f"conditions reached fewer than {least_hits} times in {len(figures)} trials: "
+                    f"{missing} ({runner.hits})")
+    cancels = len(bench.probes.cancelled_loads)
+    bench.log.info("%d background loads cancelled, %d suspensions, %d soft decodes in the "
+                   "model", cancels, bench.probes.suspensions, len(bench.model.soft_decodes))
+    background_ids = {job for job, klass, _, _, _ in bench.model.soft_decodes if klass != 0}
+    bench.check_budgets(background_ids, BACKGROUND_BUDGET)
+    done = [job for _, job in bench.completions if job.sub["job_class"] != 0]
+    if not done:
+        bench.error("no background job completed, so no iteration count was compared")
+    # the background jobs still in flight are left to the reset of the next test
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_escalated_host_start(dut):
+    """An escalated host job starts within 1,000 cycles of becoming eligible while both soft
+    cores run 30-iteration background jobs and more wait, over released phases that include a
+    positive credit, a background load in the LLR generator, a background job at its last
+    iteration and cold schedule caches after a bank swap."""
+    if LONG:
+        await escalated_start(dut, trials=54, least_hits=3, seed=611, max_cycles=600_000)
+    else:
+        await escalated_start(dut, trials=8, least_hits=1, seed=612, max_cycles=120_000)
