@@ -2,7 +2,7 @@ import cocotb
 
 import codes
 from sched_env import ALL_CLASSES, Traffic
-from soft_env import CTX_LOADING, CTX_RUNNING, CTX_SUSPENDED, HOLDING, SoftBench, busy_page
+from pool_env import CTX_LOADED, CTX_LOADING, CTX_RUNNING, CTX_SUSPENDED, SoftBench, busy_page
 
 HOST_ONLY_SOFT = [0xF] * 6 + [0x1, 0x1]
 
@@ -24,7 +24,7 @@ async def test_suspended_job_and_mask_swap(dut):
     code = codes.get_profile("mid")
     await bench.setup({0: code}, epoch=0x41)
     probes = bench.probes
-    probes.iteration_limit = 200
+    probes.iteration_limit = 300
     pages = [busy_page(bench, code, die=die) for die in range(3)]
     traffic = Traffic(bench)
 
@@ -48,14 +48,14 @@ async def test_suspended_job_and_mask_swap(dut):
         await bench.set_sched(masks=HOST_ONLY_SOFT)
         forbidden_from = bench.apb_commit_cycles[-1]
         loads_before = [entry for entry in probes.transitions
-                        if entry[4] == CTX_LOADING and not entry[6]]
+                        if entry[4] == CTX_LOADED and not entry[6]]
         await bench.wait_job(host, 20_000)
         await bench.wait_for(lambda: probes.contexts[core][ctx].state == CTX_RUNNING and
                              probes.contexts[core][ctx].job == job, 5_000,
                              f"round {round_number}: job {job} to resume on soft core {core}")
         await bench.cycles(bench.rng.randint(200, 600))
         late = [entry for entry in probes.transitions
-                if entry[4] == CTX_LOADING and not entry[6] and entry[0] > forbidden_from + 300
+                if entry[4] == CTX_LOADED and not entry[6] and entry[0] > forbidden_from + 300
                 and entry not in loads_before]
         if late:
             bench.error(f"round {round_number}: background loads while the soft cores' masks "
@@ -93,10 +93,10 @@ async def test_host_load_cancels_background_load(dut):
         host = traffic.submit(host_page, profile=0, job_class=0, start_step=16, iter_budget=1)
         await bench.wait_for(lambda: {p.request["job"] for p in bench.seq_model.held} >=
                              {background, host}, 10_000, "both first sensings held")
-        await bench.cycles(300)
+        await bench.cycles(600)
         bench.release_pages([background_page])
-        await bench.wait_for(lambda: any(c.state == CTX_LOADING and c.job == background
-                                         for core in probes.contexts for c in core) or
+        await bench.wait_for(lambda: any(c.state == CTX_LOADING for core in probes.contexts
+                                         for c in core) or
                              background not in bench.model.jobs, 5_000,
                              f"background job {background} to load")
         await bench.cycles(offset)

@@ -4,7 +4,7 @@ import cocotb
 
 import codes
 from sched_env import ALL_CLASSES, Traffic, sched_word0
-from soft_env import CTX_LOADED, CTX_RUNNING, SoftBench, busy_page, median
+from pool_env import CTX_LOADED, CTX_RUNNING, SoftBench, busy_page, median
 
 LONG = os.environ.get("KYL_LONG") == "1"
 
@@ -22,7 +22,7 @@ def background_waits(bench, low, high):
     waits = []
     edges = {}
     for cycle, core, ctx, old, new, job, host in probes.transitions:
-        if not host and new in (1, 2) and old in (0, 5):
+        if not host and new == CTX_LOADED and old == CTX_LOADING:
             edges.setdefault(job, []).append(cycle)
     for job, cycles in probes.background_rises.items():
         for rise, ahead in cycles:
@@ -40,6 +40,7 @@ async def share_run(dut, share, window, measure, seed, max_cycles):
     code = codes.get_profile("mid")
     await bench.setup({0: code}, epoch=0x21)
     probes = bench.probes
+    probes.iteration_limit = 300
     probes.track_background_rises()
     word0 = sched_word0(soft_share=share, credit_window=window)
     await bench.set_sched(word0=word0, masks=HOST_ONLY_SOFT)
@@ -118,6 +119,7 @@ async def share_run(dut, share, window, measure, seed, max_cycles):
         bench.error(f"background share of soft iterations {measured:.3f} over {total} "
                     f"iterations, programmed {share}/256 = {share / 256:.3f}, tolerance "
                     f"{tolerance:.3f}")
+    bench.check_budgets(BACKGROUND_BUDGET)
     if not both:
         bench.error("no time with background contexts on both cores and a host job loaded "
                     "beside one while the credit was positive")

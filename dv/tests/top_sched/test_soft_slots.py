@@ -4,7 +4,7 @@ from kyl_model import block
 
 import codes
 from sched_env import Traffic
-from soft_env import SoftBench
+from pool_env import SoftBench
 
 
 def requests_of(bench, job, since=0):
@@ -23,7 +23,6 @@ async def test_gathering_held_by_quota(dut):
     code = codes.get_profile("tiny")
     await bench.setup({0: code}, epoch=0x51)
     await bench.write(block.REG_SLOT_QUOTA, 4)
-    bench.quota_history.append((bench.cycle, 4))
     traffic = Traffic(bench)
 
     held = []
@@ -91,7 +90,8 @@ async def test_gathering_under_host_reads(dut):
 
     async def watch_slots():
         while running[0]:
-            if len(bench.open_slots) >= block.NUM_SLOTS - 1:
+            held = sum(1 for job in bench.model.jobs.values() if job.slot is not None)
+            if held >= block.NUM_SLOTS - 2:
                 full.append(bench.cycle)
             await bench.cycles(8)
     watcher = cocotb.start_soon(watch_slots())

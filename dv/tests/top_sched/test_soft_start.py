@@ -6,7 +6,7 @@ from kyl_model import block
 
 import codes
 from sched_env import Traffic, sched_word0
-from soft_env import (CTX_LOADING, CTX_RUNNING, HOLDING, START_BOUND, SoftBench, busy_page,
+from pool_env import (CTX_LOADING, CTX_RUNNING, HOLDING, START_BOUND, SoftBench, busy_page,
                       escalating_page, median, sweep_variant)
 
 LONG = os.environ.get("KYL_LONG") == "1"
@@ -75,19 +75,24 @@ class Trials:
                 self.load_gaps.append(cycle - begun)
 
     def background_contexts(self):
-        return [c for core in self.bench.probes.contexts for c in core
-                if c.state in HOLDING and not c.host]
+        """Background contexts that a host job can preempt: with a positive credit the
+        protected one is left out, because the host job goes to the other core."""
+        probes = self.bench.probes
+        protected = probes.credit.protected if probes.credit.low > 0 else None
+        return [c for core in probes.contexts for c in core
+                if c.state in HOLDING and not c.host and
+                (protected is None or protected[:2] != (c.core, c.ctx))]
 
     # phases
     def next_phase(self):
         if self.pending_llr:
             self.pending_llr = False
-            return "llr_busy", 64
+            return "llr_busy", self.share
         lead = max((c.iterations for c in self.background_contexts()
                     if c.iterations < BACKGROUND_BUDGET), default=0)
         if lead >= BACKGROUND_BUDGET - 4:
             self.pending_llr = True
-            return "count_pass", 64
+            return "count_pass", self.share
         phase = FILLERS[self.filler % len(FILLERS)]
         self.filler += 1
         return phase
@@ -254,12 +259,10 @@ async def escalated_start(dut, trials, least_hits, seed, max_cycles):
                     f"{missing} ({runner.hits})")
     cancels = len(bench.probes.cancelled_loads)
     bench.log.info("%d background loads cancelled, %d suspensions, %d soft decodes in the "
-                   "model", cancels, bench.probes.suspensions, len(bench.model.soft_decodes))
-    background_ids = {job for job, klass, _, _, _ in bench.model.soft_decodes if klass != 0}
-    bench.check_budgets(background_ids, BACKGROUND_BUDGET)
-    done = [job for _, job in bench.completions if job.sub["job_class"] != 0]
-    if not done:
-        bench.error("no background job completed, so no iteration count was compared")
+                   "model", cancels, bench.probes.suspensions, len(bench.soft_decodes()))
+    bench.check_budgets(BACKGROUND_BUDGET)
+    await bench.wait_for(lambda: any(job.sub["job_class"] != 0 for _, job in bench.completions),
+                         60_000, "a background completion to compare with the model")
     # the background jobs still in flight are left to the reset of the next test
     bench.assert_clean()
 

@@ -32,6 +32,10 @@ HOLDING = (CTX_LOADING, CTX_LOADED, CTX_RUNNING, CTX_SUSPENDED)
 # cycles a job may stay soft-eligible while a context already holds it, at a dispatch or a return
 ELIGIBLE_OVERLAP = 3
 
+# window around a background placement in which a waiting host job shows a broken host-first rule
+HOST_FIRST_BEFORE = 16
+HOST_FIRST_AFTER = 64
+
 # longest iteration of the production profile in the soft-core document, with margin
 PRODUCTION_ITERATION = 760
 
@@ -77,8 +81,6 @@ class SoftBlockModel(BlockModel):
     def reset(self):
         super().reset()
         self.soft_profiles = {}
-        self.soft_decodes = []
-        self.decode_memo = {}
 
     def soft_profile(self, job):
         table_id, bank = job.sub["profile"], job.binding.profile_bank
@@ -160,13 +162,8 @@ class SoftBlockModel(BlockModel):
         """Decode on a soft core; True when the job ends ok."""
         profile = self.soft_profile(job)
         budget = job.sub["iter_budget"]
-        key = (id(profile), budget, hashlib.sha1(np.asarray(llr, dtype=np.int8)).hexdigest())
-        result = self.decode_memo.get(key)
-        if result is None:
-            result = soft.decode_fixed(profile, llr, budget)
-            self.decode_memo[key] = result
+        result = self.codec.soft_decode(profile, llr, budget)
         record.soft = result
-        self.soft_decodes.append((job.id, job.sub["job_class"], record.step, budget, result))
         job.last_decode = (DECODER_SOFT, record.step, result.iterations,
                            0 if result.success else result.syndrome_weight)
         if not result.success:
@@ -395,6 +392,8 @@ class SoftProbes:
         self.dispatched = {}
         self.returns = []
         self.background_rises = None
+        self.edges = {}
+        self.host_first_checks = collections.deque()
 
     def admitted(self, sub, kind, job):
         bit = 1 << sub["job"]
@@ -442,6 +441,10 @@ class SoftProbes:
         for job in bits_of(falls):
             self.fall[job] = cycle
             self.dispatched[job] = cycle
+            if self.background_mask >> job & 1:
+                self.host_first_checks.append((cycle, job))
+        for job in bits_of(rises | falls):
+            self.edges.setdefault(job, []).append((cycle, vector >> job & 1))
         self.eligible = vector
         self.eligible_log.append((cycle, vector))
 
@@ -566,6 +569,8 @@ class SoftProbes:
                 self.violation("placement", f"soft core {core} holds two background contexts: "
                                             f"{background}")
         self.check_holding_out(cycle)
+        while self.host_first_checks and self.host_first_checks[0][0] + HOST_FIRST_AFTER < cycle:
+            self.check_host_first(*self.host_first_checks.popleft())
 
     def check_holding_out(self, cycle):
         """A background context that runs beside a loaded host context past one iteration and
@@ -593,6 +598,37 @@ class SoftProbes:
                 self.violation("R1", f"soft core {core} keeps a background job running beside a "
                                      f"loaded host job since cycle {since} with the credit never "
                                      f"positive")
+
+    def eligible_throughout(self, job, low, high):
+        level = 0
+        for when, value in self.edges.get(job, []):
+            if when <= low:
+                level = value
+            elif when <= high and not value:
+                return False
+        return bool(level)
+
+    def check_host_first(self, cycle, background):
+        """While the credit is not positive a host winner takes a free context first, so no
+        background job is placed while a host job waits before and after it."""
+        if not self.soft_masks_allow_host():
+            return
+        low, high = cycle - HOST_FIRST_BEFORE, cycle + HOST_FIRST_AFTER
+        if not self.credit.surely_not_positive(low, cycle):
+            return
+        for job in self.edges:
+            if self.background_mask >> job & 1:
+                continue
+            if self.eligible_throughout(job, low, high):
+                self.violation("S2", f"background job {background} placed at cycle {cycle} with "
+                                     f"the credit not positive while host job {job} was eligible "
+                                     f"from before cycle {low} to after {high}")
+                return
+
+    def soft_masks_allow_host(self):
+        table = self.bench.model.tables[TABLE_SCHED]
+        word1 = table.words[table.current][1]
+        return all(word1 >> (4 * (SOFT_CORE_BASE + core)) & 1 for core in range(SOFT_CORES))
 
     def check_placement(self, cycle, context, job, host):
         """A host job goes to an idle core before a core that holds a background job."""
@@ -655,10 +691,30 @@ def bits_of(vector):
 
 # the top-level bench with the soft steps and the probes
 
+class MemoCodec(codes.Codec):
+    """The decoder models, with soft decodes kept by their input: background jobs of the soft
+    tests share a few pages, and a 30-iteration decode of the production code is slow."""
+
+    def __init__(self):
+        self.memo = {}
+
+    def soft_decode(self, profile, llr, budget):
+        key = (id(profile), budget, hashlib.sha1(np.asarray(llr, dtype=np.int8)).hexdigest())
+        if key not in self.memo:
+            self.memo[key] = soft.decode_fixed(profile, llr, budget)
+        return self.memo[key]
+
+
 class SoftBench(SchedBench):
+    """The scheduling bench with the soft steps of the ladder and the soft-pool probes. A block
+    model that follows the soft steps itself is used as it is."""
+
     def __init__(self, dut, seed, **kwargs):
+        kwargs.setdefault("codec", MemoCodec())
         super().__init__(dut, seed, **kwargs)
-        self.model = SoftBlockModel(self.codec)
+        self.native = hasattr(self.model, "packet_done")
+        if not self.native:
+            self.model = SoftBlockModel(self.codec)
         self.probes = None
 
     async def start(self):
@@ -674,7 +730,7 @@ class SoftBench(SchedBench):
     # soft attempt: three requests and three packets
     def sense_request(self, request, bits, faults):
         job = self.model.jobs.get(request["job"])
-        if job is None or job.done or job.step != STEP_SOFT:
+        if self.native or job is None or job.done or job.step != STEP_SOFT:
             super().sense_request(request, bits, faults)
             return
         record = job.steps[-1] if job.steps else None
@@ -715,7 +771,7 @@ class SoftBench(SchedBench):
         job = self.model.jobs.get(request["job"])
         record = job.steps[-1] if job is not None and job.steps else None
         requests = getattr(record, "requests", None) or []
-        if not any(r is request for r in requests):
+        if self.native or not any(r is request for r in requests):
             super().packet_end(packet, cycle)
             return
         self.open_slots.pop(request["slot"], None)
@@ -729,6 +785,9 @@ class SoftBench(SchedBench):
         """Wait and execution against the testbench's events, soft decodes included: both fit
         between the end of each read and the end of its step, and execution covers the fewest
         cycles of each decode."""
+        if self.native:
+            super().check_times(job, record)
+            return
         wait, execute = record["wait_cycles"], record["exec_cycles"]
         if job.expected["status"].choices is not None or job.abort_requested:
             return
@@ -765,14 +824,21 @@ class SoftBench(SchedBench):
         await self.wait_for(lambda: job_id not in self.model.jobs, limit,
                             what or f"job {job_id} to complete")
 
-    def soft_decodes_of(self, klass=None):
-        return [d for d in self.model.soft_decodes if klass is None or (d[1] != 0) == (klass != 0)]
+    def soft_decodes(self):
+        """(job, class, step, result) of every soft decode that the model decided."""
+        found = []
+        for job in self.admitted:
+            for step in job.steps:
+                result = getattr(step, "soft", None)
+                if result is not None:
+                    found.append((job.id, job.sub["job_class"], step.step, result))
+        return found
 
-    def check_budgets(self, job_ids, budget):
-        """The model's soft decodes of these jobs used their whole budget without a clean
+    def check_budgets(self, budget):
+        """The model's background soft decodes used their whole budget without a clean
         iteration, so each kept its core busy for the budget."""
-        short = [(job, result.iterations) for job, _, _, _, result in self.model.soft_decodes
-                 if job in job_ids and (result.success or result.iterations != budget)]
+        short = [(job, result.iterations) for job, klass, _, result in self.soft_decodes()
+                 if klass != block.CLASS_HOST and (result.success or result.iterations != budget)]
         if short:
             self.error(f"background decodes ended before {budget} iterations in the model: "
                        f"{short[:6]}")
