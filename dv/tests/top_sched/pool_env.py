@@ -303,7 +303,7 @@ class Credit:
         self.history = [(0, 0, 0)]
         self.clamped = 0
         self.protected = None
-        self.protections = []
+        self.protection_log = [(0, None)]
 
     def share(self):
         table = self.probes.bench.model.tables[TABLE_SCHED]
@@ -328,15 +328,19 @@ class Credit:
         self.history.append((cycle, self.low, self.high))
 
         # the lowest core that runs a background job when the credit becomes positive
-        if self.high <= 0:
-            self.protected = None
+        if self.high <= 0 and self.protected is not None:
+            self.release(cycle)
         if self.low > 0 and not was_positive and self.protected is None:
             for core in self.probes.contexts:
                 running = [c for c in core if c.state == CTX_RUNNING and not c.host]
                 if running:
                     self.protected = (running[0].core, running[0].ctx, running[0].job)
-                    self.protections.append((cycle, self.protected))
+                    self.protection_log.append((cycle, self.protected))
                     break
+
+    def release(self, cycle):
+        self.protected = None
+        self.protection_log.append((cycle, None))
 
     def at(self, cycle):
         index = len(self.history) - 1
@@ -507,7 +511,7 @@ class SoftProbes:
         if protected is not None and (protected[0] == context.core and
                                       protected[1] == context.ctx and
                                       (state not in HOLDING or job != protected[2])):
-            self.credit.protected = None
+            self.credit.release(cycle)
         for listener in list(self.listeners):
             listener("state", cycle, context)
 
@@ -657,6 +661,14 @@ class SoftProbes:
 
     def context_of(self, job):
         return next((c for c in self.holding() if c.job == job), None)
+
+    def protected_at(self, cycle):
+        """(core, ctx, job) of the protected background context at a cycle, or None."""
+        found = None
+        for when, protected in self.credit.protection_log:
+            if when <= cycle:
+                found = protected
+        return found
 
     def host_starts(self):
         return [s for s in self.starts if s["host"]]

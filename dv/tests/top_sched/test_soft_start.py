@@ -6,8 +6,8 @@ from kyl_model import block
 
 import codes
 from sched_env import Traffic, sched_word0
-from pool_env import (CTX_LOADING, CTX_RUNNING, HOLDING, START_BOUND, SoftBench, busy_page,
-                      escalating_page, median, sweep_variant)
+from pool_env import (CTX_FREE, CTX_LOADING, CTX_RUNNING, HOLDING, START_BOUND, SoftBench,
+                      busy_page, escalating_page, median, sweep_variant)
 
 LONG = os.environ.get("KYL_LONG") == "1"
 
@@ -45,6 +45,8 @@ class Trials:
         self.hits = {phase: 0 for phase in PHASES}
         bench.probes.listeners.append(self.watch)
         self.count_pass_starts = {}
+        self.prepared = None
+        self.prepared_at = 0
 
     # estimates
     @property
@@ -60,13 +62,11 @@ class Trials:
         return int(median(self.load_gaps, LOAD_GAP_GUESS))
 
     def watch(self, kind, cycle, context):
-        """Note where each background count pass begins and how long until the next background
-        load on that core."""
-        if context.host:
-            return
-        if kind == "iteration" and context.iterations == BACKGROUND_BUDGET:
+        """Note where each background count pass begins and how long until the next load on
+        that core, which is a background load while one host job runs at a time."""
+        if kind == "iteration" and not context.host and context.iterations == BACKGROUND_BUDGET:
             self.count_pass_starts[context.core] = cycle
-        if kind == "state" and context.state == CTX_RUNNING and \
+        if kind == "state" and context.state == CTX_RUNNING and not context.host and \
                 context.iterations == BACKGROUND_BUDGET:
             self.count_pass_starts[context.core] = cycle
         if kind == "state" and context.state == CTX_LOADING:
@@ -123,13 +123,19 @@ class Trials:
                 last += iteration
             await self.release_at(last + rng.randint(32, iteration - 32) - self.latency)
         elif phase == "llr_busy":
+            # a count pass that begins after this host job was held, usually the one that the
+            # host job of the count-pass trial put off
+            armed = self.prepared_at
             start = bench.cycle
-            while not self.count_pass_starts:
+
+            def fresh():
+                return [c for c in self.count_pass_starts.values() if c >= armed]
+            while not fresh():
                 if bench.cycle - start > 40 * iteration:
                     bench.error("no background count pass began")
                     return
-                await bench.cycles(8)
-            begun = max(self.count_pass_starts.values())
+                await bench.cycles(4)
+            begun = max(fresh())
             await self.release_at(begun + self.load_gap + rng.randint(24, 170) - self.latency)
         else:
             await bench.cycles(rng.randint(0, 2 * iteration))
@@ -141,7 +147,7 @@ class Trials:
         found = set()
         if phase == "cold":
             found.add("cold")
-        if probes.credit.at(rise)[0] > 0:
+        if probes.credit.at(rise)[0] > 0 and probes.protected_at(rise) is not None:
             found.add("credit")
         for core in probes.contexts:
             for context in core:
@@ -156,9 +162,26 @@ class Trials:
             done = sum(1 for cycle, core, ctx, j, _ in probes.iterations
                        if core == context.core and ctx == context.ctx and j == job and
                        cycle <= start["start"] and cycle >= self.loaded_since(context, job))
-            if done >= BACKGROUND_BUDGET - 1:
+            if done >= BACKGROUND_BUDGET:
                 found.add("count_pass")
         return found
+
+    def check_protected(self, number, start):
+        """With a positive credit the host job goes beside the unprotected background job when
+        that core has a free context."""
+        probes = self.bench.probes
+        protected = probes.protected_at(start["rise"])
+        if protected is None or protected[0] != start["core"]:
+            return
+        if probes.credit.at(start["rise"])[0] <= 0:
+            return
+        other = 1 - start["core"]
+        free_all_along = all(any(c.at(cycle)[0] == CTX_FREE for c in probes.contexts[other])
+                             for cycle in range(start["rise"], start["start"], 8))
+        if free_all_along:
+            self.bench.error(f"trial {number}: host job {start['job']} placed beside the "
+                             f"protected background job on soft core {start['core']} while soft "
+                             f"core {other} had a free context")
 
     @staticmethod
     def loaded_since(context, job):
@@ -170,6 +193,15 @@ class Trials:
             previous = (state, j)
         return since
 
+    async def hold_host(self):
+        bench = self.bench
+        page = escalating_page(bench, self.host_code, self.soft_code, 0.0005, 3, die=HOST_DIE)
+        bench.hold(page)
+        job = self.hosts.submit(page, profile=HOST_PROFILE, job_class=0, iter_budget=4)
+        await bench.wait_for(lambda: any(p.request["job"] == job for p in bench.seq_model.held),
+                             5_000, f"host job {job} to request its data")
+        return page, job
+
     async def run_one(self, number):
         bench = self.bench
         phase, share = self.next_phase()
@@ -179,11 +211,11 @@ class Trials:
         if phase == "cold":
             # the host job binds to a new generation, so no core holds its schedule caches
             await bench.write(block.REG_COMMIT, HOST_PROFILE)
-        page = escalating_page(bench, self.host_code, self.soft_code, 0.0005, 3, die=HOST_DIE)
-        bench.hold(page)
-        job = self.hosts.submit(page, profile=HOST_PROFILE, job_class=0, iter_budget=4)
-        await bench.wait_for(lambda: any(p.request["job"] == job for p in bench.seq_model.held),
-                             5_000, f"host job {job} to request its data")
+        if self.prepared is not None:
+            page, job = self.prepared
+            self.prepared = None
+        else:
+            page, job = await self.hold_host()
         await self.trigger(phase)
         released = bench.cycle
         bench.release_pages([page])
@@ -206,6 +238,11 @@ class Trials:
         if figure > START_BOUND:
             bench.error(f"trial {number} ({phase}): host job {job} started {figure} cycles after "
                         f"it became eligible, bound {START_BOUND}")
+        self.check_protected(number, start)
+        if self.pending_llr:
+            # the next host job waits held for the count pass that this one puts off
+            self.prepared = await self.hold_host()
+            self.prepared_at = bench.cycle
         await bench.wait_job(job, 40_000)
         await bench.cycles(bench.rng.randint(0, 200))
 
