@@ -23,8 +23,8 @@ ITERATION_GUESS = 659
 LATENCY_GUESS = 450
 LOAD_GAP_GUESS = 660
 
-FILLERS = [("random", 64), ("cold", 64), ("random", 255), ("credit", 255)]
-PHASES = ("credit", "llr_busy", "count_pass", "cold")
+FILLERS = [("random", 64), ("cold", 64), ("pair", 64), ("random", 255), ("credit", 255)]
+PHASES = ("credit", "llr_busy", "count_pass", "cold", "pair")
 
 
 class Trials:
@@ -193,9 +193,9 @@ class Trials:
             previous = (state, j)
         return since
 
-    async def hold_host(self):
+    async def hold_host(self, die=HOST_DIE):
         bench = self.bench
-        page = escalating_page(bench, self.host_code, self.soft_code, 0.0005, 3, die=HOST_DIE)
+        page = escalating_page(bench, self.host_code, self.soft_code, 0.0005, 3, die=die)
         bench.hold(page)
         job = self.hosts.submit(page, profile=HOST_PROFILE, job_class=0, iter_budget=4)
         await bench.wait_for(lambda: any(p.request["job"] == job for p in bench.seq_model.held),
@@ -208,42 +208,56 @@ class Trials:
         if share != self.share:
             await bench.set_sched(word0=sched_word0(soft_share=share, credit_window=WINDOW))
             self.share = share
-        if phase == "cold":
-            # the host job binds to a new generation, so no core holds its schedule caches
+        if phase in ("cold", "pair"):
+            # the host jobs bind to a new generation, so no core holds their schedule caches
             await bench.write(block.REG_COMMIT, HOST_PROFILE)
         if self.prepared is not None:
-            page, job = self.prepared
+            held = [self.prepared]
             self.prepared = None
+        elif phase == "pair":
+            held = [await self.hold_host(HOST_DIE), await self.hold_host(HOST_DIE + 1)]
         else:
-            page, job = await self.hold_host()
+            held = [await self.hold_host()]
+        if phase == "pair":
+            # two host jobs at once meet the bound only while no background job is protected
+            await bench.wait_for(lambda: bench.probes.credit.high <= 0, 60 * self.iteration,
+                                 "the credit to fall to zero")
         await self.trigger(phase)
         released = bench.cycle
-        bench.release_pages([page])
+        bench.release_pages([page for page, _ in held])
 
-        def started():
+        def started(job):
             return next((s for s in bench.probes.host_starts()
                          if s["job"] == job and s["rise"] >= released), None)
-        await bench.wait_for(lambda: started() is not None, 20_000,
-                             f"host job {job} to start on a soft core")
-        start = started()
-        self.latencies.append(start["rise"] - released)
-        found = self.classify(phase, start)
-        for name in found:
-            self.hits[name] += 1
-        figure = start["start"] - start["rise"]
-        self.records.append((number, phase, sorted(found), figure, start["core"]))
-        bench.log.info("trial %d (%s, share %d): eligible at %d, running on soft core %d at %d, "
-                       "%d cycles; conditions %s", number, phase, share, start["rise"],
-                       start["core"], start["start"], figure, ", ".join(sorted(found)) or "none")
-        if figure > START_BOUND:
-            bench.error(f"trial {number} ({phase}): host job {job} started {figure} cycles after "
-                        f"it became eligible, bound {START_BOUND}")
-        self.check_protected(number, start)
+        for _, job in held:
+            await bench.wait_for(lambda: started(job) is not None, 20_000,
+                                 f"host job {job} to start on a soft core")
+        for _, job in held:
+            start = started(job)
+            self.latencies.append(start["rise"] - released)
+            found = self.classify(phase, start)
+            if phase == "pair":
+                found.add("pair")
+            for name in found:
+                self.hits[name] = self.hits.get(name, 0) + 1
+            figure = start["start"] - start["rise"]
+            self.records.append((number, phase, sorted(found), figure, start["core"]))
+            bench.log.info("trial %d (%s, share %d): job %d eligible at %d, running on soft core "
+                           "%d at %d, %d cycles; conditions %s", number, phase, share, job,
+                           start["rise"], start["core"], start["start"], figure,
+                           ", ".join(sorted(found)) or "none")
+            if figure > START_BOUND:
+                bench.error(f"trial {number} ({phase}): host job {job} started {figure} cycles "
+                            f"after it became eligible, bound {START_BOUND}")
+            self.check_protected(number, start)
+        if phase == "pair" and len({started(job)["core"] for _, job in held}) != 2:
+            bench.error(f"trial {number}: two host jobs eligible at once went to one soft core")
         if self.pending_llr:
             # the next host job waits held for the count pass that this one puts off
             self.prepared = await self.hold_host()
             self.prepared_at = bench.cycle
-        await bench.wait_job(job, 40_000)
+        for _, job in held:
+            await bench.wait_job(job, 40_000)
         await bench.cycles(bench.rng.randint(0, 200))
 
 
@@ -309,7 +323,8 @@ async def test_escalated_host_start(dut):
     """An escalated host job starts within 1,000 cycles of becoming eligible while both soft
     cores run 30-iteration background jobs and more wait, over released phases that include a
     positive credit, a background load in the LLR generator, a background job at its last
-    iteration and cold schedule caches after a bank swap."""
+    iteration, cold schedule caches after a bank swap, and two such host jobs at once with cold
+    caches."""
     if LONG:
         await escalated_start(dut, trials=54, least_hits=3, seed=611, max_cycles=600_000)
     else:
