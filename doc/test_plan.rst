@@ -292,38 +292,89 @@ background sense request is judged against ``SLOT_QUOTA``.
 ``KYL_LONG=1 make test SUITES=top_sched`` adds ``test_acceptance_swaps_and_drains_long`` with 200
 profile swaps and 20 drains, about seven minutes.
 
+Soft pool at the ports
+----------------------
+
+The soft-pool tests of the ``top_sched`` suite watch the pool through the job table's
+``soft_eligible`` vector and the context ports of both soft cores (``ctx_state``, ``ctx_job``,
+``ctx_host``, ``iteration_done``, ``iteration_host``). A job's start bound runs from the rise of its
+``soft_eligible`` bit to the cycle its context enters running. The testbench computes the share
+credit from the iteration pulses as the soft-pool document defines it, as an interval where the
+order of an iteration and an eligibility change is not known. It keeps the protected core as the
+lowest core that runs a background job when the credit becomes positive. In every soft-pool test a
+monitor fails the test when:
+
+* a job is held by two contexts, or is soft-eligible for more than three cycles while a context
+  holds it;
+* a suspended job loads into any other context;
+* a core holds two background contexts;
+* a host job is placed on a core that holds work while the other core stays idle from the job's
+  dispatch to its load;
+* a background job is placed while the credit is not positive and a host job stays eligible from
+  16 cycles before to 64 cycles after that placement;
+* both cores, or one core while the credit is not positive, keep a background job running beside
+  a loaded host job for longer than an iteration, a host fill and 64 cycles.
+
+Expected completions come from the block model with the soft steps of the ladder and the
+fixed-point soft decoder. Background pages are read at an error rate of 0.2 on every sensing, so
+every background decode runs its whole budget, which the test checks in the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Covers
+   * - ``test_escalated_host_start``
+     - R1, R11, R12, R13, S3, S6. Production profile. Ten background soft attempts with a budget
+       of 30 are live at all times, so both soft cores run background work and more of it waits.
+       Escalated host jobs, one at a time, are read from a held packet released at a chosen phase:
+       random, a positive credit with a protected context (share 255), the LLR generator loading a
+       background job, a background job in its last iteration, cold schedule caches just after a
+       commit of the host's profile, and two cold host jobs at once with the credit not positive.
+       Every start must come within 1,000 cycles of eligibility. The test fails when a phase is not
+       reached, and prints the worst figure. The host profile is the production code with a sweep
+       limit of 1, so that its hard decode fails after one sweep; its soft list and N are those of
+       the production profile. A host job placed beside the protected context while the other core
+       had a free context fails the test (S3)
+   * - ``test_soft_share``
+     - S2, R1. Z = 128 profile, host and background soft attempts keeping both cores busy. The
+       class masks first keep background work off the soft cores until the credit saturates, then
+       open. Over the next 40,000 cycles the background share of soft iterations must be within
+       2 W / (iterations) + 0.05 of the programmed share, no background job may wait past
+       (a + 2) · (budget + 1) · T_it · 256 / (2 s) · 1.5 + 2,000 cycles with a background jobs
+       ahead of it, and a time with background contexts on both cores and a loaded host job must
+       occur
+   * - ``test_suspended_job_and_mask_swap``
+     - R5. A background job suspended beside a host job, three times; a mask commit that allows
+       only host work on both soft cores while it is suspended; it resumes in its own context, no
+       background job is placed while the masks forbid it, and every job completes as the model
+       decides
+   * - ``test_host_load_cancels_background_load``
+     - R11. Production profile; the host's data is released at offsets into a background load
+       until the load is cancelled; the background job goes back, loads again and completes as the
+       model decides
+   * - ``test_gathering_held_by_quota``
+     - S1. Quota of 4, three background jobs holding slots and a fourth at the soft attempt; the
+       gathering request stops at one slot while twelve host jobs get slots and complete, then
+       gathers sense indices 1 and 2 once the held jobs end
+   * - ``test_gathering_under_host_reads``
+     - R8. Host reads keep every slot in use; a deep-retry job and then a host job at the soft
+       attempt each gather three slots within 6,000 cycles, and host reads are granted after each
+
+``KYL_LONG=1`` runs ``test_escalated_host_start`` with at least 54 trials, each phase reached at
+least three times, and ``test_soft_share`` at shares of 64 and 192 over 120,000 cycles each.
+
 Soft pool, planned
 ------------------
 
-These tests need the LLR generator, the soft-pool election and the soft steps of the ladder, which
-are not in the block yet. Their rules are in the soft-pool section of the specification.
+The drain of a soft core that holds a loaded host context has no test yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Covers
-   * - escalated host start
-     - R1, R11, R12, R13. Credit saturated by host iterations, both soft cores on 30-iteration
-       background jobs, the background queue full and a background load in progress; an escalated
-       host job starts within 1,000 cycles, also when the background jobs sit at their last
-       iteration
-   * - placement beside the protected context
-     - S3. Positive credit, both soft cores on background jobs with core 0 protected; the host job
-       goes to core 1 and starts within the bound
-   * - quota-held gathering request
-     - S1. Background quota of 4 held by four background jobs, one of which reaches the soft
-       attempt; host reads keep getting slots while the gathering request waits
-   * - gathering under host load
-     - R8. Table full of host reads and a deep-retry job starting at the soft attempt; its three
-       slots are gathered and it completes within a bound
    * - drain with a loaded host context
      - S5. A host job loaded beside a running background job on a core that is then drained; the
        host job finishes on that core and starts within the bound
-   * - fills after a bank swap
-     - S6. Two host codewords on a newly committed production bank escalate at once, one to each
-       soft core; both start within the bound, fills included
-   * - suspended job and mask swap
-     - R5. A preempted background job is not elected by the other core, and a class-mask commit
-       while it is suspended does not strand it
-
