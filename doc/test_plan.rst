@@ -335,10 +335,12 @@ every background decode runs its whole budget, which the test checks in the mode
        Every start must come within 1,000 cycles of eligibility. The test fails when a phase is not
        reached, and prints the worst figure. The host profile is the production code with a sweep
        limit of 1, so that its hard decode fails after one sweep; its soft list and N are those of
-       the production profile. A host job placed beside the protected context while the other core
-       had a free context fails the test (S3)
+       the production profile. A host job that waits past an iteration and a fill while the other
+       core has a free context fails the test, because it was placed beside the protected context
+       (S3)
    * - ``test_soft_share``
-     - S2, R1. Z = 128 profile, host and background soft attempts keeping both cores busy. The
+     - S2, R1. Z = 128 profile, eight host and four background soft attempts live, keeping both
+       cores busy and background work waiting. The
        class masks first keep background work off the soft cores until the credit saturates, then
        open. Over the next 40,000 cycles the background share of soft iterations must be within
        2 W / (iterations) + 0.05 of the programmed share, no background job may wait past

@@ -6,8 +6,8 @@ from kyl_model import block
 
 import codes
 from sched_env import Traffic, sched_word0
-from pool_env import (CTX_FREE, CTX_LOADING, CTX_RUNNING, HOLDING, START_BOUND, SoftBench,
-                      busy_page, escalating_page, median, sweep_variant)
+from pool_env import (CTX_FREE, CTX_LOADING, CTX_RUNNING, FILL_BOUND, HOLDING, START_BOUND,
+                      SoftBench, busy_page, escalating_page, median, sweep_variant)
 
 LONG = os.environ.get("KYL_LONG") == "1"
 
@@ -167,13 +167,11 @@ class Trials:
         return found
 
     def check_protected(self, number, start):
-        """With a positive credit the host job goes beside the unprotected background job when
-        that core has a free context."""
+        """A host job that waited past a preemption point beside a background job was placed
+        beside the protected context, which must not happen while the other core has a free
+        context."""
         probes = self.bench.probes
-        protected = probes.protected_at(start["rise"])
-        if protected is None or protected[0] != start["core"]:
-            return
-        if probes.credit.at(start["rise"])[0] <= 0:
+        if start["start"] - start["rise"] <= self.iteration + FILL_BOUND + 64:
             return
         other = 1 - start["core"]
         free_all_along = all(any(c.at(cycle)[0] == CTX_FREE for c in probes.contexts[other])
