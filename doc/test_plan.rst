@@ -300,9 +300,9 @@ The soft-pool tests of the ``top_sched`` suite watch the pool through the job ta
 ``ctx_host``, ``iteration_done``, ``iteration_host``). A job's start bound runs from the rise of its
 ``soft_eligible`` bit to the cycle its context enters running. The testbench computes the share
 credit from the iteration pulses as the soft-pool document defines it, as an interval where the
-order of an iteration and an eligibility change is not known. It keeps the protected core as the
-lowest core that runs a background job when the credit becomes positive. In every soft-pool test a
-monitor fails the test when:
+order of an iteration and an eligibility change is not known. While the credit is positive and no
+core is protected, it gives the protection to the lowest core that runs a background job with its
+other context free. In every soft-pool test a monitor fails the test when:
 
 * a job is held by two contexts, or is soft-eligible for more than three cycles while a context
   holds it;

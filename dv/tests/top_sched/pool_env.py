@@ -323,17 +323,22 @@ class Credit:
         low, high = max(-limit, min(limit, self.low)), max(-limit, min(limit, self.high))
         if (low, high) != (self.low, self.high):
             self.clamped += 1
-        was_positive = self.low > 0
         self.low, self.high = low, high
         self.history.append((cycle, self.low, self.high))
 
-        # the lowest core that runs a background job when the credit becomes positive
-        if self.high <= 0 and self.protected is not None:
-            self.release(cycle)
-        if self.low > 0 and not was_positive and self.protected is None:
+    def update_protection(self, cycle):
+        """While the credit is positive and no core is protected, the protection goes to the
+        lowest core that runs a background job with its other context free; it ends when that job
+        stops running or the credit is no longer positive."""
+        if self.protected is not None:
+            core, ctx, job = self.protected
+            context = self.probes.contexts[core][ctx]
+            if context.state != CTX_RUNNING or context.job != job or self.high <= 0:
+                self.release(cycle)
+        if self.protected is None and self.low > 0:
             for core in self.probes.contexts:
                 running = [c for c in core if c.state == CTX_RUNNING and not c.host]
-                if running:
+                if running and all(c is running[0] or c.state == CTX_FREE for c in core):
                     self.protected = (running[0].core, running[0].ctx, running[0].job)
                     self.protection_log.append((cycle, self.protected))
                     break
@@ -468,6 +473,7 @@ class SoftProbes:
                     self.transition(cycle, context, states[ctx], jobs[ctx], hosts[ctx])
             if read_bit(handles["iteration_done"]):
                 self.iteration_done(cycle, core, read_bit(handles["iteration_host"]))
+        self.credit.update_protection(cycle)
         self.check(cycle)
         self.snapshots.append((cycle, [[(c.state, c.job, c.host) for c in core]
                                        for core in self.contexts]))
@@ -507,11 +513,6 @@ class SoftProbes:
         context.state, context.job, context.host = state, job, host
         context.since = cycle
         context.log.append((cycle, state, job, host))
-        protected = self.credit.protected
-        if protected is not None and (protected[0] == context.core and
-                                      protected[1] == context.ctx and
-                                      (state not in HOLDING or job != protected[2])):
-            self.credit.release(cycle)
         for listener in list(self.listeners):
             listener("state", cycle, context)
 
