@@ -814,3 +814,153 @@ class BlockModel:
     def ring_full(self):
         size = self.regs[REG_RING_SIZE]
         return (self.ring_tail - self.regs[REG_RING_HEAD]) & 0x1FFFF == size
+
+
+# drains and core status
+
+NUM_CORES = 8
+DRAIN_BIT = 0x4
+
+# cycles between a register change and the value an APB read returns
+REGISTER_SLACK = 2
+
+
+@dataclass
+class CoreDrain:
+    """One drain of one core, from the CORE_ENABLE write that cleared its bit."""
+    core: int
+    start: int
+    last_busy: int = None
+    busy_now: bool = False
+    restored: int = None
+
+    def offline_window(self, latency):
+        """Earliest and latest cycle at which the core may go offline; latest None while the
+        core holds work."""
+        anchor = self.start if self.last_busy is None else max(self.start, self.last_busy)
+        if self.busy_now:
+            return anchor + 1, None
+        return anchor + 1, anchor + latency
+
+
+class CoreStatusModel:
+    """CORE_STATUS and IRQ_STATUS.DRAIN from the enable writes and from what the testbench knows
+    of the work each core holds. A draining core reads online and draining while it holds work,
+    goes offline at most latency[core] cycles after its last work leaves (or after the drain
+    starts, when it held none), and sets DRAIN as it goes offline. Setting the enable bit again
+    ends the drain at once."""
+
+    def __init__(self, latency):
+        self.latency = list(latency)
+        self.reset(0)
+
+    def reset(self, cycle):
+        self.enable = 0xFF
+        self.enable_changed = cycle
+        self.previous_enable = 0xFF
+        self.drains = []
+        self.active = {}
+        self.irq_cleared = cycle
+
+    def enable_written(self, value, cycle):
+        value &= 0xFF
+        old = self.enable
+        for core in range(NUM_CORES):
+            bit = 1 << core
+            if old & bit and not value & bit:
+                drain = CoreDrain(core, cycle)
+                self.drains.append(drain)
+                self.active[core] = drain
+            elif value & bit and not old & bit and core in self.active:
+                self.active.pop(core).restored = cycle
+        self.previous_enable = old
+        self.enable = value
+        self.enable_changed = cycle
+
+    def busy(self, core, holding, cycle):
+        """The testbench saw core holding work (or not) at this cycle."""
+        drain = self.active.get(core)
+        if drain is None:
+            return
+        if holding:
+            drain.last_busy = cycle
+        drain.busy_now = holding
+
+    def irq_written(self, value, cycle):
+        if value & DRAIN_BIT:
+            self.irq_cleared = cycle
+
+    def core_bits(self, core, cycle):
+        """Possible (online, draining) pairs of one core at a read completing at cycle."""
+        bit = 1 << core
+        if self.enable & bit:
+            pairs = {(1, 0)}
+            if cycle - self.enable_changed <= REGISTER_SLACK and not self.previous_enable & bit:
+                pairs |= {(1, 1), (0, 0)}
+            return pairs
+        drain = self.active.get(core)
+        if drain is None:
+            return {(0, 0)}
+        earliest, latest = drain.offline_window(self.latency[core])
+        pairs = set()
+        if cycle < (latest if latest is not None else cycle + 1) + REGISTER_SLACK:
+            pairs.add((1, 1))
+        if cycle >= earliest:
+            pairs.add((0, 0))
+        if cycle - drain.start <= REGISTER_SLACK:
+            pairs.add((1, 0))
+        return pairs
+
+    def core_status(self, cycle):
+        """Expected CORE_STATUS at a read completing at cycle."""
+        choices = {0}
+        for core in range(NUM_CORES):
+            pairs = self.core_bits(core, cycle)
+            choices = {value | (online << core) | (draining << (8 + core))
+                       for value in choices for online, draining in pairs}
+        if len(choices) == 1:
+            return Value(choices.pop())
+        return Value(choices=choices, reason="a drain may have ended")
+
+    def drain_bit(self, cycle):
+        """Possible values of IRQ_STATUS.DRAIN at a read completing at cycle."""
+        must = may = False
+        for drain in self.drains:
+            earliest, latest = drain.offline_window(self.latency[drain.core])
+            certain = latest is not None
+            if drain.restored is not None:
+                if earliest >= drain.restored:
+                    continue
+                certain = certain and latest < drain.restored
+                latest = drain.restored if latest is None else min(latest, drain.restored)
+            if certain and earliest > self.irq_cleared + REGISTER_SLACK and \
+                    latest + REGISTER_SLACK < cycle:
+                must = True
+            high = cycle if latest is None else min(latest, cycle)
+            if max(earliest, self.irq_cleared - REGISTER_SLACK) <= high:
+                may = True
+        if must:
+            return {1}
+        return {0, 1} if may else {0}
+
+    def settled(self, cycle):
+        """True when no drain can still change CORE_STATUS."""
+        for drain in self.active.values():
+            _, latest = drain.offline_window(self.latency[drain.core])
+            if latest is None or latest + REGISTER_SLACK >= cycle:
+                return False
+        return True
+
+
+def predict_core_status(model, drains, address, cycle):
+    """Expected read value of CORE_STATUS or IRQ_STATUS with drains modelled, or None for any
+    other register."""
+    if address == REG_CORE_STATUS:
+        return drains.core_status(cycle)
+    if address == REG_IRQ_STATUS:
+        base = model.regs[REG_IRQ_STATUS] & ~DRAIN_BIT & 0x7
+        values = {base | (bit << 2) for bit in drains.drain_bit(cycle)}
+        if len(values) == 1:
+            return Value(values.pop())
+        return Value(choices=values, reason="a drain may have ended")
+    return None

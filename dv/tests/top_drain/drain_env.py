@@ -1,0 +1,681 @@
+import collections
+
+import numpy as np
+
+from kyl_model import block, soft
+from kyl_model.block import (BlockModel, CoreStatusModel, DECODER_HARD, DECODER_SOFT, STEP_SOFT,
+                             STATUS_OK, STATUS_UNCORRECTABLE, StepRecord, Value,
+                             predict_core_status)
+from kyl_model.profile import PS_SOFT_BASE
+
+from sched_env import HARD_CORES, SchedBench, sched_word0
+
+SOFT_CORES = 2
+FIRST_SOFT = HARD_CORES
+
+CTX_FREE = 0
+CTX_LOADING = 1
+CTX_LOADED = 2
+CTX_RUNNING = 3
+CTX_SUSPENDED = 4
+CTX_UNLOADING = 5
+CTX_NAMES = {0: "free", 1: "loading", 2: "loaded", 3: "running", 4: "suspended", 5: "unloading"}
+
+# the escalated host start bound of the soft pool
+START_BOUND = 1000
+
+# a launch dispatched just before a drain can wait behind other loads before its first column
+SOFT_DRAIN_LATENCY = 600
+
+# a switch or yield already requested when the drain began
+CONTROL_SLACK = 12
+
+
+def soft_list_from_words(words, profile):
+    """Soft list of a profile bank in stored order, rows taken from the base matrix."""
+    count = block.header_fields(words.get(0, 0), words.get(1, 0))["soft_count"]
+    entries = []
+    for index in range(count):
+        word = words.get(PS_SOFT_BASE + index // 4, 0)
+        value = (word >> (17 * (index % 4))) & 0x1FFFF
+        entries.append((value & 0xFF, (value >> 8) & 0xFF, (value >> 16) & 1))
+    rows_of = collections.defaultdict(set)
+    for row, column, shift in profile.base:
+        rows_of[(column, shift)].add(row)
+    soft_list = []
+    layer = []
+    for column, shift, last in entries:
+        layer.append((column, shift))
+        if last:
+            common = set.intersection(*(rows_of[entry] for entry in layer))
+            row = min(common) if common else -1
+            soft_list += [(row, c, s) for c, s in layer]
+            layer = []
+    return soft_list + [(-1, c, s) for c, s in layer]
+
+
+class SoftLadderModel(BlockModel):
+    """The block model with the soft steps of the recovery ladder, for a block model that does
+    not predict them yet."""
+
+    def __init__(self, codec):
+        super().__init__(codec)
+        self.soft_cores = SOFT_CORES
+        self.soft_profiles = {}
+
+    def soft_profile(self, job):
+        table_id, bank = job.sub["profile"], job.binding.profile_bank
+        key = (table_id, bank, self.tables[table_id].serial[bank])
+        if key not in self.soft_profiles:
+            profile = job.profile.copy()
+            profile.soft_list = soft_list_from_words(self.tables[table_id].words[bank],
+                                                     job.profile)
+            self.soft_profiles[key] = profile
+        return self.soft_profiles[key]
+
+    def llr_map(self, job):
+        words = self.tables[block.TABLE_LLR].words[job.binding.llr_bank]
+        return soft.LlrMap.from_word(words.get(job.sub["llr_map"], 0))
+
+    def submit(self, sub, cycle=0, live_ids=None):
+        kind, job = super().submit(sub, cycle, live_ids)
+        if kind == "admitted" and job.step == STEP_SOFT and job.done:
+            job.done = False
+            job.expected = None
+        return kind, job
+
+    def expected_request(self, job):
+        expected = super().expected_request(job) if job.step != STEP_SOFT else dict(
+            job=job.id, die=job.sub["die"], page=job.sub["page"], offset_idx=0,
+            transfer_only=0, beats=block.beats_of(job.profile.n), epoch=self.regs[block.REG_EPOCH])
+        if job.step == STEP_SOFT:
+            expected.pop("sense_idx", None)
+        return expected
+
+    def soft_decode(self, job, llr, y0, step):
+        profile = self.soft_profile(job)
+        result = soft.decode_fixed(profile, llr, job.sub["iter_budget"])
+        job.last_decode = (DECODER_SOFT, step, result.iterations, result.syndrome_weight)
+        if result.success:
+            check = self.codec.check(job.profile, result.x, y0)
+            return result, check
+        return result, None
+
+    def read_done(self, job, y=None, read_error=False, cycle=None, senses=None):
+        if job.step != STEP_SOFT:
+            record = super().read_done(job, y=y, read_error=read_error, cycle=cycle)
+            if read_error or job.abort_requested or record.decode is None:
+                return record
+            hard_ok = record.check is not None and record.check.crc_ok
+            if hard_ok:
+                return record
+            # the base model went on to the next step or ended the job: take the soft decode
+            # of the same data first
+            if job.done:
+                job.done = False
+                job.expected = None
+            job.step = record.step
+            result, check = self.soft_decode(job, self.llr_map(job).map_one(y), y, record.step)
+            record.soft = result
+            if check is not None:
+                record.check = check
+                record.beats = self.output_beats(job, check.data)
+                if check.crc_ok:
+                    self.finish(job, STATUS_OK, check=check)
+                    return record
+                job.miscorrections = min(job.miscorrections + 1, 15)
+                self.count("miscorrections")
+            job.step = record.step + 1 if record.step < len(job.offsets) else STEP_SOFT
+            return record
+
+        record = job.steps[-1]
+        record.read_in_cycle = cycle
+        if read_error:
+            record.read_error = True
+            self.count("read_errors")
+            self.finish(job, block.STATUS_READ_ERROR, failed_step=STEP_SOFT)
+            return record
+        if job.abort_requested:
+            self.finish(job, block.STATUS_ABORTED, failed_step=STEP_SOFT)
+            return record
+        llr = self.llr_map(job).map_three(senses[0], senses[1], senses[2])
+        result, check = self.soft_decode(job, llr, senses[0], STEP_SOFT)
+        record.soft = result
+        record.decode = result
+        if check is not None:
+            record.check = check
+            record.beats = self.output_beats(job, check.data)
+            if check.crc_ok:
+                self.finish(job, STATUS_OK, check=check)
+                return record
+            job.miscorrections = min(job.miscorrections + 1, 15)
+            self.count("miscorrections")
+        self.finish(job, STATUS_UNCORRECTABLE)
+        return record
+
+
+    def abort(self, job):
+        record = job.steps[-1] if job.steps else None
+        senses = getattr(record, "senses", None)
+        if senses is not None and record.read_in_cycle is None and not job.done and \
+                len(senses) == len(record.sense_slots):
+            job.abort_requested = True
+            self.finish(job, block.STATUS_ABORTED, failed_step=STEP_SOFT)
+            return
+        super().abort(job)
+
+
+def model_with_soft_steps(codec):
+    """The block model of the tree when it predicts soft steps, else the local extension."""
+    try:
+        model = BlockModel(codec, soft_cores=SOFT_CORES)
+    except NotImplementedError:
+        return SoftLadderModel(codec)
+    model.native_soft = True
+    return model
+
+
+class DrainModel:
+    """Mixes the core-status prediction into whichever block model is used."""
+
+    def __init__(self, model, latency):
+        self.model = model
+        self.status = CoreStatusModel(latency)
+        self.cycle = 0
+        read, apply, reset = model.reg_read, model.apply_write, model.reset
+
+        def reg_read(address):
+            predicted = predict_core_status(model, self.status, address, self.cycle)
+            if predicted is not None:
+                return predicted, None
+            return read(address)
+
+        def apply_write(address, data):
+            apply(address, data)
+            if address == block.REG_CORE_ENABLE:
+                self.status.enable_written(data, self.cycle)
+            elif address == block.REG_IRQ_STATUS:
+                self.status.irq_written(data, self.cycle)
+
+        def model_reset():
+            reset()
+            self.status.reset(self.cycle)
+
+        model.reg_read = reg_read
+        model.apply_write = apply_write
+        model.reset = model_reset
+
+
+class ContextView:
+    __slots__ = ("state", "job", "host")
+
+    def __init__(self, state=CTX_FREE, job=None, host=False):
+        self.state = state
+        self.job = job
+        self.host = host
+
+    def holds(self):
+        return self.state != CTX_FREE
+
+
+class DrainBench(SchedBench):
+    """The scheduling bench with soft steps in its model, the soft pool's probes, the drain
+    and core-status prediction, and the protocol checks of the soft pool."""
+
+    def __init__(self, dut, seed, hard_latency=2000, **kwargs):
+        super().__init__(dut, seed, **kwargs)
+        self.model = model_with_soft_steps(self.codec)
+        latency = [hard_latency] * HARD_CORES + [SOFT_DRAIN_LATENCY] * SOFT_CORES
+        self.drain_model = DrainModel(self.model, latency)
+        self.probes = None
+        self.contexts = [[ContextView(), ContextView()] for _ in range(SOFT_CORES)]
+        self.eligible = 0
+        self.eligible_since = {}
+        self.start_delays = []
+        self.start_excluded = 0
+        self.host_kept = {}
+        self.returned = collections.Counter()
+        self.soft_runs = collections.Counter()
+        self.iterations = [collections.Counter() for _ in range(SOFT_CORES)]
+        self.state_history = []
+        self.drain_start = {}
+        self.soft_jobs = set()
+        self.offline_seen = {}
+
+    async def reset(self, *args, **kwargs):
+        await super().reset(*args, **kwargs)
+        self.drain_start.clear()
+        self.offline_seen.clear()
+        self.host_kept.clear()
+        self.eligible_since.clear()
+
+    # probes
+    def find_probes(self):
+        dut = self.dut
+        try:
+            probes = dict(eligible=dut.soft_eligible, cores=[])
+            for index in range(SOFT_CORES):
+                core = dut.g_soft[index].u_core
+                probes["cores"].append(dict(state=core.ctx_state, job=core.ctx_job,
+                                            host=core.ctx_host,
+                                            iteration=core.iteration_done,
+                                            iteration_host=core.iteration_host))
+        except (AttributeError, IndexError, KeyError) as error:
+            return None, f"{error!r}"
+        return probes, None
+
+    def require_probes(self):
+        """The soft pool's probes; a test that needs them fails when they are missing."""
+        if self.probes is None:
+            self.probes, reason = self.find_probes()
+            if self.probes is None:
+                self.error(f"the soft pool's probes are missing from kyl_top ({reason}), so no "
+                           f"soft-pool check can run")
+                raise block_error(self.errors)
+        return self.probes
+
+    @staticmethod
+    def element(handle, index, width):
+        """Element index of a packed or unpacked array probe."""
+        try:
+            return int(handle[index].value)
+        except (TypeError, IndexError, AttributeError):
+            value = handle.value
+            return (int(value) >> (width * index)) & ((1 << width) - 1)
+
+    async def start(self):
+        await super().start()
+        self.probes, _ = self.find_probes()
+
+    def sample(self):
+        self.drain_model.cycle = self.cycle
+        super().sample()
+        if self.probes is not None:
+            self.watch_soft_pool()
+
+    # soft-pool checks from the probes
+    def watch_soft_pool(self):
+        cycle = self.cycle
+        value = self.probes["eligible"].value
+        eligible = int(value) if value.is_resolvable else 0
+        rising = eligible & ~self.eligible
+        self.eligible = eligible
+        views = []
+        for index, core in enumerate(self.probes["cores"]):
+            row = []
+            for ctx in range(2):
+                state = self.element(core["state"], ctx, 3)
+                job = self.element(core["job"], ctx, 7)
+                host = bool(self.element(core["host"], ctx, 1))
+                row.append(ContextView(state, job if state != CTX_FREE else None, host))
+            views.append(row)
+            if self.high_handle(core["iteration"]):
+                running = [view for view in row if view.state == CTX_RUNNING]
+                if running:
+                    self.iterations[index][running[0].job] += 1
+
+        holders = collections.defaultdict(list)
+        for index, row in enumerate(views):
+            core_number = FIRST_SOFT + index
+            background = [view for view in row if view.holds() and not view.host]
+            running = [view for view in row if view.state == CTX_RUNNING]
+            if len(background) > 1:
+                self.error(f"soft core {index} holds two background contexts "
+                           f"(jobs {[v.job for v in background]})")
+            if len(running) > 1:
+                self.error(f"soft core {index} runs two contexts")
+            for ctx, view in enumerate(row):
+                old = self.contexts[index][ctx]
+                if view.holds():
+                    holders[view.job].append((index, ctx))
+                    self.soft_jobs.add(view.job)
+                    if view.state != CTX_UNLOADING and eligible >> view.job & 1:
+                        self.error(f"job {view.job} is soft-eligible while it is "
+                                   f"{CTX_NAMES.get(view.state, view.state)} in soft core "
+                                   f"{index} context {ctx}")
+                    job = self.model.jobs.get(view.job)
+                    if job is None:
+                        self.error(f"soft core {index} context {ctx} holds job {view.job}, which "
+                                   f"is not live")
+                    elif job.host != view.host:
+                        self.error(f"soft core {index} context {ctx} marks job {view.job} "
+                                   f"{'host' if view.host else 'background'}")
+                self.context_changed(index, ctx, old, view, cycle)
+            holding = any(view.holds() for view in row)
+            self.drain_model.status.busy(core_number, holding, cycle)
+        for job, places in holders.items():
+            if len(places) > 1:
+                self.error(f"job {job} is held by soft contexts {places} at once")
+        self.contexts = views
+
+        self.host_eligibility(rising, views, cycle)
+
+    def high_handle(self, handle):
+        value = handle.value
+        return value.is_resolvable and bool(int(value))
+
+    def context_changed(self, core, ctx, old, new, cycle):
+        if (old.state, old.job) == (new.state, new.job):
+            return
+        self.state_history.append((cycle, core, ctx, new.state, new.job, new.host))
+        if old.state == CTX_FREE and core in self.offline_seen:
+            self.error(f"soft core {core}, offline since cycle {self.offline_seen[core]}, took "
+                       f"job {new.job}")
+        drain = self.drain_start.get(core)
+        if new.state == CTX_LOADING and old.state == CTX_FREE and drain is not None and \
+                cycle > drain + SOFT_DRAIN_LATENCY:
+            self.error(f"soft core {core}, draining since cycle {drain}, began loading job "
+                       f"{new.job}")
+        if new.state == CTX_RUNNING and old.state != CTX_RUNNING:
+            self.soft_runs[new.job] += 1
+            if drain is not None and not new.host and cycle > drain + CONTROL_SLACK:
+                self.error(f"soft core {core}, draining since cycle {drain}, started background "
+                           f"job {new.job}")
+            since = self.eligible_since.pop(new.job, None)
+            if since is not None and since[1]:
+                delay = cycle - since[0]
+                self.start_delays.append((delay, new.job))
+                if delay > START_BOUND:
+                    self.error(f"host job {new.job} ran {delay} cycles after it became "
+                               f"soft-eligible, bound {START_BOUND}")
+        if drain is not None and new.host and new.state != CTX_FREE:
+            self.host_kept.setdefault(new.job, core)
+
+    def host_eligibility(self, rising, views, cycle):
+        """Start the clock of each host job that becomes soft-eligible. The bound applies when
+        the waiting host jobs do not outnumber the enabled soft cores that hold no host work,
+        because a host job queued behind another host decode waits for a whole decode."""
+        if not rising:
+            return
+        enable = self.model.regs[block.REG_CORE_ENABLE]
+        for job_id in range(block.NUM_JOBS):
+            if not rising >> job_id & 1:
+                continue
+            job = self.model.jobs.get(job_id)
+            if job_id in self.host_kept and job is not None:
+                core = self.host_kept[job_id]
+                self.error(f"host job {job_id}, kept by draining soft core {core}, became "
+                           f"soft-eligible again")
+            if job is None or not job.host:
+                continue
+            waiting = sum(1 for j in range(block.NUM_JOBS)
+                          if self.eligible >> j & 1 and j in self.model.jobs and
+                          self.model.jobs[j].host)
+            free = sum(1 for index, row in enumerate(views)
+                       if enable >> (FIRST_SOFT + index) & 1 and
+                       index not in self.drain_start and
+                       not any(view.holds() and view.host for view in row))
+            applies = waiting <= free
+            if not applies:
+                self.start_excluded += 1
+            self.eligible_since[job_id] = (cycle, applies)
+
+    def job_completed_on_soft(self, job):
+        self.host_kept.pop(job.id, None)
+        self.eligible_since.pop(job.id, None)
+
+    # drains of soft cores, judged by the probes
+    def drain_started(self, cores, cycle):
+        for core in cores:
+            if core >= FIRST_SOFT:
+                self.drain_start[core - FIRST_SOFT] = cycle
+                for view in self.contexts[core - FIRST_SOFT]:
+                    if view.holds() and view.host:
+                        self.host_kept[view.job] = core - FIRST_SOFT
+
+    def drain_ended(self, cores):
+        for core in cores:
+            if core >= FIRST_SOFT:
+                self.drain_start.pop(core - FIRST_SOFT, None)
+                self.offline_seen.pop(core - FIRST_SOFT, None)
+
+    def apb_completed(self, access):
+        before = self.model.regs[block.REG_CORE_ENABLE]
+        super().apb_completed(access)
+        if access["write"] and not access["slverr"] and access["addr"] == block.REG_CORE_ENABLE:
+            after = self.model.regs[block.REG_CORE_ENABLE]
+            cleared = [c for c in range(8) if before >> c & 1 and not after >> c & 1]
+            restored = [c for c in range(8) if after >> c & 1 and not before >> c & 1]
+            self.drain_started(cleared, access["cycle"])
+            self.drain_ended(restored)
+        if not access["write"] and not access["slverr"] and \
+                access["addr"] == block.REG_CORE_STATUS:
+            enable = self.model.regs[block.REG_CORE_ENABLE]
+            for index in range(SOFT_CORES):
+                core = FIRST_SOFT + index
+                if not enable >> core & 1 and not access["rdata"] >> core & 1:
+                    self.offline_seen.setdefault(index, access["cycle"])
+
+    # the soft attempt: three sensings into three slots
+    def sense_request(self, request, bits, faults):
+        job = self.model.jobs.get(request["job"])
+        if job is None or job.done or job.step != STEP_SOFT:
+            if job is not None and job.step != STEP_SOFT and job.steps and \
+                    getattr(job.steps[-1], "senses", None) is not None:
+                job.slot = None
+            super().sense_request(request, bits, faults)
+            return
+        record = job.steps[-1] if job.steps and job.steps[-1].step == STEP_SOFT else None
+        if record is None:
+            if job.steps and job.steps[-1].read_in_cycle is None:
+                self.error(f"job {job.id}: soft attempt requested while its read is outstanding")
+            record = StepRecord(STEP_SOFT, 0, request, self.cycle)
+            record.senses = {}
+            record.sense_slots = {}
+            record.bits = {}
+            job.steps.append(record)
+            job.slot = None
+            self.model.count("sense_reqs", 0)
+        expected = self.model.expected_request(job)
+        for name, value in expected.items():
+            if request[name] != value:
+                self.error(f"job {job.id} soft attempt: sense request {name} {request[name]}, "
+                           f"expected {value}")
+        sense = request["sense_idx"]
+        if sense > 2 or sense in record.sense_slots:
+            self.error(f"job {job.id} soft attempt: sense index {sense} requested again or out "
+                       f"of range")
+            return
+        slot = request["slot"]
+        if slot in record.sense_slots.values():
+            self.error(f"job {job.id} soft attempt: two sensings into slot {slot}")
+        if slot in self.open_slots:
+            self.error(f"job {job.id}: slot {slot} armed while job {self.open_slots[slot]} has a "
+                       f"packet open in it")
+        if slot in self.seq_by_slot and request["seq"] != (self.seq_by_slot[slot] + 1) & 0xF:
+            self.error(f"slot {slot}: sequence {request['seq']} follows {self.seq_by_slot[slot]}")
+        self.seq_by_slot[slot] = request["seq"]
+        self.open_slots[slot] = job.id
+        record.sense_slots[sense] = slot
+        record.bits[sense] = bits
+        record.faults = faults
+        self.model.count("sense_reqs")
+        for hook in self.on_request:
+            hook(request, job)
+
+    def packet_end(self, packet, cycle):
+        request = packet.request
+        job = self.model.jobs.get(request["job"])
+        record = job.steps[-1] if job is not None and job.steps else None
+        if record is None or getattr(record, "senses", None) is None or job.done:
+            super().packet_end(packet, cycle)
+            return
+        self.open_slots.pop(request["slot"], None)
+        sense = request["sense_idx"]
+        if sense in record.senses:
+            self.error(f"job {job.id}: second packet end for sensing {sense}")
+            return
+        record.senses[sense] = packet.read_error
+        if job.abort_requested and len(record.senses) == len(record.sense_slots) and \
+                isinstance(self.model, SoftLadderModel):
+            self.model.finish(job, block.STATUS_ABORTED, failed_step=STEP_SOFT)
+            return
+        if len(record.senses) < 3:
+            return
+        if isinstance(self.model, SoftLadderModel):
+            self.model.read_done(job, read_error=any(record.senses.values()), cycle=cycle,
+                                 senses=[record.bits[k] for k in range(3)])
+        else:
+            self.model.read_done(job, y=record.bits[0], read_error=any(record.senses.values()),
+                                 cycle=cycle)
+
+    def completion_seen(self, record, where):
+        job = self.model.jobs.get(record["job"])
+        super().completion_seen(record, where)
+        if job is not None:
+            self.job_completed_on_soft(job)
+
+    def check_times(self, job, record):
+        """Time totals of jobs with a soft decode are left to the soft-decode tests."""
+        if job.id in self.soft_jobs or any(getattr(s, "senses", None) is not None or
+                                           getattr(s, "soft", None) is not None
+                                           for s in job.steps):
+            return
+        super().check_times(job, record)
+
+    def decodes(self, jobs=None):
+        jobs = self.admitted if jobs is None else jobs
+        return super().decodes([job for job in jobs if job.id not in self.soft_jobs and
+                                not any(getattr(s, "soft", None) is not None
+                                        for s in job.steps)])
+
+    # status registers
+    async def read_core_status(self):
+        return await self.read(block.REG_CORE_STATUS)
+
+    async def wait_settled(self, limit=20_000):
+        await self.wait_for(lambda: self.drain_model.status.settled(self.cycle), limit,
+                            "every drain to settle")
+
+    def context_of(self, job_id):
+        for index, row in enumerate(self.contexts):
+            for ctx, view in enumerate(row):
+                if view.holds() and view.job == job_id:
+                    return index, ctx, view
+        return None
+
+    def report(self):
+        delays = sorted(d for d, _ in self.start_delays)
+        self.log.info("soft pool: %d soft jobs, %d host starts checked (worst %s), %d excluded, "
+                      "%d contexts changes", len(self.soft_jobs), len(delays),
+                      delays[-1] if delays else None, self.start_excluded,
+                      len(self.state_history))
+
+
+def block_error(errors):
+    from bench import BenchError
+    return BenchError("\n".join(errors))
+
+
+def soft_sched(bench, share=0, window=16, weights=(0, 32, 16, 8), masks=None):
+    word0 = sched_word0(weights=weights, soft_share=share, credit_window=window)
+    return bench.set_sched(word0=word0, masks=masks)
+
+
+def bound_llr_map(bench, job):
+    words = bench.model.tables[block.TABLE_LLR].words[job.binding.llr_bank]
+    return soft.LlrMap.from_word(words.get(job.sub["llr_map"], 0))
+
+
+def soft_page(bench, soft_ok=True, rber=None, faults=None, min_iterations=0, tries=40):
+    """A page made at admission for the job's bound code and LLR map whose first read fails
+    the hard decode; with soft_ok its one-sense soft decode ends ok, else it fails too."""
+    def make(job):
+        rate = rber if rber is not None else (SOFT_OK_RATE if soft_ok else SOFT_FAIL_RATE)
+        return failing_page(bench, job.profile, rber=rate, soft_ok=soft_ok,
+                            llr=bound_llr_map(bench, job), budget=job.sub["iter_budget"],
+                            min_iterations=min_iterations, tries=tries)
+    return bench.lazy_page(make, faults=faults)
+
+
+# raw bit error rates of the small codes at which the hard decode fails and the one-sense soft
+# decode mostly ends ok, or mostly fails
+SOFT_OK_RATE = 0.02
+SOFT_FAIL_RATE = 0.08
+
+
+def failing_page(bench, profile, rber=0.08, soft_ok=True, tries=40, llr=None, budget=30,
+                 min_iterations=0):
+    """A codeword and first read with a failing hard decode and a soft decode that ends ok or
+    fails, as asked. Pages are checked with the models before use."""
+    llr_map = llr or soft.LlrMap([7, -7], [7, 5, 3, 1, -1, -3, -5, -7])
+    from kyl_model import hard
+    import codes
+    for _ in range(tries):
+        user = bench.nprng.integers(0, 256, profile.user_bytes, dtype=np.uint8).tobytes()
+        meta = bench.nprng.integers(0, 256, profile.meta_bytes, dtype=np.uint8).tobytes()
+        x = codes.encode(profile, user, meta)
+        y = codes.flip_at_rate(x, rber, bench.nprng)
+        if hard.decode(profile, y).success:
+            continue
+        result = soft.decode_fixed(profile, llr_map.map_one(y), budget)
+        if bool(result.success and np.array_equal(result.x, x)) == soft_ok and \
+                result.iterations >= min_iterations:
+            return x, y, user, meta
+    raise AssertionError(f"no page in {tries} tries with a failing hard decode and a soft decode "
+                         f"that {'ends ok' if soft_ok else 'fails'}")
+
+
+LLR_MAPS = [
+    {m: ([7, -7], [7, 5, 3, 1, -1, -3, -5, -7]) for m in range(8)},
+    {m: ([6, -6], [7, 4, 2, 1, -1, -2, -4, -7]) for m in range(8)},
+]
+
+
+async def setup_pool(bench, profiles, retry=None, share=0, enable=0xFF, epoch=0x33):
+    """Profiles, retry lists, LLR maps and a scheduling table with the given soft share, and
+    the drain interrupt enabled."""
+    await bench.write(block.REG_EPOCH, epoch)
+    for index, profile in profiles.items():
+        await bench.load_profile(index, profile)
+    await bench.load_retry(retry or {})
+    await bench.load_llr(LLR_MAPS[0])
+    await soft_sched(bench, share=share)
+    await bench.write(block.REG_IRQ_ENABLE, block.DRAIN_BIT)
+    if enable != 0xFF:
+        await bench.write(block.REG_CORE_ENABLE, enable)
+
+
+async def set_enable(bench, value):
+    await bench.write(block.REG_CORE_ENABLE, value)
+    return bench.apb_log[-1]["cycle"]
+
+
+async def wait_offline(bench, cores, limit=20_000):
+    """Poll CORE_STATUS, each read checked by the model, until these cores read offline."""
+    start = bench.cycle
+    while True:
+        value = await bench.read(block.REG_CORE_STATUS)
+        if value is not None and not any(value >> core & 1 for core in cores):
+            return bench.apb_log[-1]["cycle"]
+        if bench.cycle - start > limit:
+            bench.error(f"cores {cores} still online {limit} cycles into their drain "
+                        f"(CORE_STATUS {value:#06x})")
+            return None
+        await bench.cycles(bench.rng.randint(4, 30))
+
+
+async def wait_context(bench, predicate, limit, what):
+    """Wait for a soft-pool state seen by the probes; predicate takes the bench."""
+    bench.require_probes()
+    await bench.wait_for(lambda: predicate(bench), limit, what)
+
+
+def find_context(bench, core, state=None, host=None, job=None):
+    for ctx, view in enumerate(bench.contexts[core]):
+        if not view.holds():
+            continue
+        if state is not None and view.state != state:
+            continue
+        if host is not None and view.host != host:
+            continue
+        if job is not None and view.job != job:
+            continue
+        return ctx, view
+    return None
+
+
+def cores_of_job(bench, job_id, after=0):
+    """Soft cores that held the job at some cycle after the given one."""
+    return {core for cycle, core, _, state, held, _ in bench.state_history
+            if cycle > after and held == job_id and state != CTX_FREE}

@@ -1,0 +1,130 @@
+import cocotb
+
+from kyl_model import block
+from kyl_model.nand import Fault, Packet
+
+import codes
+from drain_env import (CTX_RUNNING, CTX_SUSPENDED, FIRST_SOFT, STEP_SOFT, DrainBench,
+                       find_context, setup_pool, soft_page, wait_context)
+
+ONLY_SOFT0 = 0xFF & ~(1 << (FIRST_SOFT + 1))
+REREAD_OFFSET = 12
+
+
+def hold_where(bench, predicate):
+    """Hold every packet whose request satisfies predicate, on top of the page faults."""
+    page_faults = bench.faults_of
+
+    def faults(request):
+        found = list(page_faults(request))
+        if predicate(request):
+            found.append(Fault("hold"))
+        return found
+    bench.seq_model.fault_for = faults
+
+
+def stale_copy(bench, request, bits_from):
+    """A packet of an earlier request of the same slot, which ingest must drop by its tag."""
+    tag = block.BEAT_TAG.pack(epoch=request["epoch"], seq=(request["seq"] - 1) & 0xF,
+                              slot=request["slot"], sense_idx=request["sense_idx"])
+    beats = [(word, tag, last) for word, _, last in bits_from.beats]
+    packet = Packet(request, beats, request["die"] % bench.seq_model.channels, bench.cycle,
+                    kind="stale")
+    bench.seq_model.inject(packet, drops=(len(beats), len(beats)))
+
+
+async def abort(bench, job):
+    await bench.write(block.REG_ABORT, job)
+
+
+@cocotb.test()
+async def test_abort_waiting_for_reread(dut):
+    """A job aborted while its re-read is outstanding completes aborted once the packet ends;
+    a later copy of that packet is dropped and counted."""
+    bench = DrainBench(dut, 631, max_cycles=80_000, cpl_ready=1.0)
+    await bench.start()
+    bench.require_probes()
+    profile = codes.get_profile("mid")
+    await setup_pool(bench, {0: profile}, retry={1: [REREAD_OFFSET]})
+    hold_where(bench, lambda r: r["job"] == 1 and r["offset_idx"] == REREAD_OFFSET)
+    sub = bench.submit(1, soft_page(bench, soft_ok=False), job_class=1, retry_list=1)
+    await bench.wait_for(lambda: bench.seq_model.held, 40_000, "the re-read request")
+    held = bench.seq_model.held[0]
+    await abort(bench, 1)
+    await bench.cycles(200)
+    if sub.get("completed"):
+        bench.error("the job completed before the packet it requested ended")
+    bench.seq_model.release()
+    await bench.wait_subs([sub], 10_000)
+    stale_copy(bench, held.request, held)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_abort_while_gathering(dut):
+    """A job aborted while its soft attempt gathers three slots completes aborted, gives its
+    slots back, and sensing data tagged for it afterwards is dropped."""
+    bench = DrainBench(dut, 632, max_cycles=120_000, cpl_ready=1.0)
+    await bench.start()
+    bench.require_probes()
+    profile = codes.get_profile("tiny")
+    await setup_pool(bench, {0: profile})
+    fillers = list(range(10, 72))
+    hold_where(bench, lambda r: r["job"] in fillers)
+    subs = [bench.submit(job, bench.new_page(profile, rber=0.002), job_class=0)
+            for job in fillers]
+    await bench.wait_for(lambda: len(bench.seq_model.held) == len(fillers), 40_000,
+                         "62 slots to be held")
+    sub = bench.submit(1, soft_page(bench, soft_ok=False), job_class=0)
+    await bench.wait_for(lambda: bench.model.jobs.get(1) is not None and
+                         bench.model.jobs[1].step == STEP_SOFT, 40_000,
+                         "the job to reach the soft attempt")
+    await bench.cycles(300)
+    status = await bench.read(block.REG_SLOT_STATUS, check=False)
+    if status is not None and status & 0x7F:
+        bench.error(f"SLOT_STATUS reads {status & 0x7F} free slots while a soft attempt gathers")
+    requested = [r for r in bench.seq_model.requests if r["job"] == 1 and r["offset_idx"] == 0
+                 and r["transfer_only"] == 0]
+    if requested:
+        bench.log.info("%d sensings were requested before all three slots were held",
+                       len(requested))
+    first = next(r for r in bench.seq_model.requests if r["job"] == 1)
+    await abort(bench, 1)
+    await bench.wait_subs([sub], 20_000)
+    bench.seq_model.release()
+    sensing = dict(first, sense_idx=1, seq=(first["seq"] + 2) & 0xF)
+    words = [(0, 0, k == first["beats"] - 1) for k in range(first["beats"])]
+    stale_copy(bench, sensing, Packet(sensing, words, 0, 0))
+    await bench.wait_subs(subs, 60_000)
+    await bench.read(block.REG_SLOT_STATUS)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_abort_suspended(dut):
+    """A background job aborted while suspended on a soft core completes once, aborted or with
+    the status its decode decides; no re-read follows and a stale copy of its packet is
+    dropped."""
+    bench = DrainBench(dut, 633, max_cycles=100_000, cpl_ready=1.0)
+    await bench.start()
+    bench.require_probes()
+    profile = codes.get_profile("mid")
+    await setup_pool(bench, {0: profile}, retry={1: [REREAD_OFFSET]}, enable=ONLY_SOFT0)
+    background = bench.submit(1, soft_page(bench, soft_ok=False), job_class=3, retry_list=1)
+    await wait_context(bench, lambda b: find_context(b, 0, state=CTX_RUNNING, job=1), 40_000,
+                       "the background job to run")
+    host = bench.submit(2, soft_page(bench), job_class=0)
+    await wait_context(bench, lambda b: find_context(b, 0, state=CTX_SUSPENDED, job=1), 40_000,
+                       "the host job to preempt it")
+    await abort(bench, 1)
+    if not find_context(bench, 0, state=CTX_SUSPENDED, job=1):
+        bench.error("the background job was no longer suspended when the abort completed")
+    await bench.wait_subs([background, host], 60_000)
+    rereads = [r for r in bench.seq_model.requests
+               if r["job"] == 1 and r["offset_idx"] == REREAD_OFFSET]
+    if rereads:
+        bench.error("the aborted job asked for its re-read")
+    first = next(r for r in bench.seq_model.requests if r["job"] == 1)
+    words = [(0, 0, k == first["beats"] - 1) for k in range(first["beats"])]
+    stale_copy(bench, first, Packet(first, words, 0, 0))
+    await bench.finish()

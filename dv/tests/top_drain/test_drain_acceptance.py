@@ -1,0 +1,167 @@
+import cocotb
+from cocotb.triggers import Lock
+
+from kyl_model import block
+
+import codes
+from drain_env import (FIRST_SOFT, LLR_MAPS, SOFT_CORES, STEP_SOFT, DrainBench, set_enable,
+                       soft_page, soft_sched, wait_offline)
+from sched_env import (HARD_CORES, RETRY_OFFSETS, SwappedProfile, Traffic, discriminating_page,
+                       retry_loop, shift_variant, swap_loop)
+
+FAILING = 0.08
+
+
+def mixed_masks(rng):
+    """Class masks that leave every class a hard core and both soft cores open to all."""
+    while True:
+        masks = [rng.choice([0xF, 0xF, 0x1, 0xE, 0x3, 0xC, rng.randrange(16)])
+                 for _ in range(HARD_CORES)] + [0xF] * SOFT_CORES
+        served = 0
+        for mask in masks[:HARD_CORES]:
+            served |= mask
+        if served == 0xF:
+            return masks
+
+
+async def drain_cores(bench, cores, cancel):
+    """Clear the enable bits of some cores and follow them to offline through CORE_STATUS and
+    IRQ_STATUS, each read judged by the model, or set them again while they drain."""
+    enable = bench.model.regs[block.REG_CORE_ENABLE]
+    mask = sum(1 << core for core in cores)
+    await set_enable(bench, enable & ~mask)
+    if cancel:
+        await bench.cycles(bench.rng.randint(0, 40))
+        await bench.read(block.REG_CORE_STATUS)
+        await set_enable(bench, bench.model.regs[block.REG_CORE_ENABLE] | mask)
+        await bench.read(block.REG_CORE_STATUS)
+        return
+    await wait_offline(bench, cores, limit=40_000)
+    await bench.read(block.REG_IRQ_STATUS)
+    await bench.write(block.REG_IRQ_STATUS, block.DRAIN_BIT)
+    await set_enable(bench, bench.model.regs[block.REG_CORE_ENABLE] | mask)
+    await bench.read(block.REG_CORE_STATUS)
+
+
+async def acceptance(dut, swaps, drain_count, max_cycles):
+    """Profile, LLR-map, retry and scheduling swaps and drains of hard and soft cores under
+    mixed traffic of the four classes with soft decodes, preemption and re-reads."""
+    bench = DrainBench(dut, seed=661, max_cycles=max_cycles, cpl_ready=0.9)
+    await bench.start()
+    bench.require_probes()
+    base = codes.get_profile("tiny")
+    static = codes.get_profile("mid")
+    slots = [SwappedProfile(bench, 0, [shift_variant(base, k) for k in range(3)]),
+             SwappedProfile(bench, 1, [shift_variant(base, k) for k in (3, 4, 5)])]
+    await bench.write(block.REG_EPOCH, 0x6A)
+    lock = Lock()
+    for slot in slots:
+        await slot.load(lock, 0)
+        slot.swaps = 0
+    await bench.load_profile(2, static)
+    await bench.load_retry(RETRY_OFFSETS[0])
+    await bench.load_llr(LLR_MAPS[0])
+    await soft_sched(bench, share=64)
+    await bench.write(block.REG_IRQ_ENABLE, block.DRAIN_BIT)
+
+    traffic = Traffic(bench, ids=range(0, 112))
+    pins = Traffic(bench, ids=range(112, 128))
+    running = [True]
+
+    def submit_one():
+        kind = bench.rng.random()
+        klass = bench.rng.choice([0, 0, 1, 2, 3])
+        slot = slots[bench.rng.randrange(2)]
+        if kind < 0.2:
+            traffic.submit(bench.new_page(static, rber=bench.rng.choice([0.0, 0.002, FAILING])),
+                           profile=2, job_class=klass)
+        elif kind < 0.45:
+            traffic.submit(soft_page(bench, soft_ok=bench.rng.random() < 0.75),
+                           profile=slot.index, job_class=klass,
+                           iter_budget=bench.rng.choice([4, 10, 30]))
+        elif kind < 0.5:
+            traffic.submit(soft_page(bench, soft_ok=bench.rng.random() < 0.5),
+                           profile=slot.index, job_class=klass, start_step=STEP_SOFT)
+        elif kind < 0.65:
+            traffic.submit(bench.lazy_page(discriminating_page(bench, slot, failing_first=True)),
+                           profile=slot.index, job_class=klass,
+                           retry_list=bench.rng.choice([1, 2]))
+        else:
+            traffic.submit(bench.lazy_page(discriminating_page(bench, slot)),
+                           profile=slot.index, job_class=klass)
+
+    def refill(job, record):
+        if running[0]:
+            submit_one()
+    traffic.on_done.append(refill)
+    for _ in range(36):
+        submit_one()
+
+    per_slot = swaps // len(slots)
+    drained = {"hard": 0, "soft": 0}
+
+    async def drain_loop():
+        for number in range(drain_count):
+            due = (number + 1) * swaps // (drain_count + 1)
+            await bench.wait_for(lambda: sum(slot.swaps for slot in slots) >= due,
+                                 max_cycles, f"{due} swaps before drain {number + 1}")
+            await bench.cycles(bench.rng.randint(0, 300))
+            if number % 2 == 0:
+                cores = [FIRST_SOFT + bench.rng.randrange(SOFT_CORES)]
+                if number % 4 == 2:
+                    cores = [FIRST_SOFT, FIRST_SOFT + 1]
+                drained["soft"] += 1
+            else:
+                cores = bench.rng.sample(range(HARD_CORES), bench.rng.choice([1, 2]))
+                drained["hard"] += 1
+            await drain_cores(bench, cores, cancel=number % 5 == 4)
+
+    async def llr_loop():
+        number = 0
+        while any(slot.swaps < per_slot for slot in slots):
+            await bench.cycles(bench.rng.randint(600, 1500))
+            table = bench.model.tables[block.TABLE_LLR]
+            await bench.wait_bank_free(block.TABLE_LLR, 1 - table.current, limit=max_cycles)
+            async with lock:
+                number += 1
+                await bench.load_llr(LLR_MAPS[number % 2])
+
+    async def sched_loop():
+        while any(slot.swaps < per_slot for slot in slots):
+            await bench.cycles(bench.rng.randint(800, 2000))
+            async with lock:
+                await soft_sched(bench, share=bench.rng.choice([0, 64, 192]),
+                                 masks=mixed_masks(bench.rng))
+        async with lock:
+            await soft_sched(bench, share=64, masks=[0xF] * 8)
+
+    tasks = [cocotb.start_soon(swap_loop(bench, lock, slot, per_slot, pins)) for slot in slots]
+    tasks.append(cocotb.start_soon(retry_loop(bench, lock, max(4, swaps // 10), RETRY_OFFSETS)))
+    tasks.append(cocotb.start_soon(drain_loop()))
+    tasks.append(cocotb.start_soon(llr_loop()))
+    tasks.append(cocotb.start_soon(sched_loop()))
+    for task in tasks:
+        await task
+    running[0] = False
+    await bench.drain(limit=max_cycles)
+
+    done = sum(slot.swaps for slot in slots)
+    bench.log.info("%d profile swaps, drains %s, %d jobs, %d soft jobs", done, drained,
+                   len(bench.admitted), len(bench.soft_jobs))
+    bench.report()
+    if done < swaps or sum(drained.values()) < drain_count or not drained["soft"]:
+        bench.error(f"{done} profile swaps of {swaps} and drains {drained} of {drain_count}")
+    if not bench.start_delays:
+        bench.error("no escalated host job was seen to start, so the start bound was not checked")
+    preempted = sum(1 for _, _, _, state, _, _ in bench.state_history if state == 4)
+    if not preempted:
+        bench.error("no background job was preempted")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_acceptance_drains_and_swaps(dut):
+    """At least 20 bank swaps and 4 drains, soft cores included, under mixed soft traffic: no
+    job lost, duplicated or decoded with banks other than its own, and the start bound on every
+    escalated host job."""
+    await acceptance(dut, swaps=20, drain_count=4, max_cycles=250_000)

@@ -1,0 +1,151 @@
+import cocotb
+from cocotb.triggers import Lock
+
+from kyl_model import block
+
+import codes
+from drain_env import (CTX_FREE, CTX_LOADING, CTX_RUNNING, CTX_SUSPENDED, FIRST_SOFT, STEP_SOFT,
+                       DrainBench, cores_of_job, find_context, set_enable, setup_pool, soft_page,
+                       soft_sched, wait_context, wait_offline)
+from sched_env import ALL_CLASSES, SwappedProfile, shift_variant
+
+CORE0 = FIRST_SOFT
+CORE1 = FIRST_SOFT + 1
+ONLY_SOFT0 = 0xFF & ~(1 << CORE1)
+ONLY_SOFT1 = 0xFF & ~(1 << CORE0)
+
+
+@cocotb.test()
+async def test_drain_in_dispatch_cycle(dut):
+    """Soft core 0 drained within a few cycles of a background job becoming soft-eligible, so
+    that the drain meets its dispatch, its launch in the queue or its load: every job
+    completes once, and soft core 0 takes no work once it reads offline."""
+    bench = DrainBench(dut, 651, max_cycles=150_000, cpl_ready=1.0)
+    await bench.start()
+    bench.require_probes()
+    profile = codes.get_profile("tiny")
+    await setup_pool(bench, {0: profile}, enable=ONLY_SOFT0)
+    await wait_offline(bench, [CORE1])
+    subs = []
+    for round_number, delay in enumerate([0, 1, 2, 3, 4, 6, 8, 12]):
+        job = round_number
+        subs.append(bench.submit(job, soft_page(bench), job_class=1 + round_number % 3))
+        await bench.wait_for(lambda: bench.eligible >> job & 1, 20_000,
+                             f"job {job} to become soft-eligible")
+        await bench.cycles(delay)
+        cycle = await set_enable(bench, ONLY_SOFT1)
+        bench.log.info("round %d: drain %d cycles after soft-eligible, job %s at the drain",
+                       round_number, delay, bench.context_of(job))
+        await wait_offline(bench, [CORE0])
+        await bench.read(block.REG_IRQ_STATUS)
+        await bench.write(block.REG_IRQ_STATUS, block.DRAIN_BIT)
+        await bench.wait_subs(subs[-1:], 30_000)
+        if 0 in cores_of_job(bench, job, after=cycle + 600):
+            bench.error(f"job {job} was on drained soft core 0 long after the drain")
+        await set_enable(bench, ONLY_SOFT0)
+        await wait_offline(bench, [CORE1])
+        await bench.write(block.REG_IRQ_STATUS, block.DRAIN_BIT)
+    await set_enable(bench, 0xFF)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_host_load_cancels_background_load(dut):
+    """Host loads that meet background loads on the LLR generator cancel them: the background
+    job goes back and completes once, the host job starts within the bound."""
+    bench = DrainBench(dut, 652, max_cycles=200_000, cpl_ready=1.0)
+    await bench.start()
+    bench.require_probes()
+    profile = codes.get_profile("mid")
+    await setup_pool(bench, {0: profile})
+    subs = []
+    for number in range(24):
+        klass = 0 if number % 3 == 2 else 1 + number % 3
+        if klass == 0:
+            subs.append(bench.submit(number, soft_page(bench), job_class=0))
+        else:
+            subs.append(bench.submit(number, soft_page(bench, soft_ok=number % 2 == 0),
+                                     job_class=klass, start_step=STEP_SOFT if number % 4 == 1
+                                     else 0))
+        await bench.cycles(bench.rng.randint(20, 200))
+    await bench.wait_subs(subs, 150_000)
+    cancelled = []
+    # a background context that went from loading straight to free lost its load
+    last = {}
+    for cycle, core, ctx, state, job, host in bench.state_history:
+        previous = last.get((core, ctx))
+        if previous is not None and previous[0] == CTX_LOADING and state == CTX_FREE and \
+                not previous[2]:
+            cancelled.append((cycle, previous[1]))
+        last[(core, ctx)] = (state, job, host)
+    bench.log.info("background loads cancelled: %s", cancelled)
+    bench.cover["background load cancelled"] += len(cancelled)
+    bench.expect_cover("background load cancelled")
+    bench.report()
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_preempted_job_stays_on_its_core(dut):
+    """A preempted background job is not taken by the other soft core, which allows background
+    work and is free; a mask commit that forbids background work on its core while it is
+    suspended does not strand it."""
+    bench = DrainBench(dut, 653, max_cycles=150_000, cpl_ready=1.0)
+    await bench.start()
+    bench.require_probes()
+    profile = codes.get_profile("mid")
+    await setup_pool(bench, {0: profile})
+    masks = list(ALL_CLASSES)
+    masks[CORE1] = 0xE
+    await soft_sched(bench, masks=masks)
+    background = bench.submit(1, soft_page(bench, soft_ok=False), job_class=2)
+    await wait_context(bench, lambda b: find_context(b, 0, state=CTX_RUNNING, job=1) or
+                       find_context(b, 1, state=CTX_RUNNING, job=1), 40_000,
+                       "the background job to run")
+    core = 0 if find_context(bench, 0, job=1) else 1
+    if core != 0:
+        bench.error("the background job went to soft core 1 with both cores idle")
+    host = bench.submit(2, soft_page(bench, soft_ok=False), job_class=0)
+    await wait_context(bench, lambda b: find_context(b, core, state=CTX_SUSPENDED, job=1), 40_000,
+                       "the host job to preempt the background job")
+    suspended_at = bench.cycle
+    masks[CORE0 + core] = 0x1
+    await soft_sched(bench, masks=masks)
+    await bench.wait_subs([background, host], 100_000)
+    others = cores_of_job(bench, 1, after=suspended_at) - {core}
+    if others:
+        bench.error(f"the suspended background job was taken by soft core {sorted(others)}")
+    await soft_sched(bench, masks=ALL_CLASSES)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_commit_back_during_soft_decode(dut):
+    """A job of profile 0 bank A decodes on a soft core and another on a hard core; firmware
+    writes bank B, commits it and commits bank A again before the decodes end. Both complete
+    with the results of bank A."""
+    bench = DrainBench(dut, 654, max_cycles=150_000, cpl_ready=1.0)
+    await bench.start()
+    bench.require_probes()
+    base = codes.get_profile("mid")
+    slot = SwappedProfile(bench, 0, [shift_variant(base, 0), shift_variant(base, 2)])
+    await setup_pool(bench, {})
+    lock = Lock()
+    await slot.load(lock, 0)
+    first_bank = slot.current
+    soft_sub = bench.submit(1, soft_page(bench, soft_ok=True, rber=0.025, min_iterations=10,
+                                         tries=200), job_class=3)
+    hard_subs = [bench.submit(job, bench.new_page(slot.variants[0], rber=0.01), job_class=2)
+                 for job in range(2, 8)]
+    await wait_context(bench, lambda b: find_context(b, 0, state=CTX_RUNNING, job=1) or
+                       find_context(b, 1, state=CTX_RUNNING, job=1), 40_000,
+                       "the soft decode to run")
+    await slot.load(lock, 1)
+    await bench.write(block.REG_COMMIT, 0)
+    if slot.current != first_bank:
+        bench.error("the second commit did not return to the first bank")
+    running = bench.context_of(1)
+    if running is None or running[2].state == CTX_FREE:
+        bench.error("the soft decode ended before the second commit")
+    await bench.wait_subs([soft_sub] + hard_subs, 60_000)
+    await bench.finish()
