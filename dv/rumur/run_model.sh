@@ -39,8 +39,8 @@ if [[ -z $variant ]]; then
   echo "model $name: failed (exit status $status), trace in $outdir/$name.log"
   exit 1
 fi
-if grep -q 'error trace' "$outdir/$name.log"; then
-  echo "model $name: counterexample as expected: $(grep -m1 -E 'failed$' "$outdir/$name.log" | sed 's/^[[:space:]]*//')"
+if grep -qE 'error trace|property .* violated' "$outdir/$name.log"; then
+  echo "model $name: counterexample as expected: $(grep -m1 -E 'failed$|violated:$' "$outdir/$name.log" | sed 's/^[[:space:]]*//')"
   exit 0
 fi
 echo "model $name: expected a counterexample, found none (exit status $status)"

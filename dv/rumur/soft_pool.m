@@ -3,6 +3,7 @@ const
   DROP_ON_EVERY_COMMIT: false;
   HAND_BACK_BEFORE_CANCEL: false;
   SUSPENDED_ELIGIBLE: false;
+  DRAIN_HOLDS_HOST: false;
 
 type
   job_t: scalarset(2);
@@ -20,6 +21,7 @@ type
     state: job_state_t;
     host: boolean;
     bank: bank_t;
+    aborted: boolean;
   end;
 
   ctx_r: record
@@ -180,6 +182,7 @@ begin
     jobs[j].state := J_FREE;
     undefine jobs[j].host;
     undefine jobs[j].bank;
+    undefine jobs[j].aborted;
   end;
   for c: core_t do
     cores[c].enabled := true;
@@ -217,7 +220,18 @@ ruleset j: job_t; host: boolean do
     jobs[j].state := J_ELIGIBLE;
     jobs[j].host := host;
     jobs[j].bank := current;
+    jobs[j].aborted := false;
     refs[current] := refs[current] + 1;
+  end;
+end;
+
+-- a context that holds an aborted job is yielded or cancelled; aborts of eligible jobs, which
+-- complete at once, and of host jobs, which take the same path, are left out to keep the run short
+ruleset j: job_t do
+  rule "abort"
+    jobs[j].state = J_HELD & !jobs[j].host & !jobs[j].aborted
+  ==>
+    jobs[j].aborted := true;
   end;
 end;
 
@@ -258,6 +272,8 @@ rule "commit"
         if cores[c].ctx[x].cache != K_INVALID & cores[c].ctx[x].tag_bank = current then
           if cores[c].ctx[x].cache = K_COMPLETE then
             cores[c].ctx[x].cache := K_INVALID;
+            undefine cores[c].ctx[x].tag_bank;
+            cores[c].ctx[x].stale := false;
           elsif cores[c].ctx[x].cache = K_FILLING then
             cores[c].ctx[x].cache := K_DROPPING;
           end;
@@ -276,8 +292,10 @@ ruleset c: core_t do
     cores[c].draining := true;
   end;
 
+  -- enabling a draining core only ends its drain early, so the model enables offline cores alone
+  -- and every drain has to reach offline by itself
   rule "enable"
-    !cores[c].enabled
+    !cores[c].enabled & !cores[c].draining
   ==>
     cores[c].enabled := true;
     cores[c].draining := false;
@@ -341,6 +359,8 @@ ruleset c: core_t do
         k.stale := f.stale;
       elsif k.cache = K_DROPPING then
         k.cache := K_INVALID;
+        undefine k.tag_bank;
+        k.stale := false;
       else
         error "fill for a context that expects none";
       end;
@@ -364,7 +384,8 @@ ruleset c: core_t; x: ctx_t do
 
   rule "start or resume"
     (cores[c].ctx[x].state = X_READY | cores[c].ctx[x].state = X_SUSPENDED)
-    & !cores[c].draining & running_on(c) = 0 & cache_fits(c, x)
+    & (!cores[c].draining | (jobs[cores[c].ctx[x].job].host & !DRAIN_HOLDS_HOST))
+    & running_on(c) = 0 & cache_fits(c, x)
   ==>
     check_decode(c, x);
     cores[c].ctx[x].state := X_RUNNING;
@@ -385,10 +406,19 @@ ruleset c: core_t; x: ctx_t do
     empty_ctx(c, x);
   end;
 
-  rule "drain invalidates context"
-    cores[c].draining
-    & (cores[c].ctx[x].state = X_LOADING | cores[c].ctx[x].state = X_READY
-       | cores[c].ctx[x].state = X_SUSPENDED)
+  rule "abort stops running context"
+    cores[c].ctx[x].state = X_RUNNING & jobs[cores[c].ctx[x].job].aborted
+  ==>
+    send(M_RETURN, cores[c].ctx[x].job);
+    empty_ctx(c, x);
+  end;
+
+  -- a host context stays on a draining core and takes over at the next preemption point
+  rule "drain or abort invalidates context"
+    (cores[c].ctx[x].state = X_LOADING | cores[c].ctx[x].state = X_READY
+     | cores[c].ctx[x].state = X_SUSPENDED)
+    & ((cores[c].draining & !jobs[cores[c].ctx[x].job].host)
+       | jobs[cores[c].ctx[x].job].aborted)
   ==>
     -- the context is invalidated, and its load cancelled, before the job goes back
     if llr_busy & llr_core = c & llr_ctx = x & !HAND_BACK_BEFORE_CANCEL then
@@ -423,11 +453,13 @@ ruleset j: job_t do
   ==>
     alias job: jobs[j] do
       assert job.state = J_HELD "message for a job that no core holds";
-      if to_table[j].kind = M_RESULT then
+      -- an aborted job that comes back completes
+      if to_table[j].kind = M_RESULT | job.aborted then
         refs[job.bank] := refs[job.bank] - 1;
         job.state := J_FREE;
         undefine job.host;
         undefine job.bank;
+        undefine job.aborted;
       else
         job.state := J_ELIGIBLE;
       end;
@@ -485,4 +517,20 @@ cover "a commit meets a suspended job"
 cover "a drain meets a suspended job"
   exists c: core_t do exists x: ctx_t do
     cores[c].ctx[x].state = X_SUSPENDED & cores[c].draining
+  end end;
+
+cover "a host job takes over on a draining core"
+  exists c: core_t do exists x: ctx_t do
+    cores[c].ctx[x].state = X_RUNNING & cores[c].draining & jobs[cores[c].ctx[x].job].host
+    & exists y: ctx_t do y != x & cores[c].ctx[y].state = X_SUSPENDED end
+  end end;
+
+cover "an aborted job waits in a suspended context"
+  exists c: core_t do exists x: ctx_t do
+    cores[c].ctx[x].state = X_SUSPENDED & jobs[cores[c].ctx[x].job].aborted
+  end end;
+
+cover "a host load goes on into a draining core"
+  exists c: core_t do exists x: ctx_t do
+    cores[c].ctx[x].state = X_LOADING & cores[c].draining & jobs[cores[c].ctx[x].job].host
   end end;

@@ -1,0 +1,565 @@
+-- each constant, set true, takes back one stated bypass or stall and leads to a counterexample
+const
+  PENDING_AT_FIRST_BEAT: false;
+  STALE_WINNER: false;
+  DISPATCH_PENDING_ONE_CYCLE: false;
+  RETURN_BEFORE_CANCEL: false;
+
+type
+  job_t: scalarset(2);
+  ctx_t: 0..1;
+
+  job_state_t: enum { J_FREE, J_ELIGIBLE, J_OUT };
+  ctx_state_t: enum { C_FREE, C_LOADING, C_LOADED, C_RUNNING, C_SUSPENDED, C_UNLOADING };
+
+  job_r: record
+    state: job_state_t;
+    host: boolean;
+  end;
+
+  -- a launch in the table's dispatch queue or in the generator
+  launch_r: record
+    valid: boolean;
+    job: job_t;
+    ctx: ctx_t;
+    sent: boolean;
+  end;
+
+  ctx_r: record
+    state: ctx_state_t;
+    job: job_t;
+  end;
+
+  event_r: record
+    valid: boolean;
+    job: job_t;
+  end;
+
+  request_r: record
+    valid: boolean;
+    ctx: ctx_t;
+  end;
+
+var
+  jobs: array [job_t] of job_r;
+
+  -- job table: dispatch queue, head first
+  queue: array [0..1] of launch_r;
+
+  -- LLR generator: one launch taken and one loading; pending is its registered status
+  taken: launch_r;
+  loading: launch_r;
+  pending: array [ctx_t] of boolean;
+  cancel_pulse: request_r;
+  llr_return: event_r;
+
+  -- soft core
+  ctx: array [ctx_t] of ctx_r;
+  core_return: event_r;
+  core_result: event_r;
+
+  -- scheduler: winner of the election pipeline, its own pending bits, control requests
+  winner: event_r;
+  dispatch_pending: array [ctx_t] of boolean;
+  dispatch_host: array [ctx_t] of boolean;
+  switch_request: request_r;
+  yield_request: request_r;
+  cancel_request: request_r;
+
+  -- configuration manager
+  enabled: boolean;
+  draining: boolean;
+
+-- helpers
+
+procedure clear_launch(var l: launch_r);
+begin
+  l.valid := false;
+  undefine l.job;
+  undefine l.ctx;
+  undefine l.sent;
+end;
+
+procedure clear_event(var e: event_r);
+begin
+  e.valid := false;
+  undefine e.job;
+end;
+
+procedure clear_request(var r: request_r);
+begin
+  r.valid := false;
+  undefine r.ctx;
+end;
+
+function host_of(j: job_t): boolean;
+begin
+  return jobs[j].host;
+end;
+
+-- places where a dispatched job can be
+function places(j: job_t): 0..8;
+var n: 0..8;
+begin
+  n := 0;
+  for q: 0..1 do
+    if queue[q].valid & queue[q].job = j then n := n + 1; end;
+  end;
+  if taken.valid & taken.job = j then n := n + 1; end;
+  if loading.valid & loading.job = j & !loading.sent then n := n + 1; end;
+  for k: ctx_t do
+    if ctx[k].state != C_FREE & ctx[k].job = j then n := n + 1; end;
+  end;
+  if llr_return.valid & llr_return.job = j then n := n + 1; end;
+  if core_return.valid & core_return.job = j then n := n + 1; end;
+  if core_result.valid & core_result.job = j then n := n + 1; end;
+  return n;
+end;
+
+-- a launch or a job is headed for that context, whatever the scheduler sees
+function ctx_claimed(k: ctx_t): boolean;
+begin
+  if ctx[k].state != C_FREE then return true; end;
+  for q: 0..1 do
+    if queue[q].valid & queue[q].ctx = k then return true; end;
+  end;
+  return (taken.valid & taken.ctx = k) | (loading.valid & loading.ctx = k);
+end;
+
+-- the scheduler's view of a context: free, or the class of what it holds or will hold
+function seen_free(k: ctx_t): boolean;
+begin
+  return ctx[k].state = C_FREE & !pending[k] & !dispatch_pending[k];
+end;
+
+function seen_background(k: ctx_t): boolean;
+begin
+  if ctx[k].state != C_FREE then
+    return !host_of(ctx[k].job);
+  end;
+  return (pending[k] | dispatch_pending[k]) & !dispatch_host[k];
+end;
+
+function running_ctx_exists(): boolean;
+begin
+  return exists k: ctx_t do ctx[k].state = C_RUNNING end;
+end;
+
+function core_idle(): boolean;
+begin
+  return forall k: ctx_t do ctx[k].state = C_FREE end;
+end;
+
+-- start state
+
+startstate
+begin
+  for j: job_t do
+    jobs[j].state := J_FREE;
+    undefine jobs[j].host;
+  end;
+  for q: 0..1 do clear_launch(queue[q]); end;
+  clear_launch(taken);
+  clear_launch(loading);
+  for k: ctx_t do
+    pending[k] := false;
+    ctx[k].state := C_FREE;
+    undefine ctx[k].job;
+    dispatch_pending[k] := false;
+    dispatch_host[k] := false;
+  end;
+  clear_request(cancel_pulse);
+  clear_event(llr_return);
+  clear_event(core_return);
+  clear_event(core_result);
+  clear_event(winner);
+  clear_request(switch_request);
+  clear_request(yield_request);
+  clear_request(cancel_request);
+  enabled := true;
+  draining := false;
+end;
+
+-- One rule is one clock cycle. Every unit reads the registers as they were at the start of the
+-- cycle and writes its own at the end; the parameters are the inputs of the cycle: firmware
+-- (0 nothing, 1 drain, 2 enable an offline core, 3 submit a host job, 4 submit a background job),
+-- the job it submits, the election's next winner if any, a preemption point of the running
+-- context and whether its decode ends there, the load handshake and its last beat, the table's
+-- ready for returns and the generator's ready for launches.
+
+ruleset firmware: 0..4; subject: job_t; elect: boolean; pick: job_t; boundary: boolean;
+        ends: boolean; beat: boolean; last: boolean; table_ready: boolean; launch_ready: boolean do
+rule "cycle"
+  (firmware < 3 | jobs[subject].state = J_FREE)
+  & (firmware != 1 | enabled)
+  & (firmware != 2 | (!enabled & !draining))
+  & (!elect | jobs[pick].state = J_ELIGIBLE)
+  & (boundary | !ends)
+  & (beat | !last)
+==>
+var
+  next_jobs: array [job_t] of job_r;
+  next_queue: array [0..1] of launch_r;
+  next_taken: launch_r;
+  next_loading: launch_r;
+  next_pending: array [ctx_t] of boolean;
+  next_pulse: request_r;
+  next_llr_return: event_r;
+  next_ctx: array [ctx_t] of ctx_r;
+  next_core_return: event_r;
+  next_core_result: event_r;
+  next_winner: event_r;
+  next_dispatch_pending: array [ctx_t] of boolean;
+  next_dispatch_host: array [ctx_t] of boolean;
+  next_switch: request_r;
+  next_yield: request_r;
+  next_cancel: request_r;
+  next_enabled: boolean;
+  next_draining: boolean;
+  dispatched: boolean;
+  dispatch_ctx: ctx_t;
+  free_count: 0..2;
+  running: ctx_t;
+  has_running: boolean;
+  candidate: boolean;
+  candidate_ctx: ctx_t;
+  victim: launch_r;
+begin
+  next_jobs := jobs;
+  next_queue := queue;
+  next_taken := taken;
+  next_loading := loading;
+  next_pulse := cancel_pulse;
+  next_llr_return := llr_return;
+  next_ctx := ctx;
+  next_core_return := core_return;
+  next_core_result := core_result;
+  next_dispatch_pending := dispatch_pending;
+  next_dispatch_host := dispatch_host;
+  next_enabled := enabled;
+  next_draining := draining;
+  clear_request(next_switch);
+  clear_request(next_yield);
+  clear_request(next_cancel);
+  clear_event(next_winner);
+
+  -- firmware
+  if firmware = 1 then
+    next_enabled := false;
+    next_draining := true;
+  elsif firmware = 2 then
+    next_enabled := true;
+  elsif firmware >= 3 then
+    next_jobs[subject].state := J_ELIGIBLE;
+    next_jobs[subject].host := firmware = 3;
+  end;
+
+  -- scheduler: dispatch of the winner registered last cycle; the job must still be eligible
+  dispatched := false;
+  if winner.valid & enabled & (STALE_WINNER | jobs[winner.job].state = J_ELIGIBLE)
+     & !next_queue[1].valid then
+    for k: ctx_t do
+      if !dispatched & seen_free(k)
+         & (host_of(winner.job) | !seen_background(1 - k)) then
+        dispatched := true;
+        dispatch_ctx := k;
+      end;
+    end;
+  end;
+  if dispatched then
+    assert !ctx_claimed(dispatch_ctx) "dispatch into a context that holds or expects a job";
+    assert jobs[winner.job].state = J_ELIGIBLE "dispatch of a job that is not eligible";
+    next_jobs[winner.job].state := J_OUT;
+    if next_queue[0].valid then
+      next_queue[1].valid := true;
+      next_queue[1].job := winner.job;
+      next_queue[1].ctx := dispatch_ctx;
+      next_queue[1].sent := false;
+    else
+      next_queue[0].valid := true;
+      next_queue[0].job := winner.job;
+      next_queue[0].ctx := dispatch_ctx;
+      next_queue[0].sent := false;
+    end;
+    next_dispatch_pending[dispatch_ctx] := true;
+    next_dispatch_host[dispatch_ctx] := host_of(winner.job);
+  end;
+
+  -- scheduler: its own pending bit ends once the generator or the core shows the context
+  for k: ctx_t do
+    if dispatch_pending[k] & (DISPATCH_PENDING_ONE_CYCLE | pending[k] | ctx[k].state != C_FREE)
+       & !(dispatched & dispatch_ctx = k) then
+      next_dispatch_pending[k] := false;
+    end;
+  end;
+
+  -- scheduler: the election pipeline
+  if elect then
+    next_winner.valid := true;
+    next_winner.job := pick;
+  end;
+
+  -- scheduler: controls
+  has_running := false;
+  for k: ctx_t do
+    if ctx[k].state = C_RUNNING then
+      has_running := true;
+      running := k;
+    end;
+  end;
+  -- a host context runs first; a draining core starts no background context
+  candidate := false;
+  for k: ctx_t do
+    if (ctx[k].state = C_LOADED | ctx[k].state = C_SUSPENDED)
+       & (host_of(ctx[k].job) | (!draining & !has_running)) then
+      if !candidate | host_of(ctx[k].job) then
+        candidate := true;
+        candidate_ctx := k;
+      end;
+    end;
+  end;
+  if candidate then
+    if !has_running then
+      next_switch.valid := true;
+      next_switch.ctx := candidate_ctx;
+    elsif !host_of(ctx[running].job) & host_of(ctx[candidate_ctx].job) then
+      next_switch.valid := true;
+      next_switch.ctx := candidate_ctx;
+    end;
+  end;
+  if draining then
+    for k: ctx_t do
+      if ctx[k].state != C_FREE & ctx[k].state != C_UNLOADING & ctx[k].state != C_LOADING then
+        if !host_of(ctx[k].job) then
+          next_yield.valid := true;
+          next_yield.ctx := k;
+        end;
+      elsif (ctx[k].state = C_LOADING | pending[k]) & seen_background(k) then
+        next_cancel.valid := true;
+        next_cancel.ctx := k;
+      end;
+    end;
+  end;
+
+  -- job table: the head of the dispatch queue goes to the generator when it has room
+  if queue[0].valid & !taken.valid & launch_ready then
+    next_taken := queue[0];
+    next_queue[0] := next_queue[1];
+    clear_launch(next_queue[1]);
+  end;
+
+  -- job table: returns and results
+  if table_ready then
+    if llr_return.valid then
+      assert jobs[llr_return.job].state = J_OUT "return of a job that is not out";
+      next_jobs[llr_return.job].state := J_ELIGIBLE;
+      clear_event(next_llr_return);
+    elsif core_return.valid then
+      assert jobs[core_return.job].state = J_OUT "return of a job that is not out";
+      next_jobs[core_return.job].state := J_ELIGIBLE;
+      clear_event(next_core_return);
+    end;
+  end;
+  if core_result.valid then
+    assert jobs[core_result.job].state = J_OUT "result of a job that is not out";
+    next_jobs[core_result.job].state := J_FREE;
+    undefine next_jobs[core_result.job].host;
+    clear_event(next_core_result);
+  end;
+
+  -- generator: a cancel pulse of last cycle is followed by the return of its job
+  clear_request(next_pulse);
+
+  -- generator: cancel requests drop a taken launch or stop a load
+  if cancel_request.valid & !llr_return.valid & !cancel_pulse.valid then
+    if taken.valid & taken.ctx = cancel_request.ctx then
+      next_llr_return.valid := true;
+      next_llr_return.job := taken.job;
+      clear_launch(next_taken);
+    elsif loading.valid & loading.ctx = cancel_request.ctx then
+      if loading.sent then
+        next_pulse.valid := true;
+        next_pulse.ctx := loading.ctx;
+      end;
+      if !loading.sent | RETURN_BEFORE_CANCEL then
+        next_llr_return.valid := true;
+        next_llr_return.job := loading.job;
+      end;
+      clear_launch(next_loading);
+    end;
+  end;
+
+  -- generator: a host launch cancels a background load
+  if next_taken.valid & next_loading.valid & next_taken.job != next_loading.job
+     & host_of(next_taken.job) & !host_of(next_loading.job) & !next_pulse.valid
+     & !next_llr_return.valid & !llr_return.valid & !cancel_pulse.valid then
+    victim := next_loading;
+    if victim.sent then
+      next_pulse.valid := true;
+      next_pulse.ctx := victim.ctx;
+    end;
+    if !victim.sent | RETURN_BEFORE_CANCEL then
+      next_llr_return.valid := true;
+      next_llr_return.job := victim.job;
+    end;
+    clear_launch(next_loading);
+  end;
+
+  -- generator: the job of a pulse sent last cycle goes back now
+  if cancel_pulse.valid & !RETURN_BEFORE_CANCEL then
+    assert !next_llr_return.valid "return register taken in the cycle after a cancel";
+    next_llr_return.valid := true;
+    next_llr_return.job := ctx[cancel_pulse.ctx].job;
+  end;
+
+  -- generator: one load at a time, one block column per beat
+  if loading.valid & next_loading.valid & beat then
+    if !loading.sent then
+      assert ctx[loading.ctx].state = C_FREE "load into a context that is not free";
+      assert enabled | draining "load into an offline core";
+      next_ctx[loading.ctx].state := C_LOADING;
+      next_ctx[loading.ctx].job := loading.job;
+      next_loading.sent := true;
+    end;
+    if last then
+      next_ctx[loading.ctx].state := C_LOADED;
+      next_ctx[loading.ctx].job := loading.job;
+      clear_launch(next_loading);
+    end;
+  end;
+  if !next_loading.valid & next_taken.valid then
+    next_loading := next_taken;
+    clear_launch(next_taken);
+  end;
+
+  for k: ctx_t do
+    if PENDING_AT_FIRST_BEAT then
+      next_pending[k] := next_loading.valid & next_loading.ctx = k & next_loading.sent;
+    else
+      next_pending[k] := (next_taken.valid & next_taken.ctx = k)
+                         | (next_loading.valid & next_loading.ctx = k);
+    end;
+  end;
+
+  -- soft core: a cancel invalidates a loading or loaded context at once
+  if cancel_pulse.valid then
+    alias x: ctx[cancel_pulse.ctx] do
+      assert x.state = C_LOADING | x.state = C_LOADED "cancel of a context that is not loading";
+      next_ctx[cancel_pulse.ctx].state := C_FREE;
+      undefine next_ctx[cancel_pulse.ctx].job;
+    end;
+  end;
+
+  -- soft core: hand back an unloading context
+  for k: ctx_t do
+    if ctx[k].state = C_UNLOADING & !core_return.valid then
+      next_core_return.valid := true;
+      next_core_return.job := ctx[k].job;
+      next_ctx[k].state := C_FREE;
+      undefine next_ctx[k].job;
+    end;
+  end;
+
+  -- soft core: a yielded context that is not running goes back at once
+  if yield_request.valid then
+    if ctx[yield_request.ctx].state = C_LOADED | ctx[yield_request.ctx].state = C_SUSPENDED then
+      next_ctx[yield_request.ctx].state := C_UNLOADING;
+    end;
+  end;
+
+  -- soft core: preemption point of the running context
+  if has_running then
+    if boundary then
+      if ends & !core_result.valid then
+        next_core_result.valid := true;
+        next_core_result.job := ctx[running].job;
+        next_ctx[running].state := C_FREE;
+        undefine next_ctx[running].job;
+      elsif yield_request.valid & yield_request.ctx = running then
+        next_ctx[running].state := C_UNLOADING;
+      end;
+      if switch_request.valid & switch_request.ctx != running
+         & (ctx[switch_request.ctx].state = C_LOADED | ctx[switch_request.ctx].state = C_SUSPENDED)
+         & next_ctx[switch_request.ctx].state != C_UNLOADING then
+        if next_ctx[running].state = C_RUNNING then
+          next_ctx[running].state := C_SUSPENDED;
+        end;
+        next_ctx[switch_request.ctx].state := C_RUNNING;
+      end;
+    end;
+  elsif switch_request.valid
+        & (ctx[switch_request.ctx].state = C_LOADED | ctx[switch_request.ctx].state = C_SUSPENDED)
+        & next_ctx[switch_request.ctx].state != C_UNLOADING then
+    next_ctx[switch_request.ctx].state := C_RUNNING;
+  end;
+
+  -- configuration manager: offline once the core holds nothing and nothing is on its way
+  if draining & core_idle() & !dispatch_pending[0] & !dispatch_pending[1]
+     & !pending[0] & !pending[1] then
+    next_draining := false;
+  end;
+  if firmware = 1 then
+    next_draining := true;
+  end;
+
+  jobs := next_jobs;
+  queue := next_queue;
+  taken := next_taken;
+  loading := next_loading;
+  pending := next_pending;
+  cancel_pulse := next_pulse;
+  llr_return := next_llr_return;
+  ctx := next_ctx;
+  core_return := next_core_return;
+  core_result := next_core_result;
+  winner := next_winner;
+  dispatch_pending := next_dispatch_pending;
+  dispatch_host := next_dispatch_host;
+  for k: ctx_t do
+    if !next_dispatch_pending[k] then dispatch_host[k] := false; end;
+  end;
+  switch_request := next_switch;
+  yield_request := next_yield;
+  cancel_request := next_cancel;
+  enabled := next_enabled;
+  draining := next_draining;
+end;
+end;
+
+-- properties
+
+invariant "a dispatched job is in exactly one place"
+  forall j: job_t do
+    places(j) = (jobs[j].state = J_OUT ? 1 : 0)
+  end;
+
+invariant "at most one background context"
+  !(ctx[0].state != C_FREE & ctx[1].state != C_FREE
+    & !host_of(ctx[0].job) & !host_of(ctx[1].job));
+
+invariant "at most one running context"
+  !(ctx[0].state = C_RUNNING & ctx[1].state = C_RUNNING);
+
+invariant "an offline core holds nothing"
+  (!enabled & !draining) -> (core_idle() & !loading.valid & !taken.valid
+                             & !queue[0].valid);
+
+liveness "every job can complete"
+  forall j: job_t do jobs[j].state = J_FREE end;
+
+liveness "every drain can end"
+  !draining;
+
+cover "a host load cancels a background load"
+  exists k: ctx_t do cancel_pulse.valid & ctx[k].state = C_RUNNING end;
+
+cover "a host job preempts a background job"
+  exists k: ctx_t do ctx[k].state = C_SUSPENDED end;
+
+cover "a drain meets a launch in the dispatch queue"
+  draining & queue[0].valid;
+
+cover "a drain meets a loaded host context beside a running background one"
+  draining & exists k: ctx_t do
+    ctx[k].state = C_LOADED & host_of(ctx[k].job) & ctx[1 - k].state = C_RUNNING
+  end;
