@@ -17,7 +17,8 @@ and overtake one another. A message that its receiver does not expect in its pre
 error.
 
 Firmware can at any time submit a free job of either class, write the bank that is not current
-while its reference count is zero, commit the other bank, drain a core and enable it again.
+while its reference count is zero, commit the other bank, abort a background job that a core
+holds, drain a core, and enable an offline core again.
 
 .. list-table::
    :header-rows: 1
@@ -38,7 +39,7 @@ while its reference count is zero, commit the other bank, drain a core and enabl
      - the count of each bank equals the live jobs bound to it, and a bank is never written while
        a live job is bound to it
    * - progress
-     - from every state all jobs can complete, and every drain can end
+     - from every state all jobs can complete, and every drain can reach offline
 
 Rules
 -----
@@ -50,17 +51,19 @@ The model passes with the following rules, which the units must keep.
 #. A soft core holds at most one background context, so its other context is free for host work.
 #. A host load that finds the LLR generator loading a background job cancels that load, empties
    the context and returns the background job to the job table in the same cycle.
-#. A draining core first invalidates each context that it returns, which cancels a load into it,
-   and only then returns the job. It never starts or resumes a background context. The soft-pool
-   section keeps a host context that is loading or loaded on a draining core, to take over at the
-   next preemption point; the model still returns every context that is not running, so that
-   exception is not yet checked by it.
+#. A draining core keeps its host contexts. A host context that is loading or loaded runs at the
+   next preemption point and finishes on that core. Every background context is invalidated, which
+   cancels a load into it, and only then is its job returned. A draining core never starts or
+   resumes a background context.
 #. A core has at most one fill outstanding, because fill words name the core and not the context.
    A context whose fill is outstanding takes no election. A fill that ends in a context that was
    emptied or dropped meanwhile is discarded.
 #. A commit drops the schedule caches tagged with the committed profile and bank only when that
    bank was written since it was last current. A commit back to an unchanged bank drops nothing,
    because that bank can have live jobs, and one of them can be decoding with its cache.
+#. A context that holds an aborted job is cancelled like a drained background context, or stopped
+   at its next preemption point when it runs. A job that comes back to the table after its abort
+   completes.
 
 The model keeps no generation numbers. The reference counts and the commit drop alone keep every
 decode on the content of its own bank, so the 8-bit generation of the interface is a second guard,
@@ -78,14 +81,76 @@ checks that each such variant ends in a counterexample.
      - a preempted background job counts as eligible while its context still holds it, so a
        second core can elect it (ownership fails)
    * - ``HAND_BACK_BEFORE_CANCEL``
-     - a drain returns a host job whose load is still running, and the load later completes into
-       the emptied context (the LLR generator loads a context that is not loading)
+     - a drain returns a background job whose load is still running, and the load later
+       completes into the emptied context (the LLR generator loads a context that is not loading)
    * - ``DROP_ON_EVERY_COMMIT``
      - a job bound to bank 0 is decoding, firmware writes bank 1, commits it and commits back to
        bank 0, and the second commit drops the cache under the running decode
+   * - ``DRAIN_HOLDS_HOST``
+     - a draining core keeps a loaded host context but never runs it, so the host job never
+       completes and the drain never ends (progress fails)
+
+Pipeline model
+--------------
+
+The model ``soft_pipeline`` follows one soft core, its two contexts, the LLR generator and the
+job table cycle by cycle, with two jobs. One rule is one clock cycle: every unit reads the
+registers as they were at the start of the cycle and writes its own at the end, and the inputs of
+the cycle (firmware, the election's next winner, preemption points, the end of a decode, the load
+handshake, the table's ready for returns and the generator's ready for launches) are chosen
+freely. It has only the stalls and bypasses that the soft-pool sections state:
+
+* The scheduler registers its winner and dispatches it in a later cycle only if the job is still
+  soft-eligible in that cycle. The job table takes every dispatch into its queue and clears the
+  job's eligibility at the end of that cycle.
+* The job table offers the head of its queue on the launch port, and the generator takes it when
+  it has room. The generator holds one launch taken and one load, and ``pending`` of a context is
+  high from the cycle after its launch is taken to the cycle after the last column or the cancel.
+* The scheduler's own pending bit of a context, which it exports as ``dispatch_pending``, is set
+  at the dispatch and stays set until the scheduler sees ``pending`` or a context state other than
+  free.
+* A host launch taken while a background load runs cancels that load. A cancel pulses
+  ``cancel_valid`` to the core, which empties the context at once, and the job is offered on the
+  generator's return in the next cycle. A launch that has not sent a column is dropped and
+  returned at once.
+* The scheduler starts a loaded context when none runs, switches to a host context at the next
+  preemption point of a running background one, and on a draining core yields every background
+  context that has loaded and repeats a cancel request for every background context that is
+  loading or pending. A yield of a context that is loaded or suspended hands its job back at once,
+  because such a context has no preemption point of its own.
+* The configuration manager takes a draining core offline in the first cycle in which all its
+  contexts are free and neither ``dispatch_pending`` nor ``pending`` is set.
+
+Its properties are ownership as above (a dispatched job is in exactly one queue entry, launch,
+context or return), one background and one running context, no load into a context that is not
+free, no dispatch into a context that holds or expects a job, an offline core holding nothing, and
+progress of jobs and drains. Each constant below takes back one stated stall or bypass and must
+end in a counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Counterexample
+   * - ``STALE_WINNER``
+     - the registered winner is dispatched without the eligibility check, one cycle after the
+       same job was dispatched, so it is dispatched twice
+   * - ``DISPATCH_PENDING_ONE_CYCLE``
+     - the scheduler's pending bit lasts one cycle; while the launch waits in the table's queue
+       for the generator, a drain finds the core idle with nothing pending and takes it offline,
+       and the launch is still on its way to the offline core
+   * - ``PENDING_AT_FIRST_BEAT``
+     - the generator reports a context pending only from its first column, so between the take
+       and the first column neither the scheduler nor the configuration manager sees the launch;
+       the run reaches a state from which a job can no longer complete (progress fails)
+   * - ``RETURN_BEFORE_CANCEL``
+     - a cancelled job is offered to the table in the same cycle as the cancel pulse, so for one
+       cycle it is both in the return and in the context (ownership fails)
 
 Results
 -------
+
+``make model`` ran every model and variant on two threads on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -93,58 +158,91 @@ Results
    * - Run
      - Result
      - States
-     - Time on two threads
+     - Time
    * - ``soft_pool``
      - no error, every cover point reached
-     - 3,825,250
-     - 225 s
-   * - each of the three variants
+     - 2,086,117
+     - 177 s
+   * - ``soft_pool`` variants other than ``DRAIN_HOLDS_HOST``
      - counterexample
-     - 83 to 9,834
+     - 74 to 11,230
      - 1 s or less
+   * - ``soft_pool`` with ``DRAIN_HOLDS_HOST``
+     - counterexample (progress, found after the whole state space)
+     - 2,086,117
+     - 205 s
+   * - ``soft_pipeline``
+     - no error, every cover point reached
+     - 1,532
+     - 8 s
+   * - each ``soft_pipeline`` variant
+     - counterexample
+     - under 1,600
+     - 10 s or less
 
 Limits
 ------
 
-The full model with class masks and with generation tags in the caches passed 10 million states
-without an error but did not finish within five minutes, so both were taken out. Masks only gate
-elections, and rule 1 keeps them away from held jobs. The model also leaves out the hard pool, the
+The protocol model leaves out class masks and generation tags in the caches: with both it passed
+10 million states without an error but did not finish within five minutes. Masks only gate
+elections, and rule 1 keeps them away from held jobs. It also leaves out the hard pool, the
 soft-pool credit and its protection of one background context (a running background job may or
-may not yield at any boundary, which covers both), iteration counts, aborts, the LLR-map and
-retry-table banks (which follow the profile rules), and the word-by-word timing of loads and
-fills. Because enabling a draining core ends its drain, the progress property for drains is weak:
-that a drain reaches offline without help is left to the top-level tests below.
+may not yield at any boundary, which covers both), iteration counts, aborts of eligible jobs and
+of host jobs (the first complete in the table, the second take the path of background aborts),
+the LLR-map and retry-table banks (which follow the profile rules), the word-by-word timing of
+loads and fills, and the enabling of a core while it drains. Enabling a draining core only ends its
+drain early, and leaving it out makes the progress property for drains strong: a drain must reach
+offline without help. The drain cancelled by an enable is left to the top-level tests.
+
+The pipeline model has one soft core and no banks, fills, masks, credit or aborts, and its load is
+one column or more with no fixed length. Its jobs of both classes enter from firmware with no
+hard step, so the ladder, the slots and the sense data are left out. It shows that the stated
+stalls and bypasses keep ownership at cycle level for one core. Two cores share the generator's
+priority rule, which the protocol model covers.
 
 Top-level tests
 ---------------
 
-Each counterexample and each race that the model covers becomes a test of the top-level suite.
+Each counterexample and each race that the models cover is a test of the ``top_drain`` suite.
 Expected values come from the reference model.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Stimulus
-     - Expected
-   * - commit back during a decode
-     - a job of profile 0 bank 0 is decoding on a soft core and on a hard core; firmware writes
-       bank 1, commits it, and commits bank 0 again before the decode ends
-     - both decodes complete bit-exactly with the results of the reference model, and no fill
-       request is made for bank 0 after the second commit
-   * - drain during a host load
-     - a host job is loading into a soft context; firmware clears that core's enable bit
-     - the job completes once, on the other soft core; the drained core reports offline and
-       raises the drain interrupt
-   * - preempted job stays on its core
-     - a background job runs on soft core 0 with soft core 1 free and allowed background work; a
-       host job preempts it
-     - the background job is not dispatched to core 1 while suspended, resumes on core 0 and
-       completes once, bit-exactly
-   * - drain with a suspended and a loading context
-     - soft core 0 holds a suspended background job and a loading host job; firmware drains it
-     - both jobs restart on core 1 with their iteration counts reset, and each completes once
-   * - mask swap while suspended
-     - a background job is suspended; firmware commits a scheduling table whose mask forbids
-       background work on that core
-     - the job resumes on its own core and completes once
+     - Counterexample or race
+     - Stimulus and expected result
+   * - ``test_commit_back_during_soft_decode``
+     - ``DROP_ON_EVERY_COMMIT``
+     - a job of profile 0 bank 0 decodes on a soft core and others on hard cores; firmware writes
+       bank 1, commits it and commits bank 0 again before the decodes end; every job completes
+       with the results of bank 0
+   * - ``test_drain_loading_background``
+     - ``HAND_BACK_BEFORE_CANCEL``
+     - a background job loads into soft core 0 when it drains; it completes once, on soft core 1
+   * - ``test_drain_loading_host``, ``test_drain_loaded_host_beside_background``
+     - ``DRAIN_HOLDS_HOST``
+     - a host job loading, or loaded beside a running background job, on the draining core
+       finishes there and never becomes soft-eligible again; the core goes offline and raises
+       ``DRAIN``
+   * - ``test_preempted_job_stays_on_its_core``
+     - ``SUSPENDED_ELIGIBLE``
+     - a background job on soft core 0 is preempted while soft core 1 is free and allows
+       background work; it is never taken by core 1, and a mask commit that forbids background
+       work on core 0 while it is suspended does not strand it
+   * - ``test_drain_suspended_background``
+     - the drain that meets a suspended job
+     - the suspended background job restarts on soft core 1, the host job finishes on core 0
+   * - ``test_drain_in_dispatch_cycle``
+     - ``DISPATCH_PENDING_ONE_CYCLE``, ``PENDING_AT_FIRST_BEAT``
+     - soft core 0 is drained 0 to 12 cycles after a job becomes soft-eligible, so the drain meets
+       the dispatch, the launch in the queue or the load; every job completes once, and the core
+       takes no work once it reads offline
+   * - ``test_host_load_cancels_background_load``
+     - ``RETURN_BEFORE_CANCEL``
+     - host and background soft work arrive together; some background loads are cancelled by
+       host loads, and every job completes once
+   * - ``test_abort_suspended``
+     - abort of a held job
+     - a suspended background job is aborted; it completes once, aborted or with the status its
+       decode decides, and asks for no re-read
