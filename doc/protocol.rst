@@ -103,16 +103,22 @@ freely. It has only the stalls and bypasses that the soft-pool sections state:
 * The scheduler registers its winner and dispatches it in a later cycle only if the job is still
   soft-eligible in that cycle. The job table takes every dispatch into its queue and clears the
   job's eligibility at the end of that cycle.
-* The job table offers the head of its queue on the launch port, and the generator takes it when
-  it has room. The generator holds one launch taken and one load, and ``pending`` of a context is
-  high from the cycle after its launch is taken to the cycle after the last column or the cancel.
+* The job table offers the head of its queue on the launch port some cycles later, and the
+  generator takes every launch in the cycle it is offered. It holds one launch waiting and one
+  load, and ``pending`` of a context is high from the cycle after its launch is taken to the cycle
+  after the core took the last column, or to the cycle after the return handshake of a cancelled
+  load or dropped launch.
 * The scheduler's own pending bit of a context, which it exports as ``dispatch_pending``, is set
   at the dispatch and stays set until the scheduler sees ``pending`` or a context state other than
   free.
-* A host launch taken while a background load runs cancels that load. A cancel pulses
-  ``cancel_valid`` to the core, which empties the context at once, and the job is offered on the
-  generator's return in the next cycle. A launch that has not sent a column is dropped and
-  returned at once.
+* A host launch taken while a background load runs stops that load, and a host launch waits for
+  a host load. A stopped load first lets the core take a column already on offer, then pulses
+  ``cancel_valid`` to the core if the core took any column, and the job is offered on the
+  generator's return in the next cycle. A launch that has sent no column is dropped and returned
+  at once. When the column on offer is the last one the load is complete and the stop is ignored,
+  so the context is handed back by a yield and never by both a yield and a return.
+* A soft core applies a cancel of a context ahead of a switch to it or a yield of it in the same
+  cycle.
 * The scheduler starts a loaded context when none runs, switches to a host context at the next
   preemption point of a running background one, and on a draining core yields every background
   context that has loaded and repeats a cancel request for every background context that is
@@ -120,6 +126,12 @@ freely. It has only the stalls and bypasses that the soft-pool sections state:
   because such a context has no preemption point of its own.
 * The configuration manager takes a draining core offline in the first cycle in which all its
   contexts are free and neither ``dispatch_pending`` nor ``pending`` is set.
+
+Without the last two rules the model finds a background job handed back twice: a drain stops its
+load as the core takes the last column, the scheduler yields the loaded context, and the
+generator also pulses the cancel and returns the job. The soft-pool sections did not say which
+wins, so the rules above were written into this section and the race is driven by
+``test_drain_at_end_of_load``.
 
 Its properties are ownership as above (a dispatched job is in exactly one queue entry, launch,
 context or return), one background and one running context, no load into a context that is not
@@ -173,12 +185,12 @@ Results
      - 205 s
    * - ``soft_pipeline``
      - no error, every cover point reached
-     - 1,532
-     - 8 s
+     - 1,415
+     - 14 s
    * - each ``soft_pipeline`` variant
      - counterexample
-     - under 1,600
-     - 10 s or less
+     - 43 to 1,655
+     - 18 s or less
 
 Limits
 ------
@@ -238,6 +250,10 @@ Expected values come from the reference model.
      - soft core 0 is drained 0 to 12 cycles after a job becomes soft-eligible, so the drain meets
        the dispatch, the launch in the queue or the load; every job completes once, and the core
        takes no work once it reads offline
+   * - ``test_drain_at_end_of_load``
+     - the double return above
+     - soft core 0 is drained 0 to 14 cycles after a background load into it begins, so the stop
+       meets the load's columns and its last one; every job completes once
    * - ``test_host_load_cancels_background_load``
      - ``RETURN_BEFORE_CANCEL``
      - host and background soft work arrive together; some background loads are cancelled by

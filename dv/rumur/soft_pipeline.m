@@ -23,6 +23,8 @@ type
     job: job_t;
     ctx: ctx_t;
     sent: boolean;
+    cancelling: boolean;
+    offered: boolean;
   end;
 
   ctx_r: record
@@ -33,6 +35,7 @@ type
   event_r: record
     valid: boolean;
     job: job_t;
+    ctx: ctx_t;
   end;
 
   request_r: record
@@ -78,12 +81,15 @@ begin
   undefine l.job;
   undefine l.ctx;
   undefine l.sent;
+  undefine l.cancelling;
+  undefine l.offered;
 end;
 
 procedure clear_event(var e: event_r);
 begin
   e.valid := false;
   undefine e.job;
+  undefine e.ctx;
 end;
 
 procedure clear_request(var r: request_r);
@@ -185,10 +191,12 @@ end;
 -- (0 nothing, 1 drain, 2 enable an offline core, 3 submit a host job, 4 submit a background job),
 -- the job it submits, the election's next winner if any, a preemption point of the running
 -- context and whether its decode ends there, the load handshake and its last beat, the table's
--- ready for returns and the generator's ready for launches.
+-- ready for returns, the table's offer of a launch, and whether a column is on offer when a load
+-- is stopped.
 
 ruleset firmware: 0..4; subject: job_t; elect: boolean; pick: job_t; boundary: boolean;
-        ends: boolean; beat: boolean; last: boolean; table_ready: boolean; launch_ready: boolean do
+        ends: boolean; beat: boolean; last: boolean; table_ready: boolean; launch: boolean;
+        offered: boolean do
 rule "cycle"
   (firmware < 3 | jobs[subject].state = J_FREE)
   & (firmware != 1 | enabled)
@@ -223,7 +231,6 @@ var
   has_running: boolean;
   candidate: boolean;
   candidate_ctx: ctx_t;
-  victim: launch_r;
 begin
   next_jobs := jobs;
   next_queue := queue;
@@ -275,11 +282,13 @@ begin
       next_queue[1].job := winner.job;
       next_queue[1].ctx := dispatch_ctx;
       next_queue[1].sent := false;
+      next_queue[1].cancelling := false;
     else
       next_queue[0].valid := true;
       next_queue[0].job := winner.job;
       next_queue[0].ctx := dispatch_ctx;
       next_queue[0].sent := false;
+      next_queue[0].cancelling := false;
     end;
     next_dispatch_pending[dispatch_ctx] := true;
     next_dispatch_host[dispatch_ctx] := host_of(winner.job);
@@ -341,8 +350,10 @@ begin
     end;
   end;
 
-  -- job table: the head of the dispatch queue goes to the generator when it has room
-  if queue[0].valid & !taken.valid & launch_ready then
+  -- job table: the head of its dispatch queue is offered in some later cycle, and the generator
+  -- takes every launch in the cycle it is offered
+  if queue[0].valid & launch then
+    assert !taken.valid "launch offered while the generator holds a launch for another context";
     next_taken := queue[0];
     next_queue[0] := next_queue[1];
     clear_launch(next_queue[1]);
@@ -367,53 +378,65 @@ begin
     clear_event(next_core_result);
   end;
 
-  -- generator: a cancel pulse of last cycle is followed by the return of its job
+  -- generator: a cancel request drops a taken launch at once and stops a load
   clear_request(next_pulse);
-
-  -- generator: cancel requests drop a taken launch or stop a load
-  if cancel_request.valid & !llr_return.valid & !cancel_pulse.valid then
-    if taken.valid & taken.ctx = cancel_request.ctx then
-      next_llr_return.valid := true;
-      next_llr_return.job := taken.job;
-      clear_launch(next_taken);
-    elsif loading.valid & loading.ctx = cancel_request.ctx then
-      if loading.sent then
-        next_pulse.valid := true;
-        next_pulse.ctx := loading.ctx;
-      end;
-      if !loading.sent | RETURN_BEFORE_CANCEL then
-        next_llr_return.valid := true;
-        next_llr_return.job := loading.job;
-      end;
-      clear_launch(next_loading);
-    end;
+  if cancel_request.valid & taken.valid & taken.ctx = cancel_request.ctx
+     & !llr_return.valid & !cancel_pulse.valid then
+    next_llr_return.valid := true;
+    next_llr_return.job := taken.job;
+    next_llr_return.ctx := taken.ctx;
+    clear_launch(next_taken);
+  elsif cancel_request.valid & loading.valid & loading.ctx = cancel_request.ctx
+        & !loading.cancelling then
+    next_loading.cancelling := true;
+    next_loading.offered := offered;
   end;
 
-  -- generator: a host launch cancels a background load
-  if next_taken.valid & next_loading.valid & next_taken.job != next_loading.job
-     & host_of(next_taken.job) & !host_of(next_loading.job) & !next_pulse.valid
-     & !next_llr_return.valid & !llr_return.valid & !cancel_pulse.valid then
-    victim := next_loading;
-    if victim.sent then
-      next_pulse.valid := true;
-      next_pulse.ctx := victim.ctx;
+  -- generator: a host launch stops a background load, and waits for a host one
+  if taken.valid & loading.valid & host_of(taken.job) & !host_of(loading.job)
+     & !loading.cancelling then
+    next_loading.cancelling := true;
+    next_loading.offered := offered;
+  end;
+
+  -- generator: a stopped load ends once the core took the column on offer, with a pulse if the
+  -- core took any column and the return in the next cycle; a load whose last column the core
+  -- took is complete, and the stop is ignored
+  if loading.valid & loading.cancelling & loading.offered & beat & last then
+    if !loading.sent then
+      assert ctx[loading.ctx].state = C_FREE "load into a context that is not free";
     end;
-    if !victim.sent | RETURN_BEFORE_CANCEL then
+    next_ctx[loading.ctx].state := C_LOADED;
+    next_ctx[loading.ctx].job := loading.job;
+    clear_launch(next_loading);
+  elsif loading.valid & loading.cancelling & (!loading.offered | beat)
+        & !llr_return.valid & !cancel_pulse.valid & !next_llr_return.valid then
+    if loading.offered & !loading.sent then
+      assert ctx[loading.ctx].state = C_FREE "load into a context that is not free";
+      next_ctx[loading.ctx].state := C_LOADING;
+      next_ctx[loading.ctx].job := loading.job;
+    end;
+    if loading.sent | loading.offered then
+      next_pulse.valid := true;
+      next_pulse.ctx := loading.ctx;
+    end;
+    if !(loading.sent | loading.offered) | RETURN_BEFORE_CANCEL then
       next_llr_return.valid := true;
-      next_llr_return.job := victim.job;
+      next_llr_return.job := loading.job;
+      next_llr_return.ctx := loading.ctx;
     end;
     clear_launch(next_loading);
   end;
 
-  -- generator: the job of a pulse sent last cycle goes back now
   if cancel_pulse.valid & !RETURN_BEFORE_CANCEL then
     assert !next_llr_return.valid "return register taken in the cycle after a cancel";
     next_llr_return.valid := true;
     next_llr_return.job := ctx[cancel_pulse.ctx].job;
+    next_llr_return.ctx := cancel_pulse.ctx;
   end;
 
   -- generator: one load at a time, one block column per beat
-  if loading.valid & next_loading.valid & beat then
+  if loading.valid & !loading.cancelling & beat then
     if !loading.sent then
       assert ctx[loading.ctx].state = C_FREE "load into a context that is not free";
       assert enabled | draining "load into an offline core";
@@ -432,12 +455,16 @@ begin
     clear_launch(next_taken);
   end;
 
+  -- generator: pending from the cycle after the take to the cycle after the last column or the
+  -- return handshake
   for k: ctx_t do
     if PENDING_AT_FIRST_BEAT then
       next_pending[k] := next_loading.valid & next_loading.ctx = k & next_loading.sent;
     else
       next_pending[k] := (next_taken.valid & next_taken.ctx = k)
-                         | (next_loading.valid & next_loading.ctx = k);
+                         | (next_loading.valid & next_loading.ctx = k)
+                         | (next_pulse.valid & next_pulse.ctx = k)
+                         | (next_llr_return.valid & next_llr_return.ctx = k);
     end;
   end;
 
@@ -460,8 +487,9 @@ begin
     end;
   end;
 
-  -- soft core: a yielded context that is not running goes back at once
-  if yield_request.valid then
+  -- soft core: a yielded context that is not running goes back at once; a cancel in the same
+  -- cycle comes first
+  if yield_request.valid & !(cancel_pulse.valid & cancel_pulse.ctx = yield_request.ctx) then
     if ctx[yield_request.ctx].state = C_LOADED | ctx[yield_request.ctx].state = C_SUSPENDED then
       next_ctx[yield_request.ctx].state := C_UNLOADING;
     end;
@@ -479,6 +507,7 @@ begin
         next_ctx[running].state := C_UNLOADING;
       end;
       if switch_request.valid & switch_request.ctx != running
+         & !(cancel_pulse.valid & cancel_pulse.ctx = switch_request.ctx)
          & (ctx[switch_request.ctx].state = C_LOADED | ctx[switch_request.ctx].state = C_SUSPENDED)
          & next_ctx[switch_request.ctx].state != C_UNLOADING then
         if next_ctx[running].state = C_RUNNING then
@@ -488,6 +517,7 @@ begin
       end;
     end;
   elsif switch_request.valid
+        & !(cancel_pulse.valid & cancel_pulse.ctx = switch_request.ctx)
         & (ctx[switch_request.ctx].state = C_LOADED | ctx[switch_request.ctx].state = C_SUSPENDED)
         & next_ctx[switch_request.ctx].state != C_UNLOADING then
     next_ctx[switch_request.ctx].state := C_RUNNING;
@@ -516,7 +546,7 @@ begin
   dispatch_pending := next_dispatch_pending;
   dispatch_host := next_dispatch_host;
   for k: ctx_t do
-    if !next_dispatch_pending[k] then dispatch_host[k] := false; end;
+    if !next_dispatch_pending[k] & !next_pending[k] then dispatch_host[k] := false; end;
   end;
   switch_request := next_switch;
   yield_request := next_yield;
@@ -555,6 +585,9 @@ cover "a host load cancels a background load"
 
 cover "a host job preempts a background job"
   exists k: ctx_t do ctx[k].state = C_SUSPENDED end;
+
+cover "a stopped load waits for the column on offer"
+  loading.valid & loading.cancelling & loading.offered;
 
 cover "a drain meets a launch in the dispatch queue"
   draining & queue[0].valid;

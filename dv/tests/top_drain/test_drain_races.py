@@ -50,6 +50,34 @@ async def test_drain_in_dispatch_cycle(dut):
 
 
 @cocotb.test()
+async def test_drain_at_end_of_load(dut):
+    """Soft core 0 drained 0 to 14 cycles after a background load into it begins, so the stop
+    meets a column on offer and the last column: each job is handed back once and completes
+    once on soft core 1."""
+    bench = DrainBench(dut, 655, max_cycles=150_000, cpl_ready=1.0)
+    await bench.start()
+    bench.require_probes()
+    profile = codes.get_profile("tiny")
+    await setup_pool(bench, {0: profile}, enable=ONLY_SOFT0)
+    await wait_offline(bench, [CORE1])
+    subs = []
+    for job, delay in enumerate(range(0, 16, 2)):
+        subs.append(bench.submit(job, soft_page(bench), job_class=1 + job % 3))
+        await wait_context(bench, lambda b: find_context(b, 0, state=CTX_LOADING, job=job),
+                           20_000, f"job {job} to load into soft core 0")
+        await bench.cycles(delay)
+        await set_enable(bench, ONLY_SOFT1)
+        await wait_offline(bench, [CORE0])
+        await bench.write(block.REG_IRQ_STATUS, block.DRAIN_BIT)
+        await bench.wait_subs(subs[-1:], 30_000)
+        await set_enable(bench, ONLY_SOFT0)
+        await wait_offline(bench, [CORE1])
+        await bench.write(block.REG_IRQ_STATUS, block.DRAIN_BIT)
+    await set_enable(bench, 0xFF)
+    await bench.finish()
+
+
+@cocotb.test()
 async def test_host_load_cancels_background_load(dut):
     """Host loads that meet background loads on the LLR generator cancel them: the background
     job goes back and completes once, the host job starts within the bound."""
