@@ -292,6 +292,81 @@ background sense request is judged against ``SLOT_QUOTA``.
 ``KYL_LONG=1 make test SUITES=top_sched`` adds ``test_acceptance_swaps_and_drains_long`` with 200
 profile swaps and 20 drains, about seven minutes.
 
+Drains, swaps and resets with the soft pool
+-------------------------------------------
+
+The ``top_drain`` suite runs on the scheduling testbench with the soft steps of the ladder in the
+model, and adds the probes that the soft-pool connections name: ``soft_eligible`` and the context
+state, job and class of both soft cores, with their ``iteration_done``. The probes say where a job
+is, never what it decodes, and every test checks on every cycle:
+
+* no job is held by two contexts, or held by one while it is soft-eligible;
+* a soft core holds at most one background context and runs at most one;
+* a draining soft core starts no background context after 12 cycles and begins no load after 600,
+  an offline one takes no work, and a host job that a draining core holds never becomes
+  soft-eligible again;
+* every host job starts within 1,000 cycles of becoming soft-eligible, whenever the host jobs then
+  waiting do not outnumber the enabled soft cores that hold no host work.
+
+``CORE_STATUS`` and ``IRQ_STATUS.DRAIN`` are predicted by the model from the ``CORE_ENABLE`` writes
+and the work the probes show on each core. A draining core reads online and draining while it holds
+work and must read offline, with ``DRAIN`` set, 600 cycles after its last work left (a soft core)
+or 2,000 cycles after the drain began (a hard core). In between either reading is accepted, and
+two cycles of slack cover the register path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Stimulus and checks
+   * - ``test_drain_idle_soft_core``
+     - an idle soft core goes offline at once with ``DRAIN``
+   * - ``test_drain_loading_host``, ``test_drain_loaded_host_beside_background``
+     - S5. A host job loading, or loaded beside a running background job, when its soft core
+       drains; it finishes on that core
+   * - ``test_drain_loading_background``, ``test_drain_suspended_background``
+     - a background job loading, or suspended under a running host job, when its core drains;
+       it restarts and completes once on the other soft core
+   * - ``test_drain_during_count_pass``
+     - a drain during the count pass after the last iteration of a background job
+   * - ``test_drain_cancelled``
+     - the enable bit set again while a soft core drains; online at once, the job completes once
+   * - ``test_drain_both_soft_cores``
+     - both soft cores drained while host soft work waits; no load while both drain, the host jobs
+       complete after the cores return
+   * - ``test_swap_while_preempted``
+     - a profile bank committed while a background job is suspended; it completes with its old
+       bank, later jobs bind to the new one, ``REFCOUNT`` of the old bank reaches zero only when
+       the job completes
+   * - ``test_abort_waiting_for_reread``, ``test_abort_while_gathering``, ``test_abort_suspended``
+     - aborts while a re-read is outstanding, while the soft attempt gathers its three slots, and
+       while the job is suspended on a soft core; packets for the job afterwards are dropped
+   * - ``test_reset_with_soft_pool_busy``
+     - reset with both soft cores decoding, an LLR load in flight and a gathering request; the
+       pool comes out empty and packets of the old epoch are dropped
+   * - ``test_first_cycle_after_reset``
+     - a submission, an APB write, a stream beat and every ready input high in the first cycle
+       after reset
+   * - ``test_drain_in_dispatch_cycle``, ``test_drain_at_end_of_load``,
+       ``test_host_load_cancels_background_load``, ``test_preempted_job_stays_on_its_core``,
+       ``test_commit_back_during_soft_decode``
+     - races that the protocol models cover, one per counterexample (Soft pool protocol,
+       Top-level tests)
+   * - ``test_acceptance_drains_and_swaps``
+     - the acceptance criterion at reduced size: 20 profile swaps with LLR-map, retry and
+       scheduling swaps, and 4 drains of hard and soft cores, under mixed traffic of the four
+       classes with soft decodes, preemption and re-reads
+
+``KYL_LONG=1 make test SUITES=top_drain`` adds ``test_acceptance_drains_and_swaps_long`` with 200
+profile swaps and 20 drains.
+
+The suite reads the start bound as applying to a host job that can be placed beside a background
+context or on an idle core. A host job that becomes eligible while as many host jobs as free soft
+cores are already waiting or decoding waits for a whole host decode, which no placement rule
+shortens, and is counted but not held to the bound. An abort that meets a soft attempt gathering
+its slots completes the job once every sensing it requested has ended, at once when none was.
+
 Soft pool, planned
 ------------------
 
@@ -318,12 +393,10 @@ are not in the block yet. Their rules are in the soft-pool section of the specif
      - R8. Table full of host reads and a deep-retry job starting at the soft attempt; its three
        slots are gathered and it completes within a bound
    * - drain with a loaded host context
-     - S5. A host job loaded beside a running background job on a core that is then drained; the
-       host job finishes on that core and starts within the bound
+     - S5. Now ``test_drain_loaded_host_beside_background``
    * - fills after a bank swap
      - S6. Two host codewords on a newly committed production bank escalate at once, one to each
        soft core; both start within the bound, fills included
    * - suspended job and mask swap
-     - R5. A preempted background job is not elected by the other core, and a class-mask commit
-       while it is suspended does not strand it
+     - R5. Now ``test_preempted_job_stays_on_its_core``
 
