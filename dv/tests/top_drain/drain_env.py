@@ -283,6 +283,18 @@ class DrainBench(SchedBench):
             value = handle.value
             return (int(value) >> (width * index)) & ((1 << width) - 1)
 
+    @staticmethod
+    def vector(handle):
+        """A packed vector or an unpacked array of bits as one integer, bit i for element i."""
+        value = handle.value
+        if isinstance(value, (list, tuple)):
+            word = 0
+            for index, bit in enumerate(value):
+                if bit.is_resolvable and int(bit):
+                    word |= 1 << index
+            return word
+        return int(value) if value.is_resolvable else 0
+
     async def start(self):
         await super().start()
         self.probes, _ = self.find_probes()
@@ -296,8 +308,7 @@ class DrainBench(SchedBench):
     # soft-pool checks from the probes
     def watch_soft_pool(self):
         cycle = self.cycle
-        value = self.probes["eligible"].value
-        eligible = int(value) if value.is_resolvable else 0
+        eligible = self.vector(self.probes["eligible"])
         rising = eligible & ~self.eligible
         self.eligible = eligible
         views = []

@@ -217,3 +217,34 @@ async def test_drain_both_soft_cores(dut):
     await set_enable(bench, 0xFF)
     await bench.wait_subs(subs, 120_000)
     await bench.finish()
+
+
+@cocotb.test()
+async def test_core_status_hard_drains(dut):
+    """Drains of busy hard cores and of idle soft cores, with every CORE_STATUS and IRQ_STATUS
+    read judged by the model's drain prediction."""
+    bench = DrainBench(dut, 619, max_cycles=120_000, cpl_ready=1.0)
+    await bench.start()
+    profile = codes.get_profile("mid")
+    await setup_pool(bench, {0: profile})
+    subs = [bench.submit(job, bench.new_page(profile, rber=0.0), job_class=job % 4)
+            for job in range(60)]
+    await bench.cycles(300)
+    plan = [[0], [3], [1, 2], [CORE0], [5], [CORE0, CORE1], [4, 0]]
+    for number, cores in enumerate(plan):
+        enable = bench.model.regs[block.REG_CORE_ENABLE]
+        mask = sum(1 << core for core in cores)
+        await set_enable(bench, enable & ~mask)
+        await bench.read(block.REG_CORE_STATUS)
+        if number % 3 == 2:
+            await set_enable(bench, enable)
+            await bench.read(block.REG_CORE_STATUS)
+            continue
+        await wait_offline(bench, cores)
+        await bench.read(block.REG_IRQ_STATUS)
+        await bench.write(block.REG_IRQ_STATUS, block.DRAIN_BIT)
+        await bench.read(block.REG_IRQ_STATUS)
+        await set_enable(bench, enable)
+        await bench.read(block.REG_CORE_STATUS)
+    await bench.wait_subs(subs, 60_000)
+    await bench.finish()
