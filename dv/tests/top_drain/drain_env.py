@@ -416,7 +416,11 @@ class DrainBench(SchedBench):
                        if enable >> (FIRST_SOFT + index) & 1 and
                        index not in self.drain_start and
                        not any(view.holds() and view.host for view in row))
-            applies = waiting <= free
+            # with a positive share one background context can be protected, and a host job
+            # placed beside it waits for the credit, so one core is kept in hand
+            table = self.model.tables[block.TABLE_SCHED]
+            share = block.SCHED0.unpack(table.words[table.current][0])["soft_share"]
+            applies = waiting <= free - (1 if share else 0)
             if not applies:
                 self.start_excluded += 1
             self.eligible_since[job_id] = (cycle, applies)
@@ -461,9 +465,6 @@ class DrainBench(SchedBench):
     def sense_request(self, request, bits, faults):
         job = self.model.jobs.get(request["job"])
         if job is None or job.done or job.step != STEP_SOFT:
-            if job is not None and job.step != STEP_SOFT and job.steps and \
-                    getattr(job.steps[-1], "senses", None) is not None:
-                job.slot = None
             super().sense_request(request, bits, faults)
             return
         record = job.steps[-1] if job.steps and job.steps[-1].step == STEP_SOFT else None
@@ -476,7 +477,6 @@ class DrainBench(SchedBench):
             record.bits = {}
             job.steps.append(record)
             job.slot = None
-            self.model.count("sense_reqs", 0)
         expected = self.model.expected_request(job)
         for name, value in expected.items():
             if request[name] != value:

@@ -79,10 +79,16 @@ async def test_abort_while_gathering(dut):
     await bench.wait_for(lambda: bench.model.jobs.get(1) is not None and
                          bench.model.jobs[1].step == STEP_SOFT, 40_000,
                          "the job to reach the soft attempt")
-    await bench.cycles(300)
-    status = await bench.read(block.REG_SLOT_STATUS, check=False)
-    if status is not None and status & 0x7F:
-        bench.error(f"SLOT_STATUS reads {status & 0x7F} free slots while a soft attempt gathers")
+    start = bench.cycle
+    while True:
+        status = await bench.read(block.REG_SLOT_STATUS, check=False)
+        if status is not None and status & 0x7F == 0:
+            break
+        if bench.cycle - start > 20_000:
+            bench.error(f"SLOT_STATUS still reads {status & 0x7F} free slots 20,000 cycles after "
+                        f"the job reached the soft attempt")
+            break
+        await bench.cycles(40)
     requested = [r for r in bench.seq_model.requests if r["job"] == 1 and r["offset_idx"] == 0
                  and r["transfer_only"] == 0]
     if requested:

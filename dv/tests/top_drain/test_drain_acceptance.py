@@ -46,7 +46,7 @@ async def drain_cores(bench, cores, cancel):
 async def acceptance(dut, swaps, drain_count, max_cycles):
     """Profile, LLR-map, retry and scheduling swaps and drains of hard and soft cores under
     mixed traffic of the four classes with soft decodes, preemption and re-reads."""
-    bench = DrainBench(dut, seed=661, max_cycles=max_cycles, cpl_ready=0.9)
+    bench = DrainBench(dut, seed=661, max_cycles=max_cycles, cpl_ready=0.9, hard_latency=4000)
     await bench.start()
     bench.require_probes()
     base = codes.get_profile("tiny")
