@@ -277,11 +277,13 @@ class DrainBench(SchedBench):
     @staticmethod
     def element(handle, index, width):
         """Element index of a packed or unpacked array probe."""
-        try:
-            return int(handle[index].value)
-        except (TypeError, IndexError, AttributeError):
-            value = handle.value
-            return (int(value) >> (width * index)) & ((1 << width) - 1)
+        value = handle.value
+        if isinstance(value, (list, tuple)):
+            element = value[index]
+            return int(element) if element.is_resolvable else 0
+        if not value.is_resolvable:
+            return 0
+        return (int(value) >> (width * index)) & ((1 << width) - 1)
 
     @staticmethod
     def vector(handle):
