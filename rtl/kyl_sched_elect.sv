@@ -68,15 +68,19 @@ module kyl_sched_elect
     end
   end
 
+  // weight + (now - since) as one three-operand sum, with the wrap of the age found beside it,
+  // so that the stage holds one carry chain rather than two
   always_ff @(posedge clk) begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      logic   [KEY_W-1:0] weighted;
-      stamp_t             age;
-      logic   [  KEY_W:0] sum;
+      logic [KEY_W-1:0] weighted;
+      logic [KEY_W+1:0] total;
+      logic             age_wraps;
+      logic             saturates;
       weighted = KEY_W'({{(KEY_W - WEIGHT_W) {1'b0}}, class_weight[class_index]} << aging_shift);
-      age      = now - tree_since[class_index];
-      sum      = {1'b0, weighted} + {1'b0, age};
-      key[class_index] <= sum[KEY_W] ? '1 : sum[KEY_W-1:0];
+      total = {2'b00, weighted} + {2'b00, now} + {2'b00, ~tree_since[class_index]} + 1'b1;
+      age_wraps = (now < tree_since[class_index]);
+      saturates = age_wraps ? total[KEY_W] : total[KEY_W+1];
+      key[class_index] <= saturates ? '1 : total[KEY_W-1:0];
       key_job[class_index] <= tree_job[class_index];
     end
   end
