@@ -102,7 +102,7 @@ The scheduler sends a yield for a background context that is loaded, running or 
 cancel request to the generator for one that is queued or loading. It repeats the request while the
 context still holds the job, because a launch still queued in the job table is not yet known to
 the generator. The yields of one core alternate between its two contexts, and the cancel requests
-rotate over all four. A draining core loses its protection. A context whose job is marked for abort
+rotate over all four. A context whose job is marked for abort
 is sent away in the same way, host work included, and the job table completes the job as aborted
 when it comes back.
 
