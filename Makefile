@@ -5,7 +5,7 @@ PYTHON ?= python3
 include $(ROOT)/tools/tools.mk
 
 # suites run by make test, each a folder of dv/tests
-TEST_SUITES := cells hard_core top top_sched soft_core
+TEST_SUITES := cells hard_core soft_core llr_gen sched_soft top top_sched top_drain
 
 # builds that are shipped, each rtl/<name>.f with top module <name>
 SHIPPED_BUILDS ?= kyl_top kyl_hard_core kyl_soft_core
@@ -21,10 +21,12 @@ SEED ?= 1
 # wall-clock guard of a whole suite; the testbenches' cycle watchdogs end a hung test long before
 TEST_TIMEOUT ?= 5400
 TEST_FILTER ?=
+TEST_MODULES ?=
 KNOWN_FAILURES ?= dv/tests/known_failures.txt
 TEST_DIR := $(BUILD)/test$(if $(filter-out $(SIM_DEFAULT),$(SIM)),-$(SIM))
 
-.PHONY: all help lint test elab synth model mutants mutant-equivalence hard-sweeps soft-vs-bp run-suite
+.PHONY: all help lint test elab synth model mutants mutant-equivalence hard-sweeps soft-vs-bp run-suite \
+  run-suite-clean
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -120,7 +122,7 @@ test: $(addprefix suite-,$(SUITES))
 
 suite-%:
 	@$(MAKE) --no-print-directory run-suite SUITE=$* SIM=$(SIM) SEED=$(SEED) \
-	  TEST_FILTER='$(TEST_FILTER)'
+	  TEST_FILTER='$(TEST_FILTER)' TEST_MODULES='$(TEST_MODULES)'
 
 ifdef SUITE
 SUITE_DIR := $(TEST_DIR)/$(SUITE)
@@ -132,25 +134,45 @@ SUITE_DEFINES :=
 SUITE_PYTHONPATH :=
 SUITE_RANDOM_INIT :=
 -include $(ROOT)/dv/tests/$(SUITE)/suite.mk
+ifneq ($(TEST_MODULES),)
+SUITE_MODULES := $(filter $(TEST_MODULES),$(SUITE_MODULES))
+endif
 
 empty :=
 space := $(empty) $(empty)
 SUITE_PATH := $(subst $(space),:,$(strip $(ROOT)/dv/model $(ROOT)/dv/tests/$(SUITE) \
   $(addprefix $(ROOT)/,$(SUITE_PYTHONPATH))))
 
-COCOTB_ENV = COCOTB_TEST_MODULES=$(subst $(space),$(comma),$(strip $(SUITE_MODULES))) \
+# $(1) test modules, comma separated, $(2) result folder
+cocotb_env = COCOTB_TEST_MODULES=$(1) \
   COCOTB_TOPLEVEL=$(SUITE_TOPLEVEL) \
-  COCOTB_RESULTS_FILE=$(SUITE_DIR)/results.xml \
+  COCOTB_RESULTS_FILE=$(2)/results.xml \
   COCOTB_RANDOM_SEED=$(SEED) \
   $(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
   PYTHONPATH=$(SUITE_PATH)$(if $(PYTHONPATH),:$(PYTHONPATH)) \
   PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
   GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
-  KYL_TEST_DIR=$(SUITE_DIR)
+  KYL_TEST_DIR=$(2)
 comma := ,
 endif
 
 # a suite never fails here, because check_results.py judges its results and exit status
+# a suite that sets SUITE_SHARDED runs one simulation per module, side by side under make -j
+ifdef SUITE
+ifneq ($(SUITE_SHARDED),)
+run-suite: $(addprefix shard-,$(SUITE_MODULES))
+	@echo "test $(SUITE) on $(SIM), seed $(SEED), $(words $(SUITE_MODULES)) shards"
+
+run-suite-clean:
+	@rm -rf $(SUITE_DIR) && mkdir -p $(SUITE_DIR)
+
+shard-%: run-suite-clean
+	@mkdir -p $(SUITE_DIR)/$* && touch $(SUITE_DIR)/$*/shard
+	@status=0; \
+	$(call cocotb_env,$*,$(SUITE_DIR)/$*) timeout $(TEST_TIMEOUT) \
+	  $(call sim_script_$(SIM),$(SUITE_DIR)/$*) >$(SUITE_DIR)/$*/sim.log 2>&1 || status=$$?; \
+	echo $$status >$(SUITE_DIR)/$*/exit_status
+else
 run-suite:
 	@rm -rf $(SUITE_DIR) && mkdir -p $(SUITE_DIR)
 	@if [ ! -f dv/tests/$(SUITE)/suite.mk ]; then \
@@ -163,21 +185,24 @@ run-suite:
 	else \
 	  echo "test $(SUITE) on $(SIM), seed $(SEED)"; \
 	  status=0; \
-	  $(COCOTB_ENV) timeout $(TEST_TIMEOUT) $(call sim_script_$(SIM)) >$(SUITE_DIR)/sim.log 2>&1 \
+	  $(call cocotb_env,$(subst $(space),$(comma),$(strip $(SUITE_MODULES))),$(SUITE_DIR)) \
+	    timeout $(TEST_TIMEOUT) $(call sim_script_$(SIM),$(SUITE_DIR)) >$(SUITE_DIR)/sim.log 2>&1 \
 	    || status=$$?; \
 	  echo $$status >$(SUITE_DIR)/exit_status; \
 	fi
+endif
+endif
 
 # Verilator builds in the suite folder and runs from the repository root like the simulator
 VERILATOR_COCOTB_LIB = $$(cocotb-config --lib-dir)
 sim_script_verilator = sh -c 'verilator --cc --exe --build -j 2 -Wno-fatal --assert \
-  -Mdir $(SUITE_DIR)/obj --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
+  -Mdir $(1)/obj --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
   -LDFLAGS "-Wl,-rpath,$(VERILATOR_COCOTB_LIB) -L$(VERILATOR_COCOTB_LIB) -lcocotbvpi_verilator" \
   $(if $(SUITE_RANDOM_INIT),--x-assign unique --x-initial unique) \
   $(addprefix -D,$(SUITE_DEFINES)) $(addprefix -G,$(SUITE_PARAMS)) $(VERILATOR_EXTRA) \
   -f $(SUITE_FILELIST) --top-module $(SUITE_TOPLEVEL) \
   $$(cocotb-config --share)/lib/verilator/verilator.cpp && \
-  $(SUITE_DIR)/obj/Vtop +verilator+seed+$(SEED) \
+  $(1)/obj/Vtop +verilator+seed+$(SEED) \
   $(if $(SUITE_RANDOM_INIT),+verilator+rand+reset+2)'
 
 # protocol models, outside CI

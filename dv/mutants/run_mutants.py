@@ -75,14 +75,19 @@ def apply(row, tree):
 
 def run_test(row, tree, timeout):
     suite, _, test = row["test"].partition("::")
+    module = test.rpartition(".")[0]
     command = ["make", "--no-print-directory", "test", f"SUITES={suite}", "KNOWN_FAILURES=/dev/null",
                f"TEST_TIMEOUT={timeout}", f"TEST_FILTER={test}$"]
+    if module:
+        command.append(f"TEST_MODULES={module}")
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
     (tree / "build").mkdir(exist_ok=True)
     (tree / "build" / "mutant_test.log").write_text(result.stdout + result.stderr)
     if result.returncode == 0:
         return "survived"
     suite_dir = tree / "build" / "test" / suite
+    if module and (suite_dir / module / "shard").exists():
+        suite_dir = suite_dir / module
     status_file = suite_dir / "exit_status"
     status = status_file.read_text().strip() if status_file.exists() else ""
     # a wall-clock time-out says nothing about the fault; only the cycle watchdog kills

@@ -87,7 +87,18 @@ def main():
     lines = []
 
     for suite in args.suites:
-        cases, problems = read_suite(suite, args.results / suite)
+        folder = args.results / suite
+        shards = sorted(path for path in folder.iterdir() if (path / "shard").exists()) \
+            if folder.is_dir() else []
+        if shards:
+            # a sharded suite runs one simulation per module, each in a folder of its own
+            cases, problems = [], []
+            for shard in shards:
+                shard_cases, shard_problems = read_suite(suite, shard)
+                cases += shard_cases
+                problems += [f"{shard.name}: {problem}" for problem in shard_problems]
+        else:
+            cases, problems = read_suite(suite, folder)
         for problem in problems:
             failed += 1
             lines.append(f"FAIL   {suite}: {problem}")

@@ -9,3 +9,4 @@ SUITE_RANDOM_INIT := kyl_top
 ifeq ($(KYL_LONG),1)
 SUITE_MODULES += test_drain_long
 endif
+SUITE_SHARDED := 1

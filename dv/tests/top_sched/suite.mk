@@ -10,3 +10,4 @@ SUITE_RANDOM_INIT := kyl_top
 ifeq ($(KYL_LONG),1)
 SUITE_MODULES += test_sched_long
 endif
+SUITE_SHARDED := 1
