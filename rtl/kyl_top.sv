@@ -266,7 +266,7 @@ module kyl_top
   kyl_out_done_t                                            out_done;
   logic                                                     entry_valid;
   logic                                                     entry_ready;
-  kyl_cpl_t                                                 entry_data;
+  cpl_t                                                     entry_data;
   logic                                                     ring_wr_valid;
   logic                                                     ring_wr_ready;
   logic             [     AXI_ADDR_W-1:0]                   ring_wr_addr;
