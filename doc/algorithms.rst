@@ -67,9 +67,7 @@ Steps
 ~~~~~
 
 The decoder walks the hard list word by word, sweep after sweep without a gap, and each word is one
-step. Let W be the number of hard-list words and g = s·W + t the step of word t in sweep s. The
-flips decided at step g reach the syndrome at step g + D, with D = 6 (``HARD_D``). Step g reads the
-syndrome with every flip decided at a step d ≤ g − D applied, and no flip of a later step.
+step. Let W be the number of hard-list words and g = s·W + t the step of word t in sweep s.
 
 At step g, for each valid pair (i, k) of the word and each lane c, the unsatisfied count of bit
 j·Z + c (j the word's column) grows by the syndrome bit i·Z + ((c − k) mod Z) as read at step g.
@@ -78,14 +76,23 @@ At the column's last word the energy of each lane is
    e = u + bf_weight · (x[j·Z + c] ≠ y[j·Z + c])
 
 where u is the unsatisfied count over all the column's words, and the bit flips when e ≥ T[s], with
-T[s] the threshold of the sweep. A flip inverts x at once and inverts every syndrome bit that covers
-the bit, at step g + D. The count saturates at 15.
+T[s] the threshold of the sweep. A flip inverts x at once. The count saturates at 15.
+
+The flips of a column reach the syndrome one word at a time. Let K be the number of words of the
+longest column in the list, counted as the longest run of consecutive words that ends at a word with
+``last_of_column`` set or at the end of the list, at least 1 and at most 5. The landing delay is
+E = D + K − 1, with D = 6 (``HARD_D``). Each word of the column carries the column's flips to its
+own pairs: a flip of bit j·Z + c inverts, for each valid pair (i, k) of the word of step g, the
+syndrome bit i·Z + ((c − k) mod Z) at step g + E. Step g reads the syndrome with the words of every
+step up to g − E landed, and of no later step. A column decided at step d therefore starts to land
+at step d + D at the earliest and has fully landed at step d + E. On a list whose columns all fit
+in one word, E = D.
 
 Stop rule
 ~~~~~~~~~
 
 Before the words of step g are read, the decoder stops with success when the syndrome as read at
-step g is all zero and no flip decided at a step d > g − D is still on its way. A zero syndrome with
+step g is all zero and no flip decided at a step d > g − E is still on its way. A zero syndrome with
 a flip still pending is not a success, and decoding goes on. The syndrome is built before step 0
 and the check is made there too, so a codeword read without error succeeds with 0 sweeps.
 
@@ -102,23 +109,26 @@ Reference form
 
 .. code-block:: python
 
-   x = y.copy(); s = H @ x % 2; pending = []          # (due step, bits)
-   g = 0
+   x = y.copy(); s = H @ x % 2; pending = []          # (due step, flips, pairs, last word)
+   E = D + K - 1
+   g = 0; column = []
    for sweep in range(sweep_limit):
        u = zeros(Z)
        for word in hard_list:
-           for due, bits in [p for p in pending if p[0] == g]:
-               flip_syndrome(s, bits); pending.remove((due, bits))
-           if not s.any() and not pending:
+           for due, f, pairs, last in [p for p in pending if p[0] == g]:
+               flip_syndrome(s, f, pairs); pending.remove((due, f, pairs, last))
+           if not s.any() and not any(last and f.any() for _, f, _, last in pending):
                return SUCCESS, x, (0 if g == 0 else sweep + 1)
+           column.append((g, word.pairs))
            for row, shift in word.pairs:
                u += rotate(s[row], shift)           # lane c reads s[row][(c - shift) % Z]
            if word.last_of_column:
                e = minimum(u, 15) + bf_weight * (x[col] != y[col])
                f = e >= T[min(sweep, 7)]
                x[col] ^= f; u = zeros(Z)
-               if f.any():
-                   pending.append((g + D, (col, f)))
+               for step, pairs in column:
+                   pending.append((step + E, f, pairs, step == g))
+               column = []
            g += 1
    apply every pending flip
    return (SUCCESS if not s.any() else FAILURE), x, sweep_limit, s.sum()
@@ -128,8 +138,9 @@ Timing
 
 The core builds the syndrome of a codeword into a second syndrome set while the codeword loads, one
 hard-list word per cycle, and copies it into the decode's set when the decode starts. The decode then
-runs the steps at one word per cycle. The flip pipeline never stalls, so once the build has ended a
-decode costs one cycle per step run and a pipeline fill of at most 9 cycles. On an idle core a
+runs the steps at one word per cycle and lands one word of flips per cycle. The flip pipeline never
+stalls, so once the build has ended a decode costs one cycle per step run and a pipeline fill of at
+most E + 3 cycles. On an idle core a
 decode starts max(1, W + 7 − beats) cycles after the last beat of a load whose cache is present. A
 decode that fails at the sweep limit then counts its unsatisfied checks one block row per cycle,
 which adds at most mb + 8 cycles before its result.

@@ -24,8 +24,8 @@ Structure
    * - ``kyl_hard_engine``
      - decode sequence and the flip pipeline
    * - ``kyl_hard_syndrome``
-     - syndrome of the decode (row reads, landing of flips, zero flag) and of the spare buffer
-       (build from the read bits)
+     - syndrome of the decode (row reads, landing of one word of flips per cycle, zero flag) and of
+       the spare buffer (build from the read bits, longest column)
    * - ``kyl_hard_rotate``
      - 256-lane barrel rotator
 
@@ -92,7 +92,8 @@ The core has one build unit and two syndrome sets. The build unit walks the hard
 that is loading or loaded, once its cache is complete, and adds H·y into the spare set, one
 hard-list word per cycle. The spare set is cleared when a build starts and is held once the build
 has ended. A decode starts by copying the spare set into the decode set in one cycle, which frees
-the build unit for the other buffer. A build starts only after the previous one has been copied, so
+the build unit for the other buffer. The build also counts K, the words of the list's longest
+column, which sets the decode's landing delay E = D + K − 1 and is copied with the spare set. A build starts only after the previous one has been copied, so
 one spare set serves both buffers.
 
 .. list-table::
@@ -139,19 +140,20 @@ nothing stalls inside a decode.
      - hard-list word registered
    * - S2
      - four 20-way row selects of the syndrome, copied to period Z; zero flag; codeword read of the
-       column's word; rows and shifts of the column gathered over its words
+       column's word; row decode of the word's pairs
    * - S3
      - four rotations into column lane order; lanes of the column taken from the read bits and
        decisions
    * - S4
      - unsatisfied count saturating at 15, energy, threshold and flips; stop rule
    * - S5
-     - decision write-back; flips copied to period Z
-   * - S6
-     - delay register
-   * - S7
-     - one rotator per syndrome row turns the flips into row order, and every row of the column
-       is inverted at once
+     - decision write-back
+   * - S6 to S10
+     - the word's pairs and its flips, copied to period Z, delayed; in S(E) the word takes the flips
+       of its column from the nearest column end at or behind it
+   * - S(E + 1)
+     - four rotators turn the flips into the row order of the word's pairs, and their rows are
+       inverted
 
 A row of Z = 64 or 128 lanes is copied across all 256 lanes before a rotation, so a rotation of the
 whole vector by the shift is one modulo Z. Lanes at and above Z never hold a check bit, because the
@@ -160,12 +162,18 @@ landing masks them.
 Flip delay
 ----------
 
-Flips decided by the word of step g are written into the syndrome flops at the end of the S7 cycle
-of step g. Step g + 6 reads the flops in its S2 cycle, which is the next cycle, so it sees them, and
-step g + 5 reads them one cycle too early, so it does not. This gives D = 6 exactly. S6 holds one
-cycle only to make the delay 6. The pipeline never stalls inside a decode, so steps and cycles stay
-in step. Because every row of a column has its own rotator, a column of any weight, up to 20
-circulants over five words, lands in that one cycle.
+Every word lands its own pairs, so the four rotators of S(E + 1) serve any column, and a column of
+k words lands over k successive cycles. The rows of the word of step t are written into the syndrome
+flops at the end of its S(E + 1) cycle. Step t + E reads the flops in its S2 cycle, which is the
+next cycle, so it sees them, and step t + E − 1 reads them one cycle too early, so it does not. The
+pipeline never stalls inside a decode, so steps and cycles stay in step.
+
+A word can land only once its column has decided. The last word of a column of k words is k − 1
+steps behind its first, so a single delay for every word must cover the longest column of the list,
+E = D + K − 1. On a list whose columns all fit in one word, such as the production profile, the word
+waits in S6 only, and E = D = 6 as with a landing of the whole column at once. A landing per
+column instead would need up to 20 rows in one cycle, because a column of five words may be followed
+by columns of one word whose landings fall in the same cycles.
 
 A decision needs the column's decisions as they stand. A column's decision is written in S5, and
 the codeword read of S2 sees only writes of four or more steps before. When the same column comes
@@ -175,8 +183,8 @@ decisions from S5, S6 or S7 instead.
 Stop rule and result
 --------------------
 
-Step h stops the decode in S4 when the zero flag it read in S2 is set and none of steps h − 5 to
-h − 1 flipped a bit. A decision with no flipped lane is not a pending flip. Steps after h are
+Step h stops the decode in S4 when the zero flag it read in S2 is set and none of steps h − E + 1
+to h − 1 flipped a bit. A decision with no flipped lane is not a pending flip. Steps after h are
 discarded, and the flips of the steps before h are all empty, so nothing in flight changes the
 decisions. The sweep count is 0 for a stop at step 0 and s + 1 for a stop at a step of sweep s.
 
@@ -220,9 +228,9 @@ cycle in which this one reports done.
    * - done after a stop before step h
      - 6 + h
    * - done at the sweep limit, success
-     - 9 + L·W
+     - 3 + E + L·W
    * - done at the sweep limit, failure
-     - 32 + L·W
+     - 26 + E + L·W
 
 A codeword read without error is done 6 cycles after its decode starts. When the build has ended
 before the previous decode reports done, a decode costs the steps it runs plus 6 cycles, W fewer

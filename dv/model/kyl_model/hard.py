@@ -6,6 +6,8 @@ import numpy as np
 
 HARD_D = 6
 COUNT_MAX = 15
+PAIRS = 4
+MAX_COLUMN_WORDS = 5
 
 
 @dataclass
@@ -17,6 +19,22 @@ class HardResult:
     steps: int
 
 
+def column_words(hard_list):
+    """Longest run of words ending at a last word or at the end of the list, 1 to 5."""
+    longest = run = 0
+    for _, _, last in hard_list:
+        run += 1
+        longest = max(longest, run)
+        if last:
+            run = 0
+    return min(max(longest, 1), MAX_COLUMN_WORDS)
+
+
+def landing_delay(hard_list, delay=HARD_D):
+    """Steps from a word to the step that first reads its rows with the column's flips."""
+    return delay + column_words(hard_list) - 1
+
+
 class HardSchedule:
     """Hard list of a profile as the core walks it: one entry per word."""
 
@@ -24,18 +42,14 @@ class HardSchedule:
         self.z = profile.z
         self.nb = profile.nb
         self.mb = profile.mb
+        self.column_words = column_words(profile.hard_list)
         lanes = np.arange(self.z)
         self.words = []
-        group = []
         for col, pairs, last in profile.hard_list:
-            group.append(pairs)
             # lane c of the word reads syndrome bit (c - k) mod Z of its row
             reads = [(row, (lanes - shift) % self.z) for row, shift in pairs]
-            flips = None
-            if last:
-                # bit c of the column covers check (c - k) mod Z, so row lane r takes flip (r + k)
-                flips = [(row, (lanes + shift) % self.z) for chunk in group for row, shift in chunk]
-                group = []
+            # bit c of the column covers check (c - k) mod Z, so row lane r takes flip (r + k)
+            flips = [(row, (lanes + shift) % self.z) for row, shift in pairs]
             self.words.append((col, reads, bool(last), flips))
 
     def __len__(self):
@@ -46,10 +60,9 @@ def build_syndrome(schedule, x_blocks):
     """Syndrome from the hard list, as the core builds it before step 0."""
     batch = x_blocks.shape[0]
     s = np.zeros((batch, schedule.mb, schedule.z), dtype=np.uint8)
-    for col, _, last, flips in schedule.words:
-        if last:
-            for row, index in flips:
-                s[:, row] ^= x_blocks[:, col][:, index]
+    for col, _, _, flips in schedule.words:
+        for row, index in flips:
+            s[:, row] ^= x_blocks[:, col][:, index]
     return s
 
 
@@ -66,6 +79,7 @@ def decode_batch(profile, y, thresholds=None, bf_weight=None, sweep_limit=None, 
 
     success (B,) bool, x (B, N) uint8, sweeps (B,), syndrome_weight (B,), steps (B,) where steps is
     the step before which the decoder stopped, or the full step count at the sweep limit.
+    delay is D, and the rows of each word land landing_delay steps after the word.
     observe, when given, is called before each stop check with (step, syndrome weight, pending
     flipped bits, active mask).
     """
@@ -79,6 +93,7 @@ def decode_batch(profile, y, thresholds=None, bf_weight=None, sweep_limit=None, 
     y_blocks = y.reshape(batch, nb, z)
     x_blocks = y_blocks.copy()
     words = len(schedule)
+    landing = delay + schedule.column_words - 1
 
     s = build_syndrome(schedule, x_blocks)
     weight = s.reshape(batch, -1).sum(axis=1).astype(np.int64)
@@ -86,13 +101,14 @@ def decode_batch(profile, y, thresholds=None, bf_weight=None, sweep_limit=None, 
     stop_step = np.full(batch, sweep_limit * words, dtype=np.int64)
     success = np.zeros(batch, dtype=bool)
 
-    # flips on their way to the syndrome, by due step
+    # rows of each word on their way to the syndrome, by due step; the last word ends the pending
     pipeline = {}
     pending_bits = np.zeros(batch, dtype=np.int64)
+    column_steps = []
 
     def apply_flips(entry):
         nonlocal weight
-        flips, f = entry
+        flips, f, _ = entry
         for row, index in flips:
             change = f[:, index]
             before = s[:, row]
@@ -107,7 +123,8 @@ def decode_batch(profile, y, thresholds=None, bf_weight=None, sweep_limit=None, 
             entry = pipeline.pop(step, None)
             if entry is not None:
                 apply_flips(entry)
-                pending_bits -= entry[1].sum(axis=1, dtype=np.int64)
+                if entry[2]:
+                    pending_bits -= entry[1].sum(axis=1, dtype=np.int64)
 
             if observe is not None:
                 observe(step, weight, pending_bits, active)
@@ -123,14 +140,17 @@ def decode_batch(profile, y, thresholds=None, bf_weight=None, sweep_limit=None, 
 
             for row, index in reads:
                 u += s[:, row][:, index]
+            column_steps.append((step, flips))
             if last:
                 energy = np.minimum(u, COUNT_MAX) + bf_weight * (x_blocks[:, col] != y_blocks[:, col])
                 f = ((energy >= threshold) & active[:, None]).astype(np.uint8)
                 x_blocks[:, col] ^= f
                 if f.any():
-                    pipeline[step + delay] = (flips, f)
+                    for word_step, word_flips in column_steps:
+                        pipeline[word_step + landing] = (word_flips, f, word_step == step)
                     pending_bits += f.sum(axis=1, dtype=np.int64)
                 u[:] = 0
+                column_steps = []
             step += 1
         if not active.any():
             break
@@ -155,26 +175,31 @@ def decode_reference(profile, y, delay=HARD_D):
     """Direct, unvectorized transcription of the reference form, for cross-checking decode()."""
     z = profile.z
     hard_list = profile.hard_list
+    landing = landing_delay(hard_list, delay)
     y = np.asarray(y, dtype=np.uint8)
     x = y.copy()
     s = profile.syndrome(x).reshape(profile.mb, z)
     pending = []
     g = 0
-    column_pairs = []
+    column = []
     thresholds = profile.thresholds
     words = len(hard_list)
+
+    def land(f, pairs):
+        for row, shift in pairs:
+            for c in range(z):
+                if f[c]:
+                    s[row, (c - shift) % z] ^= 1
+
     for sweep in range(profile.sweep_limit):
         u = np.zeros(z, dtype=np.int64)
         for col, pairs, last in hard_list:
-            for due, (fcol, f, fpairs) in [p for p in pending if p[0] == g]:
-                for row, shift in fpairs:
-                    for c in range(z):
-                        if f[c]:
-                            s[row, (c - shift) % z] ^= 1
-                pending = [p for p in pending if p[0] != g]
-            if not s.any() and not any(p[1][1].any() for p in pending):
+            for due, f, word_pairs, _ in [p for p in pending if p[0] == g]:
+                land(f, word_pairs)
+            pending = [p for p in pending if p[0] != g]
+            if not s.any() and not any(p[3] and p[1].any() for p in pending):
                 return HardResult(True, x, sweep_count(g, words), 0, g)
-            column_pairs += pairs
+            column.append((g, pairs))
             for row, shift in pairs:
                 for c in range(z):
                     u[c] += s[row, (c - shift) % z]
@@ -183,15 +208,13 @@ def decode_reference(profile, y, delay=HARD_D):
                 e = np.minimum(u, COUNT_MAX) + profile.bf_weight * (x[seg] != y[seg])
                 f = (e >= thresholds[min(sweep, 7)]).astype(np.uint8)
                 x[seg] ^= f
-                pending.append((g + delay, (col, f, list(column_pairs))))
+                for step, word_pairs in column:
+                    pending.append((step + landing, f, word_pairs, step == g))
                 u = np.zeros(z, dtype=np.int64)
-                column_pairs = []
+                column = []
             g += 1
-    for _, (fcol, f, fpairs) in pending:
-        for row, shift in fpairs:
-            for c in range(z):
-                if f[c]:
-                    s[row, (c - shift) % z] ^= 1
+    for _, f, word_pairs, _ in pending:
+        land(f, word_pairs)
     weight = int(s.sum())
     return HardResult(weight == 0, x, profile.sweep_limit, weight, g)
 
