@@ -253,18 +253,29 @@ slow corner with a 2,500 ps clock.
 .. list-table::
    :header-rows: 1
 
-   * - Cells
+   * - Landing
+     - Cells
      - Registers
      - Register-file macros
      - Area
      - Worst slack
-   * - 164,550
+   * - four rotators, one word per cycle
+     - 141,818
+     - 21,126
+     - 48
+     - 33,146 um²
+     - 407 ps
+   * - twenty rotators, one column per cycle
+     - 164,576
      - 20,683
      - 48
-     - 35,624 um²
-     - 371 ps
+     - 35,630 um²
+     - 95 ps
 
-The twenty landing rotators, 40,960 two-input selections, are the largest block of logic. The build
-adds about 40,000 cells and 5,800 um², most of it in the spare rows, their landing selects and the
-copy into the decode rows. The worst path runs from the latched header through the column address
-and its range check into the read enable of the decision memories.
+Both rows were synthesized with the same tool and settings, the second from the design before the
+landing was narrowed. Four rotators save 22,758 cells and 2,484 um², fewer than the 32,768
+two-input selections of the sixteen rotators removed, because every syndrome row now selects its
+flips from one of four rotators, and the words waiting to land hold up to five copies of the flips.
+The build adds about 40,000 cells and 5,800 um², most of it in the spare rows, their landing
+selects and the copy into the decode rows. The worst path runs from the decode's Z selection through
+the landing mask into the syndrome rows.

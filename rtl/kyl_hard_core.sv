@@ -150,9 +150,10 @@ module kyl_hard_core
   logic           [       PAIRS-1:0][    ROW_W-1:0] syndrome_read_row;
   logic           [       PAIRS-1:0][    LANES-1:0] syndrome_read_data;
   logic                                             syndrome_zero;
+  logic                                             land_valid;
+  kyl_hard_circ_t [       PAIRS-1:0]                land_circ;
   logic           [       LANES-1:0]                land_flips;
-  logic           [        ROWS-1:0]                land_rows;
-  logic           [        ROWS-1:0][  SHIFT_W-1:0] land_shift;
+  column_words_t                                    column_words;
   logic           [       ROW_W-1:0]                count_row;
   logic           [       LANES-1:0]                count_data;
 
@@ -403,6 +404,7 @@ module kyl_hard_core
       .start          (start),
       .header         (cache_header[start_buf]),
       .beats          (buf_beats[start_buf]),
+      .column_words   (column_words),
       .busy           (engine_busy),
       .done           (engine_done),
       .done_success   (engine_success),
@@ -423,39 +425,40 @@ module kyl_hard_core
       .read_row       (syndrome_read_row),
       .read_data      (syndrome_read_data),
       .syndrome_zero  (syndrome_zero),
+      .land_valid     (land_valid),
+      .land_circ      (land_circ),
       .land_flips     (land_flips),
-      .land_rows      (land_rows),
-      .land_shift     (land_shift),
       .count_row      (count_row),
       .count_data     (count_data)
   );
 
   // syndrome of the decode, and of the spare buffer built while it loads
   kyl_hard_syndrome u_syndrome (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .build_start    (build_start),
-      .build_header   (cache_header[build_pick].hdr0),
-      .build_busy     (build_busy),
-      .build_held     (build_held),
-      .build_loading  (build_loading),
-      .build_available(build_available),
-      .cache_read     (build_cache_read),
-      .cache_address  (build_cache_address),
-      .cache_word     (cache_word[build_buf]),
-      .y_read         (build_y_read),
-      .y_read_address (build_y_read_address),
-      .y_word         (cw_y_data[build_buf]),
-      .load           (syndrome_load),
-      .read_valid     (syndrome_read_valid),
-      .read_row       (syndrome_read_row),
-      .read_data      (syndrome_read_data),
-      .zero           (syndrome_zero),
-      .land_flips     (land_flips),
-      .land_rows      (land_rows),
-      .land_shift     (land_shift),
-      .count_row      (count_row),
-      .count_data     (count_data)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .build_start       (build_start),
+      .build_header      (cache_header[build_pick].hdr0),
+      .build_busy        (build_busy),
+      .build_held        (build_held),
+      .build_column_words(column_words),
+      .build_loading     (build_loading),
+      .build_available   (build_available),
+      .cache_read        (build_cache_read),
+      .cache_address     (build_cache_address),
+      .cache_word        (cache_word[build_buf]),
+      .y_read            (build_y_read),
+      .y_read_address    (build_y_read_address),
+      .y_word            (cw_y_data[build_buf]),
+      .load              (syndrome_load),
+      .read_valid        (syndrome_read_valid),
+      .read_row          (syndrome_read_row),
+      .read_data         (syndrome_read_data),
+      .zero              (syndrome_zero),
+      .land_valid        (land_valid),
+      .land_circ         (land_circ),
+      .land_flips        (land_flips),
+      .count_row         (count_row),
+      .count_data        (count_data)
   );
 
   // unload reads run ahead while the fifo has room for all of them in flight

@@ -9,6 +9,7 @@ module kyl_hard_engine
     input  logic                         start,
     input  kyl_prof_hdr_t                header,
     input  logic          [BEAT_IDX_W:0] beats,
+    input  column_words_t                column_words,
     output logic                         busy,
     output logic                         done,
     output logic                         done_success,
@@ -30,16 +31,16 @@ module kyl_hard_engine
     output beat_t                 x_write_data,
 
     // syndrome, loaded from the build at the start
-    output logic                          syndrome_load,
-    output logic [PAIRS-1:0]              read_valid,
-    output logic [PAIRS-1:0][  ROW_W-1:0] read_row,
-    input  logic [PAIRS-1:0][  LANES-1:0] read_data,
-    input  logic                          syndrome_zero,
-    output logic [LANES-1:0]              land_flips,
-    output logic [ ROWS-1:0]              land_rows,
-    output logic [ ROWS-1:0][SHIFT_W-1:0] land_shift,
-    output logic [ROW_W-1:0]              count_row,
-    input  logic [LANES-1:0]              count_data
+    output logic                                  syndrome_load,
+    output logic           [PAIRS-1:0]            read_valid,
+    output logic           [PAIRS-1:0][ROW_W-1:0] read_row,
+    input  logic           [PAIRS-1:0][LANES-1:0] read_data,
+    input  logic                                  syndrome_zero,
+    output logic                                  land_valid,
+    output kyl_hard_circ_t [PAIRS-1:0]            land_circ,
+    output logic           [LANES-1:0]            land_flips,
+    output logic           [ROW_W-1:0]            count_row,
+    input  logic           [LANES-1:0]            count_data
 );
 
   localparam int unsigned GROUP_W = 16;
@@ -50,6 +51,11 @@ module kyl_hard_engine
   localparam int unsigned THRESH_IDX_W = $clog2(NUM_THRESH);
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
+  // stages after the decision in which a word waits to land, and the steps the stop rule looks back
+  localparam int unsigned WAIT_FIRST = 5;
+  localparam int unsigned WAIT_LAST = MAX_LAND_DELAY;
+  localparam int unsigned LOOK_BACK = MAX_LAND_DELAY - 1;
+
   typedef enum logic [2:0] {
     ENGINE_IDLE,
     ENGINE_SWEEP,
@@ -58,12 +64,10 @@ module kyl_hard_engine
     ENGINE_DONE
   } engine_state_e;
 
-  typedef logic [ROWS-1:0] row_set_t;
-  typedef logic [ROWS-1:0][SHIFT_W-1:0] row_shift_t;
-
   engine_state_e state;
   kyl_prof_hdr_t params;
   logic [BEAT_IDX_W:0] loaded_beats;
+  logic [LAND_DELAY_W-1:0] land_delay;
   logic [$bits(params.hdr0.hard_words)-1:0] word_index;
   logic [$bits(params.hdr0.hard_words)-1:0] last_word;
   logic [ITER_W-1:0] sweep;
@@ -96,10 +100,6 @@ module kyl_hard_engine
   logic [BANK_IDX_W-1:0] s2_bank;
   logic s2_in_range;
   logic column_open;
-  row_set_t open_rows;
-  row_shift_t open_shift;
-  row_set_t table_rows;
-  row_shift_t table_shift;
 
   // s3: rotation, column lanes
   logic s3_valid;
@@ -113,9 +113,7 @@ module kyl_hard_engine
   logic [CW_ADDR_W-1:0] s3_address;
   logic [BANK_IDX_W-1:0] s3_bank;
   logic [PAIRS-1:0][LANES-1:0] s3_rows;
-  logic [PAIRS-1:0][SHIFT_W-1:0] s3_shift;
-  row_set_t s3_table_rows;
-  row_shift_t s3_table_shift;
+  kyl_hard_circ_t [PAIRS-1:0] s3_circ;
   logic [PAIRS-1:0][LANES-1:0] rotated;
   logic [LANES-1:0] x_lanes;
   logic [LANES-1:0] y_lanes;
@@ -133,8 +131,7 @@ module kyl_hard_engine
   logic [PAIRS-1:0][LANES-1:0] s4_unsat;
   logic [LANES-1:0] s4_x;
   logic [LANES-1:0] s4_y;
-  row_set_t s4_table_rows;
-  row_shift_t s4_table_shift;
+  kyl_hard_circ_t [PAIRS-1:0] s4_circ;
   logic [LANES-1:0][COUNT_W-1:0] unsat_count;
   logic [LANES-1:0][COUNT_W-1:0] count_sum;
   logic [THRESH_IDX_W-1:0] threshold_index;
@@ -151,29 +148,27 @@ module kyl_hard_engine
   logic [CW_ADDR_W-1:0] s5_address;
   logic [BANK_IDX_W-1:0] s5_bank;
   logic s5_in_range;
-  row_set_t s5_table_rows;
-  row_shift_t s5_table_shift;
   logic s5_nonzero;
 
-  // s6: pad, so flips land exactly HARD_D steps after their decision
+  // s6, s7: decisions still on their way to the write-back's readers
   logic s6_decide;
-  logic s6_nonzero;
-  logic [LANES-1:0] s6_flips;
   logic [LANES-1:0] s6_x;
   logic [COL_W-1:0] s6_column;
-  row_set_t s6_table_rows;
-  row_shift_t s6_table_shift;
-
-  // s7: landing
   logic s7_decide;
-  logic s7_nonzero;
-  logic [LANES-1:0] s7_flips;
   logic [LANES-1:0] s7_x;
   logic [COL_W-1:0] s7_column;
-  row_set_t s7_table_rows;
-  row_shift_t s7_table_shift;
-  logic s8_nonzero;
-  logic s9_nonzero;
+
+  // s5 to s10: words waiting to land, with their flips copied to period Z from s6
+  logic [WAIT_LAST:WAIT_FIRST] wait_valid;
+  logic [WAIT_LAST:WAIT_FIRST] wait_last;
+  kyl_hard_circ_t [WAIT_LAST:WAIT_FIRST][PAIRS-1:0] wait_circ;
+  logic [WAIT_LAST:WAIT_FIRST+1][LANES-1:0] wait_flips;
+  logic [LOOK_BACK:2] flipped;
+
+  // s(E): the word about to land and its column's flips
+  logic pick_valid;
+  kyl_hard_circ_t [PAIRS-1:0] pick_circ;
+  logic [LANES-1:0] pick_flips;
 
   // weight count
   logic count_issue;
@@ -287,6 +282,7 @@ module kyl_hard_engine
     if (accept) begin
       params       <= header;
       loaded_beats <= beats;
+      land_delay   <= LAND_DELAY_W'(HARD_D) + LAND_DELAY_W'(column_words) - 1'b1;
     end
   end
 
@@ -345,34 +341,14 @@ module kyl_hard_engine
   assign cw_read = s2_valid && s2_word.last_of_column && s2_in_range;
   assign cw_read_address = s2_address;
 
-  // s2: rows of the open column and their shifts
+  // s2: first word of a column, where the count restarts
   assign s2_column_first = s2_first || !column_open;
-
-  always_comb begin
-    table_rows  = s2_column_first ? '0 : open_rows;
-    table_shift = open_shift;
-    for (int row = 0; row < ROWS; row++) begin
-      for (int pair = 0; pair < PAIRS; pair++) begin
-        if (s2_word.circ[pair].valid && (s2_word.circ[pair].row == ROW_W'(row))) begin
-          table_rows[row]  = 1'b1;
-          table_shift[row] = s2_word.circ[pair].shift;
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       column_open <= 1'b0;
     end else if (s2_valid) begin
       column_open <= !s2_word.last_of_column;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      open_rows  <= table_rows;
-      open_shift <= table_shift;
     end
   end
 
@@ -395,11 +371,7 @@ module kyl_hard_engine
     s3_address      <= s2_address;
     s3_bank         <= s2_bank;
     s3_rows         <= read_data;
-    s3_table_rows   <= s2_word.last_of_column ? table_rows : '0;
-    s3_table_shift  <= table_shift;
-    for (int pair = 0; pair < PAIRS; pair++) begin
-      s3_shift[pair] <= s2_word.circ[pair].shift;
-    end
+    s3_circ         <= s2_word.circ;
   end
 
   // s3: unsatisfied checks in column lane order
@@ -409,7 +381,7 @@ module kyl_hard_engine
         .UP   (1'b1)
     ) u_rotate (
         .data_in (s3_rows[pair]),
-        .amount  (s3_shift[pair]),
+        .amount  (s3_circ[pair].shift),
         .data_out(rotated[pair])
     );
   end
@@ -440,8 +412,7 @@ module kyl_hard_engine
     s4_unsat        <= rotated;
     s4_x            <= x_lanes;
     s4_y            <= y_lanes;
-    s4_table_rows   <= s3_table_rows;
-    s4_table_shift  <= s3_table_shift;
+    s4_circ         <= s3_circ;
   end
 
   // s4: saturating count over the column's words
@@ -494,8 +465,16 @@ module kyl_hard_engine
     flips &= active_lanes;
   end
 
-  // s4: stop rule, with the syndrome as step s4 read it and flips of the five steps before it
-  assign pending = s5_nonzero || s6_nonzero || s7_nonzero || s8_nonzero || s9_nonzero;
+  // s4: stop rule, with the syndrome as step s4 read it and flips of the E - 1 steps before it
+  always_comb begin
+    pending = s5_nonzero;
+    for (int back = 2; back <= LOOK_BACK; back++) begin
+      if (LAND_DELAY_W'(back) < land_delay) begin
+        pending |= flipped[back];
+      end
+    end
+  end
+
   assign stop = s4_valid && s4_zero && !pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -507,14 +486,12 @@ module kyl_hard_engine
   end
 
   always_ff @(posedge clk) begin
-    s5_flips       <= flips;
-    s5_x           <= x_current ^ flips;
-    s5_column      <= s4_column;
-    s5_address     <= s4_address;
-    s5_bank        <= s4_bank;
-    s5_in_range    <= ({1'b0, s4_address} < loaded_beats);
-    s5_table_rows  <= s4_table_rows;
-    s5_table_shift <= s4_table_shift;
+    s5_flips    <= flips;
+    s5_x        <= x_current ^ flips;
+    s5_column   <= s4_column;
+    s5_address  <= s4_address;
+    s5_bank     <= s4_bank;
+    s5_in_range <= ({1'b0, s4_address} < loaded_beats);
   end
 
   // s5: decision write-back, only to the banks of the column, so no read-modify-write
@@ -537,42 +514,90 @@ module kyl_hard_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s6_decide  <= 1'b0;
-      s6_nonzero <= 1'b0;
-      s7_decide  <= 1'b0;
-      s7_nonzero <= 1'b0;
-      s8_nonzero <= 1'b0;
-      s9_nonzero <= 1'b0;
+      s6_decide <= 1'b0;
+      s7_decide <= 1'b0;
     end else begin
-      s6_decide  <= s5_decide && !stop;
-      s6_nonzero <= s5_nonzero;
-      s7_decide  <= s6_decide && !stop;
-      s7_nonzero <= s6_nonzero;
-      s8_nonzero <= s7_nonzero;
-      s9_nonzero <= s8_nonzero;
+      s6_decide <= s5_decide && !stop;
+      s7_decide <= s6_decide && !stop;
     end
   end
 
   always_ff @(posedge clk) begin
-    s6_flips       <= replicate(s5_flips, z_sel);
-    s6_x           <= s5_x;
-    s6_column      <= s5_column;
-    s6_table_rows  <= s5_table_rows;
-    s6_table_shift <= s5_table_shift;
-
-    s7_flips       <= s6_flips;
-    s7_x           <= s6_x;
-    s7_column      <= s6_column;
-    s7_table_rows  <= s6_table_rows;
-    s7_table_shift <= s6_table_shift;
+    s6_x      <= s5_x;
+    s6_column <= s5_column;
+    s7_x      <= s6_x;
+    s7_column <= s6_column;
   end
 
-  assign land_rows = s7_decide ? s7_table_rows : '0;
-  assign land_flips = s7_flips;
-  assign land_shift = s7_table_shift;
+  // steps whose column flipped a bit, for the stop rule; a new decode starts with none
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flipped <= '0;
+    end else if (accept) begin
+      flipped <= '0;
+    end else begin
+      flipped <= {flipped[LOOK_BACK-1:2], s5_nonzero};
+    end
+  end
 
-  assign pipeline_busy = s1_valid || s2_valid || s3_valid || s4_valid || s5_decide || s6_decide ||
-      s7_decide;
+  // s5 to s10: words wait until the last word of the longest column can have decided
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid <= '0;
+    end else begin
+      wait_valid[WAIT_FIRST] <= s4_valid && !stop;
+      for (int stage = WAIT_FIRST + 1; stage <= WAIT_LAST; stage++) begin
+        wait_valid[stage] <= wait_valid[stage-1] && !stop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wait_last[WAIT_FIRST]    <= s4_last;
+    wait_circ[WAIT_FIRST]    <= s4_circ;
+    wait_flips[WAIT_FIRST+1] <= replicate(s5_flips, z_sel);
+    for (int stage = WAIT_FIRST + 1; stage <= WAIT_LAST; stage++) begin
+      wait_last[stage] <= wait_last[stage-1];
+      wait_circ[stage] <= wait_circ[stage-1];
+    end
+    for (int stage = WAIT_FIRST + 2; stage <= WAIT_LAST; stage++) begin
+      wait_flips[stage] <= wait_flips[stage-1];
+    end
+  end
+
+  // s(E): the word takes the flips of the nearest column end at or behind it, which is its own
+  // column on a valid list; a word whose column end is not in reach lands nothing
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_circ  = wait_circ[WAIT_LAST];
+    pick_flips = '0;
+    for (int stage = WAIT_FIRST + 1; stage <= WAIT_LAST; stage++) begin
+      if (LAND_DELAY_W'(stage) == land_delay) begin
+        pick_valid = wait_valid[stage];
+        pick_circ  = wait_circ[stage];
+      end
+      if ((LAND_DELAY_W'(stage) <= land_delay) && wait_valid[stage] && wait_last[stage]) begin
+        pick_flips = wait_flips[stage];
+      end
+    end
+  end
+
+  // s(E + 1): landing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_valid <= 1'b0;
+    end else begin
+      land_valid <= pick_valid && !stop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    land_circ  <= pick_circ;
+    land_flips <= pick_flips;
+  end
+
+  assign pipeline_busy = s1_valid || s2_valid || s3_valid || s4_valid || (wait_valid != '0) ||
+      land_valid;
 
   // weight count of a failed decode, one row per cycle
   assign count_issue = (state == ENGINE_COUNT) && (count_row != ROW_W'(ROWS));
@@ -633,6 +658,12 @@ module kyl_hard_engine
   else $error("kyl_hard_engine: done held for two cycles");
   assert property (@(posedge clk) disable iff (!rst_n) done |-> !pipeline_busy)
   else $error("kyl_hard_engine: done with steps still in the pipeline");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    busy |-> (land_delay >= LAND_DELAY_W'(HARD_D)) && (land_delay <= LAND_DELAY_W'(MAX_LAND_DELAY)))
+  else $error("kyl_hard_engine: landing delay out of range");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s5_decide |-> wait_valid[WAIT_FIRST] && wait_last[WAIT_FIRST])
+  else $error("kyl_hard_engine: decision without its waiting word");
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({start, state, stop}))
   else $error("kyl_hard_engine: unknown control state");
 `endif

@@ -16,6 +16,15 @@ package kyl_hard_pkg;
   localparam int unsigned CACHE_ADDR_W = $clog2(CACHE_WORDS);
   localparam int unsigned HARD_WORD_W = $bits(kyl_hard_word_t);
 
+  // a column of up to ROWS circulants takes at most this many hard-list words
+  localparam int unsigned MAX_COLUMN_WORDS = ROWS / PAIRS;
+  localparam int unsigned COLUMN_WORDS_W = $clog2(MAX_COLUMN_WORDS + 1);
+  typedef logic [COLUMN_WORDS_W-1:0] column_words_t;
+
+  // flips land HARD_D + K - 1 steps after their word, K the words of the longest column
+  localparam int unsigned MAX_LAND_DELAY = HARD_D + MAX_COLUMN_WORDS - 1;
+  localparam int unsigned LAND_DELAY_W = $clog2(MAX_LAND_DELAY + 1);
+
   // unsatisfied count saturates at 15, energy adds a 3-bit weight
   localparam int unsigned COUNT_W = THRESH_W;
   localparam int unsigned ENERGY_W = COUNT_W + 1;

@@ -10,6 +10,7 @@ module kyl_hard_syndrome
     input  kyl_prof_hdr0_t                    build_header,
     output logic                              build_busy,
     output logic                              build_held,
+    output column_words_t                     build_column_words,
     input  logic                              build_loading,
     input  logic           [    BEAT_IDX_W:0] build_available,
     output logic                              cache_read,
@@ -28,10 +29,10 @@ module kyl_hard_syndrome
     output logic [PAIRS-1:0][LANES-1:0] read_data,
     output logic                        zero,
 
-    // flips of one column, copied to period Z, and the shift of each row it covers
-    input logic [LANES-1:0]              land_flips,
-    input logic [ ROWS-1:0]              land_rows,
-    input logic [ ROWS-1:0][SHIFT_W-1:0] land_shift,
+    // flips of a column, copied to period Z, landing on the rows of one of its words
+    input logic                       land_valid,
+    input kyl_hard_circ_t [PAIRS-1:0] land_circ,
+    input logic           [LANES-1:0] land_flips,
 
     // one row for the weight count
     input  logic [ROW_W-1:0] count_row,
@@ -49,6 +50,7 @@ module kyl_hard_syndrome
   // syndrome of the decode
   logic           [      ROWS-1:0][  LANES-1:0] syndrome;
   logic           [      ROWS-1:0][  LANES-1:0] landing;
+  logic           [     PAIRS-1:0][  LANES-1:0] land_rotated;
   z_sel_e                                       z_sel;
   logic           [     LANES-1:0]              active_lanes;
   logic                                         loaded;
@@ -62,6 +64,8 @@ module kyl_hard_syndrome
   logic                                         build_clear;
   logic                                         build_drained;
   logic                                         unused_build;
+  column_words_t                                build_run;
+  column_words_t                                build_run_next;
 
   // build issue
   logic           [   INDEX_W-1:0]              issue_index;
@@ -109,24 +113,32 @@ module kyl_hard_syndrome
       build_header.kb,
       build_header.nb,
       build_header.mb,
-      cache_word.reserved,
-      cache_word.last_of_column
+      cache_word.reserved
   };
 
-  // decode: one rotator per row, so a column of any weight lands in one cycle
-  for (genvar row = 0; row < ROWS; row++) begin : g_row
-    logic [LANES-1:0] rotated;
-
+  // decode: one word lands per cycle, one rotator per pair
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_land
     kyl_hard_rotate #(
         .WIDTH(LANES),
         .UP   (1'b0)
     ) u_rotate (
         .data_in (land_flips),
-        .amount  (land_shift[row]),
-        .data_out(rotated)
+        .amount  (land_circ[pair].shift),
+        .data_out(land_rotated[pair])
     );
+  end
 
-    assign landing[row] = land_rows[row] ? (rotated & active_lanes) : '0;
+  // rows of a word are distinct in a valid list, so its pairs are ORed onto a row, not XORed
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    always_comb begin
+      landing[row] = '0;
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        if (land_valid && land_circ[pair].valid && (land_circ[pair].row == ROW_W'(row))) begin
+          landing[row] |= land_rotated[pair];
+        end
+      end
+      landing[row] &= active_lanes;
+    end
 
     always_ff @(posedge clk) begin
       if (load) begin
@@ -252,6 +264,25 @@ module kyl_hard_syndrome
     b1_index <= issue_index;
   end
 
+  // longest column, counted as each word moves into b2, so a word read again counts once
+  assign build_run_next = (build_run == COLUMN_WORDS_W'(MAX_COLUMN_WORDS)) ? build_run :
+      build_run + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_run          <= '0;
+      build_column_words <= COLUMN_WORDS_W'(1);
+    end else if (build_clear) begin
+      build_run          <= '0;
+      build_column_words <= COLUMN_WORDS_W'(1);
+    end else if (advance && b1_valid) begin
+      build_run <= cache_word.last_of_column ? '0 : build_run_next;
+      if (build_run_next > build_column_words) begin
+        build_column_words <= build_run_next;
+      end
+    end
+  end
+
   // b1: word address and lane group of the column
   always_comb begin
     case (build_z_sel)
@@ -355,9 +386,9 @@ module kyl_hard_syndrome
   assert property (@(posedge clk) disable iff (!rst_n)
     loaded |-> ((syndrome & {ROWS{~active_lanes}}) == '0))
   else $error("kyl_hard_syndrome: check bit set above Z");
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> (land_rows == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !land_valid)
   else $error("kyl_hard_syndrome: landing in the cycle of a load");
-  assert property (@(posedge clk) disable iff (!rst_n) (land_rows != '0) |-> loaded)
+  assert property (@(posedge clk) disable iff (!rst_n) land_valid |-> loaded)
   else $error("kyl_hard_syndrome: landing before the first load");
 
   // build
@@ -377,9 +408,12 @@ module kyl_hard_syndrome
   assert property (@(posedge clk) disable iff (!rst_n) y_read |->
       ({1'b0, y_read_address} < build_available))
   else $error("kyl_hard_syndrome: read bits read before they were loaded");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (build_column_words != '0) && (build_column_words <= COLUMN_WORDS_W'(MAX_COLUMN_WORDS)))
+  else $error("kyl_hard_syndrome: longest column out of range");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {load, land_rows, build_start, build_state, issue}
+      {load, land_valid, build_start, build_state, issue}
   ))
   else $error("kyl_hard_syndrome: unknown control input");
 `endif

@@ -191,7 +191,8 @@ class HardCoreBench:
         for job in jobs:
             p = job.profile
             words = p.hard_words
-            total += (2 + words) + p.beats + words * (p.sweep_limit + 1) + hard.HARD_D + p.beats
+            total += (2 + words) + p.beats + words * (p.sweep_limit + 1) + p.beats
+            total += hard.landing_delay(p.hard_list)
             total += p.m // 64
         return factor * total + margin
 

@@ -78,6 +78,50 @@ async def test_heavy_columns(dut):
     bench.report()
 
 
+def long_column_profile():
+    """Columns of one to five words side by side, so long columns land beside short ones."""
+    return profile_gen.make_profile(
+        "long", z=64, mb=20, nb=32, kb=12, user_bytes=80, meta_bytes=4,
+        weights=[20, 4, 17, 3, 13, 4, 9, 5, 4, 8, 16, 4], seed=11, command="test",
+        avoid_six=False, ms_offset=1, bf_weight=1, sweep_limit=8,
+        thresholds=[3, 3, 2, 2, 2, 2, 2, 2])
+
+
+@cocotb.test()
+async def test_long_columns(dut):
+    """Columns of up to five words, landing delay 10, with a zero syndrome read while flips of a
+    long column are still landing."""
+    bench = await bench_for(dut, "long_columns")
+    profile = long_column_profile()
+    assert hard.column_words(profile.hard_list) == 5
+    bench.write_bank(1, 0, profile, gen=33)
+    jobs = []
+    for job_id, rber in enumerate([1e-3, 2e-3, 3e-3, 5e-3, 1e-2, 2e-3]):
+        x, y = noisy(bench, profile, rber)
+        jobs.append(bench.make_job(job_id + 80, 1, 0, y, codeword=x))
+
+    candidates = []
+    codewords = []
+    for _ in range(300):
+        x, _, _ = encoder.random_codeword(profile, bench.np_rng)
+        y = x.copy()
+        spots = bench.np_rng.integers(0, profile.n, int(bench.np_rng.integers(2, 6)))
+        y[spots] ^= 1
+        candidates.append(y)
+        codewords.append(x)
+    found = hard.zero_syndrome_with_pending(profile, np.array(candidates))
+    picks = [i for i in np.flatnonzero(found >= 0)][:2]
+    assert picks, "no read word makes the syndrome zero with a flip pending"
+    for index, pick in enumerate(picks):
+        job = bench.make_job(90 + index, 1, 0, candidates[pick], codeword=codewords[pick])
+        assert job.expected.steps > found[pick], "the model must go on past the zero syndrome"
+        jobs.append(job)
+    await run_jobs(bench, jobs)
+    if not any(job.expected.success and job.expected.sweeps > 1 for job in jobs):
+        bench.error("no decode of the long columns ran past its first sweep")
+    bench.report()
+
+
 @cocotb.test()
 async def test_random_profiles(dut):
     """Random profiles within the commit limits, with random decoder settings."""
