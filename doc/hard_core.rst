@@ -140,7 +140,7 @@ nothing stalls inside a decode.
      - hard-list word registered
    * - S2
      - four 20-way row selects of the syndrome, copied to period Z; zero flag; codeword read of the
-       column's word; row decode of the word's pairs
+       column's word
    * - S3
      - four rotations into column lane order; lanes of the column taken from the read bits and
        decisions
@@ -149,11 +149,13 @@ nothing stalls inside a decode.
    * - S5
      - decision write-back
    * - S6 to S10
-     - the word's pairs and its flips, copied to period Z, delayed; in S(E) the word takes the flips
-       of its column from the nearest column end at or behind it
+     - the word's pairs and the flips, copied to period Z, delayed; in S(E) the word takes the
+       flips of the first word at or after it that ends a column, which is its own column's last
+       word on a valid list
    * - S(E + 1)
-     - four rotators turn the flips into the row order of the word's pairs, and their rows are
-       inverted
+     - four rotators turn the flips into the row order of the word's pairs, and the rows of the
+       pairs are inverted; the rows of a word are distinct in a valid list, so the pairs are
+       combined by OR
 
 A row of Z = 64 or 128 lanes is copied across all 256 lanes before a rotation, so a rotation of the
 whole vector by the shift is one modulo Z. Lanes at and above Z never hold a check bit, because the
@@ -186,7 +188,8 @@ Stop rule and result
 Step h stops the decode in S4 when the zero flag it read in S2 is set and none of steps h − E + 1
 to h − 1 flipped a bit. A decision with no flipped lane is not a pending flip. Steps after h are
 discarded, and the flips of the steps before h are all empty, so nothing in flight changes the
-decisions. The sweep count is 0 for a stop at step 0 and s + 1 for a stop at a step of sweep s.
+decisions. Words still waiting to land are dropped too, because their columns either flipped
+nothing or end at step h or later and never decide. The sweep count is 0 for a stop at step 0 and s + 1 for a stop at a step of sweep s.
 
 After the last step of the last sweep the pipeline drains, so every pending flip lands, and the
 zero flag decides success. A failed decode counts the unsatisfied checks one syndrome row per cycle
