@@ -121,7 +121,7 @@ def decode_fixed_batch(profile, llr, budget, ms_offset=None, schedule=None, trac
     return _decode_fixed(profile, llr, budget, ms_offset, schedule, trace)[:4]
 
 
-def _decode_fixed(profile, llr, budget, ms_offset, schedule, trace, cap=MAG_MAX):
+def _decode_fixed(profile, llr, budget, ms_offset, schedule, trace, cap=MAG_MAX, hold=True):
     offset = profile.ms_offset if ms_offset is None else ms_offset
     if not 1 <= budget <= MAX_ITER:
         raise ValueError("iteration budget must be 1 to 30")
@@ -131,18 +131,25 @@ def _decode_fixed(profile, llr, budget, ms_offset, schedule, trace, cap=MAG_MAX)
         raise ValueError("channel LLR outside -15 to 15")
     batch = llr.shape[0]
     z, nb = profile.z, profile.nb
-    post = llr.reshape(batch, nb, z).copy()
-    messages = np.zeros((schedule.edges, batch, z), dtype=np.int64)
 
+    # results of every codeword, filled in as its decode ends
     success = np.zeros(batch, dtype=bool)
     iterations = np.full(batch, budget, dtype=np.int64)
-    active = np.ones(batch, dtype=bool)
+    counted = np.zeros(batch, dtype=bool)
+    delivered = np.zeros((batch, nb, z), dtype=bool)
+    final_post = np.zeros((batch, nb, z), dtype=np.int64)
+    last_clean = np.zeros(batch, dtype=bool)
+    last_weight = np.zeros(batch, dtype=np.int64)
+
+    # state of the decodes still running, one row each
+    rows = np.arange(batch)
+    post = llr.reshape(batch, nb, z).copy()
+    messages = np.zeros((schedule.edges, batch, z), dtype=np.int64)
     kept = post < 0
-    delivered = kept.copy()
 
     for iteration in range(budget):
-        dirty = np.zeros(batch, dtype=bool)
-        kept_fail = np.zeros(batch, dtype=bool)
+        dirty = np.zeros(len(rows), dtype=bool)
+        kept_fail = np.zeros(len(rows), dtype=bool)
         for layer in schedule.layers:
             # exact syndrome of the kept word, one layer at a time
             kept_parity = np.bitwise_xor.reduce(
@@ -151,6 +158,8 @@ def _decode_fixed(profile, llr, budget, ms_offset, schedule, trace, cap=MAG_MAX)
 
             read = np.stack([post[:, col][:, index] for _, col, index in layer])
             q = sat(read - messages[[edge for edge, _, _ in layer]], POST_MAX)
+            if hold:
+                q = np.where(np.abs(read) == POST_MAX, read, q)
             magnitude = np.minimum(np.abs(q), cap)
             negative = q < 0
             position = np.argmin(magnitude, axis=0)
@@ -165,43 +174,56 @@ def _decode_fixed(profile, llr, budget, ms_offset, schedule, trace, cap=MAG_MAX)
                 size = np.maximum(chosen - offset, 0)
                 sign = parity ^ negative[slot]
                 r_new = np.where(sign, -size, size)
-                messages[edge] = np.where(active[:, None], r_new, messages[edge])
+                messages[edge] = r_new
                 updated = sat(q[slot] + r_new, POST_MAX)
                 dirty |= ((updated < 0) != (read[slot] < 0)).any(axis=1)
-                column = post[:, col]
-                column[:, index] = np.where(active[:, None], updated, column[:, index])
+                post[:, col, index] = updated
 
         if trace is not None:
-            after = (post < 0).astype(np.uint8).reshape(batch, -1)
-            trace.append((~dirty, profile.syndrome(after).sum(axis=1)))
+            after = (post < 0).astype(np.uint8).reshape(len(rows), -1)
+            last_clean[rows] = ~dirty
+            last_weight[rows] = profile.syndrome(after).sum(axis=1)
+            trace.append((last_clean.copy(), last_weight.copy()))
 
         # the kept word of the iteration before is delivered when its syndrome is zero
-        done = active & ~kept_fail
-        success |= done
-        iterations[done] = iteration + 1
-        delivered[done] = kept[done]
-        active &= ~done
-        kept = np.where(active[:, None, None], post < 0, kept)
-        if not active.any():
+        done = ~kept_fail
+        ended = rows[done]
+        success[ended] = True
+        iterations[ended] = iteration + 1
+        delivered[ended] = kept[done]
+        final_post[ended] = post[done]
+        kept = post < 0
+        if done.any():
+            going = ~done
+            rows = rows[going]
+            post = post[going]
+            kept = kept[going]
+            messages = messages[:, going]
+        if not len(rows):
             break
 
     # count pass of the decodes that used up their budget
-    delivered[active] = kept[active]
+    counted[rows] = True
+    delivered[rows] = kept
+    final_post[rows] = post
     x = delivered.astype(np.uint8).reshape(batch, -1)
     weight = profile.syndrome(x).sum(axis=1).astype(np.int64)
-    success |= active & (weight == 0)
-    return success, x, iterations, weight, post.reshape(batch, -1), active
+    success |= counted & (weight == 0)
+    return success, x, iterations, weight, final_post.reshape(batch, -1), counted
 
 
-def decode_fixed(profile, llr, budget, ms_offset=None, trace=None, message_cap=MAG_MAX):
+def decode_fixed(profile, llr, budget, ms_offset=None, trace=None, message_cap=MAG_MAX,
+                 hold_saturated=True):
     """One codeword; trace, when a list, gets (clean, syndrome weight) of every iteration.
 
-    A message_cap other than 31 is outside the specification. Tests use it to find words that
-    tell the cap apart.
+    A message_cap other than 31, or hold_saturated off (a saturated posterior less its old
+    message as Q), is outside the specification. Tests use them to find words that tell these
+    rules apart.
     """
     steps = []
     success, x, iterations, weight, post, counted = _decode_fixed(
-        profile, np.asarray(llr)[None, :], budget, ms_offset, None, steps, message_cap)
+        profile, np.asarray(llr)[None, :], budget, ms_offset, None, steps, message_cap,
+        hold_saturated)
     if trace is not None:
         trace += [(bool(clean[0]), int(after[0])) for clean, after in steps]
     return SoftResult(bool(success[0]), x[0], int(iterations[0]), int(weight[0]),
@@ -237,12 +259,14 @@ def decode_reference(profile, llr, budget, ms_offset=None):
                 if check:
                     kept_zero = False
 
-                reads = []
+                # a saturated posterior is taken as Q without its old message
                 qs = []
                 for position, (_, col, shift) in enumerate(layer):
                     bit = col * z + (c + shift) % z
-                    reads.append(post[bit])
-                    qs.append(clip(post[bit] - old.get((layer_index, position, c), 0)))
+                    if abs(post[bit]) == POST_MAX:
+                        qs.append(post[bit])
+                    else:
+                        qs.append(clip(post[bit] - old.get((layer_index, position, c), 0)))
 
                 # min-finder, both minima from 31
                 m1, m2, where = MAG_MAX, MAG_MAX, 0
@@ -284,18 +308,20 @@ def decode_bp_batch(profile, llr, max_iterations):
     """Flooding sum-product on floating LLRs (B, N). Returns success, x, iterations."""
     llr = np.atleast_2d(np.asarray(llr, dtype=float))
     batch = llr.shape[0]
-    z, nb, mb = profile.z, profile.nb, profile.mb
+    z, nb = profile.z, profile.nb
     lanes = np.arange(z)
     edges = [(row, col, (lanes + shift) % z) for row, col, shift in profile.base]
     rows = {}
     for edge, (row, _, _) in enumerate(edges):
         rows.setdefault(row, []).append(edge)
-    channel = llr.reshape(batch, nb, z)
-    check_msg = np.zeros((len(edges), batch, z))
     success = np.zeros(batch, dtype=bool)
     iterations = np.full(batch, max_iterations, dtype=np.int64)
     x_out = (llr < 0).astype(np.uint8)
-    active = np.ones(batch, dtype=bool)
+
+    # only the decodes still running are carried on
+    running = np.arange(batch)
+    channel = llr.reshape(batch, nb, z)
+    check_msg = np.zeros((len(edges), batch, z))
 
     for iteration in range(max_iterations):
         total = channel.copy()
@@ -316,12 +342,15 @@ def decode_bp_batch(profile, llr, max_iterations):
         total = channel.copy()
         for edge, (row, col, index) in enumerate(edges):
             total[:, col, index] += check_msg[edge]
-        x = (total < 0).astype(np.uint8).reshape(batch, -1)
-        done = active & ~profile.syndrome(x).any(axis=1)
-        success |= done
-        iterations[done] = iteration + 1
-        x_out[active] = x[active]
-        active &= ~done
-        if not active.any():
+        x = (total < 0).astype(np.uint8).reshape(len(running), -1)
+        done = ~profile.syndrome(x).any(axis=1)
+        success[running[done]] = True
+        iterations[running[done]] = iteration + 1
+        x_out[running] = x
+        going = ~done
+        running = running[going]
+        channel = channel[going]
+        check_msg = check_msg[:, going]
+        if not len(running):
             break
     return success, x_out, iterations
