@@ -194,7 +194,8 @@ module kyl_soft_check
     end
   end
 
-  // s4: q, its capped magnitude and the signs
+  // s4: q, its capped magnitude and the signs; a saturated posterior keeps its value, because it
+  // stands for a larger sum and taking the old message off would make a strong bit weak
   logic s4_valid;
   circ_t s4_circ;
   logic s4_first;
@@ -213,7 +214,9 @@ module kyl_soft_check
       logic [POST_W-2:0] size;
       difference = {s3_post[lane][POST_W-1], s3_post[lane]} -
           {s3_old[lane][POST_W-1], s3_old[lane]};
-      if ($signed(difference) > $signed(SUM_MAX)) begin
+      if ((s3_post[lane] == POST_W'(POST_MAX)) || (s3_post[lane] == -POST_W'(POST_MAX))) begin
+        q[lane] = s3_post[lane];
+      end else if ($signed(difference) > $signed(SUM_MAX)) begin
         q[lane] = POST_W'(POST_MAX);
       end else if ($signed(difference) < $signed(SUM_MIN)) begin
         q[lane] = -POST_W'(POST_MAX);

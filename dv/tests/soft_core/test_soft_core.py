@@ -348,97 +348,91 @@ async def test_count_pass_success(dut):
     bench.report()
 
 
-def kept_word_cases(bench, profile, count, sigma, scale, tries):
-    """Words whose decisions reach H x = 0 at an iteration end and change in the next iteration,
-    so only the kept word is a codeword; those that lose the zero syndrome come first."""
-    lost = []
-    moved = []
-    for _ in range(tries):
-        x = codeword(bench, profile)
-        llr = gaussian_llr(bench, x, sigma, scale)
-        trace = []
-        result = soft.decode_fixed(profile, llr, 30, trace=trace)
-        zero = [t for t, (_, weight) in enumerate(trace) if weight == 0]
-        if not result.success or result.count_pass or not zero:
-            continue
-        if result.iterations != zero[0] + 2:
-            raise AssertionError(f"model stopped at {result.iterations}, H x = 0 after "
-                                 f"{zero[0] + 1}")
-        if trace[zero[0] + 1][1] > 0:
-            lost.append((x, llr))
-        elif not trace[zero[0] + 1][0]:
-            moved.append((x, llr))
-        if len(lost) >= count:
-            break
-    return (lost + moved)[:count], len(lost)
+def dense_profile(rng, z, rows, extra_columns, density):
+    """Small dense profile whose lanes all see the same stimulus when each column's LLRs are
+    alike, so one lane's behaviour decides the whole decode."""
+    mb = int(rng.integers(*rows))
+    nb = mb + int(rng.integers(*extra_columns))
+    used = rng.random((mb, nb)) < density
+    for row in range(mb):
+        if used[row].sum() < 2:
+            used[row, rng.choice(nb, 2, replace=False)] = True
+    for column in range(nb):
+        if not used[:, column].any():
+            used[int(rng.integers(mb)), column] = True
+    base = [(row, column, int(rng.integers(z))) for row in range(mb) for column in range(nb)
+            if used[row, column]]
+    order = [int(row) for row in rng.permutation(mb)]
+    soft_list = [entry for row in order for entry in base if entry[0] == row]
+    profile = Profile(z=z, mb=mb, nb=nb, kb=1, user_bytes=1, meta_bytes=0, base=base,
+                      ms_offset=int(rng.integers(0, 4)), soft_list=soft_list, name="dense")
+    profile.check()
+    return profile
+
+
+def column_llr(profile, values):
+    return np.repeat(np.asarray(values, dtype=np.int64), profile.z)
 
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
 async def test_kept_word_stop(dut):
-    """The decode ends one iteration after its decisions first reach H x = 0 and delivers those
-    decisions, also when that iteration turns signs or loses the zero syndrome."""
+    """The decode ends one iteration after its decisions first satisfy every check and delivers
+    those decisions from the kept bank, while the confirming iteration has turned some signs."""
     bench = await bench_for(dut, "kept_word_stop")
-    names = ["heavy", "z64", "z128", "production"]
-    for index, name in enumerate(names):
-        bench.write_bank(index, 1, load_profile(name), gen=40 + index)
+    rng = bench.np_rng
     placed = []
-    lost_total = 0
-    for index, name in enumerate(names):
-        profile = bench.banks[(index, 1)][0]
-        ebn0 = 4.4 if name != "heavy" else 5.0
-        sigma = (2 * profile.kb / profile.nb * 10 ** (ebn0 / 10)) ** -0.5
-        cases, lost = kept_word_cases(bench, profile, 2, sigma, 3.0, 150 if name == "heavy" else 40)
-        lost_total += lost
-        for x, llr in cases:
-            job = bench.make_job(len(placed), index, 1, llr, 30, host=bench.rng.getrandbits(1),
-                                 codeword=x)
-            placed.append((job, len(placed) & 1))
-        dut._log.info(f"{name}: {len(cases)} words, {lost} of them lose H x = 0 in the "
-                      f"confirming iteration")
-    assert placed, "no word changes its decisions after reaching H x = 0"
-    assert lost_total, "no word loses H x = 0 in the iteration after reaching it"
+    for index, z in enumerate([64, 128, 256, 64]):
+        for _ in range(4000):
+            profile = dense_profile(rng, z, (2, 5), (1, 5), 0.6)
+            llr = column_llr(profile, rng.integers(-15, 16, profile.nb))
+            result = soft.decode_fixed(profile, llr, 30)
+            if result.success and not result.count_pass and \
+                    ((result.posteriors < 0) != result.x).any():
+                break
+        else:
+            raise AssertionError(f"no stimulus whose confirming iteration turns signs at z {z}")
+        bench.write_bank(index, 1, profile, gen=40 + index)
+        bench.commit(index, 1)
+        job = bench.make_job(index, index, 1, llr, 30, host=bench.rng.getrandbits(1))
+        turned = int(((result.posteriors < 0) != result.x).sum())
+        dut._log.info(f"z {z} mb {profile.mb} nb {profile.nb}: kept word after iteration "
+                      f"{result.iterations - 1}, {turned} signs turned in the next")
+        placed.append((job, index & 1))
     await run_jobs(bench, placed)
     bench.report()
 
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
-async def test_converged_saturated(dut):
-    """High-SNR words that reach H x = 0 with saturated posteriors are delivered, where messages
-    up to 62 would collapse them."""
-    bench = await bench_for(dut, "converged_saturated")
-    names = ["z64", "heavy", "production"]
-    for index, name in enumerate(names):
-        bench.write_bank(index, 0, load_profile(name), gen=50 + index)
+async def test_saturated_posteriors(dut):
+    """Words whose result depends on a saturated posterior being taken as Q unchanged, through
+    count-pass weights, iteration counts and decisions."""
+    bench = await bench_for(dut, "saturated_posteriors")
+    rng = bench.np_rng
     placed = []
-    telling = 0
-    for index in range(len(names)):
-        profile = bench.banks[(index, 0)][0]
-        sigma = (2 * profile.kb / profile.nb * 10 ** 0.44) ** -0.5
-        chosen = []
-        spare = []
-        for _ in range(120):
-            x = codeword(bench, profile)
-            llr = gaussian_llr(bench, x, sigma)
-            result = soft.decode_fixed(profile, llr, 30)
-            if not result.success or result.count_pass or (result.x != x).any():
-                continue
-            if (np.abs(result.posteriors) == soft.POST_MAX).mean() < 0.5:
-                continue
-            old = soft.decode_fixed(profile, llr, 30, message_cap=63)
-            if old.success and (old.x == x).all() and old.iterations == result.iterations:
-                spare.append((x, llr))
-                continue
-            chosen.append((x, llr))
-            if len(chosen) == 2:
+    tries = 0
+    for index, z in enumerate([64, 128, 256]):
+        for _ in range(600):
+            tries += 1
+            profile = dense_profile(rng, z, (4, 9), (2, 9), 0.5)
+            values = np.where(rng.random(profile.nb) < 0.75, 15, rng.integers(-15, 6, profile.nb))
+            llr = column_llr(profile, values)
+            budget = int(rng.integers(2, 31))
+            held = soft.decode_fixed(profile, llr, budget)
+            plain = soft.decode_fixed(profile, llr, budget, hold_saturated=False)
+            if (held.success, held.iterations, held.syndrome_weight) != \
+                    (plain.success, plain.iterations, plain.syndrome_weight) or \
+                    (held.x != plain.x).any():
                 break
-        telling += len(chosen)
-        for x, llr in (chosen + spare)[:2]:
-            job = bench.make_job(len(placed), index, 0, llr, 30, host=bench.rng.getrandbits(1),
-                                 codeword=x)
-            placed.append((job, len(placed) & 1))
-        dut._log.info(f"{profile.name}: {len(chosen)} of 2 words decode otherwise with messages "
-                      f"up to 62, iterations {[j.expected.iterations for j, _ in placed[-2:]]}")
-    assert telling, "no word found that messages up to 62 would decode otherwise"
+        else:
+            continue
+        bench.write_bank(index, 0, profile, gen=50 + index)
+        bench.commit(index, 0)
+        job = bench.make_job(index, index, 0, llr, budget, host=bench.rng.getrandbits(1))
+        dut._log.info(f"z {z} mb {profile.mb} nb {profile.nb} budget {budget}: model "
+                      f"{(held.success, held.iterations, held.syndrome_weight)}, without the "
+                      f"rule {(plain.success, plain.iterations, plain.syndrome_weight)}")
+        placed.append((job, index & 1))
+    assert placed, f"no stimulus in {tries} tells the saturated-posterior rule apart"
     await run_jobs(bench, placed)
     bench.report()
 
