@@ -42,13 +42,14 @@ Common cells
        ``grant_valid``; the pointer moves past the granted requester when ``advance`` is high
    * - ``kyl_ram_1p``
      - ``WIDTH``, ``DEPTH``
-     - ``enable``, ``write``, ``address``, ``write_data``, ``read_data``; read data one cycle after
-       an enabled read
+     - ``enable``, ``write``, ``address``, ``write_data``, ``read_data``; read data in the cycle
+       after an enabled read, above 4,096 bits only in that cycle
    * - ``kyl_ram_2p``
      - ``WIDTH``, ``DEPTH``
      - ``write_enable``, ``write_address``, ``write_data``, ``read_enable``, ``read_address``,
-       ``read_data``; read data one cycle after the read; a read of the address written in the
-       same cycle returns the old data
+       ``read_data``; read data in the cycle after the read, above 4,096 bits only in that cycle;
+       a read of the address written in the same cycle returns the old word up to 4,096 bits and
+       undefined data above
 
 A FIFO whose ``DEPTH`` times the width of ``T`` passes 4,096 bits keeps its entries in a
 ``kyl_ram_2p`` of ``DEPTH`` words and passes them through a two-entry output queue of flops, whose
@@ -58,8 +59,52 @@ word still in flight and a pop in the same cycle. Its ports and timing are those
 the output in the next cycle, and one entry can be popped in every cycle. A FIFO of one or two
 entries stays in flops at any width.
 
-RAM contents are not reset. Above 4,096 bits the wrappers are built from the platform's macros in
-synthesis and from behavioural models in simulation.
+RAM contents are not reset. A RAM wrapper of 4,096 bits or fewer is an array of flops. A larger
+one is tiled from the platform's macros in synthesis. In simulation it stays an array unless
+``KYL_RAM_TILED`` is defined, as in the cell testbench, which builds the tiles from the behavioural
+models of the macros. The macro tables and the choice of tile are kept in ``kyl_ram_pkg`` for both
+wrappers: a wrapper takes the macro whose tiles have the least total footprint, counting the 2 µm
+placement halo, and the first listed on a tie.
+
+The macros are used as their Liberty and LEF views in the ASAP7 platform describe them
+(``lib/NLDM/fakeram7_256x32.lib``, ``lib/NLDM/fakeregfile_64x64.lib``, ``lef/fakeram7_256x32.lef``,
+``lef/fakeregfile_64x64.lef`` and the files of the other sizes). The platform's Verilog models
+disagree with these views and are not used: the register-file models carry the pins of a one-port
+RAM, and every model merges a written word into the old one with an OR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macros
+     - Pins
+     - Behaviour
+   * - one-port RAM, ``fakeram7_*`` and ``fakeram_*``
+     - ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``
+     - ``ce_in`` and ``we_in`` high write ``wd_in``; ``ce_in`` high and ``we_in`` low read;
+       ``rd_out`` is defined only in the cycle after a read
+   * - register file, ``fakeregfile_*``
+     - ``rclk``, ``wclk``, ``ren_in``, ``raddr_in``, ``rdata_out``, ``wen_in``, ``waddr_in``,
+       ``wdata_in``, ``wmask_in``
+     - ``wen_in`` high writes the bits whose ``wmask_in`` bit is high; ``ren_in`` high reads;
+       ``rdata_out`` is defined only in the cycle after a read, and a read of the address written
+       at the same edge returns undefined data
+
+Every enable is active high. Neither view marks a pin as active low, by name or by function, and
+the Liberty files characterise the write-data pins under the conditions ``we_in`` (``wen_in``) and
+its inverse, the first being the write. The wrappers tie every mask bit high.
+
+The register file has a clock pin and timing arcs of its own for each port, and its Liberty memory
+group sets no order between a read and a write of one address, so such a read is undefined. The
+one-port macro reads and writes through one address. Neither Liberty file gives the data output a
+value for a cycle that is not a read, and the platform's Verilog models drive unknowns after an
+idle cycle, so the output of both families is taken as defined only in the cycle after a read. The
+behavioural models return unknowns in every undefined case.
+
+Users of the wrappers follow from this. A user of a wrapper above 4,096 bits takes ``read_data`` in
+the cycle after the read, and never uses the data of a ``kyl_ram_2p`` read of the address written
+in the same cycle. In simulation the wrappers of those sizes return unknowns in both cases, in
+flops as in tiles, and ``kyl_ram_2p`` warns of such a read. The read itself is not an error,
+because a user may discard its data.
 
 Job table
 ---------

@@ -42,6 +42,12 @@ module kyl_ram_1p
           read_data <= memory[address];
         end
       end
+`ifndef SYNTHESIS
+      // a size that is built from macros has no read data after a write or an idle cycle
+      if ((BITS > RAM_FLOP_LIMIT) && !(enable && !write)) begin
+        read_data <= 'x;
+      end
+`endif
     end
   end else begin : g_macros
     localparam int unsigned MACRO = best_macro(KIND, WIDTH, DEPTH);

@@ -45,6 +45,14 @@ module kyl_ram_2p
       if (read_enable) begin
         read_data <= memory[read_address];
       end
+`ifndef SYNTHESIS
+      // a size that is built from macros has no read data after a cycle without a read, and none
+      // for a read of the address written in the same cycle
+      if ((BITS > RAM_FLOP_LIMIT) &&
+          (!read_enable || (write_enable && (write_address == read_address)))) begin
+        read_data <= 'x;
+      end
+`endif
     end
   end else begin : g_macros
     localparam int unsigned MACRO = best_macro(KIND, WIDTH, DEPTH);
@@ -146,6 +154,21 @@ module kyl_ram_2p
       read_address
   ) && ({1'b0, read_address} < (ADDR_W + 1)'(DEPTH)))
   else $error("kyl_ram_2p: read address %0d unknown or beyond DEPTH %0d", read_address, DEPTH);
+
+  // A read of the address written in the same cycle is undefined in the register files. The
+  // read itself is legal when its data is discarded, which the wrapper cannot see, so this warns
+  // and the unknowns of the array or the macro models show any use of the data.
+  if (BITS > RAM_FLOP_LIMIT) begin : g_collision_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_enable && read_enable && (write_address == read_address)))
+    else
+      $warning(
+          "kyl_ram_2p: %m, %0d x %0d, read of address %0d in the cycle it is written",
+          WIDTH,
+          DEPTH,
+          read_address
+      );
+  end
 `endif
 
 endmodule

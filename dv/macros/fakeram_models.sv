@@ -1,4 +1,4 @@
-// one-port macro: a write stores the word, a read loads rd_out, which then holds
+// one-port macro: active-high ce_in and we_in, rd_out defined only after a read
 module kyl_macro_1p_model #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 2
@@ -17,12 +17,13 @@ module kyl_macro_1p_model #(
   always @(posedge clk) begin
     if ($isunknown(ce_in) || (ce_in && $isunknown({we_in, addr_in}))) begin
       rd_out <= 'x;
+    end else if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+      rd_out <= 'x;
     end else if (ce_in) begin
-      if (we_in) begin
-        memory[addr_in] <= wd_in;
-      end else begin
-        rd_out <= memory[addr_in];
-      end
+      rd_out <= memory[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

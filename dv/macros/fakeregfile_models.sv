@@ -1,4 +1,5 @@
-// register file: write and read ports on their own clocks, read before write at one address
+// register file: active-high enables and mask, rdata_out defined only after a read and unknown
+// for a read of the address written at the same edge
 module kyl_macro_2p_model #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 2
@@ -22,12 +23,17 @@ module kyl_macro_2p_model #(
     end
   end
 
-  // unknown controls spoil the read, as a real macro would
+  // unknown controls spoil the read, as a real macro would; both clocks are one net in every
+  // wrapper, so the write port is sampled at the read edge
   always @(posedge rclk) begin
     if ($isunknown(ren_in) || (ren_in && $isunknown(raddr_in))) begin
       rdata_out <= 'x;
+    end else if (ren_in && (wen_in !== 1'b0) && (waddr_in == raddr_in)) begin
+      rdata_out <= 'x;
     end else if (ren_in) begin
       rdata_out <= memory[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 

@@ -17,7 +17,9 @@ INPUTS = (
     "ram1s_enable ram1s_write ram1s_address ram1s_write_data "
     "ram1t_enable ram1t_write ram1t_address ram1t_write_data "
     "ram2s_write_enable ram2s_write_address ram2s_write_data ram2s_read_enable ram2s_read_address "
-    "ram2t_write_enable ram2t_write_address ram2t_write_data ram2t_read_enable ram2t_read_address"
+    "ram2t_write_enable ram2t_write_address ram2t_write_data ram2t_read_enable ram2t_read_address "
+    "regfile_ren regfile_raddr regfile_wen regfile_waddr regfile_wdata regfile_wmask "
+    "sram_ce sram_we sram_addr sram_wd"
 ).split()
 
 

@@ -254,4 +254,40 @@ module kyl_cells_tb;
       .read_data    (ram2t_read_data)
   );
 
+  // bare macro models
+  logic        regfile_ren;
+  logic [ 4:0] regfile_raddr;
+  logic [45:0] regfile_rdata;
+  logic        regfile_wen;
+  logic [ 4:0] regfile_waddr;
+  logic [45:0] regfile_wdata;
+  logic [45:0] regfile_wmask;
+
+  fakeregfile_32x46 u_regfile (
+      .rclk     (clk),
+      .wclk     (clk),
+      .ren_in   (regfile_ren),
+      .raddr_in (regfile_raddr),
+      .rdata_out(regfile_rdata),
+      .wen_in   (regfile_wen),
+      .waddr_in (regfile_waddr),
+      .wdata_in (regfile_wdata),
+      .wmask_in (regfile_wmask)
+  );
+
+  logic        sram_ce;
+  logic        sram_we;
+  logic [ 5:0] sram_addr;
+  logic [20:0] sram_wd;
+  logic [20:0] sram_rd;
+
+  fakeram7_64x21 u_sram (
+      .clk    (clk),
+      .ce_in  (sram_ce),
+      .we_in  (sram_we),
+      .addr_in(sram_addr),
+      .wd_in  (sram_wd),
+      .rd_out (sram_rd)
+  );
+
 endmodule

@@ -34,7 +34,7 @@ async def ram_1p_traffic(dut, rng, prefix, width, depth, cycles):
     return reads
 
 
-async def ram_2p_traffic(dut, rng, prefix, width, depth, cycles):
+async def ram_2p_traffic(dut, rng, prefix, width, depth, cycles, collide):
     contents = {}
     expected = None
     reads = collisions = 0
@@ -47,6 +47,8 @@ async def ram_2p_traffic(dut, rng, prefix, width, depth, cycles):
         reading = rng.random() < 0.6
         waddr = rng.randrange(depth)
         raddr = waddr if rng.random() < 0.3 else rng.randrange(depth)
+        if writing and reading and raddr == waddr and not collide:
+            raddr = (waddr + rng.randrange(1, depth)) % depth
         value = rng.getrandbits(width)
         write_enable.value = int(writing)
         write_address.value = waddr
@@ -59,7 +61,7 @@ async def ram_2p_traffic(dut, rng, prefix, width, depth, cycles):
             assert got == expected[1], f"read of {expected[0]}: {got:#x}, expected {expected[1]:#x}"
             reads += 1
         expected = None
-        # a read meeting a write of its address returns the old word
+        # in flops a read meeting a write of its address returns the old word
         if reading and raddr in contents:
             expected = (raddr, contents[raddr])
             collisions += int(writing and waddr == raddr)
@@ -85,12 +87,99 @@ async def ram_1p_tiled_random(dut):
 @cocotb.test()
 async def ram_2p_flops_random(dut):
     rng = await start(dut, "ram_2p_flops_random")
-    reads, collisions = await ram_2p_traffic(dut, rng, "ram2s", 12, 16, 3000)
+    reads, collisions = await ram_2p_traffic(dut, rng, "ram2s", 12, 16, 3000, collide=True)
     assert reads > 500 and collisions > 50, f"{reads} reads, {collisions} same-address reads"
 
 
 @cocotb.test()
 async def ram_2p_tiled_random(dut):
     rng = await start(dut, "ram_2p_tiled_random")
-    reads, collisions = await ram_2p_traffic(dut, rng, "ram2t", 100, 300, 4000)
-    assert reads > 500 and collisions > 50, f"{reads} reads, {collisions} same-address reads"
+    # a read of the address written in the same cycle is undefined in the register files
+    reads, _ = await ram_2p_traffic(dut, rng, "ram2t", 100, 300, 4000, collide=False)
+    assert reads > 500, f"only {reads} reads checked"
+
+
+def unknown(handle):
+    return not handle.value.is_resolvable
+
+
+@cocotb.test()
+async def macro_regfile_model(dut):
+    """Register file model: enables and mask active high, rdata_out defined only in the cycle
+    after a read, a read of the address written at the same edge unknown, a read of another
+    address unaffected."""
+    rng = await start(dut, "macro_regfile_model")
+    words = {}
+
+    async def cycle(ren=0, raddr=0, wen=0, waddr=0, wdata=0, wmask=(1 << 46) - 1):
+        await FallingEdge(dut.clk)
+        dut.regfile_ren.value = ren
+        dut.regfile_raddr.value = raddr
+        dut.regfile_wen.value = wen
+        dut.regfile_waddr.value = waddr
+        dut.regfile_wdata.value = wdata
+        dut.regfile_wmask.value = wmask
+        await ReadOnly()
+
+    for address in range(32):
+        words[address] = rng.getrandbits(46)
+        await cycle(wen=1, waddr=address, wdata=words[address])
+    for _ in range(200):
+        address = rng.randrange(32)
+        await cycle(ren=1, raddr=address)
+        await cycle()
+        assert int(dut.regfile_rdata.value) == words[address], f"read of {address}"
+        await cycle()
+        assert unknown(dut.regfile_rdata), "rdata_out known after a cycle without a read"
+
+        # a partial mask writes only the bits it sets
+        mask = rng.getrandbits(46)
+        data = rng.getrandbits(46)
+        await cycle(wen=1, waddr=address, wdata=data, wmask=mask)
+        words[address] = (words[address] & ~mask) | (data & mask)
+
+        other = (address + rng.randrange(1, 32)) % 32
+        await cycle(ren=1, raddr=other, wen=1, waddr=address, wdata=words[address])
+        await cycle()
+        assert int(dut.regfile_rdata.value) == words[other], f"read of {other} beside a write"
+
+        # the write itself is kept
+        words[address] = rng.getrandbits(46)
+        await cycle(ren=1, raddr=address, wen=1, waddr=address, wdata=words[address])
+        await cycle()
+        assert unknown(dut.regfile_rdata), "read of the address written at the same edge is known"
+
+
+@cocotb.test()
+async def macro_sram_model(dut):
+    """One-port model: ce_in and we_in active high, rd_out defined only in the cycle after a
+    read, unknown after a write or an idle cycle."""
+    rng = await start(dut, "macro_sram_model")
+    words = {}
+
+    async def cycle(ce=0, we=0, addr=0, wd=0):
+        await FallingEdge(dut.clk)
+        dut.sram_ce.value = ce
+        dut.sram_we.value = we
+        dut.sram_addr.value = addr
+        dut.sram_wd.value = wd
+        await ReadOnly()
+
+    for address in range(64):
+        words[address] = rng.getrandbits(21)
+        await cycle(ce=1, we=1, addr=address, wd=words[address])
+    for _ in range(200):
+        address = rng.randrange(64)
+        await cycle(ce=1, addr=address)
+        await cycle(ce=0, we=1, addr=rng.randrange(64), wd=rng.getrandbits(21))
+        assert int(dut.sram_rd.value) == words[address], f"read of {address} after a disabled write"
+        await cycle()
+        assert unknown(dut.sram_rd), "rd_out known after an idle cycle"
+
+        await cycle(ce=1, addr=address)
+        new_word = rng.getrandbits(21)
+        await cycle(ce=1, we=1, addr=address, wd=new_word)
+        assert int(dut.sram_rd.value) == words[address], f"read of {address} before a write"
+        words[address] = new_word
+        await cycle()
+        assert unknown(dut.sram_rd), "rd_out known after a write"
