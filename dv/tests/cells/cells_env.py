@@ -19,7 +19,8 @@ INPUTS = (
     "ram2s_write_enable ram2s_write_address ram2s_write_data ram2s_read_enable ram2s_read_address "
     "ram2t_write_enable ram2t_write_address ram2t_write_data ram2t_read_enable ram2t_read_address "
     "regfile_ren regfile_raddr regfile_wen regfile_waddr regfile_wdata regfile_wmask "
-    "sram_ce sram_we sram_addr sram_wd"
+    "sram_ce sram_we sram_addr sram_wd "
+    "drain_core_idle drain_dispatch_pending drain_load_pending"
 ).split()
 
 
@@ -31,6 +32,7 @@ async def start(dut, test_name, reset_cycles=3):
     """Idle every input, start the clock low and hold reset; return the test's own generator."""
     for name in INPUTS:
         getattr(dut, name).value = 0
+    dut.drain_core_enable.value = (1 << 8) - 1
     dut.rst_n.value = 0
     # the first rising edge comes half a period in, after the inputs are known
     cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))

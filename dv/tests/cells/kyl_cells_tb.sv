@@ -1,5 +1,7 @@
 module kyl_cells_tb;
 
+  import kyl_pkg::*;
+
   typedef struct packed {
     logic [3:0] tag;
     logic [8:0] value;
@@ -288,6 +290,64 @@ module kyl_cells_tb;
       .addr_in(sram_addr),
       .wd_in  (sram_wd),
       .rd_out (sram_rd)
+  );
+
+
+  // drains of the configuration manager, its table ports idle
+  logic          [   NUM_CORES-1:0]                drain_core_enable;
+  logic          [   NUM_CORES-1:0]                drain_core_idle;
+  logic          [   NUM_CORES-1:0]                drain_dispatch_pending;
+  logic          [   NUM_CORES-1:0]                drain_load_pending;
+  logic          [   NUM_CORES-1:0]                drain_core_enabled;
+  logic          [   NUM_CORES-1:0]                drain_core_online;
+  logic          [   NUM_CORES-1:0]                drain_core_draining;
+  logic          [   NUM_CORES-1:0]                drain_done;
+  kyl_prof_hdr_t [NUM_PROFILES-1:0][NUM_BANKS-1:0] drain_prof_hdr;
+
+  assign drain_prof_hdr = '0;
+
+  kyl_cfg_mgr u_cfg_mgr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tbl_req_valid     (1'b0),
+      .tbl_req           ('0),
+      .tbl_req_ack       (),
+      .tbl_req_refused   (),
+      .commit_req_valid  (1'b0),
+      .commit_req_table  ('0),
+      .commit_req_ack    (),
+      .commit_req_refused(),
+      .refcount_table    ('0),
+      .refcount_bank     (1'b0),
+      .refcount_value    (),
+      .cur_bank          (),
+      .cur_gen           (),
+      .prof_valid        (),
+      .ref_inc_valid     (1'b0),
+      .ref_inc_profile   ('0),
+      .ref_inc_binding   ('0),
+      .ref_dec_valid     (1'b0),
+      .ref_dec_profile   ('0),
+      .ref_dec_binding   ('0),
+      .store_valid       (),
+      .store             (),
+      .prof_hdr          (drain_prof_hdr),
+      .commit_valid      (),
+      .commit_profile    (),
+      .commit_bank       (),
+      .class_weight      (),
+      .aging_shift       (),
+      .soft_share        (),
+      .credit_window     (),
+      .class_mask        (),
+      .core_enable       (drain_core_enable),
+      .core_enabled      (drain_core_enabled),
+      .core_idle         (drain_core_idle),
+      .dispatch_pending  (drain_dispatch_pending),
+      .load_pending      (drain_load_pending),
+      .core_online       (drain_core_online),
+      .core_draining     (drain_core_draining),
+      .drain_done        (drain_done)
   );
 
 endmodule
