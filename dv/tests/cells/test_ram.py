@@ -103,11 +103,18 @@ def unknown(handle):
     return not handle.value.is_resolvable
 
 
+def require_four_state():
+    # a two-state simulator turns the models' unknowns into values, so these checks cannot run
+    assert "verilator" not in cocotb.SIM_NAME.lower(), \
+        f"{cocotb.SIM_NAME} has no unknown values, so the macro models cannot be checked"
+
+
 @cocotb.test()
 async def macro_regfile_model(dut):
     """Register file model: enables and mask active high, rdata_out defined only in the cycle
     after a read, a read of the address written at the same edge unknown, a read of another
     address unaffected."""
+    require_four_state()
     rng = await start(dut, "macro_regfile_model")
     words = {}
 
@@ -154,6 +161,7 @@ async def macro_regfile_model(dut):
 async def macro_sram_model(dut):
     """One-port model: ce_in and we_in active high, rd_out defined only in the cycle after a
     read, unknown after a write or an idle cycle."""
+    require_four_state()
     rng = await start(dut, "macro_sram_model")
     words = {}
 
