@@ -239,8 +239,8 @@ async def test_soft_host_burst_at_limit(dut):
     bench.on_submit.append(full)
     subs = [bench.submit(job, bench.new_page(light, rber=0.002), profile=1) for job in burst]
     page = bench.find_page(light, "heavy", lambda s, ok, t: ok, offsets=None, seed=310)
-    subs.append(bench.submit(gathering, page, profile=1, job_class=1, start_step=16,
-                             llr_map=soft_env.MAP_OF["heavy"]))
+    bench.submit(gathering, page, profile=1, job_class=1, start_step=16,
+                 llr_map=soft_env.MAP_OF["heavy"])
     await bench.wait_for(lambda: not bench.sub_queue and bench.sub_driving is None, 20_000,
                          "the burst to be taken")
     await bench.cycles(200)
