@@ -1,6 +1,9 @@
 import collections
 import hashlib
+import json
+import os
 import statistics
+from pathlib import Path
 
 import numpy as np
 from cocotb.handle import ArrayObject, HierarchyArrayObject
@@ -655,6 +658,17 @@ class SoftProbes:
                 self.violation("S3", f"host job {job} placed on soft core {mine}, which holds "
                                      f"work, while soft core {other} was idle")
 
+    def dump(self, name):
+        """Write the probe record of a test beside its results, for a look after the run."""
+        folder = os.environ.get("KYL_TEST_DIR")
+        if not folder:
+            return
+        record = dict(iterations=self.iterations, transitions=self.transitions,
+                      credit=self.credit.history, protection=self.credit.protection_log,
+                      starts=self.starts, returns=self.returns,
+                      background=bin(self.background_mask))
+        (Path(folder) / f"{name}.json").write_text(json.dumps(record))
+
     # views for the tests
     def track_background_rises(self):
         """Keep every rise of a background job with the background jobs eligible before it."""
@@ -833,9 +847,14 @@ class SoftBench(SchedBench):
                        f"events allow at most {high}, with exec at least {exec_low}")
 
     # waiting on the pool
+    def queued(self, job_id):
+        driving = self.sub_driving is not None and self.sub_driving[0]["job"] == job_id
+        return driving or any(sub["job"] == job_id for sub, _, _ in self.sub_queue)
+
     async def wait_job(self, job_id, limit, what=None):
-        await self.wait_for(lambda: job_id not in self.model.jobs, limit,
-                            what or f"job {job_id} to complete")
+        """Wait for a submitted job to be admitted and to complete."""
+        await self.wait_for(lambda: job_id not in self.model.jobs and not self.queued(job_id),
+                            limit, what or f"job {job_id} to complete")
 
     def soft_decodes(self):
         """(job, class, step, result) of every soft decode that the model decided."""

@@ -102,6 +102,7 @@ async def share_run(dut, share, window, measure, seed, max_cycles):
     running[0] = False
     watcher.cancel()
 
+    probes.dump(f"soft_share_{share}")
     host_iterations, background_iterations = probes.class_iterations(start, end)
     total = host_iterations + background_iterations
     measured = background_iterations / total if total else 0.0

@@ -47,7 +47,7 @@ async def test_gathering_held_by_quota(dut):
     hosts_from = bench.cycle
     hosts = [traffic.submit(bench.new_page(code, rber=0.001), profile=0, job_class=0)
              for _ in range(12)]
-    await bench.wait_for(lambda: all(job not in bench.model.jobs for job in hosts), 20_000,
+    await bench.wait_for(lambda: not set(hosts) & traffic.live, 20_000,
                          "host jobs to complete while the gathering request waits")
     if len(requests_of(bench, gathering)) != 1:
         bench.error(f"job {gathering} gathered past the quota while host reads ran")
@@ -55,6 +55,9 @@ async def test_gathering_held_by_quota(dut):
                      if r["job"] in hosts and r["cycle"] >= hosts_from]
     bench.log.info("%d host requests granted while job %d held one slot of three",
                    len(host_requests), gathering)
+    if len(host_requests) != len(hosts):
+        bench.error(f"{len(host_requests)} sense requests for {len(hosts)} host jobs while the "
+                    f"gathering request waited")
 
     bench.release_pages(held)
     await bench.wait_job(gathering, 20_000, f"job {gathering} to gather and complete")

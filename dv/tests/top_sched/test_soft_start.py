@@ -16,7 +16,8 @@ BACKGROUND_LIVE = 10
 BACKGROUND_PROFILE = 0
 HOST_PROFILE = 1
 HOST_DIE = 9
-WINDOW = 16
+# a small window, so that one host job at a share of 255 turns a credit at its lower limit positive
+WINDOW = 2
 
 # first guesses, replaced by the medians of what the run measures
 ITERATION_GUESS = 659
@@ -302,6 +303,7 @@ async def escalated_start(dut, trials, least_hits, seed, max_cycles):
                    "next background load %d", worst, len(figures), worst_record[0],
                    worst_record[1], START_BOUND, runner.hits, runner.iteration, runner.latency,
                    runner.load_gap)
+    bench.probes.dump("escalated_host_start")
     missing = [phase for phase, hits in runner.hits.items() if hits < least_hits]
     if missing:
         bench.error(f"conditions reached fewer than {least_hits} times in {len(figures)} trials: "
