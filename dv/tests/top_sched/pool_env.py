@@ -404,6 +404,8 @@ class SoftProbes:
         self.dispatched = {}
         self.returns = []
         self.background_rises = None
+        self.last_iteration = [None] * SOFT_CORES
+        self.lengths = []
         self.edges = {}
         self.host_first_checks = collections.deque()
 
@@ -537,6 +539,10 @@ class SoftProbes:
             self.credit.iteration(cycle, host)
             return
         context = self.contexts[core][chosen]
+        last = self.last_iteration[core]
+        if last is not None and last[1:] == (chosen, context.job):
+            self.lengths.append(cycle - last[0])
+        self.last_iteration[core] = (cycle, chosen, context.job)
         context.iterations += 1
         context.iteration_cycles.append(cycle)
         self.iterations.append((cycle, core, chosen, context.job, host))
@@ -689,12 +695,8 @@ class SoftProbes:
         return [s for s in self.starts if s["host"]]
 
     def iteration_lengths(self):
-        lengths = []
-        for core in self.contexts:
-            for context in core:
-                cycles = context.iteration_cycles
-                lengths += [b - a for a, b in zip(cycles, cycles[1:])]
-        return lengths
+        """Cycles between two iteration pulses of one context with no other pass between."""
+        return self.lengths
 
     def class_iterations(self, low=0, high=None):
         host = background = 0

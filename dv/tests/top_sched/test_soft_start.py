@@ -56,6 +56,7 @@ class Trials:
 
     @property
     def latency(self):
+        """Release to eligibility with the hard core's cache warm; a cold one adds its fill."""
         return int(median(self.latencies, LATENCY_GUESS))
 
     @property
@@ -137,7 +138,7 @@ class Trials:
                     return
                 await bench.cycles(4)
             begun = max(fresh())
-            await self.release_at(begun + self.load_gap + rng.randint(24, 170) - self.latency)
+            await self.release_at(begun + self.load_gap + rng.randint(40, 160) - self.latency)
         else:
             await bench.cycles(rng.randint(0, 2 * iteration))
 
@@ -233,7 +234,8 @@ class Trials:
                                  f"host job {job} to start on a soft core")
         for _, job in held:
             start = started(job)
-            self.latencies.append(start["rise"] - released)
+            if phase not in ("cold", "pair"):
+                self.latencies.append(start["rise"] - released)
             found = self.classify(phase, start)
             if phase == "pair":
                 found.add("pair")
@@ -241,10 +243,10 @@ class Trials:
                 self.hits[name] = self.hits.get(name, 0) + 1
             figure = start["start"] - start["rise"]
             self.records.append((number, phase, sorted(found), figure, start["core"]))
-            bench.log.info("trial %d (%s, share %d): job %d eligible at %d, running on soft core "
-                           "%d at %d, %d cycles; conditions %s", number, phase, share, job,
-                           start["rise"], start["core"], start["start"], figure,
-                           ", ".join(sorted(found)) or "none")
+            bench.log.info("trial %d (%s, share %d): job %d released at %d, eligible at %d, "
+                           "running on soft core %d at %d, %d cycles; conditions %s", number,
+                           phase, share, job, released, start["rise"], start["core"],
+                           start["start"], figure, ", ".join(sorted(found)) or "none")
             if figure > START_BOUND:
                 bench.error(f"trial {number} ({phase}): host job {job} started {figure} cycles "
                             f"after it became eligible, bound {START_BOUND}")
