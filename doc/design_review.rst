@@ -25,7 +25,8 @@ First review
      - high
      - The credit grows only while background work waits and protects one core's background
        context at most; every other one yields at its next iteration boundary.
-     - not built (soft pool)
+     - ``test_escalated_host_start``; the soft-pool monitor of the ``top_sched`` soft-pool tests
+       (one core at most keeps background work beside a loaded host job)
    * - R2
      - A hard sweep where each column sees every earlier flip needs rotation, match, count and
        compare in one cycle, or stalls that miss the throughput target.
@@ -55,7 +56,8 @@ First review
      - high
      - Loading and suspended jobs belong to their core and context and take part in no election;
        a drain invalidates a context before returning its job; masks apply to elections only.
-     - protocol model; not built (soft pool)
+     - protocol model; ``test_suspended_job_and_mask_swap`` and the soft-pool monitor (suspended
+       job, mask swap); the drain case is not built
    * - R6
      - Firmware resubmits an id as soon as the completion port shows it and finds it still live;
        a failed ring write completes a job twice.
@@ -71,7 +73,8 @@ First review
      - A per-cycle check for any eligible host job; a core that may serve host work takes no
        background job while one exists.
      - the scheduler's host-priority assertion; ``test_host_priority``,
-       ``test_host_priority_release``, ``test_host_priority_bursts``
+       ``test_host_priority_release``, ``test_host_priority_bursts``; on the soft pool the
+       host-first check of the soft-pool monitor
    * - R8
      - Under sustained host reads a three-slot request never sees three free slots at once.
      - medium
@@ -91,19 +94,19 @@ First review
      - An escalated host job waits for a background LLR load and then a whole iteration.
      - medium
      - Host loads have priority and cancel a background load.
-     - not built (soft pool)
+     - ``test_host_load_cancels_background_load``, ``test_escalated_host_start``
    * - R12
      - Background jobs at their last iteration run the count pass and delay a host job again.
      - medium
      - The start of the count pass is a preemption point.
-     - not built (soft pool)
+     - ``test_escalated_host_start``
    * - R13
      - With a 1,024-circulant background profile an iteration exceeds 1,000 cycles, so no
        boundary scheme meets the bound.
      - medium
      - The bound is stated for the production profile, as a formula of the background job's
        iteration length (Soft pool, Start bound).
-     - specification; not built (soft pool)
+     - specification; ``test_escalated_host_start`` on the production profile
 
 Second review
 -------------
@@ -124,7 +127,7 @@ Second review
      - high
      - While the quota holds back a background gathering request, host single-slot grants go on;
        the quota register refuses values below 3.
-     - ``test_slot_quota_register``; the gathering case is not built (soft attempt)
+     - ``test_slot_quota_register``, ``test_gathering_held_by_quota``
    * - S2
      - The class-count rule never compares a scan job's age with relocation traffic, so the scan
        job starves; on the soft pool a steady host queue keeps background off free contexts even
@@ -132,14 +135,15 @@ Second review
      - medium
      - The count rule applies only between host and background; background classes compete by
        weight plus age; on the soft pool positive credit suspends the count rule.
-     - ``test_background_aging_one_core``, ``test_background_aging_six_cores``; the soft pool is
-       not built
+     - ``test_background_aging_one_core``, ``test_background_aging_six_cores``;
+       ``test_soft_share``, which fails: under a steady host queue no core is ever protected and
+       background work gets 0.14 of the soft iterations at a share of 0.5
    * - S3
      - A host job placed beside the protected background context cannot start until the credit
        runs out, while the other core could have switched within one iteration.
      - high
      - Host work goes first to an idle core, then to a core with an unprotected background context.
-     - not built (soft pool)
+     - ``test_escalated_host_start``
    * - S4
      - A hard core stops on a zero syndrome while a wrong flip is still on its way to the syndrome,
        and reports success with one wrong bit.
@@ -160,4 +164,5 @@ Second review
      - medium
      - Four soft entries per profile-store word, host soft fills first on the bus, and the fill in
        the start bound.
-     - specification; not built (soft pool)
+     - specification; ``test_escalated_host_start`` (two host jobs at once on a newly committed
+       bank)

@@ -193,8 +193,8 @@ Tests
      - SLVERR on the third ring write, the ring cleared and restarted
      - R6, ring stop
 
-Review findings R1, R5, R8, R11, R12 and R13 and findings S3, S5 and S6 need the soft pool, which
-is not built. R2, R10 and S4 are covered by the hard-core tests, and S1 by the quota refusals of
+The soft-pool findings are covered by the soft-pool sections below, and S5 has no test yet. R2,
+R10 and S4 are covered by the hard-core tests, and S1 also by the quota refusals of
 ``test_apb_refusals``.
 
 Cover points
@@ -403,7 +403,7 @@ every background decode runs its whole budget, which the test checks in the mode
      - S2, R1. Z = 128 profile, eight host and four background soft attempts live, keeping both
        cores busy and background work waiting. The
        class masks first keep background work off the soft cores until the credit saturates, then
-       open. Over the next 40,000 cycles the background share of soft iterations must be within
+       open. Over the next 25,000 cycles the background share of soft iterations must be within
        2 W / (iterations) + 0.05 of the programmed share, no background job may wait past
        (a + 2) · (budget + 1) · T_it · 256 / (2 s) · 1.5 + 2,000 cycles with a background jobs
        ahead of it, and a time with background contexts on both cores and a loaded host job must

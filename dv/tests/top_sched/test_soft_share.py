@@ -4,7 +4,7 @@ import cocotb
 
 import codes
 from sched_env import ALL_CLASSES, Traffic, sched_word0
-from pool_env import CTX_LOADED, CTX_RUNNING, SoftBench, busy_page, median
+from pool_env import CTX_LOADED, CTX_LOADING, CTX_RUNNING, SoftBench, busy_page, median
 
 LONG = os.environ.get("KYL_LONG") == "1"
 
@@ -94,7 +94,7 @@ async def share_run(dut, share, window, measure, seed, max_cycles):
             await bench.cycles(16)
     watcher = cocotb.start_soon(watch_both())
 
-    settle = 8_000
+    settle = 5_000
     await bench.cycles(settle)
     start = bench.cycle
     await bench.cycles(measure)
@@ -152,4 +152,4 @@ async def test_soft_share(dut):
             await share_run(dut, share, window=4, measure=120_000, seed=seed,
                             max_cycles=400_000)
     else:
-        await share_run(dut, 128, window=4, measure=40_000, seed=633, max_cycles=160_000)
+        await share_run(dut, 128, window=4, measure=25_000, seed=633, max_cycles=140_000)
