@@ -1,6 +1,9 @@
 import collections
 import hashlib
+import json
+import os
 import statistics
+from pathlib import Path
 
 import numpy as np
 from cocotb.handle import ArrayObject, HierarchyArrayObject
@@ -401,6 +404,8 @@ class SoftProbes:
         self.dispatched = {}
         self.returns = []
         self.background_rises = None
+        self.last_iteration = [None] * SOFT_CORES
+        self.lengths = []
         self.edges = {}
         self.host_first_checks = collections.deque()
 
@@ -534,6 +539,10 @@ class SoftProbes:
             self.credit.iteration(cycle, host)
             return
         context = self.contexts[core][chosen]
+        last = self.last_iteration[core]
+        if last is not None and last[1:] == (chosen, context.job):
+            self.lengths.append(cycle - last[0])
+        self.last_iteration[core] = (cycle, chosen, context.job)
         context.iterations += 1
         context.iteration_cycles.append(cycle)
         self.iterations.append((cycle, core, chosen, context.job, host))
@@ -655,6 +664,17 @@ class SoftProbes:
                 self.violation("S3", f"host job {job} placed on soft core {mine}, which holds "
                                      f"work, while soft core {other} was idle")
 
+    def dump(self, name):
+        """Write the probe record of a test beside its results, for a look after the run."""
+        folder = os.environ.get("KYL_TEST_DIR")
+        if not folder:
+            return
+        record = dict(iterations=self.iterations, transitions=self.transitions,
+                      credit=self.credit.history, protection=self.credit.protection_log,
+                      starts=self.starts, returns=self.returns,
+                      background=bin(self.background_mask))
+        (Path(folder) / f"{name}.json").write_text(json.dumps(record))
+
     # views for the tests
     def track_background_rises(self):
         """Keep every rise of a background job with the background jobs eligible before it."""
@@ -675,12 +695,8 @@ class SoftProbes:
         return [s for s in self.starts if s["host"]]
 
     def iteration_lengths(self):
-        lengths = []
-        for core in self.contexts:
-            for context in core:
-                cycles = context.iteration_cycles
-                lengths += [b - a for a, b in zip(cycles, cycles[1:])]
-        return lengths
+        """Cycles between two iteration pulses of one context with no other pass between."""
+        return self.lengths
 
     def class_iterations(self, low=0, high=None):
         host = background = 0
@@ -833,9 +849,14 @@ class SoftBench(SchedBench):
                        f"events allow at most {high}, with exec at least {exec_low}")
 
     # waiting on the pool
+    def queued(self, job_id):
+        driving = self.sub_driving is not None and self.sub_driving[0]["job"] == job_id
+        return driving or any(sub["job"] == job_id for sub, _, _ in self.sub_queue)
+
     async def wait_job(self, job_id, limit, what=None):
-        await self.wait_for(lambda: job_id not in self.model.jobs, limit,
-                            what or f"job {job_id} to complete")
+        """Wait for a submitted job to be admitted and to complete."""
+        await self.wait_for(lambda: job_id not in self.model.jobs and not self.queued(job_id),
+                            limit, what or f"job {job_id} to complete")
 
     def soft_decodes(self):
         """(job, class, step, result) of every soft decode that the model decided."""
