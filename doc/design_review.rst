@@ -55,7 +55,9 @@ First review
      - high
      - Loading and suspended jobs belong to their core and context and take part in no election;
        a drain invalidates a context before returning its job; masks apply to elections only.
-     - protocol model; not built (soft pool)
+     - protocol and pipeline models; ``test_preempted_job_stays_on_its_core``,
+       ``test_drain_loading_host``, ``test_drain_loading_background``,
+       ``test_drain_suspended_background``
    * - R6
      - Firmware resubmits an id as soon as the completion port shows it and finds it still live;
        a failed ring write completes a job twice.
@@ -153,7 +155,8 @@ Second review
      - medium
      - A loading or loaded host context on a draining core takes over at the next preemption point
        and finishes there; only background contexts go back.
-     - not built (soft pool)
+     - protocol model (``DRAIN_HOLDS_HOST``); ``test_drain_loading_host``,
+       ``test_drain_loaded_host_beside_background``
    * - S6
      - Two host soft-cache fills after a bank swap take 1,146 cycles on a one-entry-per-cycle fill
        bus, past the start bound.

@@ -174,7 +174,7 @@ Results
    * - ``soft_pool``
      - no error, every cover point reached
      - 2,086,117
-     - 177 s
+     - 177 to 232 s
    * - ``soft_pool`` variants other than ``DRAIN_HOLDS_HOST``
      - counterexample
      - 74 to 11,230
