@@ -3,8 +3,11 @@ Kyllini-LDPC test plan
 
 The top-level testbench drives ``kyl_top`` at its ports only and predicts every result with a
 transaction-level model of the block written from the interface and algorithms documents. The
-model decodes the data of each read with the hard decoder model and the post-decode check, so the
-expected completion, host data and sense requests of a job follow from the bits the testbench sent.
+model decodes the data of each read with the hard decoder model, the soft decoder model with the
+job's LLR map and the post-decode check, so the expected completion, host data and sense requests
+of a job follow from the bits the testbench sent. The testbench finds the soft pool by the job
+table's ``soft_eligible`` vector at the top and then models the soft steps of the ladder; without
+it, it models the build that has no soft cores.
 Tests are cocotb coroutines on fixed seeds. They run on the simulator and are kept free of
 simulator-specific calls, so the same suite also runs on Verilator for coverage.
 
@@ -52,8 +55,9 @@ Every test also checks the following, on every transfer.
   and execution cycles are checked against bounds from the testbench's own event times (below).
 * Every sense request carries the job's die, page, offset of its current step, sense index 0,
   ``transfer_only`` on the first read only, the packet length of the bound profile and the current
-  epoch. A job's re-reads use its slot, a slot is never armed while a packet into it is open, and
-  the sequence number of a slot grows by one per request.
+  epoch. The soft attempt asks for sense indices 0, 1 and 2 at offset 0, in any order, into three
+  different slots. A job's re-reads use its slot, a slot is never armed while a packet into it is
+  open, and the sequence number of a slot grows by one per request.
 * Every AXI burst has size 6, INCR, cache 0011, protection 000, a 64-byte aligned address, at most
   16 beats for data, no 4 KB crossing and ``wlast`` on its last beat. Data beats lie in the buffer
   of a live job and match the model's decision, with the strobes of the last beat cut at the end of
@@ -70,7 +74,9 @@ Time accounting
 ~~~~~~~~~~~~~~~
 
 For each decoded step the execution total must be at least the load (one cycle per slot word),
-the syndrome build and the sweeps reported, plus the span of the step's data writes. Wait plus
+the syndrome build and the sweeps reported, plus the span of the step's data writes. A soft decode
+adds its load (one cycle per block column) and one cycle per circulant for every iteration, and for
+the count pass when no iteration was clean. Wait plus
 execution must not exceed the time from the last beat of each read to the end of its step, and
 must cover, within 16 cycles, the time from the last beat of a read to the last write response of
 its output. The interface document counts wait time from the end of a read, at most 4 cycles after
@@ -292,6 +298,136 @@ background sense request is judged against ``SLOT_QUOTA``.
 ``KYL_LONG=1 make test SUITES=top_sched`` adds ``test_acceptance_swaps_and_drains_long`` with 200
 profile swaps and 20 drains, about seven minutes.
 
+Soft decodes and the ladder
+---------------------------
+
+The ``test_top_soft`` module of the ``top`` suite runs the soft steps of the ladder at the ports.
+Every read comes from the threshold-voltage channel's stored cells, so the three sensings of a
+soft attempt are of the same cells as the reads before it, and each job uses the LLR map measured
+on a channel like its own. A test picks each page by running the model's decoders on it, so that
+every path of the ladder is taken, and fails when a path's cover point is not reached. The soft
+contexts are watched through the probes ``ctx_state``, ``ctx_job`` and ``ctx_host`` of each soft
+core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``test_soft_decodes_per_profile``
+     - on the Z = 64, Z = 128 and production profiles: a failed hard decode then a one-sense
+       success, a three-sense success from start step 16, an uncorrectable soft attempt, and a
+       soft attempt at a budget of 2
+     - soft data and metadata, correction counts, iterations, syndrome weight of an uncorrectable
+       completion
+   * - ``test_soft_ladder``
+     - hard fail then one-sense success with no new read; step 0 failing on both decoders then a
+       re-read that decodes hard or soft; every read failing then a three-sense success; every
+       step failing; start steps 1, 2 (the last re-read) and 16; no retry list
+     - recovery ladder with soft cores, ``final_step``, sense requests of the soft attempt
+   * - ``test_soft_z_changes``
+     - soft core 7 disabled; Z = 64, 128 and 256 jobs alternating on soft core 6, two of them
+       resident at once
+     - per-context Z and schedule caches
+   * - ``test_soft_host_burst_at_limit``
+     - both soft cores on production decodes that run to 30 iterations; 125 host jobs with held
+       reads and a deep-retry job at the soft attempt fill the table; the reads are released
+     - full table beside busy soft cores, R8: the three-slot request takes the first freed slots
+       while host reads wait
+   * - ``test_soft_abort``
+     - aborts of a job running on a soft core, of one loading, and of a background job suspended
+       beside a host job
+     - abort on the soft pool
+   * - ``test_soft_time_accounting``
+     - lone one-sense, three-sense and re-read jobs; a background soft attempt suspended for a
+       host job on the only soft core; the bounds of Time accounting with the 16-cycle cover
+     - soft wait and execution totals, suspended cycles counted as wait
+   * - ``test_soft_quota_gathering``
+     - a quota of 4, three background jobs holding slots with held reads and a fourth failing into
+       the soft attempt; 20 host jobs, then the held reads released
+     - S1: host reads are granted while the quota holds the gathering request, which completes
+       once background slots are freed
+
+The tests run in about four minutes together. ``KYL_LONG=1`` lengthens the Z sequence of
+``test_soft_z_changes``.
+
+Soft pool at the ports
+----------------------
+
+The soft-pool tests of the ``top_sched`` suite watch the pool through the job table's
+``soft_eligible`` vector and the context ports of both soft cores (``ctx_state``, ``ctx_job``,
+``ctx_host``, ``iteration_done``, ``iteration_host``). A job's start bound runs from the rise of its
+``soft_eligible`` bit to the cycle its context enters running. The testbench computes the share
+credit from the iteration pulses as the soft-pool document defines it, as an interval where the
+order of an iteration and an eligibility change is not known. While the credit is positive and no
+core is protected, it gives the protection to the lowest core that runs a background job with its
+other context free. In every soft-pool test a monitor fails the test when:
+
+* a job is held by two contexts, or is soft-eligible for more than three cycles while a context
+  holds it;
+* a suspended job loads into any other context;
+* a core holds two background contexts;
+* a host job is placed on a core that holds work while the other core stays idle from the job's
+  dispatch to its load;
+* a background job is placed while the credit is not positive and a host job stays eligible from
+  16 cycles before to 64 cycles after that placement;
+* both cores, or one core while the credit is not positive, keep a background job running beside
+  a loaded host job for longer than an iteration, a host fill and 64 cycles.
+
+Expected completions come from the block model with the soft steps of the ladder and the
+fixed-point soft decoder. Background pages are read at an error rate of 0.2 on every sensing, so
+every background decode runs its whole budget, which the test checks in the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Covers
+   * - ``test_escalated_host_start``
+     - R1, R11, R12, R13, S3, S6. Production profile. Ten background soft attempts with a budget
+       of 30 are live at all times, so both soft cores run background work and more of it waits.
+       Escalated host jobs, one at a time, are read from a held packet released at a chosen phase:
+       random, a positive credit with a protected context (share 255), the LLR generator loading a
+       background job, a background job in its last iteration, cold schedule caches just after a
+       commit of the host's profile, and two cold host jobs at once with the credit not positive.
+       Every start must come within 1,000 cycles of eligibility. The test fails when a phase is not
+       reached, and prints the worst figure. The host profile is the production code with a sweep
+       limit of 1, so that its hard decode fails after one sweep; its soft list and N are those of
+       the production profile. A host job that waits past an iteration and a fill while the other
+       core has a free context fails the test, because it was placed beside the protected context
+       (S3)
+   * - ``test_soft_share``
+     - S2, R1. Z = 128 profile, eight host and four background soft attempts live, keeping both
+       cores busy and background work waiting. The
+       class masks first keep background work off the soft cores until the credit saturates, then
+       open. Over the next 40,000 cycles the background share of soft iterations must be within
+       2 W / (iterations) + 0.05 of the programmed share, no background job may wait past
+       (a + 2) · (budget + 1) · T_it · 256 / (2 s) · 1.5 + 2,000 cycles with a background jobs
+       ahead of it, and a time with background contexts on both cores and a loaded host job must
+       occur
+   * - ``test_suspended_job_and_mask_swap``
+     - R5. A background job suspended beside a host job, three times; a mask commit that allows
+       only host work on both soft cores while it is suspended; it resumes in its own context, no
+       background job is placed while the masks forbid it, and every job completes as the model
+       decides
+   * - ``test_host_load_cancels_background_load``
+     - R11. Production profile; the host's data is released at offsets into a background load
+       until the load is cancelled; the background job goes back, loads again and completes as the
+       model decides
+   * - ``test_gathering_held_by_quota``
+     - S1. Quota of 4, three background jobs holding slots and a fourth at the soft attempt; the
+       gathering request stops at one slot while twelve host jobs get slots and complete, then
+       gathers sense indices 1 and 2 once the held jobs end
+   * - ``test_gathering_under_host_reads``
+     - R8. Host reads keep every slot in use; a deep-retry job and then a host job at the soft
+       attempt each gather three slots within 6,000 cycles, and host reads are granted after each
+
+``KYL_LONG=1`` runs ``test_escalated_host_start`` with at least 54 trials, each phase reached at
+least three times, and ``test_soft_share`` at shares of 64 and 192 over 120,000 cycles each.
+
 Drains, swaps and resets with the soft pool
 -------------------------------------------
 
@@ -370,28 +506,13 @@ its slots completes the job once every sensing it requested has ended, at once w
 Soft pool, planned
 ------------------
 
-These tests need the LLR generator, the soft-pool election and the soft steps of the ladder, which
-are not in the block yet. Their rules are in the soft-pool section of the specification.
+The drain of a soft core that holds a loaded host context has no test yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Covers
-   * - escalated host start
-     - R1, R11, R12, R13. Credit saturated by host iterations, both soft cores on 30-iteration
-       background jobs, the background queue full and a background load in progress; an escalated
-       host job starts within 1,000 cycles, also when the background jobs sit at their last
-       iteration
-   * - placement beside the protected context
-     - S3. Positive credit, both soft cores on background jobs with core 0 protected; the host job
-       goes to core 1 and starts within the bound
-   * - quota-held gathering request
-     - S1. Background quota of 4 held by four background jobs, one of which reaches the soft
-       attempt; host reads keep getting slots while the gathering request waits
-   * - gathering under host load
-     - R8. Table full of host reads and a deep-retry job starting at the soft attempt; its three
-       slots are gathered and it completes within a bound
    * - drain with a loaded host context
      - S5. Now ``test_drain_loaded_host_beside_background``
    * - fills after a bank swap
