@@ -3,10 +3,7 @@ import collections
 import numpy as np
 
 from kyl_model import block, soft
-from kyl_model.block import (BlockModel, CoreStatusModel, DECODER_HARD, DECODER_SOFT, STEP_SOFT,
-                             STATUS_OK, STATUS_UNCORRECTABLE, StepRecord, Value,
-                             predict_core_status)
-from kyl_model.profile import PS_SOFT_BASE
+from kyl_model.block import CoreStatusModel, STEP_SOFT, predict_core_status
 
 from sched_env import HARD_CORES, SchedBench, sched_word0
 
@@ -29,150 +26,6 @@ SOFT_DRAIN_LATENCY = 600
 
 # a switch or yield already requested when the drain began
 CONTROL_SLACK = 12
-
-
-def soft_list_from_words(words, profile):
-    """Soft list of a profile bank in stored order, rows taken from the base matrix."""
-    count = block.header_fields(words.get(0, 0), words.get(1, 0))["soft_count"]
-    entries = []
-    for index in range(count):
-        word = words.get(PS_SOFT_BASE + index // 4, 0)
-        value = (word >> (17 * (index % 4))) & 0x1FFFF
-        entries.append((value & 0xFF, (value >> 8) & 0xFF, (value >> 16) & 1))
-    rows_of = collections.defaultdict(set)
-    for row, column, shift in profile.base:
-        rows_of[(column, shift)].add(row)
-    soft_list = []
-    layer = []
-    for column, shift, last in entries:
-        layer.append((column, shift))
-        if last:
-            common = set.intersection(*(rows_of[entry] for entry in layer))
-            row = min(common) if common else -1
-            soft_list += [(row, c, s) for c, s in layer]
-            layer = []
-    return soft_list + [(-1, c, s) for c, s in layer]
-
-
-class SoftLadderModel(BlockModel):
-    """The block model with the soft steps of the recovery ladder, for a block model that does
-    not predict them yet."""
-
-    def __init__(self, codec):
-        super().__init__(codec)
-        self.soft_cores = SOFT_CORES
-        self.soft_profiles = {}
-
-    def soft_profile(self, job):
-        table_id, bank = job.sub["profile"], job.binding.profile_bank
-        key = (table_id, bank, self.tables[table_id].serial[bank])
-        if key not in self.soft_profiles:
-            profile = job.profile.copy()
-            profile.soft_list = soft_list_from_words(self.tables[table_id].words[bank],
-                                                     job.profile)
-            self.soft_profiles[key] = profile
-        return self.soft_profiles[key]
-
-    def llr_map(self, job):
-        words = self.tables[block.TABLE_LLR].words[job.binding.llr_bank]
-        return soft.LlrMap.from_word(words.get(job.sub["llr_map"], 0))
-
-    def submit(self, sub, cycle=0, live_ids=None):
-        kind, job = super().submit(sub, cycle, live_ids)
-        if kind == "admitted" and job.step == STEP_SOFT and job.done:
-            job.done = False
-            job.expected = None
-        return kind, job
-
-    def expected_request(self, job):
-        expected = super().expected_request(job) if job.step != STEP_SOFT else dict(
-            job=job.id, die=job.sub["die"], page=job.sub["page"], offset_idx=0,
-            transfer_only=0, beats=block.beats_of(job.profile.n), epoch=self.regs[block.REG_EPOCH])
-        if job.step == STEP_SOFT:
-            expected.pop("sense_idx", None)
-        return expected
-
-    def soft_decode(self, job, llr, y0, step):
-        profile = self.soft_profile(job)
-        result = soft.decode_fixed(profile, llr, job.sub["iter_budget"])
-        job.last_decode = (DECODER_SOFT, step, result.iterations, result.syndrome_weight)
-        if result.success:
-            check = self.codec.check(job.profile, result.x, y0)
-            return result, check
-        return result, None
-
-    def read_done(self, job, y=None, read_error=False, cycle=None, senses=None):
-        if job.step != STEP_SOFT:
-            record = super().read_done(job, y=y, read_error=read_error, cycle=cycle)
-            if read_error or job.abort_requested or record.decode is None:
-                return record
-            hard_ok = record.check is not None and record.check.crc_ok
-            if hard_ok:
-                return record
-            # the base model went on to the next step or ended the job: take the soft decode
-            # of the same data first
-            if job.done:
-                job.done = False
-                job.expected = None
-            job.step = record.step
-            result, check = self.soft_decode(job, self.llr_map(job).map_one(y), y, record.step)
-            record.soft = result
-            if check is not None:
-                record.check = check
-                record.beats = self.output_beats(job, check.data)
-                if check.crc_ok:
-                    self.finish(job, STATUS_OK, check=check)
-                    return record
-                job.miscorrections = min(job.miscorrections + 1, 15)
-                self.count("miscorrections")
-            job.step = record.step + 1 if record.step < len(job.offsets) else STEP_SOFT
-            return record
-
-        record = job.steps[-1]
-        record.read_in_cycle = cycle
-        if read_error:
-            record.read_error = True
-            self.count("read_errors")
-            self.finish(job, block.STATUS_READ_ERROR, failed_step=STEP_SOFT)
-            return record
-        if job.abort_requested:
-            self.finish(job, block.STATUS_ABORTED, failed_step=STEP_SOFT)
-            return record
-        llr = self.llr_map(job).map_three(senses[0], senses[1], senses[2])
-        result, check = self.soft_decode(job, llr, senses[0], STEP_SOFT)
-        record.soft = result
-        record.decode = result
-        if check is not None:
-            record.check = check
-            record.beats = self.output_beats(job, check.data)
-            if check.crc_ok:
-                self.finish(job, STATUS_OK, check=check)
-                return record
-            job.miscorrections = min(job.miscorrections + 1, 15)
-            self.count("miscorrections")
-        self.finish(job, STATUS_UNCORRECTABLE)
-        return record
-
-
-    def abort(self, job):
-        record = job.steps[-1] if job.steps else None
-        senses = getattr(record, "senses", None)
-        if senses is not None and record.read_in_cycle is None and not job.done and \
-                len(senses) == len(record.sense_slots):
-            job.abort_requested = True
-            self.finish(job, block.STATUS_ABORTED, failed_step=STEP_SOFT)
-            return
-        super().abort(job)
-
-
-def model_with_soft_steps(codec):
-    """The block model of the tree when it predicts soft steps, else the local extension."""
-    try:
-        model = BlockModel(codec, soft_cores=SOFT_CORES)
-    except NotImplementedError:
-        return SoftLadderModel(codec)
-    model.native_soft = True
-    return model
 
 
 class DrainModel:
@@ -219,12 +72,11 @@ class ContextView:
 
 
 class DrainBench(SchedBench):
-    """The scheduling bench with soft steps in its model, the soft pool's probes, the drain
-    and core-status prediction, and the protocol checks of the soft pool."""
+    """The scheduling bench with the soft pool's probes, the drain and core-status prediction,
+    and the protocol checks of the soft pool."""
 
     def __init__(self, dut, seed, hard_latency=2000, **kwargs):
         super().__init__(dut, seed, **kwargs)
-        self.model = model_with_soft_steps(self.codec)
         latency = [hard_latency] * HARD_CORES + [SOFT_DRAIN_LATENCY] * SOFT_CORES
         self.drain_model = DrainModel(self.model, latency)
         self.probes = None
@@ -234,7 +86,6 @@ class DrainBench(SchedBench):
         self.start_delays = []
         self.start_excluded = 0
         self.host_kept = {}
-        self.returned = collections.Counter()
         self.soft_runs = collections.Counter()
         self.iterations = [collections.Counter() for _ in range(SOFT_CORES)]
         self.state_history = []
@@ -463,94 +314,11 @@ class DrainBench(SchedBench):
                 if not enable >> core & 1 and not access["rdata"] >> core & 1:
                     self.offline_seen.setdefault(index, access["cycle"])
 
-    # the soft attempt: three sensings into three slots
-    def sense_request(self, request, bits, faults):
-        job = self.model.jobs.get(request["job"])
-        if job is None or job.done or job.step != STEP_SOFT:
-            super().sense_request(request, bits, faults)
-            return
-        record = job.steps[-1] if job.steps and job.steps[-1].step == STEP_SOFT else None
-        if record is None:
-            if job.steps and job.steps[-1].read_in_cycle is None:
-                self.error(f"job {job.id}: soft attempt requested while its read is outstanding")
-            record = StepRecord(STEP_SOFT, 0, request, self.cycle)
-            record.senses = {}
-            record.sense_slots = {}
-            record.bits = {}
-            job.steps.append(record)
-            job.slot = None
-        expected = self.model.expected_request(job)
-        for name, value in expected.items():
-            if request[name] != value:
-                self.error(f"job {job.id} soft attempt: sense request {name} {request[name]}, "
-                           f"expected {value}")
-        sense = request["sense_idx"]
-        if sense > 2 or sense in record.sense_slots:
-            self.error(f"job {job.id} soft attempt: sense index {sense} requested again or out "
-                       f"of range")
-            return
-        slot = request["slot"]
-        if slot in record.sense_slots.values():
-            self.error(f"job {job.id} soft attempt: two sensings into slot {slot}")
-        if slot in self.open_slots:
-            self.error(f"job {job.id}: slot {slot} armed while job {self.open_slots[slot]} has a "
-                       f"packet open in it")
-        if slot in self.seq_by_slot and request["seq"] != (self.seq_by_slot[slot] + 1) & 0xF:
-            self.error(f"slot {slot}: sequence {request['seq']} follows {self.seq_by_slot[slot]}")
-        self.seq_by_slot[slot] = request["seq"]
-        self.open_slots[slot] = job.id
-        record.sense_slots[sense] = slot
-        record.bits[sense] = bits
-        record.faults = faults
-        self.model.count("sense_reqs")
-        for hook in self.on_request:
-            hook(request, job)
-
-    def packet_end(self, packet, cycle):
-        request = packet.request
-        job = self.model.jobs.get(request["job"])
-        record = job.steps[-1] if job is not None and job.steps else None
-        if record is None or getattr(record, "senses", None) is None or job.done:
-            super().packet_end(packet, cycle)
-            return
-        self.open_slots.pop(request["slot"], None)
-        sense = request["sense_idx"]
-        if sense in record.senses:
-            self.error(f"job {job.id}: second packet end for sensing {sense}")
-            return
-        record.senses[sense] = packet.read_error
-        if job.abort_requested and len(record.senses) == len(record.sense_slots) and \
-                isinstance(self.model, SoftLadderModel):
-            self.model.finish(job, block.STATUS_ABORTED, failed_step=STEP_SOFT)
-            return
-        if len(record.senses) < 3:
-            return
-        if isinstance(self.model, SoftLadderModel):
-            self.model.read_done(job, read_error=any(record.senses.values()), cycle=cycle,
-                                 senses=[record.bits[k] for k in range(3)])
-        else:
-            self.model.read_done(job, y=record.bits[0], read_error=any(record.senses.values()),
-                                 cycle=cycle)
-
     def completion_seen(self, record, where):
         job = self.model.jobs.get(record["job"])
         super().completion_seen(record, where)
         if job is not None:
             self.job_completed_on_soft(job)
-
-    def check_times(self, job, record):
-        """Time totals of jobs with a soft decode are left to the soft-decode tests."""
-        if job.id in self.soft_jobs or any(getattr(s, "senses", None) is not None or
-                                           getattr(s, "soft", None) is not None
-                                           for s in job.steps):
-            return
-        super().check_times(job, record)
-
-    def decodes(self, jobs=None):
-        jobs = self.admitted if jobs is None else jobs
-        return super().decodes([job for job in jobs if job.id not in self.soft_jobs and
-                                not any(getattr(s, "soft", None) is not None
-                                        for s in job.steps)])
 
     # status registers
     async def read_core_status(self):
