@@ -11,9 +11,8 @@ set_input_delay -clock clk -min 20 $data_inputs
 set_output_delay -clock clk -max [expr {$clock_period * 0.2}] [all_outputs]
 set_output_delay -clock clk -min 20 [all_outputs]
 
-# rst_n comes from the integrator's reset synchronizer on the same clock
-set_input_delay -clock clk -max [expr {$clock_period * 0.2}] [get_ports rst_n]
-set_input_delay -clock clk -min 20 [get_ports rst_n]
+# rst_n gets no input delay before placement, because its net is not buffered until then and would
+# make the reset tree a setup path of the estimate. Only data pins are timed here.
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
