@@ -17,23 +17,15 @@ mkdir -p "$outdir"
 libs=()
 for name in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
-  libs+=(--lib "$lib_dir/asap7sc7p5t_$name")
+  libs+=("$lib_dir/asap7sc7p5t_$name")
 done
 for macro in "$lib_dir"/fakeram*.lib "$lib_dir"/fakeregfile*.lib; do
-  libs+=(--lib "$macro")
+  libs+=("$macro")
 done
 
 status=0
-gatesyn --top "$unit" "${libs[@]}" \
-  --sdc syn/constraints.sdc \
-  --threads 2 \
-  --reset rst_n \
-  --mem-max-bits 4096 \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --same-polarity \
-  -o "$outdir/$unit.v" \
-  --stat "$outdir/cells.txt" \
-  -f "$filelist" >"$outdir/synth.log" 2>&1 || status=$?
+gatesyn tools/synth.tcl "$unit" "$filelist" "$outdir" "${libs[@]}" >"$outdir/synth.log" 2>&1 ||
+  status=$?
 if [[ $status -ne 0 ]]; then
   tail -n 30 "$outdir/synth.log" >&2
   echo "synth: $unit failed with exit status $status" >&2

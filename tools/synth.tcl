@@ -1,0 +1,38 @@
+# usage: gatesyn tools/synth.tcl UNIT FILELIST OUTDIR LIBS..
+# the same build as the flags of synth.sh had, with the path reports written beside the netlist
+lassign $argv unit filelist outdir
+set libs [lrange $argv 3 end]
+
+foreach lib $libs {
+  read_liberty $lib
+}
+set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# file list: one source a line, # comments
+set sources {}
+set channel [open $filelist r]
+foreach line [split [read $channel] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string index $line 0] eq "#"} {
+    continue
+  }
+  lappend sources $line
+}
+close $channel
+read_rtl -top $unit $sources
+
+set_thread_count 2
+set_reset_inputs rst_n
+set_memory_limit 4096
+set_design_rules -same_polarity
+
+read_sdc syn/constraints.sdc
+synthesize
+
+write_netlist $outdir/$unit.v
+report_cell_usage > $outdir/cells.txt
+
+# worst paths: the estimate's own, and the 200 worst endpoints under ideal clocks
+report_estimate -path_count 4 > $outdir/estimate.txt
+report_checks -path_count 30 > $outdir/paths.txt
+report_checks -path_count 200 -format end > $outdir/endpoints.txt
