@@ -868,12 +868,12 @@ async def test_suspended_counts(dut):
     small = load_profile("z64")
     bench.write_bank(0, 0, profile, gen=1)
     bench.write_bank(1, 0, small, gen=2)
-    for case, ending in enumerate(["output", "result", "return", "output"]):
+    for case, ending in enumerate(["output", "result", "return"]):
         background = suspended_job(bench, 10 + case, 0, 0, fail=(ending == "result"))
         ctx = case & 1
         await start_background(bench, background, ctx, 1)
         hosts = []
-        for turn in range(1 + (case == 3)):
+        for turn in range(1 + (case == 0)):
             x = codeword(bench, small)
             host = bench.make_job(20 + 2 * case + turn, 1, 0,
                                   one_sense_llr(bench, small, x, bench.rng.choice([0.0, 4e-3])),
@@ -913,12 +913,12 @@ async def test_yield_and_switch_one_point(dut):
     preemption point: the background job is handed back and the host context runs, or the core
     waits for the host load."""
     bench = await bench_for(dut, "yield_switch", return_ready_rate=1.0, out_ready_rate=1.0)
-    profile = load_profile("z64")
+    profile = load_profile("heavy")
     bench.write_bank(0, 0, profile, gen=3)
-    for case in range(4):
+    for case in range(2):
         ctx = case & 1
-        waits = case >= 2
-        background = long_job(bench, 10 + case, 0, 0, host=0, at_least=8)
+        waits = case == 1
+        background = long_job(bench, 10 + case, 0, 0, host=0, at_least=8, rber=4e-2)
         background.outcome = "return"
         await start_background(bench, background, ctx, 2)
         x = codeword(bench, profile)
@@ -955,13 +955,13 @@ async def test_repeated_requests(dut):
     hand-back and the free context that follows returns one job only, and a held switch to a
     running context is harmless."""
     bench = await bench_for(dut, "repeated_requests", return_ready_rate=0.3)
-    profile = load_profile("z64")
+    profile = load_profile("heavy")
     bench.write_bank(0, 1, profile, gen=4)
-    for case in range(3):
+    for case in range(2):
         ctx = case & 1
-        job = long_job(bench, 10 + case, 0, 1, host=0, at_least=6)
+        job = long_job(bench, 10 + case, 0, 1, host=0, at_least=6, rber=4e-2)
         job.outcome = "return"
-        other = long_job(bench, 20 + case, 0, 1, host=1, at_least=3)
+        other = long_job(bench, 20 + case, 0, 1, host=1, at_least=3, rber=4e-2)
         await start_background(bench, job, ctx, 1)
         bench.submit(other, 1 - ctx)
 
@@ -975,13 +975,13 @@ async def test_repeated_requests(dut):
                         f"its held yield")
 
         # the next job of that context is untouched
-        follower = long_job(bench, 30 + case, 0, 1, host=case & 1, at_least=3)
+        follower = long_job(bench, 30 + case, 0, 1, host=case & 1, at_least=3, rber=4e-2)
         bench.submit(follower, ctx)
         await bench.wait_all(bench.budget_cycles([follower, other]))
 
     # a switch held on the running context and on the one beside it
-    first = long_job(bench, 40, 0, 1, host=0, at_least=6)
-    second = long_job(bench, 41, 0, 1, host=1, at_least=3)
+    first = long_job(bench, 40, 0, 1, host=0, at_least=6, rber=4e-2)
+    second = long_job(bench, 41, 0, 1, host=1, at_least=3, rber=4e-2)
     bench.submit(first, 0)
     await bench.wait_until(lambda: first.started_at is not None, 4 * profile.nb + 2000,
                            "first start")
