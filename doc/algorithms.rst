@@ -140,9 +140,9 @@ Soft decoder
 The soft core decodes by layered offset min-sum in fixed point. Channel LLRs are 5-bit signed
 values in −15 to 15, positive meaning bit 0. Posteriors P are 7-bit signed values saturating at ±63.
 Check-to-variable messages have a sign and a 5-bit magnitude. The magnitude stays at or below 31,
-half the posterior range, because with messages up to 62 a converged word whose posteriors sit at
-±63 gives Q = 1 in the next iteration and collapses. Each check keeps its minimum m1, second minimum
-m2 and the position of m1 within the layer, and each edge keeps its sign.
+half the posterior range, so that no single message takes a posterior at the limit across zero.
+Each check keeps its minimum m1, second minimum m2 and the position of m1 within the layer, and each
+edge keeps its sign.
 
 Iteration t visits the layers in soft-list order. For each circulant (j, k) of layer i, lane c:
 

@@ -25,23 +25,25 @@ Structure
    * - ``kyl_soft_core``
      - ports, load acceptance, message memories, output header
    * - ``kyl_soft_ctx``
-     - context states, pass sequencing, stop rule, switch, yield and cancel, result and return
+     - context states, pass sequencing, stop rule, switch, yield and cancel, suspended counts,
+       result and return
    * - ``kyl_soft_cache``
      - schedule caches of both contexts: tags, header words, first two list words, soft list
    * - ``kyl_soft_issue``
      - list walk, layer position, column scoreboard, layer-close hold
    * - ``kyl_soft_check``
-     - old message, q, min-finder, layer record, parity and the count of the count pass
+     - old message, q, min-finder, layer record, syndrome of the kept word and the count of the
+       count pass
    * - ``kyl_soft_qbuf``
      - q buffer between the check and update stages
    * - ``kyl_soft_update``
-     - new message, posterior write-back, sign changes
+     - new message, posterior write-back
    * - ``kyl_soft_post``
-     - posterior and decision memories of both contexts
+     - posterior memories and decision banks of both contexts
    * - ``kyl_soft_unload``
      - output stream of the decisions
    * - ``kyl_soft_rotate``
-     - 256-lane barrel rotator of 7-bit lanes, modulo Z
+     - 256-lane barrel rotator modulo Z, of 7-bit posteriors or of 1-bit decisions
    * - ``kyl_soft_pkg``
      - sizes and types of the core
 
@@ -58,8 +60,8 @@ Memories
      - ``kyl_ram_2p``, 160 columns of 256 × 7 bits
      - 2, one per context
    * - Decisions
-     - ``kyl_ram_2p``, even and odd columns in two banks of 80 × 256 bits
-     - 2 × 2
+     - ``kyl_ram_2p``, 80 × 256 bits, even and odd columns apart
+     - 8, two banks per context
    * - Edge signs
      - ``kyl_ram_2p``, 2 × 1,024 edges of 256 bits
      - 1
@@ -70,7 +72,7 @@ Memories
      - ``kyl_ram_2p``, 2 × 256 words of four 17-bit entries
      - 1
    * - Q buffer
-     - ``kyl_ram_2p``, 256 entries of 256 × 8 bits, and 256 entries of 34 bits
+     - ``kyl_ram_2p``, 256 entries of 256 × 7 bits, and 256 entries of 34 bits
      - 1
    * - Header and first two list words
      - flops
@@ -83,9 +85,13 @@ A layer record holds, per check lane, the two smallest magnitudes after the offs
 max(m1 − ms_offset, 0) and max(m2 − ms_offset, 0), and the position of m1 within the layer. The
 magnitudes take 5 bits, because |Q| is capped at 31 before the min-finder, and the position 8 bits.
 The edge signs hold the sign of every message. A message is rebuilt from these as
-sign · (position = m1 position ? second : first). The decisions x = (P < 0) are written with every
-posterior, by a load and by every write-back, so a column that no circulant covers keeps the sign
-of its channel LLR.
+sign · (position = m1 position ? second : first).
+
+Each context has two decision banks. A load writes the signs of its channel LLRs into both.
+Iteration t writes the decisions x = (P < 0) of every posterior it writes back into bank t mod 2,
+so that bank holds x_t when the iteration ends, and a column that no circulant covers keeps the
+sign of its channel LLR in both banks. The next pass reads the kept word from that bank while it
+writes the other one.
 
 Pipeline
 --------
@@ -99,19 +105,20 @@ update stages start when a layer closes.
    * - Stage
      - Work
    * - I
-     - scoreboard and layer-close checks; posterior read of the column, edge-sign read, and the
-       layer record read at the first circulant of a layer
+     - scoreboard and layer-close checks; posterior and kept-decision read of the column,
+       edge-sign read, and the layer record read at the first circulant of a layer
    * - S1
      - memory data registered; the old layer record is taken at the first circulant
    * - S2
-     - rotation into check order; old message from the record, the position and the edge sign
+     - rotation of the posteriors and of the kept decisions into check order; old message from
+       the record, the position and the edge sign
    * - S3
-     - q = sat7(P − R_old), |q| capped at 31, signs of q and of P as read
+     - q = sat7(P − R_old), or P itself when |P| = 63; |q| capped at 31; sign of q
    * - S4
-     - min-finder and parity update; q and the sign of P into the q buffer
+     - min-finder and parity of the kept word; q into the q buffer
    * - S5
-     - at the layer's last circulant: record after the offset into flops, parity check, first
-       population count of the count pass
+     - at the layer's last circulant: record after the offset into flops, syndrome check of the
+       kept word, first population count of the count pass
    * - S6
      - layer record write; sum of the count pass
    * - W0
@@ -121,12 +128,13 @@ update stages start when a layer closes.
    * - W2
      - new message and P = sat7(q + R_new) in check order
    * - W3
-     - rotation back to column order; sign change against P as read; edge-sign write
+     - rotation back to column order; edge-sign write
    * - W4
-     - posterior and decision write; the column's scoreboard bit clears
+     - posterior write, and decision write into the bank of the iteration; the column's scoreboard
+       bit clears
 
 Lanes at and above Z are copied from the low Z lanes before every rotation, so a rotation by the
-shift is a rotation modulo Z, and the parity, sign-change and count checks mask them. The first
+shift is a rotation modulo Z, and the syndrome and count checks mask them. The first
 iteration after a load forces R_old to 0, and the count pass neither subtracts messages nor writes
 anything.
 
@@ -159,22 +167,23 @@ zero or above 1,024 is outside the contract. None of these arise from a list tha
 Passes and stop rule
 --------------------
 
-An iteration is clean when no layer of it had a nonzero check parity of the posterior signs as read
-and no write-back changed a sign. The core tests this once the pass has drained:
+Iteration t + 1 checks the word x_t kept by iteration t (x_0 after a load), one layer at a time.
+The core tests the outcome once the pass has drained:
 
-* A clean iteration ends the decode with success, and its number is the iteration count.
-* An iteration that is not clean and reaches the iteration budget is followed by the count pass,
-  which adds up the unsatisfied checks of x, one population count per layer.
+* When no layer of x_t failed its check, the decode ends with success. The core streams x_t from
+  the kept bank and reports t + 1 as its iteration count.
+* When the iteration was the last of the budget B, the count pass follows. It reads x_B from the
+  bank of that iteration and adds up its unsatisfied checks, one population count per layer.
 * Otherwise the context goes on with its next iteration, or is suspended when a switch or yield is
   waiting.
 
-The count pass ends the decode. With a weight of zero the decode succeeds and reports the budget as
-its iteration count, because x then satisfies every check. Otherwise the core returns
-``kyl_dec_result_t`` with the budget and the weight. A successful decode streams all ceil(N / 512)
-words of x with ``out_hdr``, decoder soft. A word is built from pairs of columns read from the two
-decision banks, one pair per cycle, so a word takes one cycle at Z = 256, two at 128 and four at 64.
-Bits past N, and the odd column of the last pair when nb is odd, leave as zeros. The output queue
-holds four words.
+The count pass ends the decode. With a weight of zero the decode succeeds with x_B and reports the
+budget as its iteration count. Otherwise the core returns ``kyl_dec_result_t`` with the budget and
+the weight. A successful decode streams all ceil(N / 512) words of the delivered bank with
+``out_hdr``, decoder soft. A word is built from pairs of columns read from the even and odd
+memories of that bank, one pair per cycle, so a word takes one cycle at Z = 256, two at 128 and four
+at 64. Bits past N, and the odd column of the last pair when nb is odd, leave as zeros. The output
+queue holds four words.
 
 Contexts
 --------
@@ -197,8 +206,8 @@ Contexts
    * - unloading
      - streaming its output, offering its result, or handing its job back
 
-A load opens with a beat for a free context at column 0 while ``drain`` is low and the context's
-cache has no fill outstanding, and then takes a beat per cycle. The first beat sets the tag of the
+A load opens with a beat for a free context at column 0 when the context's cache has no fill
+outstanding, and then takes a beat per cycle. The first beat sets the tag of the
 cache, and a fill is requested when the tag differs, with ``host`` from ``load_desc``. A host fill
 is requested before a background one. A loaded context runs only with a complete cache.
 
@@ -212,14 +221,26 @@ write-back and starts the next pass in that cycle. A switch starts the other con
 cycle in which the running one would have started its next pass, so it costs no cycle.
 
 ``yield_valid`` stops a running context at its next preemption point, and a loaded or suspended one
-at once, and offers its job on ``return_job``. A yield of a loading context takes effect when the
-load ends. A decode whose last iteration was clean reports its success instead, and the yield is
-dropped. The start of the count pass is a preemption point like any other, so a yield that meets it
-hands the job back without running the count pass. A yield that arrives while the count pass runs is
-dropped, and the decode ends with its result or output. ``cancel_valid`` frees a loading, loaded or
-suspended context in the next cycle. A cancelled load must not send further beats, because the next
-beat for that context opens a new load. ``drain`` refuses new loads only, and the scheduler yields
-or cancels the contexts that must leave.
+at once, and offers its job on ``return_data``. A yield of a loading context takes effect when the
+load ends. A decode whose kept word passes its check at that preemption point reports its success
+instead, and the yield is dropped. The start of the count pass is a preemption point like any
+other, so a yield that meets it hands the job back without running the count pass. A yield that
+arrives while the count pass runs is dropped, and the decode ends with its result or output.
+``cancel_valid`` frees a loading, loaded or suspended context in the next cycle. A cancelled load
+must not send further beats, because the next beat for that context opens a new load.
+
+A yield of the running context and a switch to the other one can meet at the same preemption point.
+The yielded job is then handed back, and the switch target starts in that cycle, or the core waits
+for it while it loads. Control inputs are taken in every cycle in which they are valid. A yield is
+taken only by a context that holds a job (loading, loaded, running or suspended), so a yield held
+on after the hand-back has no effect while the context is unloading or free, and a switch repeated
+after its target has started has none either. The core has no drain input. A draining core
+loads every launch already dispatched to it, and the scheduler yields or cancels the contexts that
+must leave.
+
+Each context counts the cycles it spends suspended, from zero at the first beat of its load,
+saturating at 2^32 − 1. The count goes out with the context's result, returned job or output, in
+``result.suspended``, ``return_data.suspended`` and ``out_hdr.suspended``.
 
 A context becomes free with its last output word, or when its result or returned job is taken.
 ``ctx_job`` and ``ctx_host`` show the descriptor of the last load of each context, and are zero

@@ -21,7 +21,7 @@ package kyl_soft_pkg;
   // saturation limits
   localparam int unsigned POST_MAX = 63;
 
-  // messages stop at half the posterior range, so a converged word at the limit stays converged
+  // messages stop at half the posterior range, so one message never turns a saturated posterior
   localparam int unsigned MAG_MAX = 31;
 
   // schedule cache: four entries a word, words 0 and 1 also held in flops
