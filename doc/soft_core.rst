@@ -291,7 +291,7 @@ Implementation
 --------------
 
 ``make synth UNIT=kyl_soft_core FILELIST=rtl/kyl_soft_core.f`` meets the 2.5 ns clock at the slow
-corner with 226 ps to spare, with 194,152 cells, 34,225 of them registers, and 338 register-file
-macros. The longest path runs from the pass's Z through the lane copies of the update stage's
+corner with 315 ps to spare by the synthesis estimate, with 200,779 cells, 34,297 of them
+registers, and 346 register-file macros. The longest path runs from the pass's Z through the lane copies of the update stage's
 rotator into the posterior write register. The lane mask of the parity and count checks is
 registered, so the pass's Z does not reach the population count of the count pass.

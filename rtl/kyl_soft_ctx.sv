@@ -447,6 +447,15 @@ module kyl_soft_ctx
           "kyl_soft_ctx: iteration budget %0d outside 1 to %0d", load_desc.iter_budget, MAX_ITER
       );
   end
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_count_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (ctx_state[c] != CTX_SUSPENDED) && !load_first[c] |=> $stable(
+        ctx_suspended[c]
+    ))
+    else $error("kyl_soft_ctx: suspended count of context %0d moved outside a suspension", c);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) kept_fail |-> running && decode)
+  else $error("kyl_soft_ctx: kept-word check outside a decode pass");
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !running || pass_end)
   else $error("kyl_soft_ctx: pass started while one runs");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
