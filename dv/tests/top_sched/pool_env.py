@@ -9,19 +9,17 @@ import numpy as np
 from cocotb.handle import ArrayObject, HierarchyArrayObject
 
 from kyl_model import block, soft
-from kyl_model.block import (DECODER_HARD, DECODER_SOFT, STATUS_ABORTED, STATUS_OK,
-                             STATUS_READ_ERROR, STATUS_UNCORRECTABLE, STEP_SOFT, TABLE_LLR,
-                             TABLE_SCHED, BlockModel, StepRecord, beats_of, header_fields,
-                             profile_from_words)
+from kyl_model.block import TABLE_SCHED
 
 import codes
-from bench import OUTPUT_SLACK, BenchError, Page
+from bench import BenchError, Page
 from sched_env import SCHED0, SchedBench
 
 SOFT_CORES = 2
+# the maps that the bench loads by default, which escalating pages are chosen with
+DEFAULT_MAP = ([7, -7], [7, 5, 3, 1, -1, -3, -5, -7])
 SOFT_CORE_BASE = 6
 START_BOUND = 1000
-SOFT_LIST_BASE = 64
 
 CTX_FREE = 0
 CTX_LOADING = 1
@@ -46,145 +44,6 @@ PRODUCTION_ITERATION = 760
 FILL_BOUND = 404
 
 
-def soft_list_of(words, count):
-    """(layer, column, shift) of each soft-list entry, layers split at the last-in-layer flags."""
-    entries = []
-    layer = 0
-    for index in range(count):
-        word = words.get(SOFT_LIST_BASE + index // 4, 0)
-        entry = (word >> (17 * (index % 4))) & 0x1FFFF
-        entries.append((layer, entry & 0xFF, (entry >> 8) & 0xFF))
-        if entry >> 16:
-            layer += 1
-    return entries
-
-
-def llr_map_of(word):
-    values = []
-    for index in range(10):
-        field = (word >> (5 * index)) & 0x1F
-        values.append(field - 32 if field >= 16 else field)
-    # -16 is outside the map's range and is taken as the hardware would, saturated
-    values = [max(v, -soft.LLR_MAX) for v in values]
-    return soft.LlrMap(values[:2], values[2:])
-
-
-# block model with the soft steps of the ladder
-
-class SoftBlockModel(BlockModel):
-    """The block model of the build with soft cores: a failed hard decode (or a miscorrection)
-    goes to a one-sense soft decode of the same data, and the soft attempt reads three sensings
-    into three slots and decodes them with the three-sense map."""
-
-    def __init__(self, codec):
-        self.codec = codec
-        self.soft_cores = SOFT_CORES
-        self.reset()
-
-    def reset(self):
-        super().reset()
-        self.soft_profiles = {}
-
-    def soft_profile(self, job):
-        table_id, bank = job.sub["profile"], job.binding.profile_bank
-        table = self.tables[table_id]
-        key = (table_id, bank, table.serial[bank])
-        if key not in self.soft_profiles:
-            words = table.words[bank]
-            count = header_fields(words.get(0, 0), words.get(1, 0))["soft_count"]
-            profile = profile_from_words(words)
-            profile.soft_list = soft_list_of(words, count)
-            self.soft_profiles[key] = profile
-        return self.soft_profiles[key]
-
-    def llr_map(self, job):
-        words = self.tables[TABLE_LLR].words[job.binding.llr_bank]
-        return llr_map_of(words.get(job.sub["llr_map"], 0))
-
-    def submit(self, sub, cycle=0, live_ids=None):
-        kind, job = super().submit(sub, cycle, live_ids)
-        if kind == "admitted" and job.step == STEP_SOFT:
-            job.done = False
-            job.expected = None
-        if job is not None:
-            job.soft_slots = []
-        return kind, job
-
-    def expected_request(self, job, sense_idx=0):
-        if job.step != STEP_SOFT:
-            return super().expected_request(job)
-        return dict(job=job.id, die=job.sub["die"], page=job.sub["page"], offset_idx=0,
-                    sense_idx=sense_idx, transfer_only=0, beats=beats_of(job.profile.n),
-                    epoch=self.regs[block.REG_EPOCH])
-
-    def read_done(self, job, y=None, read_error=False, cycle=None, reads=None):
-        record = job.steps[-1]
-        record.read_in_cycle = cycle
-        if read_error:
-            self.count("read_errors")
-            self.finish(job, STATUS_READ_ERROR, failed_step=record.step)
-            return record
-        if job.abort_requested:
-            self.finish(job, STATUS_ABORTED, failed_step=record.step)
-            return record
-
-        if job.step == STEP_SOFT:
-            llr = self.llr_map(job).map_three(*reads)
-            if not self.soft_decode(job, record, llr, reads[0]):
-                self.finish(job, STATUS_UNCORRECTABLE)
-            return record
-
-        self.count("hard_decodes")
-        result = self.codec.decode(job.profile, y)
-        record.decode = result
-        job.last_decode = (DECODER_HARD, record.step, result.sweeps, result.syndrome_weight)
-        if result.success:
-            check = self.codec.check(job.profile, result.x, y)
-            record.check = check
-            record.beats = self.output_beats(job, check.data)
-            if check.crc_ok:
-                self.finish(job, STATUS_OK, check=check)
-                return record
-            job.miscorrections = min(job.miscorrections + 1, 15)
-            self.count("miscorrections")
-            record.hard_beats = record.beats
-        else:
-            self.count("hard_fails")
-
-        llr = self.llr_map(job).map_one(y)
-        if self.soft_decode(job, record, llr, y):
-            return record
-        if job.step < len(job.offsets):
-            job.step += 1
-        else:
-            job.step = STEP_SOFT
-            job.slot = None
-        return record
-
-    def soft_decode(self, job, record, llr, read0):
-        """Decode on a soft core; True when the job ends ok."""
-        profile = self.soft_profile(job)
-        budget = job.sub["iter_budget"]
-        result = self.codec.soft_decode(profile, llr, budget)
-        record.soft = result
-        job.last_decode = (DECODER_SOFT, record.step, result.iterations,
-                           0 if result.success else result.syndrome_weight)
-        if not result.success:
-            return False
-        check = self.codec.check(job.profile, result.x, read0)
-        if getattr(record, "hard_beats", None) is not None:
-            raise AssertionError(f"job {job.id}: a hard miscorrection and a soft output in one "
-                                 f"step, which this model does not follow")
-        record.check = check
-        record.beats = self.output_beats(job, check.data)
-        if check.crc_ok:
-            self.finish(job, STATUS_OK, check=check)
-            return True
-        job.miscorrections = min(job.miscorrections + 1, 15)
-        self.count("miscorrections")
-        return False
-
-
 # pages
 
 def busy_page(bench, profile, rate=0.2, die=None):
@@ -197,7 +56,7 @@ def escalating_page(bench, hard_profile, soft_profile, rate, max_iterations, die
                     tries=40):
     """A page whose first read the hard decoder fails and the one-sense soft decode corrects in at
     most max_iterations, both decided by the model."""
-    llr_map = llr_map_of(block.llr_map_word([7, -7], [7, 5, 3, 1, -1, -3, -5, -7]))
+    llr_map = soft.LlrMap(*DEFAULT_MAP)
     for _ in range(tries):
         user = bench.nprng.integers(0, 256, hard_profile.user_bytes, dtype=np.uint8).tobytes()
         meta = bench.nprng.integers(0, 256, hard_profile.meta_bytes, dtype=np.uint8).tobytes()
@@ -735,15 +594,14 @@ class MemoCodec(codes.Codec):
 
 
 class SoftBench(SchedBench):
-    """The scheduling bench with the soft steps of the ladder and the soft-pool probes. A block
-    model that follows the soft steps itself is used as it is."""
+    """The scheduling bench with the soft-pool probes."""
 
     def __init__(self, dut, seed, **kwargs):
         kwargs.setdefault("codec", MemoCodec())
         super().__init__(dut, seed, **kwargs)
-        self.native = hasattr(self.model, "packet_done")
-        if not self.native:
-            self.model = SoftBlockModel(self.codec)
+        if not self.model.soft_cores:
+            raise BenchError("the block model follows no soft steps, because kyl_top has no "
+                             "soft_eligible")
         self.probes = None
 
     async def start(self):
@@ -755,98 +613,6 @@ class SoftBench(SchedBench):
         super().sample()
         if self.probes is not None:
             self.probes.sample(self.cycle)
-
-    # soft attempt: three requests and three packets
-    def sense_request(self, request, bits, faults):
-        job = self.model.jobs.get(request["job"])
-        if self.native or job is None or job.done or job.step != STEP_SOFT:
-            super().sense_request(request, bits, faults)
-            return
-        record = job.steps[-1] if job.steps else None
-        if record is None or getattr(record, "requests", None) is None or \
-                len(record.requests) == 3:
-            if record is not None and record.read_in_cycle is None:
-                self.error(f"job {job.id}: soft-attempt request while its read is outstanding")
-            record = StepRecord(STEP_SOFT, 0, request, self.cycle)
-            record.requests = []
-            record.reads = [None, None, None]
-            record.ends = 0
-            record.failed = False
-            job.steps.append(record)
-        sense = len(record.requests)
-        for name, value in self.model.expected_request(job, sense).items():
-            if request[name] != value:
-                self.error(f"job {job.id} soft attempt, request {sense}: {name} {request[name]}, "
-                           f"expected {value}")
-        slot = request["slot"]
-        if slot in self.open_slots:
-            self.error(f"job {job.id}: slot {slot} armed while job {self.open_slots[slot]} has a "
-                       f"packet open in it")
-        if slot in job.soft_slots:
-            self.error(f"job {job.id}: slot {slot} given twice to one soft attempt")
-        if slot in self.seq_by_slot and request["seq"] != (self.seq_by_slot[slot] + 1) & 0xF:
-            self.error(f"slot {slot}: sequence {request['seq']} follows {self.seq_by_slot[slot]}")
-        self.seq_by_slot[slot] = request["seq"]
-        self.open_slots[slot] = job.id
-        job.soft_slots.append(slot)
-        record.requests.append(request)
-        record.reads[min(sense, 2)] = bits
-        self.model.count("sense_reqs")
-        for hook in self.on_request:
-            hook(request, job)
-
-    def packet_end(self, packet, cycle):
-        request = packet.request
-        job = self.model.jobs.get(request["job"])
-        record = job.steps[-1] if job is not None and job.steps else None
-        requests = getattr(record, "requests", None) or []
-        if self.native or not any(r is request for r in requests):
-            super().packet_end(packet, cycle)
-            return
-        self.open_slots.pop(request["slot"], None)
-        record.ends += 1
-        record.failed |= packet.read_error
-        if record.ends == 3:
-            job.soft_slots = []
-            self.model.read_done(job, read_error=record.failed, cycle=cycle, reads=record.reads)
-
-    def check_times(self, job, record):
-        """Wait and execution against the testbench's events, soft decodes included: both fit
-        between the end of each read and the end of its step, and execution covers the fewest
-        cycles of each decode."""
-        if self.native:
-            super().check_times(job, record)
-            return
-        wait, execute = record["wait_cycles"], record["exec_cycles"]
-        if job.expected["status"].choices is not None or job.abort_requested:
-            return
-        steps = [s for s in job.steps if s.read_in_cycle is not None and not s.read_error]
-        if not steps:
-            if wait or execute:
-                self.error(f"job {job.id}: wait {wait} exec {execute} without a decoded read")
-            return
-        profile = job.profile
-        words = profile.hard_words
-        beats = beats_of(profile.n)
-        high = exec_low = 0
-        for step in steps:
-            result = step.decode
-            if result is not None:
-                sweeps = max(0, result.sweeps - 1) if result.success else profile.sweep_limit
-                exec_low += max(beats + 1, words + 7) + words * sweeps
-            decoded = getattr(step, "soft", None)
-            if decoded is not None:
-                exec_low += profile.nb + decoded.iterations * profile.soft_count
-            if step.beats is not None and step.last_b_cycle is not None and step is steps[-1]:
-                high += step.last_b_cycle - step.read_in_cycle + OUTPUT_SLACK
-            else:
-                later = job.steps[job.steps.index(step) + 1:]
-                end = later[0].request_cycle if later else job.complete_cycle
-                high += end - step.read_in_cycle
-        total = wait + execute
-        if total > high or execute < exec_low:
-            self.error(f"job {job.id}: wait {wait} + exec {execute} = {total}, the testbench's "
-                       f"events allow at most {high}, with exec at least {exec_low}")
 
     # waiting on the pool
     def queued(self, job_id):
