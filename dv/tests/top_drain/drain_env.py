@@ -1,6 +1,7 @@
 import collections
 
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 from kyl_model import block, soft
 from kyl_model.block import CoreStatusModel, STEP_SOFT, predict_core_status
@@ -54,9 +55,23 @@ class DrainModel:
             reset()
             self.status.reset(self.cycle)
 
+        # an abort completes a soft attempt whose requested sensings have all ended, also while
+        # it still gathers slots for the rest
+        abort = model.abort
+
+        def model_abort(job):
+            record = job.steps[-1] if job.steps else None
+            if record is not None and record.step == STEP_SOFT and not job.done and \
+                    record.read_in_cycle is None and len(record.sensings) == len(record.requests):
+                job.abort_requested = True
+                model.finish(job, block.STATUS_ABORTED, failed_step=STEP_SOFT)
+                return
+            abort(job)
+
         model.reg_read = reg_read
         model.apply_write = apply_write
         model.reset = model_reset
+        model.abort = model_abort
 
 
 class ContextView:
@@ -319,6 +334,33 @@ class DrainBench(SchedBench):
         super().completion_seen(record, where)
         if job is not None:
             self.job_completed_on_soft(job)
+
+    def describe(self, job):
+        """Where a live job stands, for failure messages."""
+        where = self.context_of(job.id)
+        last = job.steps[-1] if job.steps else None
+        return (f"job {job.id} class {job.sub['job_class']} step {job.step} done {job.done}, "
+                f"{len(job.steps)} reads, last requested at "
+                f"{last.request_cycle if last else None} and in at "
+                f"{last.read_in_cycle if last else None}, soft-eligible "
+                f"{bool(self.eligible >> job.id & 1)}, context "
+                f"{(where[0], where[1], CTX_NAMES[where[2].state]) if where else None}")
+
+    async def wait_bank_free(self, table_id, bank, limit=100_000):
+        """As the scheduling bench, with four times the patience because soft decodes keep jobs
+        longer, and the jobs still bound named on a time-out."""
+        limit *= 4
+        start = self.cycle
+        while self.model.refcount_of(table_id, bank):
+            if self.cycle - start > limit:
+                bound = [job for job in self.model.jobs.values()
+                         if job.reject_reason is None and job.sub["profile"] == table_id and
+                         job.binding.profile_bank == bank] if table_id < 4 else []
+                self.error(f"waited {limit} cycles for table {table_id} bank {bank} to lose its "
+                           f"references; still bound: " +
+                           "; ".join(self.describe(job) for job in bound[:4]))
+                raise block_error(self.errors)
+            await RisingEdge(self.dut.clk)
 
     # status registers
     async def read_core_status(self):

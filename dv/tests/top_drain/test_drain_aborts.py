@@ -96,7 +96,13 @@ async def test_abort_while_gathering(dut):
                        len(requested))
     first = next(r for r in bench.seq_model.requests if r["job"] == 1)
     await abort(bench, 1)
-    await bench.wait_subs([sub], 20_000)
+    aborted = bench.cycle
+    await bench.wait_for(lambda: sub.get("completed") or bench.cycle - aborted > 3000, 4000,
+                         "the aborted job")
+    if not sub.get("completed"):
+        bench.error(f"job 1, aborted while its soft attempt gathered slots and with every "
+                    f"sensing it had requested ended, had not completed 3,000 cycles later: "
+                    f"{bench.describe(bench.model.jobs[1])}")
     bench.seq_model.release()
     sensing = dict(first, sense_idx=1, seq=(first["seq"] + 2) & 0xF)
     words = [(0, 0, k == first["beats"] - 1) for k in range(first["beats"])]

@@ -1,13 +1,16 @@
 import cocotb
+import numpy as np
 from cocotb.triggers import Lock
 
 from kyl_model import block
 
 import codes
-from drain_env import (CTX_FREE, CTX_LOADING, CTX_RUNNING, CTX_SUSPENDED, FIRST_SOFT, STEP_SOFT,
+from drain_env import (CTX_FREE, CTX_LOADING, CTX_RUNNING, CTX_SUSPENDED, CTX_UNLOADING,
+                       FIRST_SOFT, STEP_SOFT,
                        DrainBench, cores_of_job, find_context, set_enable, setup_pool, soft_page,
                        soft_sched, wait_context, wait_offline)
 from sched_env import ALL_CLASSES, SwappedProfile, shift_variant
+from test_drain_aborts import hold_where
 
 CORE0 = FIRST_SOFT
 CORE1 = FIRST_SOFT + 1
@@ -77,28 +80,48 @@ async def test_drain_at_end_of_load(dut):
     await bench.finish()
 
 
+def noisy_codeword(bench, rate):
+    """A page maker: a random codeword of the bound code read with this error rate."""
+    def make(job):
+        profile = job.profile
+        user = bench.nprng.integers(0, 256, profile.user_bytes, dtype=np.uint8).tobytes()
+        meta = bench.nprng.integers(0, 256, profile.meta_bytes, dtype=np.uint8).tobytes()
+        x = codes.encode(profile, user, meta)
+        return x, codes.flip_at_rate(x, rate, bench.nprng), user, meta
+    return make
+
+
 @cocotb.test()
 async def test_host_load_cancels_background_load(dut):
-    """Host loads that meet background loads on the LLR generator cancel them: the background
-    job goes back and completes once, the host job starts within the bound."""
+    """A host soft attempt becomes eligible while the generator streams a background soft
+    attempt of the production profile: the background load is cancelled, the job goes back
+    and completes once, and the host job starts within the bound."""
     bench = DrainBench(dut, 652, max_cycles=200_000, cpl_ready=1.0)
     await bench.start()
     bench.require_probes()
-    profile = codes.get_profile("mid")
-    await setup_pool(bench, {0: profile})
+    await setup_pool(bench, {0: codes.get_profile("production"), 1: codes.get_profile("mid")})
+    hosts = set()
+    hold_where(bench, lambda r: r["job"] in hosts)
     subs = []
-    for number in range(24):
-        klass = 0 if number % 3 == 2 else 1 + number % 3
-        if klass == 0:
-            subs.append(bench.submit(number, soft_page(bench), job_class=0))
-        else:
-            subs.append(bench.submit(number, soft_page(bench, soft_ok=number % 2 == 0),
-                                     job_class=klass, start_step=STEP_SOFT if number % 4 == 1
-                                     else 0))
-        await bench.cycles(bench.rng.randint(20, 200))
-    await bench.wait_subs(subs, 150_000)
+    for round_number in range(3):
+        background, host = 2 * round_number, 2 * round_number + 1
+        hosts.add(host)
+        subs.append(bench.submit(host, bench.lazy_page(noisy_codeword(bench, 0.01)), profile=1,
+                                 job_class=0, start_step=STEP_SOFT))
+        await bench.wait_for(lambda: sum(p.request["job"] == host
+                                         for p in bench.seq_model.held) == 3, 20_000,
+                             f"the sensings of host job {host}")
+        subs.append(bench.submit(background, bench.lazy_page(noisy_codeword(bench, 0.004)),
+                                 profile=0, job_class=1 + round_number, start_step=STEP_SOFT))
+        await wait_context(bench, lambda b: find_context(b, 0, state=CTX_LOADING, job=background)
+                           or find_context(b, 1, state=CTX_LOADING, job=background), 40_000,
+                           f"background job {background} to load")
+        await bench.cycles(bench.rng.randint(0, 30))
+        hosts.discard(host)
+        bench.seq_model.release(lambda packet: packet.request["job"] == host)
+        await bench.wait_subs(subs[-2:], 80_000)
+
     cancelled = []
-    # a background context that went from loading straight to free lost its load
     last = {}
     for cycle, core, ctx, state, job, host in bench.state_history:
         previous = last.get((core, ctx))
@@ -137,12 +160,34 @@ async def test_preempted_job_stays_on_its_core(dut):
     await wait_context(bench, lambda b: find_context(b, core, state=CTX_SUSPENDED, job=1), 40_000,
                        "the host job to preempt the background job")
     suspended_at = bench.cycle
+    home = find_context(bench, core, job=1)
     masks[CORE0 + core] = 0x1
     await soft_sched(bench, masks=masks)
     await bench.wait_subs([background, host], 100_000)
-    others = cores_of_job(bench, 1, after=suspended_at) - {core}
-    if others:
-        bench.error(f"the suspended background job was taken by soft core {sorted(others)}")
+
+    # from its suspension to the end of that decode the job stays in its context
+    resumed = False
+    home_ctx = home[0] if home else None
+    for cycle, where, ctx, state, job, _ in bench.state_history:
+        if cycle <= suspended_at:
+            continue
+        if (where, ctx) == (core, home_ctx) and state == CTX_FREE:
+            break
+        if job != 1:
+            continue
+        if where != core:
+            bench.error(f"the suspended background job was taken by soft core {where} at cycle "
+                        f"{cycle}")
+            break
+        if state == CTX_RUNNING:
+            resumed = True
+        elif state == CTX_UNLOADING:
+            bench.error(f"the suspended background job was handed back at cycle {cycle}")
+            break
+        elif resumed and state != CTX_RUNNING:
+            break
+    if not resumed:
+        bench.error("the suspended background job never resumed on its core")
     await soft_sched(bench, masks=ALL_CLASSES)
     await bench.finish()
 
@@ -162,7 +207,7 @@ async def test_commit_back_during_soft_decode(dut):
     await slot.load(lock, 0)
     first_bank = slot.current
     soft_sub = bench.submit(1, soft_page(bench, soft_ok=True, rber=0.025, min_iterations=10,
-                                         tries=200), job_class=3)
+                                         tries=200), job_class=3, iter_budget=30)
     hard_subs = [bench.submit(job, bench.new_page(slot.variants[0], rber=0.01), job_class=2)
                  for job in range(2, 8)]
     await wait_context(bench, lambda b: find_context(b, 0, state=CTX_RUNNING, job=1) or

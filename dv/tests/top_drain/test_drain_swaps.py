@@ -53,7 +53,7 @@ async def test_swap_while_preempted(dut):
     old_bank = slot.current
 
     background = bench.submit(1, soft_page(bench, min_iterations=12, rber=0.025, tries=200),
-                              job_class=2)
+                              job_class=2, iter_budget=30)
     await wait_context(bench, lambda b: find_context(b, 0, state=CTX_RUNNING, job=1), 40_000,
                        "the background job to run")
     host = bench.submit(2, soft_page(bench, soft_ok=False, rber=0.08), job_class=0)
