@@ -33,6 +33,12 @@ module kyl_hard_cwbuf
 
   // decisions in banks of 64 lanes, the smallest Z, so a column write never touches a neighbour
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic bank_read;
+
+    // a bank written at the read address in the same cycle is not read, because the macro leaves
+    // that data undefined and the engine takes no lane of the column being written
+    assign bank_read = read && !(x_write[bank] && (write_address == read_address));
+
     kyl_ram_2p #(
         .WIDTH(BANK_W),
         .DEPTH(CW_WORDS)
@@ -42,7 +48,7 @@ module kyl_hard_cwbuf
         .write_enable (x_write[bank]),
         .write_address(write_address),
         .write_data   (write_data[bank*BANK_W+:BANK_W]),
-        .read_enable  (read),
+        .read_enable  (bank_read),
         .read_address (read_address),
         .read_data    (x_data[bank*BANK_W+:BANK_W])
     );
