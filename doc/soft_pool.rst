@@ -52,11 +52,14 @@ by class weight plus age, as on the hard pool.
 
 While C is positive the background context of at most one core is protected from preemption. When
 no core is protected, the protection goes to the lowest-numbered core that runs a background job,
-is not draining, has its other context free and receives no dispatch in that cycle. It is kept
-until that job stops running, C falls to zero or below, or the core drains. A core with host work
-beside its background job is not protected, because that host job was placed on the promise of a
-preemption within one iteration. Every other background context yields to a host job placed beside
-it.
+is not draining and has its other context free. The grant is made ahead of the placement of the
+same cycle, so the free context of the protected core is the last choice for a host job placed in
+that cycle. Were the placement first, a context freed beside a running background job would go to a
+host job at once under steady host load, and no background job would ever be protected. The
+protection is kept until that job stops running, C falls to zero or below, or the core drains. A
+core with host work beside its background job is not protected, because that host job was placed on
+the promise of a preemption within one iteration. Every other background context yields to a host
+job placed beside it.
 
 Placement
 ---------

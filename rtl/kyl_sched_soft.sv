@@ -190,6 +190,32 @@ module kyl_sched_soft
     end
   end
 
+  // protection of one running background context while the credit is positive
+  // The grant is made before the placement of the same cycle, so a context freed beside the
+  // candidate is not handed to a host job first, which under steady host load would leave every
+  // background job unprotected.
+  logic [NUM_SOFT-1:0] protect_candidate;
+  logic [NUM_SOFT-1:0] protect_grant;
+  logic [NUM_SOFT-1:0] protect_seen;
+
+  always_comb begin
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      protect_candidate[core] = background_running[core] && !core_draining[core] &&
+          (taken[core] != '1);
+    end
+    protect_grant = '0;
+    if (credit_positive && (protect == '0)) begin
+      for (int core = NUM_SOFT - 1; core >= 0; core--) begin
+        if (protect_candidate[core]) begin
+          protect_grant = '0;
+          protect_grant[core] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign protect_seen = protect | protect_grant;
+
   // host placement: idle core, unprotected background beside, host work only, protected core
   logic      [NUM_SOFT-1:0] host_fit;
   rank_e     [NUM_SOFT-1:0] host_rank;
@@ -202,7 +228,7 @@ module kyl_sched_soft
       if (idle[core]) begin
         host_rank[core] = RANK_IDLE;
       end else if (has_background[core]) begin
-        host_rank[core] = protect[core] ? RANK_PROTECTED : RANK_BACKGROUND;
+        host_rank[core] = protect_seen[core] ? RANK_PROTECTED : RANK_BACKGROUND;
       end else begin
         host_rank[core] = RANK_HOST;
       end
@@ -305,26 +331,6 @@ module kyl_sched_soft
   always_comb begin
     for (int core = 0; core < NUM_SOFT; core++) begin
       dispatch_pending[core] = (placed[core] != '0);
-    end
-  end
-
-  // protection of one running background context while the credit is positive
-  logic [NUM_SOFT-1:0] protect_candidate;
-  logic [NUM_SOFT-1:0] protect_grant;
-
-  always_comb begin
-    for (int core = 0; core < NUM_SOFT; core++) begin
-      protect_candidate[core] = background_running[core] && !core_draining[core] &&
-          (taken[core] != '1) && !(soft_dispatch_valid && (soft_dispatch_core == soft_idx_t'(core)));
-    end
-    protect_grant = '0;
-    if (credit_positive && (protect == '0)) begin
-      for (int core = NUM_SOFT - 1; core >= 0; core--) begin
-        if (protect_candidate[core]) begin
-          protect_grant = '0;
-          protect_grant[core] = 1'b1;
-        end
-      end
     end
   end
 

@@ -324,6 +324,7 @@ class Bench:
         self.credit = 0
         self.credit_steps = []
         self.protected = None
+        self.grant = None
         self.placed = {}
         self.previous = None
         self.leave_since = {}
@@ -455,7 +456,7 @@ class Bench:
         if not any(taken):
             return 0
         if background:
-            return 3 if self.protected == core else 1
+            return 3 if core in (self.protected, self.grant) else 1
         return 2
 
     def open(self, core):
@@ -526,7 +527,7 @@ class Bench:
                 result.append((False, 0))
         return result
 
-    def next_protection(self, view, dispatch_core):
+    def next_protection(self, view):
         positive = self.credit > 0
         running = [any(t and not h and s == RUNNING for t, h, _, s in view[i])
                    for i in range(NUM_SOFT)]
@@ -538,7 +539,7 @@ class Bench:
         if positive:
             for i in range(NUM_SOFT):
                 if (running[i] and not self.draining[i] and
-                        not all(t for t, _, _, _ in view[i]) and dispatch_core != i):
+                        not all(t for t, _, _, _ in view[i])):
                     return i
         return None
 
@@ -609,6 +610,10 @@ class Bench:
             if bool((pending >> i) & 1) != expected:
                 self.error(f"dispatch_pending of soft core {i} is {(pending >> i) & 1}")
 
+        # a protection granted in this cycle ranks ahead of the placement of the same cycle
+        protected_next = self.next_protection(view)
+        self.grant = protected_next if self.protected is None else None
+
         dispatch = None
         if int(dut.soft_dispatch_valid.value):
             job_id = int(dut.soft_dispatch_job.value)
@@ -624,7 +629,6 @@ class Bench:
                 self.switches.append((self.cycle, i, switch_ctx[i]))
 
         expected_switch = self.expected_switch(view)
-        protected_next = self.next_protection(view, dispatch[1] if dispatch else None)
         background_now = self.background_waiting()
 
         # credit: pulses of this cycle, waiting state of the cycle before
