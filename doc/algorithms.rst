@@ -147,11 +147,11 @@ edge keeps its sign.
 Iteration t visits the layers in soft-list order. For each circulant (j, k) of layer i, lane c:
 
 #. Q = sat7(P[j·Z + ((c + k) mod Z)] − R_old), where R_old is the message of this edge from
-   iteration t − 1, or 0 in the first iteration. A saturated posterior (|P| = 63) is taken as Q
+   iteration t − 1, or 0 in the first iteration. A saturated posterior (P = ±63) is taken as Q
    unchanged. Lane c belongs to check i·Z + c.
-#. The min-finder takes |Q| saturated to 31, keeps the two smallest magnitudes, the position of the
-   smallest (the first in list order on a tie) and the sign product. Both minima start at 31, so a
-   layer of one circulant has m2 = 31.
+#. The min-finder takes the magnitude of Q saturated to 31, keeps the two smallest magnitudes, the
+   position of the smallest (the first in list order on a tie) and the sign product. Both minima
+   start at 31, so a layer of one circulant has m2 = 31.
 
 When the layer's last circulant has been read, each edge gets R_new = sign · max(m − ms_offset, 0),
 where m is m2 for the edge at the position of m1 and m1 otherwise, and its sign is the product of the
@@ -161,8 +161,8 @@ whose write-back from the previous layer is pending waits for it.
 A posterior at ±63 stands for a sum that can be much larger. Taking its old message off would leave
 at least 32 where the sum may be near 100, and the next layers would treat a strong bit as a weak
 one and pass the small value on as small messages. Keeping Q = P avoids this. The min-finder sees no
-difference, because |R_old| ≤ 31 leaves |sat7(P − R_old)| ≥ 32 with the sign of P, which the cap
-turns into 31 as well. Only the write-back changes.
+difference, because an old message of at most 31 leaves sat7(P − R_old) with the sign of P and a
+magnitude of 32 or more, which the cap turns into 31 as well. Only the write-back changes.
 
 Let x_0 = (L < 0) be the decisions of the channel LLRs and x_t = (P < 0) the decisions when
 iteration t ends. While it runs iteration t + 1, the decoder forms the syndrome H·x_t of the kept

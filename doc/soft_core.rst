@@ -83,8 +83,8 @@ list), addressed by the context number in the top address bit. The posteriors an
 separate per context, because a load of one context writes them while the other context decodes.
 A layer record holds, per check lane, the two smallest magnitudes after the offset,
 max(m1 − ms_offset, 0) and max(m2 − ms_offset, 0), and the position of m1 within the layer. The
-magnitudes take 5 bits, because |Q| is capped at 31 before the min-finder, and the position 8 bits.
-The edge signs hold the sign of every message. A message is rebuilt from these as
+magnitudes take 5 bits, because the magnitude of Q is capped at 31 before the min-finder, and the
+position 8 bits. The edge signs hold the sign of every message. A message is rebuilt from these as
 sign · (position = m1 position ? second : first).
 
 Each context has two decision banks. A load writes the signs of its channel LLRs into both.
@@ -113,7 +113,7 @@ update stages start when a layer closes.
      - rotation of the posteriors and of the kept decisions into check order; old message from
        the record, the position and the edge sign
    * - S3
-     - q = sat7(P − R_old), or P itself when |P| = 63; |q| capped at 31; sign of q
+     - q = sat7(P − R_old), or P itself when P = ±63; magnitude of q capped at 31; sign of q
    * - S4
      - min-finder and parity of the kept word; q into the q buffer
    * - S5
@@ -292,6 +292,7 @@ Implementation
 
 ``make synth UNIT=kyl_soft_core FILELIST=rtl/kyl_soft_core.f`` meets the 2.5 ns clock at the slow
 corner with 315 ps to spare by the synthesis estimate, with 200,779 cells, 34,297 of them
-registers, and 346 register-file macros. The longest path runs from the pass's Z through the lane copies of the update stage's
-rotator into the posterior write register. The lane mask of the parity and count checks is
-registered, so the pass's Z does not reach the population count of the count pass.
+registers, and 346 register-file macros. The longest path runs from the pass's Z through the lane
+copies of the update stage's rotator into the posterior write register. The lane mask of the
+syndrome and count checks is registered, so the pass's Z does not reach the population count of the
+count pass.
