@@ -97,6 +97,10 @@ def main():
                 shard_cases, shard_problems = read_suite(suite, shard)
                 cases += shard_cases
                 problems += [f"{shard.name}: {problem}" for problem in shard_problems]
+            # under a test filter a shard may hold none of the chosen tests
+            if cases:
+                problems = [problem for problem in problems
+                            if not problem.endswith("results.xml holds no test")]
         else:
             cases, problems = read_suite(suite, folder)
         for problem in problems:
