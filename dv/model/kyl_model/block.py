@@ -734,20 +734,24 @@ class BlockModel:
         is in, else None."""
         record = job.steps[-1]
         record.sensings[request["sense_idx"]] = bits
-        record.failed_packets += int(bool(read_error))
+        if read_error:
+            # the counter counts failed packets, three of them at most for a soft attempt
+            record.failed_packets += 1
+            self.count("read_errors")
         if len(record.sensings) < record.packets:
             return None
         reads = [record.sensings[k] for k in sorted(record.sensings)]
         return self.read_done(job, y=reads[0], read_error=record.failed_packets > 0, cycle=cycle,
-                              sensings=reads)
+                              sensings=reads, counted=True)
 
-    def read_done(self, job, y=None, read_error=False, cycle=None, sensings=None):
+    def read_done(self, job, y=None, read_error=False, cycle=None, sensings=None, counted=False):
         """The read of the job's current step has ended; returns the step record."""
         record = job.steps[-1]
         record.read_in_cycle = cycle
         if read_error:
             record.read_error = True
-            self.count("read_errors")
+            if not counted:
+                self.count("read_errors")
             self.finish(job, STATUS_READ_ERROR, failed_step=record.step)
             return record
         if job.abort_requested:

@@ -114,12 +114,15 @@ async def test_bank_swaps_under_traffic(dut):
                 job = bench.rng.choice(free)
                 current = bench.model.tables[0].current
                 profile = bench.model.bank_profile(0, current)
-                rates = bench.rng.choice([{"default": 0.0}, {"default": 0.002},
-                                          {0: 0.08, "default": 0.0}, {"default": 0.08}])
+                # a failed first read decodes once on a soft core with the bound LLR map; pages
+                # that fail every read are left out, because their soft attempts would hold
+                # references to old banks for long
+                rates = bench.rng.choice([{"default": 0.0}] * 5 + [{"default": 0.002}] * 5 +
+                                         [{0: 0.08, "default": 0.0}])
                 bench.submit(job, bench.new_page(profile, rber=rates),
                              job_class=bench.rng.choice([0, 0, 2, 3]),
                              retry_list=bench.rng.choice([0, 1]),
-                             start_step=bench.rng.choice([0, 0, 0, 1, 2]))
+                             start_step=bench.rng.choice([0, 0, 0, 1, 2]), iter_budget=1)
             await bench.cycles(bench.rng.randrange(5, 40))
 
     task = cocotb.start_soon(traffic())

@@ -237,7 +237,8 @@ async def test_soft_host_burst_at_limit(dut):
                 for j in long_jobs):
             bench.cover["table full while both soft cores decode"] += 1
     bench.on_submit.append(full)
-    subs = [bench.submit(job, bench.new_page(light, rber=0.002), profile=1) for job in burst]
+    for job in burst:
+        bench.submit(job, bench.new_page(light, rber=0.002), profile=1)
     page = bench.find_page(light, "heavy", lambda s, ok, t: ok, offsets=None, seed=310)
     bench.submit(gathering, page, profile=1, job_class=1, start_step=16,
                  llr_map=soft_env.MAP_OF["heavy"])
@@ -247,12 +248,16 @@ async def test_soft_host_burst_at_limit(dut):
     release = bench.cycle
     bench.seq_model.release()
     bench.seq_model.fault_for = lambda request: []
-    await bench.wait_subs(subs, 100_000)
-    unfinished = [j for j in long_jobs if j in bench.model.jobs]
-    if len(unfinished) != len(long_jobs):
-        bench.error(f"the burst outlasted the long decodes of jobs "
-                    f"{sorted(set(long_jobs) - set(unfinished))}")
     await bench.drain(limit=300_000)
+
+    # burst jobs that need a soft decode wait for a soft context, the others must not
+    ends = {job.id: cycle for cycle, job in bench.completions}
+    hard_only = [j for j in burst if completion(bench, j)["decoder"] == block.DECODER_HARD]
+    last_hard = max(ends[j] for j in hard_only)
+    early = [j for j in long_jobs if ends[j] < last_hard]
+    if early or len(hard_only) < len(burst) // 2:
+        bench.error(f"long decodes of jobs {early} ended before the last of {len(hard_only)} "
+                    f"hard-decoded burst jobs")
 
     for job in long_jobs:
         record = expect_status(bench, job, STATUS_UNCORRECTABLE)
