@@ -89,10 +89,10 @@ async def test_random_traffic(dut):
                                   {"default": 0.08}])
         page = bench.new_page(profile, rber=rates,
                               payload_crc=0x1234 if bench.rng.random() < 0.03 else None)
-        # a page that fails every read runs a soft decode per step at its whole budget, so its
-        # budget stays short to keep the soft pool ahead of the traffic
-        failing = rates.get("default") == 0.08
-        budget = bench.rng.randrange(1, 4) if failing else bench.rng.randrange(1, 31)
+        # a failing read runs a soft decode at its whole budget, so the budget of a page with
+        # such reads stays short to keep the soft pool ahead of the traffic
+        failing = 0.08 in rates.values()
+        budget = bench.rng.randrange(1, 3) if failing else bench.rng.randrange(1, 31)
         bench.submit(job_id, page, profile=index, job_class=bench.rng.randrange(4),
                      retry_list=bench.rng.randrange(4), start_step=bench.rng.choice([0] * 8 + [1, 16]),
                      iter_budget=budget, deadline=bench.rng.randrange(1 << 32))
