@@ -76,7 +76,7 @@ First review
      - Under sustained host reads a three-slot request never sees three free slots at once.
      - medium
      - One three-slot request gathers at a time and takes freed slots until it holds three.
-     - not built (soft attempt)
+     - ``test_soft_host_burst_at_limit``
    * - R9
      - Per-cycle wait and execution counters for 128 jobs need one write per job per cycle.
      - medium
@@ -124,7 +124,7 @@ Second review
      - high
      - While the quota holds back a background gathering request, host single-slot grants go on;
        the quota register refuses values below 3.
-     - ``test_slot_quota_register``; the gathering case is not built (soft attempt)
+     - ``test_slot_quota_register``, ``test_soft_quota_gathering``
    * - S2
      - The class-count rule never compares a scan job's age with relocation traffic, so the scan
        job starves; on the soft pool a steady host queue keeps background off free contexts even

@@ -193,9 +193,10 @@ Tests
      - SLVERR on the third ring write, the ring cleared and restarted
      - R6, ring stop
 
-Review findings R1, R5, R8, R11, R12 and R13 and findings S3, S5 and S6 need the soft pool, which
-is not built. R2, R10 and S4 are covered by the hard-core tests, and S1 by the quota refusals of
-``test_apb_refusals``.
+Review findings R1, R5, R11, R12 and R13 and findings S3, S5 and S6 concern the soft-pool
+scheduling and drains, whose tests are listed in their own sections below. R8 is covered by ``test_soft_host_burst_at_limit``. R2, R10 and S4 are covered by the
+hard-core tests, and S1 by the quota refusals of ``test_apb_refusals`` and by
+``test_soft_quota_gathering``.
 
 Cover points
 ------------
@@ -237,7 +238,10 @@ The interface document now settles the final step, decoder, iterations and syndr
 status, the correction counts (defined for status ok only), DMA error over a failed CRC, the ring
 writes in flight and ``RING_STATUS.ENTRY`` after a stop. The model still accepts these readings:
 
-* An abort that meets a decode in flight may complete with the status that decode decides.
+* An abort that meets a decode in flight may complete with the status that decode decides. With
+  soft cores the decoder, iterations, syndrome weight and final step of an aborted job may be those
+  of any decode of its last read, hard or soft, because the testbench cannot see which boundary
+  read the mark. The soft-pool abort test still requires status aborted.
 * Ring writes may run ahead of ``RING_TAIL``; each write goes to the entry after the previous
   write.
 
