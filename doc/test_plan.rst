@@ -193,8 +193,9 @@ Tests
      - SLVERR on the third ring write, the ring cleared and restarted
      - R6, ring stop
 
-The soft-pool findings are covered by the soft-pool sections below, and S5 has no test yet. R2,
-R10 and S4 are covered by the hard-core tests, and S1 also by the quota refusals of
+The soft-pool findings are covered by the soft-pool sections below, and S5 has no test yet. R8 is
+also covered by ``test_soft_host_burst_at_limit`` and S1 by ``test_soft_quota_gathering``. R2, R10
+and S4 are covered by the hard-core tests, and S1 also by the quota refusals of
 ``test_apb_refusals``.
 
 Cover points
@@ -237,7 +238,10 @@ The interface document now settles the final step, decoder, iterations and syndr
 status, the correction counts (defined for status ok only), DMA error over a failed CRC, the ring
 writes in flight and ``RING_STATUS.ENTRY`` after a stop. The model still accepts these readings:
 
-* An abort that meets a decode in flight may complete with the status that decode decides.
+* An abort that meets a decode in flight may complete with the status that decode decides. With
+  soft cores the decoder, iterations, syndrome weight and final step of an aborted job may be those
+  of any decode of its last read, hard or soft, because the testbench cannot see which boundary
+  read the mark. The soft-pool abort test still requires status aborted.
 * Ring writes may run ahead of ``RING_TAIL``; each write goes to the entry after the previous
   write.
 
