@@ -233,13 +233,14 @@ module kyl_job_source
 
   // admissions take the stage outright, so they never wait, and duplicates take nothing
   logic [NUM_SOURCES-1:0] source_request;
+  logic [NUM_SOURCES-1:0] elected;
   logic [NUM_SOURCES-1:0] grant;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [   SOURCE_W-1:0] grant_index;
+  logic [   SOURCE_W-1:0] elected_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   grant_valid;
+  logic                   elected_valid;
 
-  assign source_request = source_valid & source_room & {NUM_SOURCES{!submit_take}};
+  assign source_request = source_valid & source_room;
 
   kyl_rr_arb #(
       .N(NUM_SOURCES)
@@ -248,12 +249,15 @@ module kyl_job_source
       .rst_n      (rst_n),
       .request    (source_request),
       .advance    (issue),
-      .grant      (grant),
-      .grant_index(grant_index),
-      .grant_valid(grant_valid)
+      .grant      (elected),
+      .grant_index(elected_index),
+      .grant_valid(elected_valid)
   );
 
-  assign issue = grant_valid && rst_n;
+  // an admission withholds the grant after the election rather than masking the requests, to
+  // keep the submission port's duplicate check off the arbiter's path; the pointer holds as before
+  assign grant = elected & {NUM_SOURCES{!submit_take}};
+  assign issue = elected_valid && rst_n && !submit_take;
 
   assign dispatch_ready = issue && grant[SRC_DISPATCH];
   assign soft_dispatch_pop_ready = issue && grant[SRC_SOFT_DISPATCH];

@@ -68,16 +68,26 @@ module kyl_sched_elect
     end
   end
 
+  // the weight term is registered beside the last tree stage, so the key stage does not start at
+  // the table bank select; a swap of the scheduling table reaches the keys one cycle later
+  logic [NUM_CLASSES-1:0][KEY_W-1:0] weighted;
+
+  always_ff @(posedge clk) begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      weighted[class_index] <= KEY_W'({{(KEY_W - WEIGHT_W) {1'b0}}, class_weight[class_index]} <<
+                                      aging_shift);
+    end
+  end
+
   // weight + (now - since) as one three-operand sum, with the wrap of the age found beside it,
   // so that the stage holds one carry chain rather than two
   always_ff @(posedge clk) begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      logic [KEY_W-1:0] weighted;
       logic [KEY_W+1:0] total;
       logic             age_wraps;
       logic             saturates;
-      weighted = KEY_W'({{(KEY_W - WEIGHT_W) {1'b0}}, class_weight[class_index]} << aging_shift);
-      total = {2'b00, weighted} + {2'b00, now} + {2'b00, ~tree_since[class_index]} + 1'b1;
+      total = {2'b00, weighted[class_index]} + {2'b00, now} + {2'b00, ~tree_since[class_index]} +
+          1'b1;
       age_wraps = (now < tree_since[class_index]);
       saturates = age_wraps ? total[KEY_W] : total[KEY_W+1];
       key[class_index] <= saturates ? '1 : total[KEY_W-1:0];
