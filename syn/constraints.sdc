@@ -2,7 +2,11 @@
 
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# the estimate of synthesis keeps a tenth of the period for the wires of the layout on top of the
+# 50 ps of clock uncertainty, because the tool trades any slack it is given for area
+set layout_margin [expr {$clock_period * 0.1}]
+set_clock_uncertainty [expr {50 + $layout_margin}] [get_clocks clk]
 
 # ports see a fifth of the period outside the block at worst, and 20 ps at best
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
