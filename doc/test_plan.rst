@@ -425,8 +425,10 @@ every background decode runs its whole budget, which the test checks in the mode
      - R8. Host reads keep every slot in use; a deep-retry job and then a host job at the soft
        attempt each gather three slots within 6,000 cycles, and host reads are granted after each
 
-``KYL_LONG=1`` runs ``test_escalated_host_start`` with at least 54 trials, each phase reached at
-least three times, and ``test_soft_share`` at shares of 64 and 192 over 120,000 cycles each.
+``KYL_LONG=1 make test SUITES=top_sched TEST_MODULES=test_soft_start`` runs
+``test_escalated_host_start`` with at least 54 trials, a trial of two host jobs counting two starts,
+and each phase reached at least three times, in about 18 minutes. With ``KYL_LONG=1``
+``test_soft_share`` runs at shares of 64 and 192 over 120,000 cycles each.
 
 Drains, swaps and resets with the soft pool
 -------------------------------------------
