@@ -255,7 +255,10 @@ The ``top_sched`` suite checks the hard-pool election, the configuration banks a
 at the ports, on the same testbench and block model. Dispatch is not seen at the ports, so each
 single-step job is placed in time from the end of its packet, its ``wait_cycles`` and the fewest
 cycles that a hard core can hold it. Two jobs are compared with 6 cycles of slack, and every
-background sense request is judged against ``SLOT_QUOTA``.
+background sense request is judged against ``SLOT_QUOTA``. A failed hard decode goes on to the soft
+steps, so the long hard decodes of these tests come from pages that the hard decoder corrects after
+four sweeps or more, jobs whose read had a soft decode are left out of the timing checks, and every
+job has an iteration budget of 1 unless a test gives another.
 
 .. list-table::
    :header-rows: 1

@@ -21,11 +21,18 @@ DRAIN_BIT = 0x4
 # packet end at the port to the job being eligible, as an upper bound
 ELIGIBLE_LATENCY = 24
 
-# admission to the read request reaching the allocator, as an upper bound
-READ_REQUEST_LATENCY = 16
+# admission to the read request reaching the allocator, as an upper bound; the job table's event
+# stage serves the read queue in rotation with the hard and soft event sources
+READ_REQUEST_LATENCY = 48
 
 # spread of the eligible latency between two jobs
 PRIORITY_SLACK = 6
+
+# a page that the hard decoder corrects only after several sweeps; a failed hard decode would go
+# on to the soft pool and leave the hard cores idle
+LONG = "long"
+LONG_POOL = 8
+LONG_SWEEPS = 4
 
 
 def sched_word0(weights=(0, 0, 0, 0), aging_shift=4, soft_share=64, credit_window=16):
@@ -129,6 +136,7 @@ class SchedBench(Bench):
         self.lazy = {}
         self.page_faults = {}
         self.quota_checked = 0
+        self.long_pages = {}
         self.on_submit.append(self.admission_seen)
 
     async def start(self):
@@ -162,6 +170,35 @@ class SchedBench(Bench):
         self.enable_history.append((self.cycle, 0xFF))
         self.mask_history.append((self.cycle, list(ALL_CLASSES)))
         self.quota_history.append((self.cycle, 48))
+
+    def page_at(self, profile, rate):
+        """A page read at an error rate, or a long hard decode for LONG."""
+        if rate == LONG:
+            return self.long_page(profile)
+        return self.new_page(profile, rber=rate)
+
+    def long_page(self, profile):
+        pool = self.long_pages.setdefault(profile.name, [])
+        while len(pool) < LONG_POOL:
+            user = self.nprng.integers(0, 256, profile.user_bytes, dtype=np.uint8).tobytes()
+            meta = self.nprng.integers(0, 256, profile.meta_bytes, dtype=np.uint8).tobytes()
+            x = codes.encode(profile, user, meta)
+            y = codes.flip_at_rate(x, 0.01, self.nprng)
+            result = hard.decode(profile, y)
+            if not result.success or result.sweeps < LONG_SWEEPS or \
+                    not np.array_equal(result.x, x):
+                continue
+            key = (len(pool), self.next_page)
+            self.next_page += 1
+            self.pages[key] = Page(profile, x, user, meta, {(0, 0): y}, {"default": 0.0},
+                                   seed=self.seed * 100003 + key[1])
+            pool.append(key)
+        return self.rng.choice(pool)
+
+    def complete_submission(self, fields):
+        # a failed hard decode goes on to the soft steps; one iteration keeps them short
+        fields.setdefault("iter_budget", 1)
+        return super().complete_submission(fields)
 
     # scheduling table and cores
     async def set_sched(self, word0=None, masks=None):
@@ -246,6 +283,9 @@ class SchedBench(Bench):
                 continue
             step = job.steps[0]
             if step.decode is None or step.read_in_cycle is None:
+                continue
+            # a soft decode of the same read adds its own wait, which no hard core saw
+            if getattr(step, "soft", None) is not None:
                 continue
             profile = job.profile
             result = step.decode

@@ -3,9 +3,8 @@ import cocotb
 from kyl_model import block
 
 import codes
-from sched_env import DRAIN_BIT, HARD_CORES, Drains, SchedBench, Traffic
+from sched_env import DRAIN_BIT, HARD_CORES, LONG, Drains, SchedBench, Traffic
 
-FAILING = 0.08
 
 
 def mixed_traffic(bench, profile, count):
@@ -13,8 +12,8 @@ def mixed_traffic(bench, profile, count):
     running = [True]
 
     def submit():
-        rate = bench.rng.choice([FAILING, FAILING, FAILING, 0.002, 0.0])
-        traffic.submit(bench.new_page(profile, rber=rate),
+        rate = bench.rng.choice([LONG, LONG, LONG, 0.002, 0.0])
+        traffic.submit(bench.page_at(profile, rate),
                        job_class=bench.rng.choice([0, 0, 1, 2, 3]))
 
     def refill(job, record):

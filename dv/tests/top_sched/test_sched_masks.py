@@ -1,9 +1,8 @@
 import cocotb
 
 import codes
-from sched_env import HARD_CORES, SchedBench, Traffic, sched_word0
+from sched_env import HARD_CORES, LONG, SchedBench, Traffic, sched_word0
 
-FAILING = 0.08
 
 
 def random_masks(rng, missing=None):
@@ -35,7 +34,7 @@ async def test_mask_swaps(dut):
     stranded = []
 
     def page():
-        return bench.new_page(profile, rber=bench.rng.choice([FAILING, FAILING, 0.002, 0.0]))
+        return bench.page_at(profile, bench.rng.choice([LONG, LONG, 0.002, 0.0]))
 
     def refill(job, record):
         if running[0]:

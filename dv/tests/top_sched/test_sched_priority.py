@@ -4,10 +4,10 @@ from kyl_model import block
 from kyl_model.block import CLASS_HOST
 
 import codes
-from sched_env import (ALL_CLASSES, ELIGIBLE_LATENCY, PRIORITY_SLACK, READ_REQUEST_LATENCY,
-                       SchedBench, Traffic, engine_cycles, sched_word0, slowest_clean_decode)
+from sched_env import (ALL_CLASSES, ELIGIBLE_LATENCY, LONG, LONG_SWEEPS, PRIORITY_SLACK,
+                       READ_REQUEST_LATENCY, SchedBench, Traffic, engine_cycles, sched_word0,
+                       slowest_clean_decode)
 
-FAILING = 0.08
 
 
 async def reads_in(bench, jobs, limit=40_000):
@@ -48,7 +48,8 @@ async def test_host_priority_release(dut):
     await bench.start()
     profile = codes.get_profile("mid")
     await bench.setup({0: profile})
-    engine = engine_cycles(profile)
+    # the host jobs' pages take at least LONG_SWEEPS sweeps
+    engine = engine_cycles(profile, failed=False, sweeps=LONG_SWEEPS - 1)
     hosts = list(range(0, 30))
     backgrounds = list(range(40, 64))
 
@@ -56,7 +57,7 @@ async def test_host_priority_release(dut):
         await bench.stall()
         first = len(bench.admitted)
         for job in hosts:
-            bench.submit(job, bench.new_page(profile, rber=FAILING))
+            bench.submit(job, bench.long_page(profile))
         for job in backgrounds:
             bench.submit(job, bench.new_page(profile), job_class=bench.rng.choice([1, 2, 3]))
         await bench.wait_for(lambda: len(bench.admitted) - first == len(hosts + backgrounds),
@@ -104,7 +105,7 @@ async def test_host_priority_bursts(dut):
     filling = [True]
 
     def background_page():
-        return bench.new_page(profile, rber=bench.rng.choice([FAILING, FAILING, 0.002, 0.0]))
+        return bench.page_at(profile, bench.rng.choice([LONG, LONG, 0.002, 0.0]))
 
     def refill(job, record):
         if filling[0] and not job.host:
@@ -121,7 +122,7 @@ async def test_host_priority_bursts(dut):
         for _ in range(size):
             if len(traffic.free) < 2:
                 break
-            traffic.submit(bench.new_page(profile, rber=bench.rng.choice([FAILING, 0.002, 0.0])),
+            traffic.submit(bench.page_at(profile, bench.rng.choice([LONG, 0.002, 0.0])),
                            deadline=bench.rng.randrange(200, 20_000))
         await bench.cycles(bench.rng.randint(500, 1500))
     filling[0] = False
@@ -276,11 +277,11 @@ async def test_background_aging_six_cores(dut):
 
     def refill(job, record):
         if running[0] and job.sub["job_class"] == 2:
-            traffic.submit(bench.new_page(profile, rber=FAILING), job_class=2)
+            traffic.submit(bench.long_page(profile), job_class=2)
     traffic.on_done.append(refill)
     first = len(bench.admitted)
     for _ in range(stream):
-        traffic.submit(bench.new_page(profile, rber=FAILING), job_class=2)
+        traffic.submit(bench.long_page(profile), job_class=2)
     await bench.cycles(1500)
     bench.submit(120, bench.new_page(profile), job_class=3)
     await bench.wait_for(lambda: any(job.id == 120 and job.completion is not None
