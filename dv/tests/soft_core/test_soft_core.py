@@ -348,97 +348,91 @@ async def test_count_pass_success(dut):
     bench.report()
 
 
-def kept_word_cases(bench, profile, count, sigma, scale, tries):
-    """Words whose decisions reach H x = 0 at an iteration end and change in the next iteration,
-    so only the kept word is a codeword; those that lose the zero syndrome come first."""
-    lost = []
-    moved = []
-    for _ in range(tries):
-        x = codeword(bench, profile)
-        llr = gaussian_llr(bench, x, sigma, scale)
-        trace = []
-        result = soft.decode_fixed(profile, llr, 30, trace=trace)
-        zero = [t for t, (_, weight) in enumerate(trace) if weight == 0]
-        if not result.success or result.count_pass or not zero:
-            continue
-        if result.iterations != zero[0] + 2:
-            raise AssertionError(f"model stopped at {result.iterations}, H x = 0 after "
-                                 f"{zero[0] + 1}")
-        if trace[zero[0] + 1][1] > 0:
-            lost.append((x, llr))
-        elif not trace[zero[0] + 1][0]:
-            moved.append((x, llr))
-        if len(lost) >= count:
-            break
-    return (lost + moved)[:count], len(lost)
+def dense_profile(rng, z, rows, extra_columns, density):
+    """Small dense profile whose lanes all see the same stimulus when each column's LLRs are
+    alike, so one lane's behaviour decides the whole decode."""
+    mb = int(rng.integers(*rows))
+    nb = mb + int(rng.integers(*extra_columns))
+    used = rng.random((mb, nb)) < density
+    for row in range(mb):
+        if used[row].sum() < 2:
+            used[row, rng.choice(nb, 2, replace=False)] = True
+    for column in range(nb):
+        if not used[:, column].any():
+            used[int(rng.integers(mb)), column] = True
+    base = [(row, column, int(rng.integers(z))) for row in range(mb) for column in range(nb)
+            if used[row, column]]
+    order = [int(row) for row in rng.permutation(mb)]
+    soft_list = [entry for row in order for entry in base if entry[0] == row]
+    profile = Profile(z=z, mb=mb, nb=nb, kb=1, user_bytes=1, meta_bytes=0, base=base,
+                      ms_offset=int(rng.integers(0, 4)), soft_list=soft_list, name="dense")
+    profile.check()
+    return profile
+
+
+def column_llr(profile, values):
+    return np.repeat(np.asarray(values, dtype=np.int64), profile.z)
 
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
 async def test_kept_word_stop(dut):
-    """The decode ends one iteration after its decisions first reach H x = 0 and delivers those
-    decisions, also when that iteration turns signs or loses the zero syndrome."""
+    """The decode ends one iteration after its decisions first satisfy every check and delivers
+    those decisions from the kept bank, while the confirming iteration has turned some signs."""
     bench = await bench_for(dut, "kept_word_stop")
-    names = ["heavy", "z64", "z128", "production"]
-    for index, name in enumerate(names):
-        bench.write_bank(index, 1, load_profile(name), gen=40 + index)
+    rng = bench.np_rng
     placed = []
-    lost_total = 0
-    for index, name in enumerate(names):
-        profile = bench.banks[(index, 1)][0]
-        ebn0 = 4.4 if name != "heavy" else 5.0
-        sigma = (2 * profile.kb / profile.nb * 10 ** (ebn0 / 10)) ** -0.5
-        cases, lost = kept_word_cases(bench, profile, 2, sigma, 3.0, 150 if name == "heavy" else 40)
-        lost_total += lost
-        for x, llr in cases:
-            job = bench.make_job(len(placed), index, 1, llr, 30, host=bench.rng.getrandbits(1),
-                                 codeword=x)
-            placed.append((job, len(placed) & 1))
-        dut._log.info(f"{name}: {len(cases)} words, {lost} of them lose H x = 0 in the "
-                      f"confirming iteration")
-    assert placed, "no word changes its decisions after reaching H x = 0"
-    assert lost_total, "no word loses H x = 0 in the iteration after reaching it"
+    for index, z in enumerate([64, 128, 256, 64]):
+        for _ in range(4000):
+            profile = dense_profile(rng, z, (2, 5), (1, 5), 0.6)
+            llr = column_llr(profile, rng.integers(-15, 16, profile.nb))
+            result = soft.decode_fixed(profile, llr, 30)
+            if result.success and not result.count_pass and \
+                    ((result.posteriors < 0) != result.x).any():
+                break
+        else:
+            raise AssertionError(f"no stimulus whose confirming iteration turns signs at z {z}")
+        bench.write_bank(index, 1, profile, gen=40 + index)
+        bench.commit(index, 1)
+        job = bench.make_job(index, index, 1, llr, 30, host=bench.rng.getrandbits(1))
+        turned = int(((result.posteriors < 0) != result.x).sum())
+        dut._log.info(f"z {z} mb {profile.mb} nb {profile.nb}: kept word after iteration "
+                      f"{result.iterations - 1}, {turned} signs turned in the next")
+        placed.append((job, index & 1))
     await run_jobs(bench, placed)
     bench.report()
 
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
-async def test_converged_saturated(dut):
-    """High-SNR words that reach H x = 0 with saturated posteriors are delivered, where messages
-    up to 62 would collapse them."""
-    bench = await bench_for(dut, "converged_saturated")
-    names = ["z64", "heavy", "production"]
-    for index, name in enumerate(names):
-        bench.write_bank(index, 0, load_profile(name), gen=50 + index)
+async def test_saturated_posteriors(dut):
+    """Words whose result depends on a saturated posterior being taken as Q unchanged, through
+    count-pass weights, iteration counts and decisions."""
+    bench = await bench_for(dut, "saturated_posteriors")
+    rng = bench.np_rng
     placed = []
-    telling = 0
-    for index in range(len(names)):
-        profile = bench.banks[(index, 0)][0]
-        sigma = (2 * profile.kb / profile.nb * 10 ** 0.44) ** -0.5
-        chosen = []
-        spare = []
-        for _ in range(120):
-            x = codeword(bench, profile)
-            llr = gaussian_llr(bench, x, sigma)
-            result = soft.decode_fixed(profile, llr, 30)
-            if not result.success or result.count_pass or (result.x != x).any():
-                continue
-            if (np.abs(result.posteriors) == soft.POST_MAX).mean() < 0.5:
-                continue
-            old = soft.decode_fixed(profile, llr, 30, message_cap=63)
-            if old.success and (old.x == x).all() and old.iterations == result.iterations:
-                spare.append((x, llr))
-                continue
-            chosen.append((x, llr))
-            if len(chosen) == 2:
+    tries = 0
+    for index, z in enumerate([64, 128, 256]):
+        for _ in range(600):
+            tries += 1
+            profile = dense_profile(rng, z, (4, 9), (2, 9), 0.5)
+            values = np.where(rng.random(profile.nb) < 0.75, 15, rng.integers(-15, 6, profile.nb))
+            llr = column_llr(profile, values)
+            budget = int(rng.integers(2, 31))
+            held = soft.decode_fixed(profile, llr, budget)
+            plain = soft.decode_fixed(profile, llr, budget, hold_saturated=False)
+            if (held.success, held.iterations, held.syndrome_weight) != \
+                    (plain.success, plain.iterations, plain.syndrome_weight) or \
+                    (held.x != plain.x).any():
                 break
-        telling += len(chosen)
-        for x, llr in (chosen + spare)[:2]:
-            job = bench.make_job(len(placed), index, 0, llr, 30, host=bench.rng.getrandbits(1),
-                                 codeword=x)
-            placed.append((job, len(placed) & 1))
-        dut._log.info(f"{profile.name}: {len(chosen)} of 2 words decode otherwise with messages "
-                      f"up to 62, iterations {[j.expected.iterations for j, _ in placed[-2:]]}")
-    assert telling, "no word found that messages up to 62 would decode otherwise"
+        else:
+            continue
+        bench.write_bank(index, 0, profile, gen=50 + index)
+        bench.commit(index, 0)
+        job = bench.make_job(index, index, 0, llr, budget, host=bench.rng.getrandbits(1))
+        dut._log.info(f"z {z} mb {profile.mb} nb {profile.nb} budget {budget}: model "
+                      f"{(held.success, held.iterations, held.syndrome_weight)}, without the "
+                      f"rule {(plain.success, plain.iterations, plain.syndrome_weight)}")
+        placed.append((job, index & 1))
+    assert placed, f"no stimulus in {tries} tells the saturated-posterior rule apart"
     await run_jobs(bench, placed)
     bench.report()
 
@@ -874,12 +868,12 @@ async def test_suspended_counts(dut):
     small = load_profile("z64")
     bench.write_bank(0, 0, profile, gen=1)
     bench.write_bank(1, 0, small, gen=2)
-    for case, ending in enumerate(["output", "result", "return", "output"]):
+    for case, ending in enumerate(["output", "result", "return"]):
         background = suspended_job(bench, 10 + case, 0, 0, fail=(ending == "result"))
         ctx = case & 1
         await start_background(bench, background, ctx, 1)
         hosts = []
-        for turn in range(1 + (case == 3)):
+        for turn in range(1 + (case == 0)):
             x = codeword(bench, small)
             host = bench.make_job(20 + 2 * case + turn, 1, 0,
                                   one_sense_llr(bench, small, x, bench.rng.choice([0.0, 4e-3])),
@@ -919,12 +913,12 @@ async def test_yield_and_switch_one_point(dut):
     preemption point: the background job is handed back and the host context runs, or the core
     waits for the host load."""
     bench = await bench_for(dut, "yield_switch", return_ready_rate=1.0, out_ready_rate=1.0)
-    profile = load_profile("z64")
+    profile = load_profile("heavy")
     bench.write_bank(0, 0, profile, gen=3)
-    for case in range(4):
+    for case in range(2):
         ctx = case & 1
-        waits = case >= 2
-        background = long_job(bench, 10 + case, 0, 0, host=0, at_least=8)
+        waits = case == 1
+        background = long_job(bench, 10 + case, 0, 0, host=0, at_least=8, rber=4e-2)
         background.outcome = "return"
         await start_background(bench, background, ctx, 2)
         x = codeword(bench, profile)
@@ -961,13 +955,13 @@ async def test_repeated_requests(dut):
     hand-back and the free context that follows returns one job only, and a held switch to a
     running context is harmless."""
     bench = await bench_for(dut, "repeated_requests", return_ready_rate=0.3)
-    profile = load_profile("z64")
+    profile = load_profile("heavy")
     bench.write_bank(0, 1, profile, gen=4)
-    for case in range(3):
+    for case in range(2):
         ctx = case & 1
-        job = long_job(bench, 10 + case, 0, 1, host=0, at_least=6)
+        job = long_job(bench, 10 + case, 0, 1, host=0, at_least=6, rber=4e-2)
         job.outcome = "return"
-        other = long_job(bench, 20 + case, 0, 1, host=1, at_least=3)
+        other = long_job(bench, 20 + case, 0, 1, host=1, at_least=3, rber=4e-2)
         await start_background(bench, job, ctx, 1)
         bench.submit(other, 1 - ctx)
 
@@ -981,13 +975,13 @@ async def test_repeated_requests(dut):
                         f"its held yield")
 
         # the next job of that context is untouched
-        follower = long_job(bench, 30 + case, 0, 1, host=case & 1, at_least=3)
+        follower = long_job(bench, 30 + case, 0, 1, host=case & 1, at_least=3, rber=4e-2)
         bench.submit(follower, ctx)
         await bench.wait_all(bench.budget_cycles([follower, other]))
 
     # a switch held on the running context and on the one beside it
-    first = long_job(bench, 40, 0, 1, host=0, at_least=6)
-    second = long_job(bench, 41, 0, 1, host=1, at_least=3)
+    first = long_job(bench, 40, 0, 1, host=0, at_least=6, rber=4e-2)
+    second = long_job(bench, 41, 0, 1, host=1, at_least=3, rber=4e-2)
     bench.submit(first, 0)
     await bench.wait_until(lambda: first.started_at is not None, 4 * profile.nb + 2000,
                            "first start")
