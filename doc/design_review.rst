@@ -138,8 +138,7 @@ Second review
      - The count rule applies only between host and background; background classes compete by
        weight plus age; on the soft pool positive credit suspends the count rule.
      - ``test_background_aging_one_core``, ``test_background_aging_six_cores``;
-       ``test_soft_share``, which fails: under a steady host queue no core is ever protected and
-       background work gets 0.14 of the soft iterations at a share of 0.5
+       ``test_soft_share`` (background share of soft iterations under a steady host queue)
    * - S3
      - A host job placed beside the protected background context cannot start until the credit
        runs out, while the other core could have switched within one iteration.
