@@ -347,7 +347,7 @@ class SoftProbes:
         self.transitions.append((cycle, context.core, context.ctx, old, state, job, host))
         if old in (CTX_LOADING, CTX_LOADED) and state == CTX_FREE and not context.host:
             self.cancelled_loads.append((cycle, context.core, context.ctx, old_job))
-        if old == CTX_SUSPENDED and (state != CTX_RUNNING or job != old_job):
+        if old == CTX_SUSPENDED and (state != CTX_SUSPENDED or job != old_job):
             self.suspended_on.pop(old_job, None)
         new_load = state in (CTX_LOADING, CTX_LOADED) and (old in (CTX_FREE, CTX_UNLOADING)
                                                           or job != old_job)
