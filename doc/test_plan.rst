@@ -259,7 +259,10 @@ The ``top_sched`` suite checks the hard-pool election, the configuration banks a
 at the ports, on the same testbench and block model. Dispatch is not seen at the ports, so each
 single-step job is placed in time from the end of its packet, its ``wait_cycles`` and the fewest
 cycles that a hard core can hold it. Two jobs are compared with 6 cycles of slack, and every
-background sense request is judged against ``SLOT_QUOTA``.
+background sense request is judged against ``SLOT_QUOTA``. A failed hard decode goes on to the soft
+steps, so the long hard decodes of these tests come from pages that the hard decoder corrects after
+four sweeps or more, jobs whose read had a soft decode are left out of the timing checks, and every
+job has an iteration budget of 1 unless a test gives another.
 
 .. list-table::
    :header-rows: 1
@@ -429,8 +432,10 @@ every background decode runs its whole budget, which the test checks in the mode
      - R8. Host reads keep every slot in use; a deep-retry job and then a host job at the soft
        attempt each gather three slots within 6,000 cycles, and host reads are granted after each
 
-``KYL_LONG=1`` runs ``test_escalated_host_start`` with at least 54 trials, each phase reached at
-least three times, and ``test_soft_share`` at shares of 64 and 192 over 120,000 cycles each.
+``KYL_LONG=1 make test SUITES=top_sched TEST_MODULES=test_soft_start`` runs
+``test_escalated_host_start`` with at least 54 trials, a trial of two host jobs counting two starts,
+and each phase reached at least three times, in about 18 minutes. With ``KYL_LONG=1``
+``test_soft_share`` runs at shares of 64 and 192 over 120,000 cycles each.
 
 Drains, swaps and resets with the soft pool
 -------------------------------------------
