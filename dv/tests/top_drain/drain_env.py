@@ -107,6 +107,8 @@ class DrainBench(SchedBench):
         self.drain_start = {}
         self.soft_jobs = set()
         self.offline_seen = {}
+        self.last_raw = None
+        self.held_mask = 0
 
     async def reset(self, *args, **kwargs):
         await super().reset(*args, **kwargs)
@@ -152,6 +154,13 @@ class DrainBench(SchedBench):
         return (int(value) >> (width * index)) & ((1 << width) - 1)
 
     @staticmethod
+    def raw(handle):
+        value = handle.value
+        if isinstance(value, (list, tuple)):
+            return tuple(str(element) for element in value)
+        return str(value)
+
+    @staticmethod
     def vector(handle):
         """A packed vector or an unpacked array of bits as one integer, bit i for element i."""
         value = handle.value
@@ -179,6 +188,23 @@ class DrainBench(SchedBench):
         eligible = self.vector(self.probes["eligible"])
         rising = eligible & ~self.eligible
         self.eligible = eligible
+        raw = tuple((self.raw(core["state"]), self.raw(core["job"]), self.raw(core["host"]))
+                    for core in self.probes["cores"])
+        for index, core in enumerate(self.probes["cores"]):
+            if self.high_handle(core["iteration"]):
+                running = [view for view in self.contexts[index] if view.state == CTX_RUNNING]
+                if running:
+                    self.iterations[index][running[0].job] += 1
+
+        # most cycles change nothing that the checks below look at
+        if raw == self.last_raw and not eligible & self.held_mask:
+            for index, row in enumerate(self.contexts):
+                self.drain_model.status.busy(FIRST_SOFT + index,
+                                             any(view.holds() for view in row), cycle)
+            if rising:
+                self.host_eligibility(rising, self.contexts, cycle)
+            return
+        self.last_raw = raw
         views = []
         for index, core in enumerate(self.probes["cores"]):
             row = []
@@ -188,10 +214,6 @@ class DrainBench(SchedBench):
                 host = bool(self.element(core["host"], ctx, 1))
                 row.append(ContextView(state, job if state != CTX_FREE else None, host))
             views.append(row)
-            if self.high_handle(core["iteration"]):
-                running = [view for view in row if view.state == CTX_RUNNING]
-                if running:
-                    self.iterations[index][running[0].job] += 1
 
         holders = collections.defaultdict(list)
         for index, row in enumerate(views):
@@ -226,6 +248,9 @@ class DrainBench(SchedBench):
             if len(places) > 1:
                 self.error(f"job {job} is held by soft contexts {places} at once")
         self.contexts = views
+        self.held_mask = sum(1 << job for job, places in holders.items()
+                             if any(views[core][ctx].state != CTX_UNLOADING
+                                    for core, ctx in places))
 
         self.host_eligibility(rising, views, cycle)
 

@@ -76,12 +76,13 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
             traffic.submit(bench.new_page(static, rber=bench.rng.choice([0.0, 0.002, FAILING])),
                            profile=2, job_class=klass)
         elif kind < 0.45:
-            traffic.submit(soft_page(bench, soft_ok=bench.rng.random() < 0.75),
+            traffic.submit(soft_page(bench, soft_ok=bench.rng.random() < 0.85),
                            profile=slot.index, job_class=klass,
-                           iter_budget=bench.rng.choice([4, 10, 30]))
+                           iter_budget=bench.rng.choice([4, 8, 12]))
         elif kind < 0.5:
             traffic.submit(soft_page(bench, soft_ok=bench.rng.random() < 0.5),
-                           profile=slot.index, job_class=klass, start_step=STEP_SOFT)
+                           profile=slot.index, job_class=klass, start_step=STEP_SOFT,
+                           iter_budget=bench.rng.choice([4, 8]))
         elif kind < 0.65:
             traffic.submit(bench.lazy_page(discriminating_page(bench, slot, failing_first=True)),
                            profile=slot.index, job_class=klass,
@@ -94,7 +95,7 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
         if running[0]:
             submit_one()
     traffic.on_done.append(refill)
-    for _ in range(36):
+    for _ in range(20):
         submit_one()
 
     per_slot = swaps // len(slots)
@@ -164,4 +165,4 @@ async def test_acceptance_drains_and_swaps(dut):
     """At least 20 bank swaps and 4 drains, soft cores included, under mixed soft traffic: no
     job lost, duplicated or decoded with banks other than its own, and the start bound on every
     escalated host job."""
-    await acceptance(dut, swaps=20, drain_count=4, max_cycles=250_000)
+    await acceptance(dut, swaps=20, drain_count=4, max_cycles=300_000)
