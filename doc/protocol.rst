@@ -252,7 +252,7 @@ Expected values come from the reference model.
        takes no work once it reads offline
    * - ``test_drain_at_end_of_load``
      - the double return above
-     - soft core 0 is drained 0 to 14 cycles after a background load into it begins, so the stop
+     - soft core 0 is drained 0 to 15 cycles after a background load into it begins, so the stop
        meets the load's columns and its last one; every job completes once
    * - ``test_host_load_cancels_background_load``
      - ``RETURN_BEFORE_CANCEL``

@@ -193,8 +193,8 @@ Tests
      - SLVERR on the third ring write, the ring cleared and restarted
      - R6, ring stop
 
-Review findings R1, R5, R8, R11, R12 and R13 and findings S3, S5 and S6 need the soft pool, which
-is not built. R2, R10 and S4 are covered by the hard-core tests, and S1 by the quota refusals of
+Review findings R1, R8, R11, R12 and R13 and findings S3 and S6 need the soft pool; R5 and S5 are
+covered by the ``top_drain`` suite below. R2, R10 and S4 are covered by the hard-core tests, and S1 by the quota refusals of
 ``test_apb_refusals``.
 
 Cover points
@@ -495,7 +495,8 @@ two cycles of slack cover the register path.
        classes with soft decodes, preemption and re-reads
 
 ``KYL_LONG=1 make test SUITES=top_drain`` adds ``test_acceptance_drains_and_swaps_long`` with 200
-profile swaps and 20 drains.
+profile swaps and 20 drains. The short form takes about 100,000 cycles and five minutes; the long
+form has not been run yet.
 
 The suite reads the start bound as applying to a host job that can be placed beside a background
 context or on an idle core. A host job that becomes eligible while as many host jobs as free soft

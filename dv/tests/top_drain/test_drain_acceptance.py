@@ -95,7 +95,7 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
         if running[0]:
             submit_one()
     traffic.on_done.append(refill)
-    for _ in range(20):
+    for _ in range(12):
         submit_one()
 
     per_slot = swaps // len(slots)

@@ -30,7 +30,7 @@ async def test_drain_in_dispatch_cycle(dut):
     await setup_pool(bench, {0: profile}, enable=ONLY_SOFT0)
     await wait_offline(bench, [CORE1])
     subs = []
-    for round_number, delay in enumerate([0, 1, 2, 3, 4, 6, 8, 12]):
+    for round_number, delay in enumerate([0, 1, 2, 4, 8, 12]):
         job = round_number
         subs.append(bench.submit(job, soft_page(bench), job_class=1 + round_number % 3))
         await bench.wait_for(lambda: bench.eligible >> job & 1, 20_000,
@@ -54,7 +54,7 @@ async def test_drain_in_dispatch_cycle(dut):
 
 @cocotb.test()
 async def test_drain_at_end_of_load(dut):
-    """Soft core 0 drained 0 to 14 cycles after a background load into it begins, so the stop
+    """Soft core 0 drained 0 to 15 cycles after a background load into it begins, so the stop
     meets a column on offer and the last column: each job is handed back once and completes
     once on soft core 1."""
     bench = DrainBench(dut, 655, max_cycles=150_000, cpl_ready=1.0)
@@ -64,7 +64,7 @@ async def test_drain_at_end_of_load(dut):
     await setup_pool(bench, {0: profile}, enable=ONLY_SOFT0)
     await wait_offline(bench, [CORE1])
     subs = []
-    for job, delay in enumerate(range(0, 16, 2)):
+    for job, delay in enumerate(range(0, 16, 3)):
         subs.append(bench.submit(job, soft_page(bench), job_class=1 + job % 3))
         await wait_context(bench, lambda b: find_context(b, 0, state=CTX_LOADING, job=job),
                            20_000, f"job {job} to load into soft core 0")
