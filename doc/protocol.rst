@@ -2,8 +2,8 @@ Kyllini-LDPC soft pool protocol
 ===============================
 
 Bank swaps, core drains and soft-core preemption act on the same jobs and caches from different
-units. This section fixes the rules between them. They are checked by the model ``soft_pool`` in
-``dv/rumur``, which ``make model`` runs.
+units. This section fixes the rules between them. They are checked by the protocol model
+``soft_pool`` and the cycle model ``soft_pipeline`` in ``dv/rumur``, which ``make model`` runs.
 
 Model
 -----
@@ -162,7 +162,8 @@ end in a counterexample.
 Results
 -------
 
-``make model`` ran every model and variant on two threads on a shared machine.
+Every model and variant was run by ``dv/rumur/run_model.sh``, which ``make model`` calls, on two
+threads of a shared machine.
 
 .. list-table::
    :header-rows: 1
