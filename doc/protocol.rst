@@ -248,8 +248,9 @@ Expected values come from the reference model.
      - the suspended background job restarts on soft core 1, the host job finishes on core 0
    * - ``test_drain_in_dispatch_cycle``
      - ``DISPATCH_PENDING_ONE_CYCLE``, ``PENDING_AT_FIRST_BEAT``
-     - soft core 0 is drained 0 to 12 cycles after a job becomes soft-eligible, so the drain meets
-       the dispatch, the launch in the queue or the load; every job completes once, and the core
+     - soft core 0 is drained in the cycles before a job's first column, measured on a first job,
+       so the drain meets the dispatch, the launch in the queue or the load; every job completes
+       once, at least one launch already dispatched loads into the draining core, and the core
        takes no work once it reads offline
    * - ``test_drain_at_end_of_load``
      - the double return above

@@ -1,3 +1,5 @@
+import collections
+
 import cocotb
 import numpy as np
 from cocotb.triggers import Lock
@@ -20,34 +22,47 @@ ONLY_SOFT1 = 0xFF & ~(1 << CORE0)
 
 @cocotb.test()
 async def test_drain_in_dispatch_cycle(dut):
-    """Soft core 0 drained within a few cycles of a background job becoming soft-eligible, so
-    that the drain meets its dispatch, its launch in the queue or its load: every job
-    completes once, and soft core 0 takes no work once it reads offline."""
+    """Soft core 0 drained in the cycles around the dispatch of a background job, so that the
+    drain meets the dispatch, the launch in the queue or the first column: every job completes
+    once, and soft core 0 takes no work once it reads offline. A first job measures the time
+    from soft eligibility to the first column, and the drains are placed before it."""
     bench = DrainBench(dut, 651, max_cycles=150_000, cpl_ready=1.0)
     await bench.start()
     bench.require_probes()
     profile = codes.get_profile("tiny")
     await setup_pool(bench, {0: profile}, enable=ONLY_SOFT0)
     await wait_offline(bench, [CORE1])
-    subs = []
-    for round_number, delay in enumerate([0, 1, 2, 4, 8, 12]):
-        job = round_number
-        subs.append(bench.submit(job, soft_page(bench), job_class=1 + round_number % 3))
+
+    subs = [bench.submit(0, soft_page(bench), job_class=1)]
+    await bench.wait_for(lambda: bench.eligible & 1, 20_000, "job 0 to become soft-eligible")
+    eligible_at = bench.cycle
+    await wait_context(bench, lambda b: find_context(b, 0, job=0), 20_000, "job 0 to load")
+    latency = bench.cycle - eligible_at
+    await bench.wait_subs(subs)
+    bench.log.info("soft-eligible to the first column: %d cycles", latency)
+
+    # an enable write takes effect about three cycles after it starts
+    met = collections.Counter()
+    for job, lead in enumerate([10, 8, 6, 5, 4, 3, 2, 0], start=1):
+        subs.append(bench.submit(job, soft_page(bench), job_class=1 + job % 3))
         await bench.wait_for(lambda: bench.eligible >> job & 1, 20_000,
                              f"job {job} to become soft-eligible")
-        await bench.cycles(delay)
+        await bench.cycles(max(0, latency - 3 - lead))
         cycle = await set_enable(bench, ONLY_SOFT1)
-        bench.log.info("round %d: drain %d cycles after soft-eligible, job %s at the drain",
-                       round_number, delay, bench.context_of(job))
         await wait_offline(bench, [CORE0])
         await bench.read(block.REG_IRQ_STATUS)
         await bench.write(block.REG_IRQ_STATUS, block.DRAIN_BIT)
         await bench.wait_subs(subs[-1:], 30_000)
+        cores = cores_of_job(bench, job, after=cycle - 1)
+        met["loaded into the draining core" if 0 in cores else "kept off the draining core"] += 1
         if 0 in cores_of_job(bench, job, after=cycle + 600):
             bench.error(f"job {job} was on drained soft core 0 long after the drain")
         await set_enable(bench, ONLY_SOFT0)
         await wait_offline(bench, [CORE1])
         await bench.write(block.REG_IRQ_STATUS, block.DRAIN_BIT)
+    bench.log.info("drains around the dispatch: %s", dict(met))
+    if not met["loaded into the draining core"]:
+        bench.error("no drain met a launch already dispatched to the draining core")
     await set_enable(bench, 0xFF)
     await bench.finish()
 
