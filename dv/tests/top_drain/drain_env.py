@@ -283,7 +283,7 @@ class DrainBench(SchedBench):
                     self.error(f"host job {new.job} ran {delay} cycles after it became "
                                f"soft-eligible, bound {START_BOUND}")
         if drain is not None and new.host and new.state != CTX_FREE:
-            self.host_kept.setdefault(new.job, core)
+            self.keep_host(new.job, core)
 
     def host_eligibility(self, rising, views, cycle):
         """Start the clock of each host job that becomes soft-eligible. The bound applies when
@@ -296,10 +296,10 @@ class DrainBench(SchedBench):
             if not rising >> job_id & 1:
                 continue
             job = self.model.jobs.get(job_id)
-            if job_id in self.host_kept and job is not None:
-                core = self.host_kept[job_id]
-                self.error(f"host job {job_id}, kept by draining soft core {core}, became "
-                           f"soft-eligible again")
+            kept = self.host_kept.pop(job_id, None)
+            if kept is not None and job is not None and len(job.steps) == kept[1]:
+                self.error(f"host job {job_id}, kept by draining soft core {kept[0]}, became "
+                           f"soft-eligible again with no new read")
             if job is None or not job.host:
                 continue
             waiting = sum(1 for j in range(block.NUM_JOBS)
@@ -318,6 +318,13 @@ class DrainBench(SchedBench):
                 self.start_excluded += 1
             self.eligible_since[job_id] = (cycle, applies)
 
+    def keep_host(self, job_id, core):
+        """A host job that a draining core holds must finish its decode there; after that decode
+        it may become soft-eligible again only for a later step, after a new read."""
+        job = self.model.jobs.get(job_id)
+        if job is not None and job_id not in self.host_kept:
+            self.host_kept[job_id] = (core, len(job.steps))
+
     def job_completed_on_soft(self, job):
         self.host_kept.pop(job.id, None)
         self.eligible_since.pop(job.id, None)
@@ -329,7 +336,7 @@ class DrainBench(SchedBench):
                 self.drain_start[core - FIRST_SOFT] = cycle
                 for view in self.contexts[core - FIRST_SOFT]:
                     if view.holds() and view.host:
-                        self.host_kept[view.job] = core - FIRST_SOFT
+                        self.keep_host(view.job, core - FIRST_SOFT)
 
     def drain_ended(self, cores):
         for core in cores:
