@@ -439,8 +439,8 @@ is, never what it decodes, and every test checks on every cycle:
 * no job is held by two contexts, or held by one while it is soft-eligible;
 * a soft core holds at most one background context and runs at most one;
 * a draining soft core starts no background context after 12 cycles and begins no load after 600,
-  an offline one takes no work, and a host job that a draining core holds never becomes
-  soft-eligible again;
+  an offline one takes no work, and a host job that a draining core holds becomes soft-eligible
+  again only after a new read of a later step;
 * every host job starts within 1,000 cycles of becoming soft-eligible, whenever the host jobs then
   waiting do not outnumber the enabled soft cores that hold no host work.
 
