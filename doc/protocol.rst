@@ -2,8 +2,8 @@ Kyllini-LDPC soft pool protocol
 ===============================
 
 Bank swaps, core drains and soft-core preemption act on the same jobs and caches from different
-units. This section fixes the rules between them. They are checked by the model ``soft_pool`` in
-``dv/rumur``, which ``make model`` runs.
+units. This section fixes the rules between them. They are checked by the protocol model
+``soft_pool`` and the cycle model ``soft_pipeline`` in ``dv/rumur``, which ``make model`` runs.
 
 Model
 -----
@@ -162,7 +162,8 @@ end in a counterexample.
 Results
 -------
 
-``make model`` ran every model and variant on two threads on a shared machine.
+Every model and variant was run by ``dv/rumur/run_model.sh``, which ``make model`` calls, on two
+threads of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -247,12 +248,13 @@ Expected values come from the reference model.
      - the suspended background job restarts on soft core 1, the host job finishes on core 0
    * - ``test_drain_in_dispatch_cycle``
      - ``DISPATCH_PENDING_ONE_CYCLE``, ``PENDING_AT_FIRST_BEAT``
-     - soft core 0 is drained 0 to 12 cycles after a job becomes soft-eligible, so the drain meets
-       the dispatch, the launch in the queue or the load; every job completes once, and the core
+     - soft core 0 is drained in the cycles before a job's first column, measured on a first job,
+       so the drain meets the dispatch, the launch in the queue or the load; every job completes
+       once, at least one launch already dispatched loads into the draining core, and the core
        takes no work once it reads offline
    * - ``test_drain_at_end_of_load``
      - the double return above
-     - soft core 0 is drained 0 to 14 cycles after a background load into it begins, so the stop
+     - soft core 0 is drained 0 to 15 cycles after a background load into it begins, so the stop
        meets the load's columns and its last one; every job completes once
    * - ``test_host_load_cancels_background_load``
      - ``RETURN_BEFORE_CANCEL``

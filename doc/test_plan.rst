@@ -193,9 +193,10 @@ Tests
      - SLVERR on the third ring write, the ring cleared and restarted
      - R6, ring stop
 
-The soft-pool findings are covered by the soft-pool sections below, and S5 has no test yet. R8 is
-also covered by ``test_soft_host_burst_at_limit`` and S1 by ``test_soft_quota_gathering``. R2, R10
-and S4 are covered by the hard-core tests, and S1 also by the quota refusals of
+The soft-pool findings are covered by the soft-pool sections below: R8 also by
+``test_soft_host_burst_at_limit``, S1 by ``test_soft_quota_gathering``, and R5 and S5 by the
+``top_drain`` suite. R2, R10 and S4 are covered by the hard-core tests, and S1 also by the quota
+refusals of
 ``test_apb_refusals``.
 
 Cover points
@@ -448,8 +449,8 @@ is, never what it decodes, and every test checks on every cycle:
 * no job is held by two contexts, or held by one while it is soft-eligible;
 * a soft core holds at most one background context and runs at most one;
 * a draining soft core starts no background context after 12 cycles and begins no load after 600,
-  an offline one takes no work, and a host job that a draining core holds never becomes
-  soft-eligible again;
+  an offline one takes no work, and a host job that a draining core holds becomes soft-eligible
+  again only after a new read of a later step;
 * every host job starts within 1,000 cycles of becoming soft-eligible, whenever the host jobs then
   waiting do not outnumber the enabled soft cores that hold no host work.
 
@@ -504,7 +505,8 @@ two cycles of slack cover the register path.
        classes with soft decodes, preemption and re-reads
 
 ``KYL_LONG=1 make test SUITES=top_drain`` adds ``test_acceptance_drains_and_swaps_long`` with 200
-profile swaps and 20 drains.
+profile swaps and 20 drains. The short form takes about 100,000 cycles and five minutes; the long
+form has not been run yet.
 
 The suite reads the start bound as applying to a host job that can be placed beside a background
 context or on an idle core. A host job that becomes eligible while as many host jobs as free soft

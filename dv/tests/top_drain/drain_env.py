@@ -107,6 +107,8 @@ class DrainBench(SchedBench):
         self.drain_start = {}
         self.soft_jobs = set()
         self.offline_seen = {}
+        self.last_raw = None
+        self.held_mask = 0
 
     async def reset(self, *args, **kwargs):
         await super().reset(*args, **kwargs)
@@ -152,6 +154,13 @@ class DrainBench(SchedBench):
         return (int(value) >> (width * index)) & ((1 << width) - 1)
 
     @staticmethod
+    def raw(handle):
+        value = handle.value
+        if isinstance(value, (list, tuple)):
+            return tuple(str(element) for element in value)
+        return str(value)
+
+    @staticmethod
     def vector(handle):
         """A packed vector or an unpacked array of bits as one integer, bit i for element i."""
         value = handle.value
@@ -179,6 +188,23 @@ class DrainBench(SchedBench):
         eligible = self.vector(self.probes["eligible"])
         rising = eligible & ~self.eligible
         self.eligible = eligible
+        raw = tuple((self.raw(core["state"]), self.raw(core["job"]), self.raw(core["host"]))
+                    for core in self.probes["cores"])
+        for index, core in enumerate(self.probes["cores"]):
+            if self.high_handle(core["iteration"]):
+                running = [view for view in self.contexts[index] if view.state == CTX_RUNNING]
+                if running:
+                    self.iterations[index][running[0].job] += 1
+
+        # most cycles change nothing that the checks below look at
+        if raw == self.last_raw and not eligible & self.held_mask:
+            for index, row in enumerate(self.contexts):
+                self.drain_model.status.busy(FIRST_SOFT + index,
+                                             any(view.holds() for view in row), cycle)
+            if rising:
+                self.host_eligibility(rising, self.contexts, cycle)
+            return
+        self.last_raw = raw
         views = []
         for index, core in enumerate(self.probes["cores"]):
             row = []
@@ -188,10 +214,6 @@ class DrainBench(SchedBench):
                 host = bool(self.element(core["host"], ctx, 1))
                 row.append(ContextView(state, job if state != CTX_FREE else None, host))
             views.append(row)
-            if self.high_handle(core["iteration"]):
-                running = [view for view in row if view.state == CTX_RUNNING]
-                if running:
-                    self.iterations[index][running[0].job] += 1
 
         holders = collections.defaultdict(list)
         for index, row in enumerate(views):
@@ -226,6 +248,9 @@ class DrainBench(SchedBench):
             if len(places) > 1:
                 self.error(f"job {job} is held by soft contexts {places} at once")
         self.contexts = views
+        self.held_mask = sum(1 << job for job, places in holders.items()
+                             if any(views[core][ctx].state != CTX_UNLOADING
+                                    for core, ctx in places))
 
         self.host_eligibility(rising, views, cycle)
 
@@ -258,7 +283,7 @@ class DrainBench(SchedBench):
                     self.error(f"host job {new.job} ran {delay} cycles after it became "
                                f"soft-eligible, bound {START_BOUND}")
         if drain is not None and new.host and new.state != CTX_FREE:
-            self.host_kept.setdefault(new.job, core)
+            self.keep_host(new.job, core)
 
     def host_eligibility(self, rising, views, cycle):
         """Start the clock of each host job that becomes soft-eligible. The bound applies when
@@ -271,10 +296,10 @@ class DrainBench(SchedBench):
             if not rising >> job_id & 1:
                 continue
             job = self.model.jobs.get(job_id)
-            if job_id in self.host_kept and job is not None:
-                core = self.host_kept[job_id]
-                self.error(f"host job {job_id}, kept by draining soft core {core}, became "
-                           f"soft-eligible again")
+            kept = self.host_kept.pop(job_id, None)
+            if kept is not None and job is not None and len(job.steps) == kept[1]:
+                self.error(f"host job {job_id}, kept by draining soft core {kept[0]}, became "
+                           f"soft-eligible again with no new read")
             if job is None or not job.host:
                 continue
             waiting = sum(1 for j in range(block.NUM_JOBS)
@@ -293,6 +318,13 @@ class DrainBench(SchedBench):
                 self.start_excluded += 1
             self.eligible_since[job_id] = (cycle, applies)
 
+    def keep_host(self, job_id, core):
+        """A host job that a draining core holds must finish its decode there; after that decode
+        it may become soft-eligible again only for a later step, after a new read."""
+        job = self.model.jobs.get(job_id)
+        if job is not None and job_id not in self.host_kept:
+            self.host_kept[job_id] = (core, len(job.steps))
+
     def job_completed_on_soft(self, job):
         self.host_kept.pop(job.id, None)
         self.eligible_since.pop(job.id, None)
@@ -304,7 +336,7 @@ class DrainBench(SchedBench):
                 self.drain_start[core - FIRST_SOFT] = cycle
                 for view in self.contexts[core - FIRST_SOFT]:
                     if view.holds() and view.host:
-                        self.host_kept[view.job] = core - FIRST_SOFT
+                        self.keep_host(view.job, core - FIRST_SOFT)
 
     def drain_ended(self, cores):
         for core in cores:
