@@ -193,16 +193,20 @@ run-suite:
 endif
 endif
 
-# Verilator builds in the suite folder and runs from the repository root like the simulator
+# Verilator runs from the repository root like the simulator. Every shard of a suite, and every
+# suite with the same top, file list and options, shares one model under build/test-verilator/models,
+# built under a lock by the first shard and found up to date by Verilator for the others.
 VERILATOR_COCOTB_LIB = $$(cocotb-config --lib-dir)
-sim_script_verilator = sh -c 'verilator --cc --exe --build -j 2 -Wno-fatal --assert \
-  -Mdir $(1)/obj --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
-  -LDFLAGS "-Wl,-rpath,$(VERILATOR_COCOTB_LIB) -L$(VERILATOR_COCOTB_LIB) -lcocotbvpi_verilator" \
-  $(if $(SUITE_RANDOM_INIT),--x-assign unique --x-initial unique) \
+VERILATOR_OPTIONS = $(if $(SUITE_RANDOM_INIT),--x-assign unique --x-initial unique) \
   $(addprefix -D,$(SUITE_DEFINES)) $(addprefix -G,$(SUITE_PARAMS)) $(VERILATOR_EXTRA) \
-  -f $(SUITE_FILELIST) --top-module $(SUITE_TOPLEVEL) \
-  $$(cocotb-config --share)/lib/verilator/verilator.cpp && \
-  $(1)/obj/Vtop +verilator+seed+$(SEED) \
+  -f $(SUITE_FILELIST) --top-module $(SUITE_TOPLEVEL)
+sim_script_verilator = sh -c 'model=$(TEST_DIR)/models/$$(echo "$(strip $(VERILATOR_OPTIONS))" | \
+  md5sum | cut -c1-16) && mkdir -p $$model && \
+  flock $$model.lock verilator --cc --exe --build -j 2 -Wno-fatal --assert \
+  -Mdir $$model --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
+  -LDFLAGS "-Wl,-rpath,$(VERILATOR_COCOTB_LIB) -L$(VERILATOR_COCOTB_LIB) -lcocotbvpi_verilator" \
+  $(VERILATOR_OPTIONS) $$(cocotb-config --share)/lib/verilator/verilator.cpp && \
+  $$model/Vtop +verilator+seed+$(SEED) \
   $(if $(SUITE_RANDOM_INIT),+verilator+rand+reset+2)'
 
 # protocol models, outside CI
