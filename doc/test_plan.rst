@@ -521,3 +521,41 @@ The drain of a soft core that holds a loaded host context has no test yet.
    * - suspended job and mask swap
      - R5. Now ``test_preempted_job_stays_on_its_core``
 
+Simulators
+----------
+
+Every suite runs on the simulator and, with ``SIM=verilator``, on Verilator, which measures line
+and branch coverage. Verilator builds one model for each top level, file list and option set, and
+the shards of the top-level suites share it. The testbench uses the same calls and probe paths on
+both, so a difference in a result points at one of the differences below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Difference
+     - Simulator
+     - Verilator
+     - Effect on the suites
+   * - start state
+     - two-state random values in the module named by the suite and below, drawn from the seed
+     - every variable random (``--x-initial unique`` and ``+verilator+rand+reset+2``), drawn from
+       the seed
+     - the same seed gives different start values, so a result that depends on state before reset
+       differs between the two
+   * - unknown values
+     - four-state
+     - two-state
+     - the checks for unknown bits on ports and probes can fail only on the simulator, and with
+       ``FOUR_STATE=1`` a unit suite starts from X on the simulator and from zero on Verilator
+   * - combinational loops
+     - none reported
+     - the stage arrays of the hard and soft rotators are reported as circular
+       (``UNOPTFLAT``) because Verilator orders them as whole arrays
+     - slower evaluation only
+   * - build
+     - compiled at each run
+     - a ``kyl_top`` model takes about 15 minutes to compile, once per change of the RTL
+     - none on results
+
+No test has been seen to pass on one and fail on the other. The failing tests that were compared
+fail on both with the same messages at the same cycles.
