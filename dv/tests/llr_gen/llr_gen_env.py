@@ -1,39 +1,28 @@
-import random
 from collections import deque
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
-CLOCK_PERIOD_NS = 2.5
-BEAT_BITS = 512
+from kyl_bench import (BEAT_BITS, LLR_BITS, LLR_MAP, PROF_HDR, PROF_HDR0, SB_REQ, SOFT_LAUNCH,
+                       SOFT_LOAD, SOFT_RETURN, UnitBench, join_lanes, split_lanes, words_to_bits)
+from kyl_model.block import llr_map_word
+
 SLOT_WORDS = 76
 SLOTS = 64
 LANES = 256
-LLR_BITS = 5
 SOFT_CORES = 2
 CONTEXTS = 2
 READ_LATENCY = 2
 
 Z_SELECT = {64: 0, 128: 1, 256: 2}
-HDR_BITS = 144
-MAP_BITS = 72
-
-# packed structs of kyl_pkg, first field most significant
-LAUNCH_FIELDS = [("job", 7), ("core", 1), ("ctx", 1), ("host", 1), ("three_sense", 1),
-                 ("slot2", 6), ("slot1", 6), ("slot0", 6), ("profile", 2), ("bank", 1),
-                 ("gen", 8), ("llr_bank", 1), ("llr_map", 3), ("step", 5), ("iter_budget", 5),
-                 ("buf_addr", 64)]
-LOAD_FIELDS = [("job", 7), ("slot", 6), ("profile", 2), ("bank", 1), ("gen", 8), ("step", 5),
-               ("host", 1), ("iter_budget", 5), ("buf_addr", 64)]
-RETURN_FIELDS = [("job", 7), ("suspended", 32)]
-SB_REQ_FIELDS = [("write", 1), ("slot", 6), ("word", 7), ("wdata", 512)]
 
 INPUTS = ["launch_valid", "launch", "return_ready", "cancel_req_valid", "cancel_req_core",
           "cancel_req_ctx", "prof_hdr", "llr_map", "sb_req_ready", "sb_rsp_valid",
           "sb_rsp_data", "load_ready"]
 VALID_OUTPUTS = ["launch_ready", "return_valid", "sb_req_valid", "load_valid", "cancel_valid"]
+PORT_STRUCTS = {"launch": SOFT_LAUNCH, "return_data": SOFT_RETURN, "sb_req": SB_REQ,
+                "load_desc": SOFT_LOAD}
 
 # profile store contents, (z, nb) per profile and bank
 CODES = {
@@ -48,39 +37,13 @@ CODES = {
 }
 
 
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        value = int(values.get(name, 0))
-        assert 0 <= value < (1 << width), f"{name} = {value} does not fit {width} bits"
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    shift = sum(width for _, width in fields)
-    for name, width in fields:
-        shift -= width
-        values[name] = (word >> shift) & ((1 << width) - 1)
-    return values
-
-
 def header_word(z, nb):
-    """kyl_prof_hdr_t with hdr1 zero; hdr0 holds nb in bits 14:7, mb in 6:2 and z_sel in 1:0."""
-    return (nb << 7) | (1 << 2) | Z_SELECT[z]
+    """kyl_prof_hdr_t with hdr1 zero and one block row."""
+    return PROF_HDR0.pack(nb=nb, mb=1, z_sel=Z_SELECT[z])
 
 
 def words_of(z, nb):
     return -(-z * nb // BEAT_BITS)
-
-
-def map_word(one_sense, three_sense):
-    """kyl_llr_map_t: one_sense[0] in bits 4:0, one_sense[1], then three_sense[0] to [7]."""
-    word = 0
-    for index, value in enumerate(list(one_sense) + list(three_sense)):
-        word |= (value & 0x1F) << (LLR_BITS * index)
-    return word
 
 
 def expected_columns(memory, slots, three_sense, z, nb, one_sense, three_map):
@@ -91,21 +54,14 @@ def expected_columns(memory, slots, three_sense, z, nb, one_sense, three_map):
     """
     reads = []
     for sense in range(3 if three_sense else 1):
-        data = b"".join(word.to_bytes(BEAT_BITS // 8, "little") for word in memory[slots[sense]])
-        bits = np.unpackbits(np.frombuffer(data, dtype=np.uint8), bitorder="little")
+        bits = words_to_bits(memory[slots[sense]])
         reads.append(bits[:z * nb].astype(np.int64).reshape(nb, z))
     if three_sense:
         pattern = reads[0] + 2 * reads[1] + 4 * reads[2]
         values = np.array(three_map, dtype=np.int64)[pattern]
     else:
         values = np.array(one_sense, dtype=np.int64)[reads[0]]
-    columns = []
-    for column in range(nb):
-        word = 0
-        for lane in range(z):
-            word |= (int(values[column, lane]) & 0x1F) << (LLR_BITS * lane)
-        columns.append(word)
-    return columns
+    return [join_lanes(values[column], LLR_BITS) for column in range(nb)]
 
 
 class Load:
@@ -116,16 +72,16 @@ class Load:
         self.ctx = fields["ctx"]
         self.host = bool(fields["host"])
         self.three_sense = bool(fields["three_sense"])
-        self.slots = [fields["slot0"], fields["slot1"], fields["slot2"]]
+        self.slots = [fields["slots0"], fields["slots1"], fields["slots2"]]
         self.z, self.nb = CODES[(fields["profile"], fields["bank"])]
         one_sense, three_map = bench.maps[(fields["llr_bank"], fields["llr_map"])]
         self.expected = expected_columns(bench.memory, self.slots, self.three_sense, self.z,
                                          self.nb, one_sense, three_map)
-        self.desc = pack(LOAD_FIELDS, dict(
-            job=fields["job"], slot=fields["slot0"], profile=fields["profile"],
+        self.desc = SOFT_LOAD.pack(dict(
+            job=fields["job"], slot=fields["slots0"], profile=fields["profile"],
             bank=fields["bank"], gen=fields["gen"], step=fields["step"], host=fields["host"],
             iter_budget=fields["iter_budget"], buf_addr=fields["buf_addr"]))
-        self.word = pack(LAUNCH_FIELDS, fields)
+        self.word = SOFT_LAUNCH.pack(fields)
         self.launched_at = None
         self.first_beat_at = None
         self.done_at = None
@@ -156,20 +112,16 @@ class Load:
             f"context {self.ctx})"
 
 
-class LlrGenBench:
+class LlrGenBench(UnitBench):
     """Drivers and monitors of the generator, stepped from one loop at the falling edge."""
 
     def __init__(self, dut, test_name, sb_ready_rate=1.0, load_ready_rate=1.0,
                  return_ready_rate=1.0, first_beat_hold=0):
-        self.dut = dut
-        self.rng = random.Random(f"{cocotb.RANDOM_SEED}:{test_name}")
+        super().__init__(dut, test_name)
         self.sb_ready_rate = sb_ready_rate
         self.load_ready_rate = [load_ready_rate] * SOFT_CORES
         self.return_ready_rate = return_ready_rate
         self.first_beat_hold = first_beat_hold
-        self.cycle = 0
-        self.errors = []
-        self.in_reset = False
 
         self.memory = [[self.rng.getrandbits(BEAT_BITS) for _ in range(SLOT_WORDS)]
                        for _ in range(SLOTS)]
@@ -183,7 +135,6 @@ class LlrGenBench:
         self.launch_queue = deque()
         self.cancel_queue = deque()
         self.responses = {}
-        self.held = {}
         self.loads = []
         self.contexts = {(c, k): None for c in range(SOFT_CORES) for k in range(CONTEXTS)}
         self.freed_at = {(c, k): -10 for c in range(SOFT_CORES) for k in range(CONTEXTS)}
@@ -204,15 +155,12 @@ class LlrGenBench:
         self.drive_idle()
         self.drive_tables()
         dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
+        self.start_clock()
+        self.check_widths(PORT_STRUCTS)
         # the start state is random and rst_n may never fall, so the first clock edge resets
         await RisingEdge(dut.clk)
-        for _ in range(reset_cycles):
-            await FallingEdge(dut.clk)
-            await ReadOnly()
-            self.check_reset_outputs()
         await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await self.hold_reset(reset_cycles, VALID_OUTPUTS)
         cocotb.start_soon(self.run())
         await self.cycles(2)
 
@@ -225,17 +173,12 @@ class LlrGenBench:
     def drive_tables(self):
         hdr = 0
         for (profile, bank), (z, nb) in CODES.items():
-            hdr |= header_word(z, nb) << (HDR_BITS * (profile * 2 + bank))
+            hdr |= header_word(z, nb) << (PROF_HDR.width * (profile * 2 + bank))
         self.dut.prof_hdr.value = hdr
         maps = 0
         for (bank, index), (one, three) in self.maps.items():
-            maps |= map_word(one, three) << (MAP_BITS * (bank * 8 + index))
+            maps |= llr_map_word(one, three) << (LLR_MAP.width * (bank * 8 + index))
         self.dut.llr_map.value = maps
-
-    def check_reset_outputs(self):
-        for name in VALID_OUTPUTS:
-            if int(getattr(self.dut, name).value):
-                self.error(f"{name} high in reset")
 
     async def reset(self, cycles=5):
         """Reset in mid-traffic, from the falling edge the caller is at: every load is dropped.
@@ -243,9 +186,7 @@ class LlrGenBench:
         rst_n falls at once, because read data already due would otherwise meet a cleared
         response schedule in the next rising edge.
         """
-        dut = self.dut
         self.in_reset = True
-        dut.rst_n.value = 0
         self.drive_idle()
         for load in self.loads:
             if not load.finished:
@@ -259,27 +200,15 @@ class LlrGenBench:
         for key in self.contexts:
             self.contexts[key] = None
             self.freed_at[key] = -10
-        for _ in range(cycles):
-            await ReadOnly()
-            self.check_reset_outputs()
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await self.hold_reset(cycles, VALID_OUTPUTS)
         self.in_reset = False
-
-    def error(self, text):
-        message = f"cycle {self.cycle}: {text}"
-        self.dut._log.error(message)
-        self.errors.append(message)
-
-    def info(self, text):
-        self.dut._log.info(text)
 
     # stimulus
     def launch(self, job, core, ctx, host, three_sense=False, profile=0, bank=0, llr_bank=0,
                llr_map=0, slots=None):
         slots = slots or [self.rng.randrange(SLOTS) for _ in range(3)]
         fields = dict(job=job, core=core, ctx=ctx, host=int(host), three_sense=int(three_sense),
-                      slot0=slots[0], slot1=slots[1], slot2=slots[2], profile=profile, bank=bank,
+                      slots0=slots[0], slots1=slots[1], slots2=slots[2], profile=profile, bank=bank,
                       gen=self.rng.getrandbits(8), llr_bank=llr_bank, llr_map=llr_map,
                       step=16 if three_sense else self.rng.randrange(16),
                       iter_budget=self.rng.randint(1, 30), buf_addr=self.rng.getrandbits(58) << 6)
@@ -304,16 +233,12 @@ class LlrGenBench:
             load.key == key for load in self.launch_queue)
 
     # waiting, each with a cycle watchdog
-    async def cycles(self, count):
-        for _ in range(count):
-            await FallingEdge(self.dut.clk)
-
     async def wait_load(self, load, limit_cycles):
-        await with_timeout(load.end.wait(), limit_cycles * CLOCK_PERIOD_NS, "ns")
+        await self.wait_event(load.end, limit_cycles)
 
     async def wait_all(self, limit_cycles):
         for load in list(self.loads):
-            await with_timeout(load.end.wait(), limit_cycles * CLOCK_PERIOD_NS, "ns")
+            await self.wait_event(load.end, limit_cycles)
 
     async def wait_until(self, condition, limit_cycles, what):
         for _ in range(limit_cycles):
@@ -344,7 +269,7 @@ class LlrGenBench:
             dut.launch.value = self.launch_queue[0].word
         else:
             dut.launch_valid.value = 0
-            dut.launch.value = self.rng.getrandbits(sum(w for _, w in LAUNCH_FIELDS))
+            dut.launch.value = self.rng.getrandbits(SOFT_LAUNCH.width)
         if self.cancel_queue:
             core, ctx = self.cancel_queue.popleft()
             dut.cancel_req_valid.value = 1
@@ -398,17 +323,6 @@ class LlrGenBench:
     def sample(self, name):
         return int(getattr(self.dut, name).value)
 
-    def check_held(self, name, valid, ready, value):
-        """A valid that waits must stay, with its data, into the next cycle."""
-        before = self.held.pop(name, None)
-        if before is not None:
-            if not valid:
-                self.error(f"{name} dropped while waiting")
-            elif value != before:
-                self.error(f"{name} changed while waiting")
-        if valid and not ready:
-            self.held[name] = value
-
     def watch_launch(self):
         if not self.sample("launch_valid"):
             return
@@ -426,10 +340,9 @@ class LlrGenBench:
     def watch_reads(self):
         valid = self.sample("sb_req_valid")
         request = self.sample("sb_req") if valid else None
-        self.check_held("sb_req", valid, self.sb_ready, request)
-        if not valid or not self.sb_ready:
+        if not self.handshake("sb_req", valid, request, self.sb_ready):
             return
-        fields = unpack(SB_REQ_FIELDS, request)
+        fields = SB_REQ.unpack(request)
         if fields["write"]:
             self.error("write on the read port")
         if fields["word"] >= SLOT_WORDS:
@@ -451,8 +364,7 @@ class LlrGenBench:
                 beat = (self.sample("load_ctx"), self.sample("load_column"),
                         self.sample("load_llr"), self.sample("load_last"),
                         self.sample("load_desc"))
-            self.check_held(f"load to core {core}", valid, self.load_ready[core], beat)
-            if valid and self.load_ready[core]:
+            if self.handshake(f"load to core {core}", valid, beat, self.load_ready[core]):
                 self.take_beat(core, *beat)
             elif valid and beat[1] == 0 and self.first_beat_hold and \
                     self.ready_forced[core] is None and not self.hold_left[core]:
@@ -474,12 +386,13 @@ class LlrGenBench:
         if column != load.columns:
             self.error(f"{load}: column {column}, expected {load.columns}")
         elif llr != load.expected[column]:
-            lanes = [lane for lane in range(LANES)
-                     if (llr >> (5 * lane)) & 0x1F != (load.expected[column] >> (5 * lane)) & 0x1F]
+            seen = split_lanes(llr, LANES, LLR_BITS)
+            want = split_lanes(load.expected[column], LANES, LLR_BITS)
+            lanes = [lane for lane in range(LANES) if seen[lane] != want[lane]]
             self.error(f"{load}: column {column} differs in {len(lanes)} lanes, first {lanes[:4]}")
         if desc != load.desc:
-            self.error(f"{load}: load_desc {unpack(LOAD_FIELDS, desc)}, expected "
-                       f"{unpack(LOAD_FIELDS, load.desc)}")
+            self.error(f"{load}: load_desc {SOFT_LOAD.unpack(desc)}, expected "
+                       f"{SOFT_LOAD.unpack(load.desc)}")
         if last != int(column == load.nb - 1):
             self.error(f"{load}: load_last {last} at column {column} of {load.nb}")
         load.columns += 1
@@ -514,10 +427,9 @@ class LlrGenBench:
     def watch_returns(self):
         valid = self.sample("return_valid")
         data = self.sample("return_data") if valid else None
-        self.check_held("return", valid, self.return_ready, data)
-        if not valid or not self.return_ready:
+        if not self.handshake("return", valid, data, self.return_ready):
             return
-        fields = unpack(RETURN_FIELDS, data)
+        fields = SOFT_RETURN.unpack(data)
         if fields["suspended"]:
             self.error(f"return of job {fields['job']} with suspended {fields['suspended']}")
         held = [load for load in self.contexts.values()
@@ -558,4 +470,4 @@ class LlrGenBench:
                 self.error(f"{load} ended after {load.columns} of {load.nb} columns")
         if self.responses:
             self.error(f"{len(self.responses)} reads still in flight at the end")
-        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+        self.report()
