@@ -1,66 +1,20 @@
-import os
-import random
 from collections import deque
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, with_timeout
+from cocotb.triggers import Event, FallingEdge, ReadOnly
 
+from kyl_bench import (BEAT_BITS, DEC_HDR, DEC_RESULT, FILL_REQ, FILL_WORD, HARD_LOAD,
+                       FillResponder, UnitBench, bits_to_words)
 from kyl_model import hard
-from kyl_model.profile import Profile
-
-CLOCK_PERIOD_NS = 2.5
-BEAT_BITS = 512
-DECODER_HARD = 1
-
-# packed structs of kyl_pkg, first field most significant
-LOAD_FIELDS = [("job", 7), ("slot", 6), ("profile", 2), ("bank", 1), ("gen", 8), ("step", 5),
-               ("buf_addr", 64)]
-FILL_REQ_FIELDS = [("profile", 2), ("bank", 1), ("soft_list", 1), ("host", 1)]
-FILL_WORD_FIELDS = [("dest", 3), ("index", 10), ("last", 1), ("data", 72)]
-RESULT_FIELDS = [("job", 7), ("core", 3), ("success", 1), ("iterations", 5),
-                 ("syndrome_weight", 13), ("suspended", 32)]
-HDR_FIELDS = [("job", 7), ("core", 3), ("slot", 6), ("profile", 2), ("bank", 1), ("step", 5),
-              ("decoder", 2), ("iterations", 5), ("suspended", 32), ("buf_addr", 64)]
+from kyl_model.block import DECODER_HARD
 
 INPUTS = ["load_valid", "load_data", "load_last", "load_desc", "fill_req_ready",
           "fill_word_valid", "fill_word", "commit_valid", "commit_profile", "commit_bank",
           "result_ready", "out_ready"]
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        value = int(values.get(name, 0))
-        assert 0 <= value < (1 << width), f"{name} = {value} does not fit {width} bits"
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    shift = sum(width for _, width in fields)
-    for name, width in fields:
-        shift -= width
-        values[name] = (word >> shift) & ((1 << width) - 1)
-    return values
-
-
-def bits_to_words(bits, count, rng=None):
-    """Beats of a bit vector, bit 512 k + i in bit i of beat k; fill past the end at random."""
-    padded = np.zeros(count * BEAT_BITS, dtype=np.uint8)
-    padded[:bits.size] = bits
-    if rng is not None:
-        tail = count * BEAT_BITS - bits.size
-        padded[bits.size:] = [rng.getrandbits(1) for _ in range(tail)]
-    packed = np.packbits(padded, bitorder="little").tobytes()
-    return [int.from_bytes(packed[64 * k:64 * (k + 1)], "little") for k in range(count)]
-
-
-def load_profile(name):
-    root = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "cases", "profiles")
-    return Profile.load(os.path.join(root, f"{name}.json"))
+RESET_LOW_OUTPUTS = ["load_ready", "fill_req_valid", "result_valid", "out_valid"]
+PORT_STRUCTS = {"load_desc": HARD_LOAD, "fill_req": FILL_REQ, "fill_word": FILL_WORD,
+                "result": DEC_RESULT, "out_hdr": DEC_HDR}
 
 
 class Job:
@@ -82,23 +36,18 @@ class Job:
         self.checked = False
 
 
-class HardCoreBench:
+class HardCoreBench(UnitBench):
     def __init__(self, dut, test_name, core_id, out_ready_rate=0.7, result_ready_rate=0.7,
                  fill_gap_rate=0.2, fill_noise_rate=0.2, load_gap_rate=0.2):
-        self.dut = dut
+        super().__init__(dut, test_name)
         self.core_id = core_id
-        self.rng = random.Random(f"{cocotb.RANDOM_SEED}:{test_name}")
         self.np_rng = np.random.default_rng(self.rng.getrandbits(32))
         self.out_ready_rate = out_ready_rate
         self.result_ready_rate = result_ready_rate
-        self.fill_gap_rate = fill_gap_rate
-        self.fill_noise_rate = fill_noise_rate
         self.load_gap_rate = load_gap_rate
-        self.cycle = 0
-        self.errors = []
         self.banks = {}
-        self.fill_requests = []
-        self.fill_queue = deque()
+        self.fill = FillResponder(self, soft_list=False, gap_rate=fill_gap_rate,
+                                  noise_rate=fill_noise_rate)
         self.load_queue = deque()
         self.jobs = {}
         self.pending = set()
@@ -107,18 +56,13 @@ class HardCoreBench:
         self.out_beats = []
         self.out_hdr = None
         self.epoch = 0
-        self.in_reset = False
 
     # setup
     async def start(self, reset_cycles=4):
-        dut = self.dut
-        for name in INPUTS:
-            getattr(dut, name).value = 0
-        dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
-        for _ in range(reset_cycles):
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        self.drive_zero(INPUTS)
+        self.start_clock()
+        self.check_widths(PORT_STRUCTS)
+        await self.hold_reset(reset_cycles)
         for task in (self.count_cycles, self.drive_loads, self.serve_fills, self.drive_commits,
                      self.watch_results, self.watch_outputs):
             cocotb.start_soon(task())
@@ -129,36 +73,19 @@ class HardCoreBench:
         self.epoch += 1
         self.in_reset = True
         self.load_queue.clear()
-        self.fill_queue.clear()
+        self.fill.queue.clear()
+        self.held.clear()
         for job_id in list(self.pending):
             self.jobs.pop(job_id, None)
         self.pending.clear()
         self.out_beats, self.out_hdr = [], None
         await FallingEdge(dut.clk)
-        dut.rst_n.value = 0
-        for _ in range(cycles):
-            await ReadOnly()
-            for name in ("load_ready", "fill_req_valid", "result_valid", "out_valid"):
-                if int(getattr(dut, name).value):
-                    self.error(f"{name} high during reset")
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await self.hold_reset(cycles, RESET_LOW_OUTPUTS)
         self.in_reset = False
-
-    def error(self, text):
-        message = f"cycle {self.cycle}: {text}"
-        self.dut._log.error(message)
-        self.errors.append(message)
 
     # profile store
     def write_bank(self, prof_index, bank, profile, gen):
         self.banks[(prof_index, bank)] = (profile, gen)
-
-    def store_words(self, profile):
-        hdr0, hdr1 = profile.header_words()
-        words = [(0, hdr0), (1, hdr1)]
-        words += [(512 + i, w) for i, w in enumerate(profile.hard_words_packed())]
-        return words
 
     def commit(self, prof_index, bank):
         self.commit_queue.append((prof_index, bank))
@@ -183,7 +110,7 @@ class HardCoreBench:
     async def wait_all(self, limit_cycles):
         """Cycle watchdog: every submitted job must be checked within limit_cycles."""
         if self.pending:
-            await with_timeout(self.done.wait(), limit_cycles * CLOCK_PERIOD_NS, "ns")
+            await self.wait_event(self.done, limit_cycles)
 
     def budget(self, jobs, factor=4, margin=2000):
         """Generous cycle bound for a set of jobs decoded one after another."""
@@ -215,7 +142,7 @@ class HardCoreBench:
                 continue
             job = self.load_queue.popleft()
             beats = bits_to_words(job.read_bits, job.profile.beats, self.rng)
-            dut.load_desc.value = pack(LOAD_FIELDS, job.desc)
+            dut.load_desc.value = HARD_LOAD.pack(job.desc)
             index = 0
             job.load_started_at = self.cycle
             epoch = self.epoch
@@ -247,44 +174,14 @@ class HardCoreBench:
 
     # fill bus
     async def serve_fills(self):
-        dut = self.dut
         while True:
-            await FallingEdge(dut.clk)
-            dut.fill_req_ready.value = int(self.rng.random() < 0.6)
+            await FallingEdge(self.dut.clk)
+            self.fill.drive(idle=self.in_reset)
             if self.in_reset:
-                dut.fill_word_valid.value = 0
                 continue
-            if self.fill_queue and self.rng.random() >= self.fill_gap_rate:
-                index, data, last = self.fill_queue.popleft()
-                dut.fill_word_valid.value = 1
-                dut.fill_word.value = pack(FILL_WORD_FIELDS, dict(dest=self.core_id, index=index,
-                                                                  last=last, data=data))
-            elif self.rng.random() < self.fill_noise_rate:
-                other = self.rng.choice([d for d in range(8) if d != self.core_id])
-                dut.fill_word_valid.value = 1
-                dut.fill_word.value = pack(FILL_WORD_FIELDS, dict(
-                    dest=other, index=self.rng.getrandbits(10), last=self.rng.getrandbits(1),
-                    data=self.rng.getrandbits(72)))
-            else:
-                dut.fill_word_valid.value = 0
-                dut.fill_word.value = pack(FILL_WORD_FIELDS, dict(
-                    dest=self.core_id, index=self.rng.getrandbits(10), last=1,
-                    data=self.rng.getrandbits(72)))
             await ReadOnly()
-            if self.in_reset:
-                continue
-            if int(dut.fill_req_valid.value) and int(dut.fill_req_ready.value):
-                request = unpack(FILL_REQ_FIELDS, int(dut.fill_req.value))
-                self.fill_requests.append((self.cycle, request))
-                key = (request["profile"], request["bank"])
-                if request["soft_list"]:
-                    self.error(f"hard core asked for a soft list: {request}")
-                if key not in self.banks:
-                    self.error(f"fill request for an unwritten bank {key}")
-                    continue
-                words = self.store_words(self.banks[key][0])
-                for position, (index, data) in enumerate(words):
-                    self.fill_queue.append((index, data, int(position == len(words) - 1)))
+            if not self.in_reset:
+                self.fill.watch()
 
     # commit broadcast
     async def drive_commits(self):
@@ -304,27 +201,17 @@ class HardCoreBench:
     # failed decodes
     async def watch_results(self):
         dut = self.dut
-        held = None
         while True:
             await FallingEdge(dut.clk)
             ready = int(self.rng.random() < self.result_ready_rate)
             dut.result_ready.value = ready
             await ReadOnly()
             if self.in_reset:
-                held = None
                 continue
             valid = int(dut.result_valid.value)
             word = int(dut.result.value) if valid else None
-            if held is not None:
-                if not valid:
-                    self.error("result_valid dropped before result_ready")
-                elif word != held:
-                    self.error("result changed while result_valid waited")
-            held = None
-            if valid and not ready:
-                held = word
-            if valid and ready:
-                self.check_result(unpack(RESULT_FIELDS, word))
+            if self.handshake("result", valid, word, ready):
+                self.check_result(DEC_RESULT.unpack(word))
 
     def check_result(self, result):
         job = self.jobs.get(result["job"])
@@ -350,32 +237,22 @@ class HardCoreBench:
     # decisions
     async def watch_outputs(self):
         dut = self.dut
-        held = None
         while True:
             await FallingEdge(dut.clk)
             ready = int(self.rng.random() < self.out_ready_rate)
             dut.out_ready.value = ready
             await ReadOnly()
             if self.in_reset:
-                held = None
                 continue
             valid = int(dut.out_valid.value)
             beat = None
             if valid:
                 beat = (int(dut.out_data.value), int(dut.out_last.value), int(dut.out_hdr.value))
-            if held is not None:
-                if not valid:
-                    self.error("out_valid dropped before out_ready")
-                elif beat != held:
-                    self.error("output beat changed while out_valid waited")
-            held = None
-            if valid and not ready:
-                held = beat
-            if valid and ready:
+            if self.handshake("out", valid, beat, ready):
                 self.take_beat(*beat)
 
     def take_beat(self, data, last, hdr_word):
-        hdr = unpack(HDR_FIELDS, hdr_word)
+        hdr = DEC_HDR.unpack(hdr_word)
         if self.out_hdr is not None and hdr != self.out_hdr:
             self.error(f"out_hdr changed within a decode: {self.out_hdr} then {hdr}")
         self.out_hdr = hdr
@@ -439,6 +316,3 @@ class HardCoreBench:
             self.error("core not idle after every job finished")
         if int(self.dut.out_valid.value) or int(self.dut.result_valid.value):
             self.error("output or result offered after every job finished")
-
-    def report(self):
-        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"

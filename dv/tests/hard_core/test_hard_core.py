@@ -2,7 +2,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge
 
-from hard_core_env import HardCoreBench, load_profile
+from hard_core_env import HardCoreBench
+from kyl_bench import load_profile
 from kyl_model import channel, encoder, hard, profile_gen
 
 CORE_ID = 3
@@ -253,14 +254,14 @@ async def test_commit_invalidation(dut):
     # same tag again: the cache is kept
     x, y = noisy(bench, first, 2e-3)
     await run_jobs(bench, [bench.make_job(2, 2, 0, y, codeword=x)])
-    fills_before = len(bench.fill_requests)
+    fills_before = len(bench.fill.requests)
 
     # commits of other banks leave it alone
     bench.commit(2, 1)
     bench.commit(3, 0)
     x, y = noisy(bench, first, 2e-3)
     await run_jobs(bench, [bench.make_job(3, 2, 0, y, codeword=x)])
-    if len(bench.fill_requests) != fills_before:
+    if len(bench.fill.requests) != fills_before:
         bench.error("a commit of another bank caused a refill")
 
     # bank rewritten and committed with the generation it had 256 commits ago
@@ -270,7 +271,7 @@ async def test_commit_invalidation(dut):
         await FallingEdge(dut.clk)
     x, y = noisy(bench, second, 5e-3)
     await run_jobs(bench, [bench.make_job(4, 2, 0, y, codeword=x)])
-    if len(bench.fill_requests) == fills_before:
+    if len(bench.fill.requests) == fills_before:
         bench.error("no refill after the commit of the cached bank")
     bench.report()
 
