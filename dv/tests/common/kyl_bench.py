@@ -17,9 +17,6 @@ PACKAGE_FILE = os.path.join(HERE, "..", "..", "..", "rtl", "kyl_pkg.sv")
 PROFILE_DIR = os.path.join(HERE, "..", "cases", "profiles")
 
 CLOCK_PERIOD_NS = 2.5
-BEAT_BITS = 512
-PS_SOFT_BASE = 64
-PS_HARD_BASE = 512
 
 
 # packed structs of kyl_pkg, read from the package itself
@@ -111,7 +108,10 @@ FILL_WORD = PACKAGE.struct("kyl_fill_word_t")
 PROF_HDR0 = PACKAGE.struct("kyl_prof_hdr0_t")
 PROF_HDR = PACKAGE.struct("kyl_prof_hdr_t")
 LLR_MAP = PACKAGE.struct("kyl_llr_map_t")
+BEAT_BITS = PACKAGE.params["BEAT_W"]
 LLR_BITS = PACKAGE.params["LLR_W"]
+PS_SOFT_BASE = PACKAGE.params["PS_SOFT_BASE"]
+PS_HARD_BASE = PACKAGE.params["PS_HARD_BASE"]
 
 
 # bit and word conversions
