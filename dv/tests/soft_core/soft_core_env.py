@@ -1,21 +1,18 @@
 import os
-import random
 from collections import deque
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, with_timeout
+from cocotb.triggers import Event, FallingEdge, ReadOnly
 
+from kyl_bench import (DEC_HDR, DEC_RESULT, FILL_REQ, FILL_WORD, LLR_BITS, SOFT_LOAD,
+                       SOFT_RETURN, FillResponder, UnitBench, bits_to_words, join_lanes,
+                       split_lanes)
 from kyl_model import channel, encoder, soft
-from kyl_model.profile import Profile
+from kyl_model.block import DECODER_SOFT
 
-CLOCK_PERIOD_NS = 2.5
-BEAT_BITS = 512
 LANES = 256
-LLR_BITS = 5
 CONTEXTS = 2
-DECODER_SOFT = 2
 
 FREE, LOADING, LOADED, RUNNING, SUSPENDED, UNLOADING = range(6)
 STATE_NAMES = ["free", "loading", "loaded", "running", "suspended", "unloading"]
@@ -30,16 +27,6 @@ NEXT_STATES = {
     UNLOADING: {UNLOADING, FREE},
 }
 
-# packed structs of kyl_pkg, first field most significant
-LOAD_FIELDS = [("job", 7), ("slot", 6), ("profile", 2), ("bank", 1), ("gen", 8), ("step", 5),
-               ("host", 1), ("iter_budget", 5), ("buf_addr", 64)]
-FILL_REQ_FIELDS = [("profile", 2), ("bank", 1), ("soft_list", 1), ("host", 1)]
-FILL_WORD_FIELDS = [("dest", 3), ("index", 10), ("last", 1), ("data", 72)]
-RESULT_FIELDS = [("job", 7), ("core", 3), ("success", 1), ("iterations", 5),
-                 ("syndrome_weight", 13), ("suspended", 32)]
-RETURN_FIELDS = [("job", 7), ("suspended", 32)]
-HDR_FIELDS = [("job", 7), ("core", 3), ("slot", 6), ("profile", 2), ("bank", 1), ("step", 5),
-              ("decoder", 2), ("iterations", 5), ("suspended", 32), ("buf_addr", 64)]
 SUSPENDED_MAX = (1 << 32) - 1
 
 INPUTS = ["load_valid", "load_ctx", "load_column", "load_llr", "load_last", "load_desc",
@@ -49,42 +36,8 @@ INPUTS = ["load_valid", "load_ctx", "load_column", "load_llr", "load_last", "loa
 OUTPUTS = ["load_ready", "fill_req_valid", "iteration_done", "result_valid", "return_valid",
            "out_valid"]
 
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        value = int(values.get(name, 0))
-        assert 0 <= value < (1 << width), f"{name} = {value} does not fit {width} bits"
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    shift = sum(width for _, width in fields)
-    for name, width in fields:
-        shift -= width
-        values[name] = (word >> shift) & ((1 << width) - 1)
-    return values
-
-
-def bits_to_words(bits, count):
-    padded = np.zeros(count * BEAT_BITS, dtype=np.uint8)
-    padded[:bits.size] = bits
-    packed = np.packbits(padded, bitorder="little").tobytes()
-    return [int.from_bytes(packed[64 * k:64 * (k + 1)], "little") for k in range(count)]
-
-
-def load_profile(name):
-    root = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "cases", "profiles")
-    return Profile.load(os.path.join(root, f"{name}.json"))
-
-
-def soft_store_words(profile):
-    hdr0, hdr1 = profile.header_words()
-    words = [(0, hdr0), (1, hdr1)]
-    words += [(64 + i, w) for i, w in enumerate(profile.soft_words())]
-    return words
+PORT_STRUCTS = {"load_desc": SOFT_LOAD, "fill_req": FILL_REQ, "fill_word": FILL_WORD,
+                "result": DEC_RESULT, "return_data": SOFT_RETURN, "out_hdr": DEC_HDR}
 
 
 def iteration_estimate(profile):
@@ -123,40 +76,30 @@ class Job:
         z = self.profile.z
         words = []
         for column in range(self.profile.nb):
-            values = [int(v) & 0x1F for v in self.llr[column * z:(column + 1) * z]]
+            values = list(self.llr[column * z:(column + 1) * z])
             values += [rng.getrandbits(LLR_BITS) for _ in range(LANES - z)]
-            word = 0
-            for lane, value in enumerate(values):
-                word |= value << (LLR_BITS * lane)
-            words.append(word)
+            words.append(join_lanes(values, LLR_BITS))
         return words
 
 
-class SoftCoreBench:
+class SoftCoreBench(UnitBench):
     """Drivers and monitors of one soft core, all stepped from one loop at the falling edge."""
 
     def __init__(self, dut, test_name, core_id=6, out_ready_rate=0.7, result_ready_rate=0.7,
                  return_ready_rate=0.7, fill_gap_rate=0.2, fill_noise_rate=0.2,
                  load_gap_rate=0.1, fill_ready_rate=0.6):
-        self.dut = dut
+        super().__init__(dut, test_name)
         self.core_id = core_id
-        self.rng = random.Random(f"{cocotb.RANDOM_SEED}:{test_name}")
         self.np_rng = np.random.default_rng(self.rng.getrandbits(32))
         self.out_ready_rate = out_ready_rate
         self.result_ready_rate = result_ready_rate
         self.return_ready_rate = return_ready_rate
-        self.fill_gap_rate = fill_gap_rate
-        self.fill_noise_rate = fill_noise_rate
         self.load_gap_rate = load_gap_rate
-        self.fill_ready_rate = fill_ready_rate
-        self.cycle = 0
-        self.errors = []
         self.banks = {}
         self.jobs = {}
         self.in_flight = set()
         self.all_done = Event()
         self.all_done.set()
-        self.in_reset = False
 
         # load port
         self.load_queue = deque()
@@ -164,16 +107,14 @@ class SoftCoreBench:
         self.load_beat = None
 
         # fill bus
-        self.fill_queue = deque()
-        self.fill_requests = []
-        self.fill_held = None
+        self.fill = FillResponder(self, soft_list=True, ready_rate=fill_ready_rate,
+                                  gap_rate=fill_gap_rate, noise_rate=fill_noise_rate)
 
         # control
         self.commit_queue = deque()
         self.pulses = deque()
 
         # monitors
-        self.held = {}
         self.out_beats = []
         self.out_hdr = None
         self.states = [FREE] * CONTEXTS
@@ -188,18 +129,13 @@ class SoftCoreBench:
         self.cancelled = {}
         self.trace_from = int(os.environ.get("KYL_TRACE_FROM", "0"))
         self.trace_until = int(os.environ.get("KYL_TRACE", "0"))
-        self.fill_ready = 0
 
     # setup
     async def start(self, reset_cycles=4):
-        dut = self.dut
-        for name in INPUTS:
-            getattr(dut, name).value = 0
-        dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
-        for _ in range(reset_cycles):
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        self.drive_zero(INPUTS)
+        self.start_clock()
+        self.check_widths(PORT_STRUCTS)
+        await self.hold_reset(reset_cycles)
         cocotb.start_soon(self.run())
         await self.cycles(2)
         self.check_reset_state()
@@ -225,36 +161,20 @@ class SoftCoreBench:
         self.load_queue.clear()
         self.load = None
         self.load_beat = None
-        self.fill_queue.clear()
-        self.fill_held = None
+        self.fill.queue.clear()
         self.pulses.clear()
-        self.held = {}
+        self.held.clear()
         self.out_beats, self.out_hdr = [], None
         self.ctx_jobs = [None] * CONTEXTS
         self.suspended = [0] * CONTEXTS
         await FallingEdge(dut.clk)
-        dut.rst_n.value = 0
-        for _ in range(cycles):
-            await ReadOnly()
-            for name in OUTPUTS:
-                if int(getattr(dut, name).value):
-                    self.error(f"{name} high during reset")
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await self.hold_reset(cycles, OUTPUTS)
         await ReadOnly()
         self.states = self.read_states()
         self.in_reset = False
         await FallingEdge(dut.clk)
         await ReadOnly()
         self.check_reset_state()
-
-    def error(self, text):
-        message = f"cycle {self.cycle}: {text}"
-        self.dut._log.error(message)
-        self.errors.append(message)
-
-    def info(self, text):
-        self.dut._log.info(text)
 
     # profile store
     def write_bank(self, prof_index, bank, profile, gen):
@@ -297,15 +217,11 @@ class SoftCoreBench:
             self.all_done.set()
 
     # waiting, each with a cycle watchdog
-    async def cycles(self, count):
-        for _ in range(count):
-            await FallingEdge(self.dut.clk)
-
     async def wait_job(self, job, limit_cycles):
-        await with_timeout(job.done.wait(), limit_cycles * CLOCK_PERIOD_NS, "ns")
+        await self.wait_event(job.done, limit_cycles)
 
     async def wait_all(self, limit_cycles):
-        await with_timeout(self.all_done.wait(), limit_cycles * CLOCK_PERIOD_NS, "ns")
+        await self.wait_event(self.all_done, limit_cycles)
 
     async def wait_until(self, condition, limit_cycles, what):
         for _ in range(limit_cycles):
@@ -345,7 +261,7 @@ class SoftCoreBench:
                     getattr(dut, name).value = 0
                 continue
             self.drive_load()
-            self.drive_fill()
+            self.fill.drive()
             self.drive_commit()
             self.drive_control()
             readies = self.drive_readies()
@@ -353,7 +269,7 @@ class SoftCoreBench:
             if self.in_reset:
                 continue
             self.watch_load()
-            self.watch_fill()
+            self.fill.watch()
             self.watch_status()
             self.watch_result(readies["result_ready"])
             self.watch_return(readies["return_ready"])
@@ -379,7 +295,7 @@ class SoftCoreBench:
             if self.states[ctx] == FREE:
                 self.load_queue.popleft()
                 self.load = dict(job=job, ctx=ctx, words=job.load_words(self.rng), index=0,
-                                 abort_after=abort_after, desc=pack(LOAD_FIELDS, job.desc))
+                                 abort_after=abort_after, desc=SOFT_LOAD.pack(job.desc))
                 job.load_started_at = self.cycle
         load = self.load
         if load is None:
@@ -427,58 +343,6 @@ class SoftCoreBench:
 
     def loading(self, ctx):
         return self.load is not None and self.load["ctx"] == ctx and self.load["index"] > 0
-
-    # fill bus
-    def drive_fill(self):
-        dut = self.dut
-        self.fill_ready = int(self.rng.random() < self.fill_ready_rate)
-        dut.fill_req_ready.value = self.fill_ready
-        if self.fill_queue and self.rng.random() >= self.fill_gap_rate:
-            index, data, last = self.fill_queue.popleft()
-            dut.fill_word_valid.value = 1
-            dut.fill_word.value = pack(FILL_WORD_FIELDS, dict(dest=self.core_id, index=index,
-                                                              last=last, data=data))
-        elif self.rng.random() < self.fill_noise_rate:
-            other = self.rng.choice([d for d in range(8) if d != self.core_id])
-            dut.fill_word_valid.value = 1
-            dut.fill_word.value = pack(FILL_WORD_FIELDS, dict(
-                dest=other, index=self.rng.getrandbits(10), last=self.rng.getrandbits(1),
-                data=self.rng.getrandbits(72)))
-        else:
-            dut.fill_word_valid.value = 0
-            dut.fill_word.value = pack(FILL_WORD_FIELDS, dict(
-                dest=self.core_id, index=self.rng.getrandbits(10), last=1,
-                data=self.rng.getrandbits(72)))
-
-    def watch_fill(self):
-        dut = self.dut
-        valid = int(dut.fill_req_valid.value)
-        word = int(dut.fill_req.value) if valid else None
-        if self.fill_held is not None:
-            if not valid:
-                self.error("fill_req_valid dropped before fill_req_ready")
-            elif word != self.fill_held:
-                self.error("fill_req changed while fill_req_valid waited")
-        self.fill_held = None
-        if not valid:
-            return
-        if not self.fill_ready:
-            self.fill_held = word
-            return
-        request = unpack(FILL_REQ_FIELDS, word)
-        self.fill_requests.append((self.cycle, request))
-        if not request["soft_list"]:
-            self.error(f"soft core asked for a hard list: {request}")
-        if self.fill_queue:
-            self.error(f"fill request {request} while {len(self.fill_queue)} words of the "
-                       f"previous fill are still to come")
-        key = (request["profile"], request["bank"])
-        if key not in self.banks:
-            self.error(f"fill request for an unwritten bank {key}")
-            return
-        words = soft_store_words(self.banks[key][0])
-        for position, (index, data) in enumerate(words):
-            self.fill_queue.append((index, data, int(position == len(words) - 1)))
 
     # commit broadcast
     def drive_commit(self):
@@ -531,8 +395,7 @@ class SoftCoreBench:
 
     # status
     def read_states(self):
-        word = int(self.dut.ctx_state.value)
-        return [(word >> (3 * ctx)) & 7 for ctx in range(CONTEXTS)]
+        return split_lanes(int(self.dut.ctx_state.value), CONTEXTS, 3)
 
     @staticmethod
     def state_text(states):
@@ -609,31 +472,20 @@ class SoftCoreBench:
                        f"return or cancel")
             self.finish(job, "lost")
 
-    # handshakes with stability checks
-    def handshake(self, name, valid, value, ready):
-        held = self.held.pop(name, None)
-        if held is not None:
-            if not valid:
-                self.error(f"{name}_valid dropped before {name}_ready")
-            elif value != held:
-                self.error(f"{name} changed while {name}_valid waited")
-        if valid and not ready:
-            self.held[name] = value
-        return valid and ready
-
+    # handshakes
     def watch_result(self, ready):
         dut = self.dut
         valid = int(dut.result_valid.value)
         word = int(dut.result.value) if valid else None
         if self.handshake("result", valid, word, ready):
-            self.check_result(unpack(RESULT_FIELDS, word))
+            self.check_result(DEC_RESULT.unpack(word))
 
     def watch_return(self, ready):
         dut = self.dut
         valid = int(dut.return_valid.value)
         word = int(dut.return_data.value) if valid else None
         if self.handshake("return", valid, word, ready):
-            self.check_return(unpack(RETURN_FIELDS, word))
+            self.check_return(SOFT_RETURN.unpack(word))
 
     def watch_output(self, ready):
         dut = self.dut
@@ -696,7 +548,7 @@ class SoftCoreBench:
         self.finish(job, "return")
 
     def take_beat(self, data, last, hdr_word):
-        hdr = unpack(HDR_FIELDS, hdr_word)
+        hdr = DEC_HDR.unpack(hdr_word)
         if self.out_hdr is not None and hdr != self.out_hdr:
             self.error(f"out_hdr changed within a decode: {self.out_hdr} then {hdr}")
         self.out_hdr = hdr
@@ -750,9 +602,6 @@ class SoftCoreBench:
             if int(getattr(self.dut, name).value):
                 self.error(f"{name} high after every job finished")
         await FallingEdge(self.dut.clk)
-
-    def report(self):
-        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
 
 
 # stimulus

@@ -1,6 +1,7 @@
 SUITE_TOPLEVEL := kyl_soft_core
 SUITE_FILELIST := rtl/kyl_soft_core.f
 SUITE_MODULES := test_soft_core
+SUITE_PYTHONPATH := dv/tests/common
 SUITE_PARAMS := CORE_ID=6
 
 # random start state unless FOUR_STATE is set, which runs from X instead

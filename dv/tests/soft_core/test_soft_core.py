@@ -1,11 +1,11 @@
 import cocotb
 import numpy as np
 
+from kyl_bench import load_profile
 from kyl_model import encoder, profile_gen, soft
 from kyl_model.profile import Profile
 from soft_core_env import (FREE, LOADED, RUNNING, SUSPENDED, SoftCoreBench, codeword,
-                           gaussian_llr, iteration_estimate, load_profile, one_sense_llr,
-                           three_sense_llr)
+                           gaussian_llr, iteration_estimate, one_sense_llr, three_sense_llr)
 
 SHIPPED = ["z64", "z128", "production", "heavy"]
 ITERATION_LIMIT = 760
@@ -534,7 +534,7 @@ async def test_preemption_resume(dut):
         bench.submit(host, host_ctx)
         await bench.wait_until(lambda: host.loaded_at is not None, 4 * host_profile.nb + 500,
                                "host load")
-        await bench.wait_until(lambda: not bench.fill_queue, 2000, "fill of the host context")
+        await bench.wait_until(lambda: not bench.fill.queue, 2000, "fill of the host context")
         await bench.cycles(2)
         switch_at = bench.cycle
         suspended_after = background.iterations_seen
@@ -1009,9 +1009,9 @@ async def test_commit_drop_refill(dut):
         x = codeword(bench, profile)
         job = bench.make_job(job_id, prof_index, bank, one_sense_llr(bench, profile, x, 3e-3),
                              20, host=bench.rng.getrandbits(1), codeword=x)
-        before = len(bench.fill_requests)
+        before = len(bench.fill.requests)
         await run_jobs(bench, [(job, ctx)])
-        return len(bench.fill_requests) - before
+        return len(bench.fill.requests) - before
 
     expectations = []
     expectations.append(("first load of context 0", await run_one(1, 0, first), 1))
