@@ -1,7 +1,8 @@
 import cocotb
 
+from kyl_bench import load_profile
 from soft_core_env import (FREE, LOADED, RUNNING, SUSPENDED, codeword, iteration_estimate,
-                           load_profile, one_sense_llr)
+                           one_sense_llr)
 from soft_core_jobs import (bench_for, measure_interval, start_background, long_job, switch_to,
                             ITERATION_LIMIT, TEST_LIMIT_NS)
 
@@ -65,7 +66,7 @@ async def test_preemption_resume(dut):
         bench.submit(host, host_ctx)
         await bench.wait_until(lambda: host.loaded_at is not None, 4 * host_profile.nb + 500,
                                "host load")
-        await bench.wait_until(lambda: not bench.fill_queue, 2000, "fill of the host context")
+        await bench.wait_until(lambda: not bench.fill.queue, 2000, "fill of the host context")
         await bench.cycles(2)
         switch_at = bench.cycle
         suspended_after = background.iterations_seen

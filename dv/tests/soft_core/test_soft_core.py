@@ -1,9 +1,10 @@
 import cocotb
 import numpy as np
 
+from kyl_bench import load_profile
 from kyl_model import encoder, profile_gen, soft
 from kyl_model.profile import Profile
-from soft_core_env import (codeword, gaussian_llr, load_profile, one_sense_llr, three_sense_llr)
+from soft_core_env import codeword, gaussian_llr, one_sense_llr, three_sense_llr
 from soft_core_jobs import (measure_interval, start_background, bench_for, run_jobs, noisy_llr,
                             long_job, single_layer_profile, SHIPPED, ITERATION_LIMIT,
                             TEST_LIMIT_NS)
@@ -360,9 +361,9 @@ async def test_commit_drop_refill(dut):
         x = codeword(bench, profile)
         job = bench.make_job(job_id, prof_index, bank, one_sense_llr(bench, profile, x, 3e-3),
                              20, host=bench.rng.getrandbits(1), codeword=x)
-        before = len(bench.fill_requests)
+        before = len(bench.fill.requests)
         await run_jobs(bench, [(job, ctx)])
-        return len(bench.fill_requests) - before
+        return len(bench.fill.requests) - before
 
     expectations = []
     expectations.append(("first load of context 0", await run_one(1, 0, first), 1))
