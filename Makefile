@@ -216,7 +216,9 @@ RUMUR_TIMEOUT ?= 300
 
 # constants that take back one rule of a model, each of which must give a counterexample
 RUMUR_VARIANTS := soft_pool:DROP_ON_EVERY_COMMIT soft_pool:HAND_BACK_BEFORE_CANCEL \
-  soft_pool:SUSPENDED_ELIGIBLE
+  soft_pool:SUSPENDED_ELIGIBLE soft_pool:DRAIN_HOLDS_HOST soft_pipeline:PENDING_AT_FIRST_BEAT \
+  soft_pipeline:STALE_WINNER soft_pipeline:DISPATCH_PENDING_ONE_CYCLE \
+  soft_pipeline:RETURN_BEFORE_CANCEL
 
 model:
 	@command -v rumur >/dev/null || apt-get install -y -q rumur </dev/null || \
