@@ -15,8 +15,7 @@ Arbitration
 The arbiter grants the first beat of a stream in rotation among the cores that offer one, then
 holds the grant until the beat with ``out_last``. The chosen beat enters a skid buffer, so a new
 stream can start in the cycle after the previous one ended and neither the core outputs nor the
-check see a combinational path through the other side. The soft-core inputs are tied off in the
-build without soft cores.
+check see a combinational path through the other side. The two soft cores are sources 6 and 7.
 
 Post-decode check
 -----------------

@@ -3,8 +3,9 @@ Kyllini-LDPC soft pool
 
 The soft pool is two layered min-sum cores with two resident contexts each. This section fixes how
 jobs are placed on them, when a host job preempts a background one, and the start bound of an
-escalated host job. The soft cores and the LLR generator are not yet in the RTL; the rules below are
-what they and the scheduler must implement, and what the tests of the soft pool check.
+escalated host job. The scheduler (``kyl_sched``), the LLR generator (``kyl_llr_gen``) and the two
+soft cores implement these rules, and the soft-pool tests of the ``top_sched`` and ``top_drain``
+suites check them at the block's ports.
 
 Contexts
 --------

@@ -6,8 +6,7 @@ transaction-level model of the block written from the interface and algorithms d
 model decodes the data of each read with the hard decoder model, the soft decoder model with the
 job's LLR map and the post-decode check, so the expected completion, host data and sense requests
 of a job follow from the bits the testbench sent. The testbench finds the soft pool by the job
-table's ``soft_eligible`` vector at the top and then models the soft steps of the ladder; without
-it, it models the build that has no soft cores.
+table's ``soft_eligible`` vector at the top and models the soft steps of the ladder.
 Tests are cocotb coroutines on fixed seeds. They run on the simulator and are kept free of
 simulator-specific calls, so the same suite also runs on Verilator for coverage.
 
@@ -111,7 +110,7 @@ Tests
    * - ``test_recovery_ladder``
      - clean and failing reads over retry lists of 0 to 15 offsets, start steps 2, 3, 15 and 16,
        miscorrections then a good re-read, miscorrections at every step
-     - recovery ladder without soft cores, ``miscorrections``, ``final_step``
+     - recovery ladder, ``miscorrections``, ``final_step``
    * - ``test_interrupts``
      - coalescing by count (0, 1, 4) and by timer, a drained core
      - ``IRQ_STATUS``, ``irq``, drains
@@ -513,24 +512,6 @@ context or on an idle core. A host job that becomes eligible while as many host 
 cores are already waiting or decoding waits for a whole host decode, which no placement rule
 shortens, and is counted but not held to the bound. An abort that meets a soft attempt gathering
 its slots completes the job once every sensing it requested has ended, at once when none was.
-
-Soft pool, planned
-------------------
-
-The drain of a soft core that holds a loaded host context has no test yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Covers
-   * - drain with a loaded host context
-     - S5. Now ``test_drain_loaded_host_beside_background``
-   * - fills after a bank swap
-     - S6. Two host codewords on a newly committed production bank escalate at once, one to each
-       soft core; both start within the bound, fills included
-   * - suspended job and mask swap
-     - R5. Now ``test_preempted_job_stays_on_its_core``
 
 Simulators
 ----------

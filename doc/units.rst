@@ -319,8 +319,10 @@ after the core took the load's last beat, or in the cycle after the return hands
 load or dropped launch, so a context is never seen free by the scheduler between its dispatch and
 the end of its load. A cancelled load ends with a ``cancel_valid`` pulse to its core, if the core
 took a beat, and the job is offered on ``return`` from the next cycle on. A beat or sense-buffer
-read already offered when the cancel comes stays offered until taken. Repeated cancel requests for
-one context are harmless. The load times and the pipeline are those of Kyllini-LDPC LLR generator.
+read already offered when the cancel comes stays offered until taken, so a cancel that meets the
+load's last beat leaves the load complete and the context goes back by a yield instead. Repeated
+cancel requests for one context are harmless. The load times and the pipeline are those of
+Kyllini-LDPC LLR generator.
 
 Soft cores
 ~~~~~~~~~~
