@@ -26,12 +26,14 @@ First review
      - The credit grows only while background work waits and protects one core's background
        context at most; every other one yields at its next iteration boundary.
      - ``test_escalated_host_start``; the soft-pool monitor of the ``top_sched`` soft-pool tests
-       (one core at most keeps background work beside a loaded host job)
+       (one core at most keeps background work beside a loaded host job); the formal proof of the
+       preemption bound is not set up
    * - R2
      - A hard sweep where each column sees every earlier flip needs rotation, match, count and
        compare in one cycle, or stalls that miss the throughput target.
      - high
-     - Flips reach the syndrome exactly D = 6 words later; the model and the core share the rule.
+     - Flips reach the syndrome exactly D + K − 1 words later, K being the longest column in words
+       (D = 6, so 6 on the production profile); the model and the core share the rule.
      - ``hard_core`` suite (bit-exact with D = 6); the hard sweep model run; synthesis of the
        hard core
    * - R3
