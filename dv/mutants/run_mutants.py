@@ -80,7 +80,10 @@ def run_test(row, tree, timeout):
                f"TEST_TIMEOUT={timeout}", f"TEST_FILTER={test}$"]
     if module:
         command.append(f"TEST_MODULES={module}")
-    result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
+    # the copy's own make must not take the variables or job server of a make that called us
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True, env=environment)
     (tree / "build").mkdir(exist_ok=True)
     (tree / "build" / "mutant_test.log").write_text(result.stdout + result.stderr)
     if result.returncode == 0:

@@ -118,6 +118,12 @@ class DrainBench(SchedBench):
         self.eligible_since.clear()
 
     # probes
+
+    def complete_submission(self, fields):
+        # the soft pool's pages are chosen for the budget of the testbench's submissions, not the
+        # budget of 1 that keeps the hard-pool tests off the soft pool
+        fields.setdefault("iter_budget", 10)
+        return super().complete_submission(fields)
     def find_probes(self):
         dut = self.dut
         try:
@@ -456,19 +462,25 @@ def failing_page(bench, profile, rber=0.08, soft_ok=True, tries=40, llr=None, bu
     llr_map = llr or soft.LlrMap([7, -7], [7, 5, 3, 1, -1, -3, -5, -7])
     from kyl_model import hard
     import codes
+    outcomes = {"hard ok": 0, "soft ok": 0, "soft failed": 0, "too short": 0}
     for _ in range(tries):
         user = bench.nprng.integers(0, 256, profile.user_bytes, dtype=np.uint8).tobytes()
         meta = bench.nprng.integers(0, 256, profile.meta_bytes, dtype=np.uint8).tobytes()
         x = codes.encode(profile, user, meta)
         y = codes.flip_at_rate(x, rber, bench.nprng)
         if hard.decode(profile, y).success:
+            outcomes["hard ok"] += 1
             continue
         result = soft.decode_fixed(profile, llr_map.map_one(y), budget)
-        if bool(result.success and np.array_equal(result.x, x)) == soft_ok and \
-                result.iterations >= min_iterations:
-            return x, y, user, meta
+        good = bool(result.success and np.array_equal(result.x, x))
+        outcomes["soft ok" if good else "soft failed"] += 1
+        if good == soft_ok:
+            if result.iterations >= min_iterations:
+                return x, y, user, meta
+            outcomes["too short"] += 1
     raise AssertionError(f"no page in {tries} tries with a failing hard decode and a soft decode "
-                         f"that {'ends ok' if soft_ok else 'fails'}")
+                         f"that {'ends ok' if soft_ok else 'fails'} on {profile.name} at {rber}, "
+                         f"budget {budget}, map {llr_map.one_sense}: {outcomes}")
 
 
 LLR_MAPS = [
