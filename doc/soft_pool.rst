@@ -58,9 +58,11 @@ same cycle, so the free context of the protected core is the last choice for a h
 that cycle. Were the placement first, a context freed beside a running background job would go to a
 host job at once under steady host load, and no background job would ever be protected. The
 protection is kept until that job stops running, C falls to zero or below, or the core drains. A
-core with host work beside its background job is not protected, because that host job was placed on
-the promise of a preemption within one iteration. Every other background context yields to a host
-job placed beside it.
+core with host work beside its background job is not given the protection, because that host job
+was placed on the promise of a preemption within one iteration. The one exception is a host job
+placed in the cycle of the grant on the granted core because no other core had a free context; it
+waits as any host job placed beside the protected context does. Every other background context
+yields to a host job placed beside it.
 
 Placement
 ---------
