@@ -118,7 +118,7 @@ synth:
 
 test: $(addprefix suite-,$(SUITES))
 	@$(PYTHON) dv/tests/check_results.py --results $(TEST_DIR) \
-	  --known-failures $(KNOWN_FAILURES) $(SUITES)
+	  --known-failures $(KNOWN_FAILURES) $(if $(TEST_FILTER),--filtered) $(SUITES)
 
 suite-%:
 	@$(MAKE) --no-print-directory run-suite SUITE=$* SIM=$(SIM) SEED=$(SEED) \

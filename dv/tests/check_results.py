@@ -78,6 +78,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--results", required=True, type=Path, help="folder of suite folders")
     parser.add_argument("--known-failures", required=True, type=Path)
+    parser.add_argument("--filtered", action="store_true",
+                        help="a test filter was in effect, so a shard may hold none of its tests")
     parser.add_argument("suites", nargs="+")
     args = parser.parse_args()
 
@@ -98,7 +100,7 @@ def main():
                 cases += shard_cases
                 problems += [f"{shard.name}: {problem}" for problem in shard_problems]
             # under a test filter a shard may hold none of the chosen tests
-            if cases:
+            if args.filtered and cases:
                 problems = [problem for problem in problems
                             if not problem.endswith("results.xml holds no test")]
         else:
