@@ -28,7 +28,8 @@ the record of one of its contexts is held.
 A core switches between contexts only at a preemption point: the end of an iteration, and the start
 of the count pass that follows the last iteration. When a host context is loading at a preemption
 point of a background job that must yield, the core waits for the load to finish instead of running
-another background iteration.
+another background iteration. A host context whose load ends while the background job beside it must
+yield runs from the next preemption point, so it can stay loaded for as little as one cycle.
 
 Share credit
 ------------
@@ -128,6 +129,13 @@ starts within
 
 cycles of becoming eligible, because it is placed beside an unprotected background context or on an
 idle core, and at most one core is protected.
+
+The bound assumes that the job can be placed as it leaves the election trees. While no soft core
+that may take host work is enabled and not draining, no host job is placed, and the bound of a job
+that is eligible in that time counts from the cycle in which such a core is enabled again. A job
+also waits for a whole host decode when the host jobs ahead of it in the election order (earlier
+deadline first) fill every core that holds no host work, and no placement rule shortens that wait.
+The bound is stated for a job that meets neither case.
 
 A one-sense load is bound by its nb columns at one per cycle and a soft-attempt load at Z = 256 by
 its 3 · ceil(N / 512) sense-buffer words at one per cycle. On the production profile T_llr is 158
