@@ -69,7 +69,8 @@ async def test_random_traffic(dut):
     """A random mix of classes, codes, error rates, ladders and packet faults under backpressure
     on every port."""
     jobs_total = 1200 if LONG else 300
-    bench = Bench(dut, seed=802, max_cycles=2_000_000 if LONG else 600_000, cpl_ready=0.6,
+    # the soft work of 300 jobs keeps both soft cores busy for 245,000 cycles, up to 330,000, +50 %
+    bench = Bench(dut, seed=802, max_cycles=2_000_000 if LONG else 500_000, cpl_ready=0.6,
                   sub_gap=0.5, sreq_ready=0.6, axis_pause=0.3, axi_pause=0.3, latency=(0, 300))
     await bench.start()
     profiles = {0: codes.get_profile("tiny"), 1: codes.get_profile("mid"),
@@ -89,13 +90,9 @@ async def test_random_traffic(dut):
                                   {"default": 0.08}])
         page = bench.new_page(profile, rber=rates,
                               payload_crc=0x1234 if bench.rng.random() < 0.03 else None)
-        # a failing read runs a soft decode at its whole budget, so the budget of a page with
-        # such reads stays short to keep the soft pool ahead of the traffic
-        failing = 0.08 in rates.values()
-        budget = bench.rng.randrange(1, 3) if failing else bench.rng.randrange(1, 31)
         bench.submit(job_id, page, profile=index, job_class=bench.rng.randrange(4),
                      retry_list=bench.rng.randrange(4), start_step=bench.rng.choice([0] * 8 + [1, 16]),
-                     iter_budget=budget, deadline=bench.rng.randrange(1 << 32))
+                     iter_budget=bench.rng.randrange(1, 31), deadline=bench.rng.randrange(1 << 32))
         state["submitted"] += 1
 
     def refill(job, record):
@@ -105,6 +102,8 @@ async def test_random_traffic(dut):
     for job in range(96):
         submit_one(job)
     await bench.wait_for(lambda: state["submitted"] >= jobs_total, 2_000_000, "every submission")
+    # the last 96 jobs hold 150,000 cycles of soft work, up to 200,000, +50 %
+    await bench.drain(limit=300_000)
     await bench.finish()
     bench.expect_cover("status ok", "status uncorrectable", "status rejected", "status read error")
     bench.assert_clean()
