@@ -99,30 +99,28 @@ async def test_bank_swaps_under_traffic(dut):
     each commit and cores drained and restored; every job decodes with the banks it bound to."""
     swaps = 200 if LONG else 24
     drains = 20 if LONG else 4
+    # the soft work of about 530 jobs makes the swaps take 200,000 cycles, up to 240,000, +65 %
     bench = Bench(dut, seed=603, max_cycles=3_000_000 if LONG else 400_000, sub_gap=0.0)
     await bench.start()
     codes_in_turn = [codes.get_profile("tiny"), codes.get_profile("tiny_b")]
     retry_in_turn = [{0: [3, 9], 1: [40]}, {0: [7], 1: [41, 42, 43]}]
     await bench.setup({0: codes_in_turn[0]}, retry=retry_in_turn[0])
     await bench.write(block.REG_IRQ_ENABLE, 0x4)
-    state = dict(job=0, running=True)
+    state = dict(job=0, running=True, holding=False)
 
     async def traffic():
         while state["running"]:
             free = bench.free_ids()
-            if len(bench.sub_queue) < 6 and free:
+            if not state["holding"] and len(bench.sub_queue) < 6 and free:
                 job = bench.rng.choice(free)
                 current = bench.model.tables[0].current
                 profile = bench.model.bank_profile(0, current)
-                # a failed first read decodes once on a soft core with the bound LLR map; pages
-                # that fail every read are left out, because their soft attempts would hold
-                # references to old banks for long
-                rates = bench.rng.choice([{"default": 0.0}] * 5 + [{"default": 0.002}] * 5 +
-                                         [{0: 0.08, "default": 0.0}])
+                rates = bench.rng.choice([{"default": 0.0}, {"default": 0.002},
+                                          {0: 0.08, "default": 0.0}, {"default": 0.08}])
                 bench.submit(job, bench.new_page(profile, rber=rates),
                              job_class=bench.rng.choice([0, 0, 2, 3]),
                              retry_list=bench.rng.choice([0, 1]),
-                             start_step=bench.rng.choice([0, 0, 0, 1, 2]), iter_budget=1)
+                             start_step=bench.rng.choice([0, 0, 0, 1, 2]))
             await bench.cycles(bench.rng.randrange(5, 40))
 
     task = cocotb.start_soon(traffic())
@@ -131,6 +129,14 @@ async def test_bank_swaps_under_traffic(dut):
         await bench.cycles(bench.rng.randrange(50, 400))
         which = (swap + 1) % 2
         choice = bench.rng.randrange(3)
+        table_id = (0, block.TABLE_RETRY, block.TABLE_LLR)[choice]
+
+        # new host jobs would keep the soft pool from the background jobs that still hold the
+        # bank to be written, so the traffic holds until that bank is free
+        state["holding"] = True
+        await bench.wait_bank_free(table_id, 1 - bench.model.tables[table_id].current)
+        state["holding"] = False
+
         if choice == 0:
             await bench.load_profile(0, codes_in_turn[which], commit=False)
         elif choice == 1:
@@ -141,7 +147,6 @@ async def test_bank_swaps_under_traffic(dut):
         for job in bench.free_ids()[:4]:
             profile = bench.model.bank_profile(0, bench.model.tables[0].current)
             bench.submit(job, bench.new_page(profile), start_step=bench.rng.choice([0, 2]))
-        table_id = (0, block.TABLE_RETRY, block.TABLE_LLR)[choice]
         await bench.write(block.REG_COMMIT, table_id)
         bench.log.info("swap %d of %d: table %d", swap + 1, swaps, table_id)
         if swap in drain_points:
