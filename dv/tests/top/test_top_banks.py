@@ -99,7 +99,7 @@ async def test_bank_swaps_under_traffic(dut):
     each commit and cores drained and restored; every job decodes with the banks it bound to."""
     swaps = 200 if LONG else 24
     drains = 20 if LONG else 4
-    # the soft work of about 530 jobs makes the swaps take 200,000 cycles, up to 240,000, +65 %
+    # with their soft work 24 swaps take up to 240,000 cycles and 200 swaps 1,900,000, +60 %
     bench = Bench(dut, seed=603, max_cycles=3_000_000 if LONG else 400_000, sub_gap=0.0)
     await bench.start()
     codes_in_turn = [codes.get_profile("tiny"), codes.get_profile("tiny_b")]
