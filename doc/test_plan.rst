@@ -160,7 +160,8 @@ Tests
      - generation, schedule cache
    * - ``test_bank_swaps_under_traffic``
      - profile, retry and LLR banks swapped under random traffic with submissions straddling
-       each commit, cores drained and restored
+       each commit, cores drained and restored. The traffic holds while a swap waits for the bank
+       it writes to lose its references
      - binding at admission and in the cycle of a commit, reference counts, drains
    * - ``test_throughput``
      - 200 production codewords at RBER 1e-3 from the NAND channel, 16 channels
@@ -249,8 +250,9 @@ Long runs
 ---------
 
 With ``KYL_LONG=1`` the bank-swap test makes 200 swaps and 20 core drains, as the acceptance
-criterion asks, and the random test runs 1,200 jobs. The regular suite runs 24 swaps with 4 drains
-and 300 random jobs in about three and a half minutes of simulation.
+criterion asks, and the random test runs 1,200 jobs. Both tests give every page its whole soft
+budget. In the regular suite the 24 swaps with 4 drains take about 150,000 cycles and ten minutes,
+and the 300 random jobs about 260,000 cycles and 20 minutes.
 
 Scheduling, banks and drains
 ----------------------------
