@@ -280,23 +280,38 @@ def check_count_pass_success(rng):
 
 
 def check_lost_convergence(rng):
-    # strong channel LLRs on heavy, so that some decodes reach H x = 0 and lose it again
+    # Hard decisions at LLR 15 with 1.5 % bit errors are used because about one heavy word in
+    # 130 then meets H x = 0 and loses it in the next iteration. AWGN words almost never do.
     profile = shipped("heavy")
-    sigma = (2 * profile.kb / profile.nb * 10 ** 0.44) ** -0.5
-    for _ in range(200):
-        x, _, _ = encoder.random_codeword(profile, rng)
-        llr = awgn_llr(rng, x, sigma, scale=3.0)
+    name = "kept word delivered where the next iteration loses H x = 0"
+    found = None
+    for _ in range(30):
+        words = np.stack([encoder.random_codeword(profile, rng)[0] for _ in range(100)])
+        llr = np.where(channel.bsc(words, 1.5e-2, rng) == 0, 15, -15)
         trace = []
-        fast = soft.decode_fixed(profile, llr, 30, trace=trace)
-        lost = [t for t, (clean, weight) in enumerate(trace) if weight == 0 and not clean]
-        if lost and lost[0] + 1 < len(trace) and trace[lost[0] + 1][1] > 0:
-            slow = soft.decode_reference(profile, llr, 30)
-            check("soft decoder agrees with its transcription where H x = 0 is lost again",
-                  same_decode(fast, slow), f"{fast.iterations} iterations, weight "
-                  f"{fast.syndrome_weight}")
-            return
-    check("soft decoder agrees with its transcription where H x = 0 is lost again", False,
-          "no stimulus found")
+        success, _, iterations, _ = soft.decode_fixed_batch(profile, llr, 30, trace=trace)
+        after = np.array([trace[count - 1][1][row] for row, count in enumerate(iterations)])
+        lost = np.flatnonzero(success & (iterations >= 2) & (after > 0))
+        if lost.size:
+            found = llr[lost[0]]
+            break
+    if found is None:
+        check(name, False, "no stimulus found")
+        return
+
+    fast = soft.decode_fixed(profile, found, 30)
+    slow = soft.decode_reference(profile, found, 30)
+    kept = fast.iterations - 1
+    next_word = (fast.posteriors < 0).astype(np.uint8)
+
+    # a budget of t ends in a count pass on x_t, which shows that no earlier word had H x = 0
+    first = soft.decode_reference(profile, found, max(kept, 1))
+    check(name, same_decode(fast, slow) and fast.success and not fast.count_pass and
+          kept >= 1 and not profile.syndrome(fast.x).any() and
+          profile.syndrome(next_word).any() and first.count_pass and first.success and
+          (first.x == fast.x).all(),
+          f"x_{kept} after {fast.iterations} iterations, "
+          f"{int((next_word != fast.x).sum())} signs turned in the next")
 
 
 def check_channel():
