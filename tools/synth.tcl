@@ -27,6 +27,14 @@ set_memory_limit 4096
 set_design_rules -same_polarity
 
 read_sdc syn/constraints.sdc
+
+# Registers named *_copy are per-group copies of one memory control. Left alone, the tool joins
+# equal registers back into one, which then drives every macro of the memory.
+set copies [get_cells -hierarchical -quiet *_copy*]
+if {[llength $copies] > 0} {
+  set_dont_touch $copies
+}
+
 synthesize
 
 write_netlist $outdir/$unit.v
