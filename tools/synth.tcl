@@ -44,3 +44,11 @@ report_cell_usage > $outdir/cells.txt
 report_estimate -path_count 4 > $outdir/estimate.txt
 report_checks -path_count 30 > $outdir/paths.txt
 report_checks -path_count 200 -format end > $outdir/endpoints.txt
+
+# every macro input pin with the worst path into it, so that memory controls can be followed
+# beyond the 200 worst endpoints
+set macro_inputs [get_pins -hierarchical -quiet -filter "direction==input" *u_macro/*]
+if {[llength $macro_inputs] > 0} {
+  report_checks -path_count 100000 -slack_max 100000 -format end -to $macro_inputs \
+    > $outdir/macro_pins.txt
+}
