@@ -57,8 +57,8 @@ Memories
      - Organization
      - Instances per core
    * - Posteriors
-     - ``kyl_ram_2p``, 160 columns of 256 × 7 bits
-     - 2, one per context
+     - ``kyl_ram_2p``, 160 columns of 64 × 7 bits
+     - 8, four lane groups per context
    * - Decisions
      - ``kyl_ram_2p``, 80 × 256 bits, even and odd columns apart
      - 8, two banks per context
@@ -72,8 +72,8 @@ Memories
      - ``kyl_ram_2p``, 2 × 256 words of four 17-bit entries
      - 1
    * - Q buffer
-     - ``kyl_ram_2p``, 256 entries of 256 × 7 bits, and 256 entries of 34 bits
-     - 1
+     - ``kyl_ram_2p``, 256 entries of 64 × 7 bits, and 256 entries of 34 bits
+     - 4 and 1
    * - Header and first two list words
      - flops
      - 2
@@ -106,7 +106,8 @@ update stages start when a layer closes.
      - Work
    * - I
      - scoreboard and layer-close checks; posterior and kept-decision read of the column,
-       edge-sign read, and the layer record read at the first circulant of a layer
+       edge-sign read, and the layer record read at the first circulant of a layer, all of them
+       also while the entry is held
    * - S1
      - memory data registered; the old layer record is taken at the first circulant
    * - S2
@@ -128,7 +129,8 @@ update stages start when a layer closes.
    * - W2
      - new message and P = sat7(q + R_new) in check order
    * - W3
-     - rotation back to column order; edge-sign write
+     - rotation back to column order; edge-sign write; write controls of the posterior and
+       decision memories registered
    * - W4
      - posterior write, and decision write into the bank of the iteration; the column's scoreboard
        bit clears
@@ -163,6 +165,53 @@ This costs one cycle at a layer boundary when a layer is not longer than the one
 A layer that reaches 192 circulants is closed there, so the q buffer of 256 entries always holds a
 whole layer and the circulants issued behind it. Layer numbers wrap at 32, and a soft count of
 zero or above 1,024 is outside the contract. None of these arise from a list that a commit accepts.
+
+Memory controls
+---------------
+
+The posterior and q buffer memories are split into groups of 64 lanes. Each of these groups, each
+decision memory and the circulant memory of the q buffer take their write controls from registers
+of their own, and in the q buffer their read controls too. These registers end in ``_copy``.
+Synthesis must keep them apart from their equal twins, because one shared register would again
+drive every macro of the memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Macros
+     - Registered controls
+   * - posterior lane group (64 lanes of one context)
+     - 14
+     - write enable, column, load select
+   * - decision memory (one bank and half of one context)
+     - 4
+     - write enable, column pair, load select
+   * - q buffer lane group (64 lanes)
+     - 14
+     - push, pop, write and read addresses
+   * - q buffer circulant memory
+     - 2
+     - push, pop, write and read addresses
+
+The write-back computes the controls in W3 from the column and registers them into W4, so its
+write keeps its cycle. The check stage announces a push in S3 and the update stage a pop one cycle
+before W0. The q buffer counters and their copies load the same next address, so the counters
+themselves drive only the copies.
+
+A load beat is registered with its controls and written one cycle after it is accepted. The
+context becomes loaded in the cycle after its last beat and can start in that cycle, and its first
+read comes in the cycle after the start, so it follows the write of the last column. The last beat
+of a cancelled load is still written. It lands before any beat of the next load of that context,
+which rewrites every column before the context runs.
+
+The posterior, kept-decision and edge-sign memories of the running context are read in every cycle
+in which the issue stage holds an entry, and the layer records whenever that entry opens a layer.
+Only the data of an issued read are taken. These read enables therefore depend on registers only,
+and the scoreboard lookup stays off them. A posterior group leaves out the read when it writes the
+same column in that cycle, because the register file returns undefined data for such a read. An
+issued read never meets this case, because the scoreboard holds it. The edge sign and layer record
+of a held entry are written only after the entry has issued, so their reads need no such check.
 
 Passes and stop rule
 --------------------
@@ -253,7 +302,8 @@ Cycle counts
 
 An iteration costs its soft count, plus the scoreboard and layer-close stalls, plus the drain of
 the last layer (its degree plus 10 cycles). The count pass costs its soft count plus 8 cycles to the
-result. A load takes nb cycles and a cache fill 2 + ceil(soft_count / 4) words.
+result. A load takes nb cycles and a cache fill 2 + ceil(soft_count / 4) words. The registered
+memory controls of the section Memory controls leave every figure of the table unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -291,8 +341,46 @@ Implementation
 --------------
 
 ``make synth UNIT=kyl_soft_core FILELIST=rtl/kyl_soft_core.f`` meets the 2.5 ns clock at the slow
-corner with 315 ps to spare by the synthesis estimate, with 200,779 cells, 34,297 of them
-registers, and 346 register-file macros. The longest path runs from the pass's Z through the lane
-copies of the update stage's rotator into the posterior write register. The lane mask of the
-syndrome and count checks is registered, so the pass's Z does not reach the population count of the
-count pass.
+corner, with 250 ps of the period kept for layout wires, with 129 ps to spare by the synthesis
+estimate. It gives 207,834 cells, 35,835 of them registers, and 346 register-file macros. The
+longest path runs from the held list entry through the scoreboard lookup into the pending bits of
+the issue stage. The lane mask of the syndrome and count checks is registered, so the pass's Z does
+not reach the population count of the count pass.
+
+The path report of the same run takes the clock as ideal and wires by fan-out, and leaves out the
+buffers that layout will add. Its worst endpoint has 208 ps to spare. The worst path into each
+kind of macro pin that a memory control drives is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro pins
+     - Driven from
+     - Slack (ps)
+   * - soft list read enable
+     - issue stage, at a word crossing
+     - +577
+   * - posterior read enable
+     - group column copy, against the issue column
+     - +987
+   * - decision read address
+     - output stream context
+     - +1,265
+   * - edge-sign read enable
+     - issue stage
+     - +1,467
+   * - posterior write address
+     - group column copy
+     - +1,548
+   * - q buffer read and write addresses
+     - group address copies
+     - +1,563
+   * - layer record read enable
+     - issue stage
+     - +1,716
+   * - posterior write enable
+     - group enable and column copies
+     - +1,765
+   * - decision write enable
+     - group enable copy
+     - +1,910

@@ -25,12 +25,13 @@ module kyl_soft_check
     input lane_vec_t sign_data,
     input record_t   record_data,
 
-    // q buffer
-    output logic       qbuf_push,
+    // q buffer, the push a cycle ahead of its data
+    output logic       qbuf_push_next,
     output qbuf_data_t qbuf_data,
     output circ_t      qbuf_circ,
 
-    // layer record for the update stage and the message memory
+    // layer record for the update stage and the message memory, the close also a cycle ahead
+    output logic                    layer_done_next,
     output logic                    layer_done,
     output logic      [  POS_W-1:0] layer_degree,
     output record_t                 layer_record,
@@ -286,9 +287,10 @@ module kyl_soft_check
     end
   end
 
-  assign qbuf_push   = s4_valid && decode;
-  assign qbuf_data.q = s4_q;
-  assign qbuf_circ   = s4_circ;
+  // a pass starts only when this stage is empty, so decode holds from s3 to s4
+  assign qbuf_push_next = s3_valid && decode;
+  assign qbuf_data.q    = s4_q;
+  assign qbuf_circ      = s4_circ;
 
   // s5: layer closed, min-finder complete
   logic s5_done;
@@ -350,6 +352,7 @@ module kyl_soft_check
     end
   end
 
+  assign layer_done_next = s4_valid && s4_last && decode;
   assign layer_done   = s5_done && decode;
   assign layer_degree = s5_degree;
   assign record_write = f_write;
@@ -381,6 +384,12 @@ module kyl_soft_check
   assign busy = s1_valid || s2_valid || s3_valid || s4_valid || s5_done || f_write || f_count;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) ((s4_valid && decode) == $past(
+      qbuf_push_next
+  )) && (layer_done == $past(
+      layer_done_next
+  )))
+  else $error("kyl_soft_check: q buffer push or layer close differs from its announcement");
   assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !busy)
   else $error("kyl_soft_check: pass started before the last one drained");
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -108,9 +108,10 @@ module kyl_soft_core
   record_t                                      record_data;
 
   // check stage
-  logic                                         qbuf_push;
+  logic                                         qbuf_push_next;
   qbuf_data_t                                   qbuf_push_data;
   circ_t                                        qbuf_push_circ;
+  logic                                         layer_done_next;
   logic                                         layer_done;
   logic           [      POS_W-1:0]             layer_degree;
   record_t                                      layer_record;
@@ -122,12 +123,14 @@ module kyl_soft_core
   logic                                         check_busy;
 
   // update stage
-  logic                                         qbuf_pop;
+  logic                                         qbuf_pop_next;
   qbuf_data_t                                   qbuf_pop_data;
   circ_t                                        qbuf_pop_circ;
   logic                                         sign_write;
   logic           [    INDEX_W-1:0]             sign_write_index;
   lane_vec_t                                    sign_write_data;
+  logic                                         post_write_next;
+  logic           [      COL_W-1:0]             post_write_next_column;
   logic                                         post_write;
   logic           [      COL_W-1:0]             post_write_column;
   post_vec_t                                    post_write_data;
@@ -257,31 +260,35 @@ module kyl_soft_core
   );
 
   kyl_soft_post u_post (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load_write   (load_fire),
-      .load_ctx     (load_ctx),
-      .load_column  (load_column),
-      .load_llr     (load_llr),
-      .update_write (post_write),
-      .update_ctx   (pass_ctx),
-      .update_bank  (!pass_bank),
-      .update_column(post_write_column),
-      .update_post  (post_write_data),
-      .read         (issue_valid),
-      .read_ctx     (pass_ctx),
-      .read_bank    (pass_bank),
-      .read_column  (issue_circ.column),
-      .read_data    (post_data),
-      .read_kept    (kept_data),
-      .unload_read  (x_read),
-      .unload_ctx   (unload_ctx),
-      .unload_bank  (unload_bank),
-      .unload_pair  (x_pair),
-      .unload_data  (x_data)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .load_write        (load_fire),
+      .load_ctx          (load_ctx),
+      .load_column       (load_column),
+      .load_llr          (load_llr),
+      .update_write_next (post_write_next),
+      .update_column_next(post_write_next_column),
+      .update_ctx        (pass_ctx),
+      .update_bank       (!pass_bank),
+      .update_post       (post_write_data),
+      .read_open         (issue_active),
+      .read              (issue_valid),
+      .read_ctx          (pass_ctx),
+      .read_bank         (pass_bank),
+      .read_column       (issue_circ.column),
+      .read_data         (post_data),
+      .read_kept         (kept_data),
+      .unload_read       (x_read),
+      .unload_ctx        (unload_ctx),
+      .unload_bank       (unload_bank),
+      .unload_pair       (x_pair),
+      .unload_data       (x_data)
   );
 
-  // edge signs and layer records, the context in the top address bit
+  // Edge signs and layer records, the context in the top address bit. Both are read whenever the
+  // issue stage holds an entry, which keeps the scoreboard lookup off their read enables. A held
+  // entry's edge and layer record are written only after it has issued, so no such read meets a
+  // write of its address.
   kyl_ram_2p #(
       .WIDTH(LANES),
       .DEPTH(SIGN_DEPTH)
@@ -291,7 +298,7 @@ module kyl_soft_core
       .write_enable (sign_write),
       .write_address({pass_ctx, sign_write_index}),
       .write_data   (sign_write_data),
-      .read_enable  (issue_valid),
+      .read_enable  (issue_active),
       .read_address ({pass_ctx, issue_circ.index}),
       .read_data    (sign_data)
   );
@@ -305,7 +312,7 @@ module kyl_soft_core
       .write_enable (record_write),
       .write_address({pass_ctx, record_layer}),
       .write_data   (layer_record),
-      .read_enable  (issue_valid && issue_first),
+      .read_enable  (issue_active && issue_first),
       .read_address ({pass_ctx, issue_layer}),
       .read_data    (record_data)
   );
@@ -327,9 +334,10 @@ module kyl_soft_core
       .kept_data         (kept_data),
       .sign_data         (sign_data),
       .record_data       (record_data),
-      .qbuf_push         (qbuf_push),
+      .qbuf_push_next    (qbuf_push_next),
       .qbuf_data         (qbuf_push_data),
       .qbuf_circ         (qbuf_push_circ),
+      .layer_done_next   (layer_done_next),
       .layer_done        (layer_done),
       .layer_degree      (layer_degree),
       .layer_record      (layer_record),
@@ -344,32 +352,35 @@ module kyl_soft_core
   kyl_soft_qbuf u_qbuf (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (qbuf_push),
+      .push_next(qbuf_push_next),
       .push_data(qbuf_push_data),
       .push_circ(qbuf_push_circ),
-      .pop      (qbuf_pop),
+      .pop_next (qbuf_pop_next),
       .pop_data (qbuf_pop_data),
       .pop_circ (qbuf_pop_circ)
   );
 
   kyl_soft_update u_update (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .pass_z           (pass_z),
-      .layer_done       (layer_done),
-      .layer_degree     (layer_degree),
-      .layer_record     (layer_record),
-      .layer_signs      (layer_signs),
-      .qbuf_pop         (qbuf_pop),
-      .qbuf_data        (qbuf_pop_data),
-      .qbuf_circ        (qbuf_pop_circ),
-      .sign_write       (sign_write),
-      .sign_write_index (sign_write_index),
-      .sign_write_data  (sign_write_data),
-      .post_write       (post_write),
-      .post_write_column(post_write_column),
-      .post_write_data  (post_write_data),
-      .busy             (update_busy)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pass_z                (pass_z),
+      .layer_done_next       (layer_done_next),
+      .layer_done            (layer_done),
+      .layer_degree          (layer_degree),
+      .layer_record          (layer_record),
+      .layer_signs           (layer_signs),
+      .qbuf_pop_next         (qbuf_pop_next),
+      .qbuf_data             (qbuf_pop_data),
+      .qbuf_circ             (qbuf_pop_circ),
+      .sign_write            (sign_write),
+      .sign_write_index      (sign_write_index),
+      .sign_write_data       (sign_write_data),
+      .post_write_next       (post_write_next),
+      .post_write_next_column(post_write_next_column),
+      .post_write            (post_write),
+      .post_write_column     (post_write_column),
+      .post_write_data       (post_write_data),
+      .busy                  (update_busy)
   );
 
   // decisions of a successful decode

@@ -32,12 +32,17 @@ package kyl_soft_pkg;
   localparam int unsigned LIST_ADDR_W = $clog2(LIST_WORDS);
 
   // posterior and decision memories, one of each per context
-  localparam int unsigned POST_ROW_W = LANES * POST_W;
   localparam int unsigned POST_ADDR_W = $clog2(MAX_NB);
   localparam int unsigned X_BANKS = 2;
   localparam int unsigned WORD_BANKS = 2;
   localparam int unsigned X_DEPTH = MAX_NB / X_BANKS;
   localparam int unsigned X_ADDR_W = $clog2(X_DEPTH);
+
+  // a posterior or q buffer row is held in four groups of 64 lanes, each with its own write
+  // controls, so a control register drives at most 14 macros
+  localparam int unsigned MEMORY_GROUPS = 4;
+  localparam int unsigned GROUP_LANES = LANES / MEMORY_GROUPS;
+  localparam int unsigned GROUP_POST_W = GROUP_LANES * POST_W;
 
   // message memories, both contexts in one array with the context as the top address bit
   localparam int unsigned SIGN_DEPTH = CONTEXTS * MAX_CIRC;

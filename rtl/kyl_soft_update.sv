@@ -9,13 +9,14 @@ module kyl_soft_update
     input z_sel_e pass_z,
 
     // layer closed by the check stage, record held until its last write-back
+    input logic                  layer_done_next,
     input logic                  layer_done,
     input logic      [POS_W-1:0] layer_degree,
     input record_t               layer_record,
     input lane_vec_t             layer_signs,
 
-    // q buffer
-    output logic       qbuf_pop,
+    // q buffer, the pop a cycle ahead
+    output logic       qbuf_pop_next,
     input  qbuf_data_t qbuf_data,
     input  circ_t      qbuf_circ,
 
@@ -24,7 +25,9 @@ module kyl_soft_update
     output logic      [INDEX_W-1:0] sign_write_index,
     output lane_vec_t               sign_write_data,
 
-    // posterior and decisions of the column
+    // posterior and decisions of the column, the write and its column also a cycle ahead
+    output logic                  post_write_next,
+    output logic      [COL_W-1:0] post_write_next_column,
     output logic                  post_write,
     output logic      [COL_W-1:0] post_write_column,
     output post_vec_t             post_write_data,
@@ -37,16 +40,27 @@ module kyl_soft_update
 
   // w0: q buffer read, one circulant a cycle from the layer's close
   logic [POS_W-1:0] remaining;
+  logic [POS_W-1:0] remaining_next;
+  logic qbuf_pop;
+
+  always_comb begin
+    if (layer_done) begin
+      remaining_next = layer_degree - 1'b1;
+    end else if (remaining != '0) begin
+      remaining_next = remaining - 1'b1;
+    end else begin
+      remaining_next = '0;
+    end
+  end
 
   assign qbuf_pop = layer_done || (remaining != '0);
+  assign qbuf_pop_next = layer_done_next || (remaining_next != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remaining <= '0;
-    end else if (layer_done) begin
-      remaining <= layer_degree - 1'b1;
-    end else if (remaining != '0) begin
-      remaining <= remaining - 1'b1;
+    end else begin
+      remaining <= remaining_next;
     end
   end
 
@@ -137,9 +151,12 @@ module kyl_soft_update
       .data_out(column_post)
   );
 
-  assign sign_write       = w3_valid;
-  assign sign_write_index = w3_index;
-  assign sign_write_data  = w3_message_negative;
+  assign post_write_next        = w3_valid;
+  assign post_write_next_column = w3_column;
+
+  assign sign_write             = w3_valid;
+  assign sign_write_index       = w3_index;
+  assign sign_write_data        = w3_message_negative;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,6 +181,8 @@ module kyl_soft_update
   assign busy              = (remaining != '0) || w1_valid || w2_valid || w3_valid || w4_valid;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) qbuf_pop == $past(qbuf_pop_next))
+  else $error("kyl_soft_update: q buffer pop differs from its announcement");
   assert property (@(posedge clk) disable iff (!rst_n) layer_done |-> (remaining == '0))
   else $error("kyl_soft_update: layer closed while the last one is still being written back");
   assert property (@(posedge clk) disable iff (!rst_n) layer_done |-> (layer_degree != '0))
