@@ -242,7 +242,7 @@ read to its completion, and re-reads reuse it. Let F be the free slots, B the sl
 background jobs and Q the quota (``SLOT_QUOTA``).
 
 * At most one three-slot request gathers at a time, the oldest first. It takes every slot that is
-  free, one per cycle, until it holds three. A background gathering request takes a slot only while
+  free, one per cycle, until it holds three or its job is aborted. A background gathering request takes a slot only while
   B < Q.
 * A single-slot request is granted when F ≥ 1 and either no three-slot request is gathering, or the
   gathering request is background and B ≥ Q. A background single-slot request also needs B < Q.

@@ -435,7 +435,9 @@ Here n is the retry list length, stored at admission. The read request of step 0
 ``transfer_only`` set and offset 0. A request at step s of 1 to 15 carries offset
 ``offsets[s − 1]`` of the bound retry bank, and it has ``holds_slot`` set once the job has a slot.
 The request of step 16 has ``three_sense`` set, offset 0 and no slot. Recovery gathers three slots
-for it and returns them in sense order in ``read_done``.
+for it and returns them in sense order in ``read_done``. The read-done event stores
+``read_done.slot_count`` as the job's slot count. It is below 3 only for a soft attempt whose
+gathering an abort cut short, and that job completes at the read-done event.
 
 The final step of a record is the step of its last decode or failed read, and the start step for a
 job that never read. ``decoder``, ``iterations`` and ``syndrome_weight`` follow the decode that

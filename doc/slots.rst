@@ -81,13 +81,23 @@ free slot, found by a two-level priority encoder over the free bitmap. The gathe
 one slot per cycle and sense indices 0, 1 and 2 in that order, and leaves its queue with the third.
 Each of its three packets is requested as soon as its slot is granted.
 
+The allocator samples ``job_abort_mark`` of the gathering request's job in every cycle, and a new
+head of the gather queue takes no slot before its mark has been sampled once. A gathering request
+whose job is marked takes no further slot and leaves its queue, in the first cycle without a packet
+end, with the slots it already holds. Its read then completes once the packets it requested have
+ended, or at once if none is outstanding, and ``read_done`` names those slots. The job table
+completes the job and releases exactly those slots with its record. A grant in the cycle in which
+the abort is taken, or in the next, comes before the mark reaches the allocator and still requests
+its packet.
+
 Nothing is issued while the sense request FIFO (``sense_req_fifo_depth`` entries, 8 in the shipped
 build) together with the packet in the issue stage would fill it. Back-pressure on the sense request
 port therefore stops new grants only. Releases, packet ends and read completions go on.
 
 A grant in cycle t reads the request's fields from a payload memory indexed by job, arms the slot in
 ingest and pushes the sense request in cycle t + 1. The request is offered on ``sreq_valid`` from
-cycle t + 2. A read request accepted in cycle t can be granted in cycle t + 1 at the earliest.
+cycle t + 2. A read request accepted in cycle t can be granted in cycle t + 1 at the earliest, or
+in cycle t + 2 for a gathering request.
 
 Read completion
 ---------------
@@ -98,9 +108,10 @@ When it reaches zero the job is queued for ``read_done`` (a 64-entry FIFO and a 
 order of completion), with ``read_error`` set when any of its packets failed and ``ready_at`` set to
 the cycle in which the last packet ended, from which the job's wait time counts.
 
-``read_done.slots`` holds the slot of sense index k in entry k. For a single read entries 1 and 2
-are zero. The last beat of a read in cycle t gives ``read_done_valid`` in cycle t + 4 when the port
-is free.
+``read_done.slots`` holds the slot of sense index k in entry k, and ``read_done.slot_count`` the
+number of slots the read holds. For a single read the count is 1 and entries 1 and 2 are zero. A
+gathering request cut short by an abort has a count of 0 to 2, and its unused entries are zero.
+The last beat of a read in cycle t gives ``read_done_valid`` in cycle t + 4 when the port is free.
 
 Release
 -------
@@ -219,6 +230,8 @@ Requests that meet
      - host single-slot grants continue, background single-slot grants wait
    * - a host gathering request with no free slot
      - every single-slot grant waits, and each freed slot goes to the gathering request
+   * - a marked gathering request and a packet end
+     - the request leaves its queue in the next cycle without a packet end
    * - an arm and a beat for the same slot in the same cycle
      - the beat is checked against the state before the arm, so it is dropped
    * - the tail of a long packet after its slot was armed again

@@ -176,7 +176,8 @@ Recovery, ingest and sense buffer
 ``kyl_recovery`` takes ``read_req``, reserves slots, arms the slots in ``kyl_ingest``
 (``kyl_slot_arm_t``), issues the sense requests on the top-level port and returns ``read_done`` when
 every packet of the read has ended (``kyl_slot_done_t`` from ingest). ``slot_release`` from the job
-table names a job's slots; a slot is freed once its packets have ended. Inputs from registers are the
+table names a job's slots; a slot is freed once its packets have ended. ``job_abort_mark`` from the
+job table stops the gathering of a soft attempt whose job is aborted. Inputs from registers are the
 epoch and the background quota.
 
 ``kyl_ingest`` is the AXI4-Stream slave. It checks each beat's tag against the slot's open request,
@@ -269,8 +270,9 @@ Job table and scheduler
      - job table, scheduler
      - the job waits for a soft decode and is on no core
    * - ``job_abort_mark[128]``
-     - job table, scheduler
-     - the job has an abort pending; a soft context holding it is yielded or cancelled
+     - job table, scheduler and recovery
+     - the job has an abort pending; a soft context holding it is yielded or cancelled, and its
+       gathering soft attempt takes no further slot
    * - ``soft_dispatch_valid``, ``soft_dispatch_job``, ``soft_dispatch_core`` (``soft_idx_t``),
        ``soft_dispatch_ctx`` (``ctx_idx_t``)
      - scheduler, job table

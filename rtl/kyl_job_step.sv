@@ -127,7 +127,7 @@ module kyl_job_step
       EVENT_READ_DONE: begin
         outcome.write            = 1'b1;
         outcome.set_state        = 1'b1;
-        outcome.entry.slot_count = soft_attempt ? SLOT_COUNT_W'(3) : SLOT_COUNT_W'(1);
+        outcome.entry.slot_count = event_data.read_done.slot_count;
         outcome.entry.slots      = event_data.read_done.slots;
         if (event_data.read_done.read_error) begin
           outcome.complete = 1'b1;

@@ -421,6 +421,7 @@ package kyl_pkg;
     job_id_t                 job;
     logic                    read_error;
     slot_t [2:0]             slots;
+    logic [1:0]              slot_count;
     stamp_t                  ready_at;
   } kyl_read_done_t;
 

@@ -5,30 +5,31 @@ module kyl_recovery
     parameter type sreq_t = kyl_sense_req_t,
     localparam int unsigned COUNT_W = $clog2(NUM_SLOTS + 1)
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         read_req_valid,
-    output logic                         read_req_ready,
-    input  kyl_read_req_t                read_req,
-    output logic                         read_done_valid,
-    input  logic                         read_done_ready,
-    output kyl_read_done_t               read_done,
-    input  logic                         slot_release_valid,
-    input  logic           [        1:0] slot_release_count,
-    input  slot_t          [        2:0] slot_release_slots,
-    output logic                         arm_valid,
-    output kyl_slot_arm_t                arm,
-    input  logic                         slot_done_valid,
-    input  kyl_slot_done_t               slot_done,
-    output logic                         sreq_valid,
-    input  logic                         sreq_ready,
-    output sreq_t                        sreq_data,
-    input  logic           [EPOCH_W-1:0] epoch,
-    input  stamp_t                       now,
-    input  logic           [COUNT_W-1:0] slot_quota,
-    output logic           [COUNT_W-1:0] free_count,
-    output logic           [COUNT_W-1:0] background_count,
-    output logic                         evt_sense_req
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          read_req_valid,
+    output logic                          read_req_ready,
+    input  kyl_read_req_t                 read_req,
+    output logic                          read_done_valid,
+    input  logic                          read_done_ready,
+    output kyl_read_done_t                read_done,
+    input  logic                          slot_release_valid,
+    input  logic           [         1:0] slot_release_count,
+    input  slot_t          [         2:0] slot_release_slots,
+    input  logic           [NUM_JOBS-1:0] abort_mark,
+    output logic                          arm_valid,
+    output kyl_slot_arm_t                 arm,
+    input  logic                          slot_done_valid,
+    input  kyl_slot_done_t                slot_done,
+    output logic                          sreq_valid,
+    input  logic                          sreq_ready,
+    output sreq_t                         sreq_data,
+    input  logic           [ EPOCH_W-1:0] epoch,
+    input  stamp_t                        now,
+    input  logic           [ COUNT_W-1:0] slot_quota,
+    output logic           [ COUNT_W-1:0] free_count,
+    output logic           [ COUNT_W-1:0] background_count,
+    output logic                          evt_sense_req
 );
 
   localparam int unsigned SREQ_DEPTH = int'(CFG.sense_req_fifo_depth);
@@ -66,6 +67,9 @@ module kyl_recovery
   logic    [SEQ_W-1:0] issue_seq;
   logic    [      1:0] issue_sense_idx;
   job_id_t             end_job;
+  logic                cancel_valid;
+  job_id_t             cancel_job;
+  logic    [      1:0] cancel_taken;
 
   kyl_recovery_alloc u_alloc (
       .clk              (clk),
@@ -77,6 +81,7 @@ module kyl_recovery
       .intake_three     (read_req.three_sense),
       .intake_holds_slot(read_req.holds_slot),
       .intake_slot      (read_req.slot),
+      .abort_mark       (abort_mark),
       .release_valid    (slot_release_valid),
       .release_count    (slot_release_count),
       .release_slots    (slot_release_slots),
@@ -90,6 +95,9 @@ module kyl_recovery
       .issue_slot       (issue_slot),
       .issue_seq        (issue_seq),
       .issue_sense_idx  (issue_sense_idx),
+      .cancel_valid     (cancel_valid),
+      .cancel_job       (cancel_job),
+      .cancel_taken     (cancel_taken),
       .free_count       (free_count),
       .background_count (background_count)
   );
@@ -185,17 +193,29 @@ module kyl_recovery
   assign evt_sense_req = sreq_valid && sreq_ready;
 
   // read progress by job
-  logic  [1:0] job_left [NUM_JOBS];
-  logic        job_error[NUM_JOBS];
-  slot_t [2:0] job_slots[NUM_JOBS];
-  logic        read_end;
+  logic    [1:0] job_left        [NUM_JOBS];
+  logic    [1:0] job_count       [NUM_JOBS];
+  logic          job_error       [NUM_JOBS];
+  slot_t   [2:0] job_slots       [NUM_JOBS];
+  logic    [1:0] cancel_dropped;
+  logic          packet_read_end;
+  logic          cancel_read_end;
+  logic          read_end;
+  job_id_t       read_end_job;
 
-  assign read_end = slot_done_valid && (job_left[end_job] == 2'd1);
+  // a cancelled gathering request drops the sensings it never issued
+  assign cancel_dropped = 2'd3 - cancel_taken;
+
+  assign packet_read_end = slot_done_valid && (job_left[end_job] == 2'd1);
+  assign cancel_read_end = cancel_valid && (job_left[cancel_job] == cancel_dropped);
+  assign read_end = packet_read_end || cancel_read_end;
+  assign read_end_job = slot_done_valid ? end_job : cancel_job;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int j = 0; j < NUM_JOBS; j++) begin
         job_left[j]  <= '0;
+        job_count[j] <= '0;
         job_error[j] <= 1'b0;
         job_slots[j] <= '0;
       end
@@ -203,6 +223,7 @@ module kyl_recovery
       for (int j = 0; j < NUM_JOBS; j++) begin
         if (intake && read_req.job == job_id_t'(j)) begin
           job_left[j] <= read_req.three_sense ? 2'd3 : 2'd1;
+          job_count[j] <= read_req.three_sense ? 2'd3 : 2'd1;
           job_error[j] <= 1'b0;
           job_slots[j] <= {
             slot_t'(0), slot_t'(0), read_req.holds_slot ? read_req.slot : slot_t'(0)
@@ -211,6 +232,9 @@ module kyl_recovery
           if (slot_done_valid && end_job == job_id_t'(j)) begin
             job_left[j]  <= job_left[j] - 1'b1;
             job_error[j] <= job_error[j] || slot_done.read_error;
+          end else if (cancel_valid && cancel_job == job_id_t'(j)) begin
+            job_left[j]  <= job_left[j] - cancel_dropped;
+            job_count[j] <= cancel_taken;
           end
           if (issue_valid && issue_job == job_id_t'(j)) job_slots[j][issue_sense_idx] <= issue_slot;
         end
@@ -244,7 +268,7 @@ module kyl_recovery
       .rst_n     (rst_n),
       .push_valid(read_end),
       .push_ready(done_push_ready),
-      .push_data ('{job: end_job, ready_at: now}),
+      .push_data ('{job: read_end_job, ready_at: now}),
       .pop_valid (done_pending),
       .pop_ready (done_take),
       .pop_data  (done_entry),
@@ -256,6 +280,7 @@ module kyl_recovery
           job: done_job,
           read_error: job_error[done_job],
           slots: job_slots[done_job],
+          slot_count: job_count[done_job],
           ready_at: done_entry.ready_at
       };
 
@@ -308,6 +333,17 @@ module kyl_recovery
 
   a_done_level :
   assert property (done_pending == (done_level != '0));
+
+  a_cancel_outstanding :
+  assert property (cancel_valid |-> job_left[cancel_job] >= cancel_dropped &&
+                   job_count[cancel_job] == 2'd3);
+
+  a_one_read_end :
+  assert property (!(packet_read_end && cancel_read_end));
+
+  a_done_slots :
+  assert property (read_done_valid |-> read_done.slot_count == 2'd1 ||
+                   read_done.slot_count == 2'd3 || abort_mark[read_done.job]);
 
   a_quota_range :
   assert property (slot_quota >= COUNT_W'(3) && slot_quota <= COUNT_W'(NUM_SLOTS));

@@ -3,30 +3,34 @@ module kyl_recovery_alloc
 #(
     localparam int unsigned COUNT_W = $clog2(NUM_SLOTS + 1)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  intake_valid,
-    output logic                  intake_ready,
-    input  job_id_t               intake_job,
-    input  logic                  intake_background,
-    input  logic                  intake_three,
-    input  logic                  intake_holds_slot,
-    input  slot_t                 intake_slot,
-    input  logic                  release_valid,
-    input  logic    [        1:0] release_count,
-    input  slot_t   [        2:0] release_slots,
-    input  logic                  end_valid,
-    input  slot_t                 end_slot,
-    output job_id_t               end_job,
-    input  logic    [COUNT_W-1:0] quota,
-    input  logic                  issue_room,
-    output logic                  issue_valid,
-    output job_id_t               issue_job,
-    output slot_t                 issue_slot,
-    output logic    [  SEQ_W-1:0] issue_seq,
-    output logic    [        1:0] issue_sense_idx,
-    output logic    [COUNT_W-1:0] free_count,
-    output logic    [COUNT_W-1:0] background_count
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   intake_valid,
+    output logic                   intake_ready,
+    input  job_id_t                intake_job,
+    input  logic                   intake_background,
+    input  logic                   intake_three,
+    input  logic                   intake_holds_slot,
+    input  slot_t                  intake_slot,
+    input  logic    [NUM_JOBS-1:0] abort_mark,
+    input  logic                   release_valid,
+    input  logic    [         1:0] release_count,
+    input  slot_t   [         2:0] release_slots,
+    input  logic                   end_valid,
+    input  slot_t                  end_slot,
+    output job_id_t                end_job,
+    input  logic    [ COUNT_W-1:0] quota,
+    input  logic                   issue_room,
+    output logic                   issue_valid,
+    output job_id_t                issue_job,
+    output slot_t                  issue_slot,
+    output logic    [   SEQ_W-1:0] issue_seq,
+    output logic    [         1:0] issue_sense_idx,
+    output logic                   cancel_valid,
+    output job_id_t                cancel_job,
+    output logic    [         1:0] cancel_taken,
+    output logic    [ COUNT_W-1:0] free_count,
+    output logic    [ COUNT_W-1:0] background_count
 );
 
   localparam int unsigned GROUP = 8;
@@ -196,6 +200,29 @@ module kyl_recovery_alloc
     free_slot   = {group_pick, member_pick};
   end
 
+  // abort mark of the gathering request
+  logic gather_known;
+  logic gather_marked;
+  logic gather_cancel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_known  <= 1'b0;
+      gather_marked <= 1'b0;
+    end else begin
+      gather_known  <= gather_valid && !gather_pop;
+      gather_marked <= gather_valid && abort_mark[gather_head.job];
+    end
+  end
+
+  // a new head waits a cycle for its mark to be sampled, and a cancel waits out a packet end
+  // because either can finish a read
+  assign gather_cancel = gather_valid && gather_known && gather_marked && !end_valid;
+
+  assign cancel_valid = gather_cancel;
+  assign cancel_job = gather_head.job;
+  assign cancel_taken = gather_taken;
+
   // grant rules
   logic  any_free;
   logic  below_quota;
@@ -207,7 +234,8 @@ module kyl_recovery_alloc
 
   assign any_free = free_total != '0;
   assign below_quota = background_total < quota;
-  assign gather_go = gather_valid && any_free && (!gather_head.background || below_quota);
+  assign gather_go = gather_valid && gather_known && !gather_marked && any_free &&
+      (!gather_head.background || below_quota);
   assign singles_open = !gather_valid || (gather_head.background && !below_quota);
   assign host_go = host_valid && any_free && singles_open;
   assign background_go = background_valid && any_free && singles_open && below_quota;
@@ -230,7 +258,7 @@ module kyl_recovery_alloc
       ((pick == PICK_GATHER) && gather_head.background);
 
   assign reread_pop = pick == PICK_REREAD;
-  assign gather_pop = (pick == PICK_GATHER) && (gather_taken == LAST_GATHER);
+  assign gather_pop = ((pick == PICK_GATHER) && (gather_taken == LAST_GATHER)) || gather_cancel;
   assign host_pop = pick == PICK_HOST;
   assign background_pop = pick == PICK_BACKGROUND;
 
@@ -256,6 +284,7 @@ module kyl_recovery_alloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) gather_taken <= '0;
+    else if (gather_cancel) gather_taken <= '0;
     else if (pick == PICK_GATHER) gather_taken <= gather_pop ? '0 : gather_taken + 1'b1;
   end
 
@@ -415,6 +444,29 @@ module kyl_recovery_alloc
 
   a_release_count :
   assert property (release_valid |-> release_count != '0);
+
+  // aborted gathering
+  a_gather_taken_range :
+  assert property (gather_taken != 2'd3);
+
+  a_gather_taken_idle :
+  assert property (!gather_valid |-> gather_taken == '0);
+
+  logic [NUM_JOBS-1:0] mark_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mark_seen <= '0;
+    else mark_seen <= abort_mark;
+  end
+
+  a_gather_unmarked :
+  assert property (pick == PICK_GATHER |-> gather_known && !mark_seen[gather_head.job]);
+
+  a_cancel_marked :
+  assert property (cancel_valid |-> abort_mark[cancel_job]);
+
+  a_cancel_not_beside_end :
+  assert property (cancel_valid |-> !end_valid);
 `endif
 
 endmodule

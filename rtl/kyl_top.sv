@@ -546,6 +546,7 @@ module kyl_top
       .slot_release_valid(slot_release_valid),
       .slot_release_count(slot_release_count),
       .slot_release_slots(slot_release_slots),
+      .abort_mark        (job_abort_mark),
       .arm_valid         (arm_valid),
       .arm               (arm),
       .slot_done_valid   (slot_done_valid),
