@@ -738,11 +738,20 @@ class BlockModel:
             # the counter counts failed packets, three of them at most for a soft attempt
             record.failed_packets += 1
             self.count("read_errors")
+        if self.read_cut(job, record):
+            return self.read_done(job, read_error=record.failed_packets > 0, cycle=cycle,
+                                  counted=True)
         if len(record.sensings) < record.packets:
             return None
         reads = [record.sensings[k] for k in sorted(record.sensings)]
         return self.read_done(job, y=reads[0], read_error=record.failed_packets > 0, cycle=cycle,
                               sensings=reads, counted=True)
+
+    def read_cut(self, job, record):
+        """An aborted soft attempt that is still gathering requests no further sensing, so its
+        read ends with the last packet it requested."""
+        return job.abort_requested and not job.done and record.step == STEP_SOFT and \
+            record.read_in_cycle is None and len(record.sensings) == len(record.requests)
 
     def read_done(self, job, y=None, read_error=False, cycle=None, sensings=None, counted=False):
         """The read of the job's current step has ended; returns the step record."""
@@ -868,11 +877,14 @@ class BlockModel:
         self.finish(job, STATUS_DMA_ERROR)
 
     def abort(self, job):
-        """ABORT of a live job. A read still outstanding ends the job when its packets end; a job
-        whose read is in completes aborted at its next boundary, or with the status its running
+        """ABORT of a live job. A read still outstanding ends the job when its requested packets
+        end; a job whose read is in completes aborted at its next boundary, or with the status its running
         decode decides."""
         job.abort_requested = True
         if job.steps and job.steps[-1].read_in_cycle is None:
+            record = job.steps[-1]
+            if self.read_cut(job, record):
+                self.read_done(job, read_error=record.failed_packets > 0, counted=True)
             return
         prefixes = job.prefixes or [self.prefix(job)]
         if job.done:

@@ -55,23 +55,9 @@ class DrainModel:
             reset()
             self.status.reset(self.cycle)
 
-        # an abort completes a soft attempt whose requested sensings have all ended, also while
-        # it still gathers slots for the rest
-        abort = model.abort
-
-        def model_abort(job):
-            record = job.steps[-1] if job.steps else None
-            if record is not None and record.step == STEP_SOFT and not job.done and \
-                    record.read_in_cycle is None and len(record.sensings) == len(record.requests):
-                job.abort_requested = True
-                model.finish(job, block.STATUS_ABORTED, failed_step=STEP_SOFT)
-                return
-            abort(job)
-
         model.reg_read = reg_read
         model.apply_write = apply_write
         model.reset = model_reset
-        model.abort = model_abort
 
 
 class ContextView:
