@@ -487,6 +487,10 @@ two cycles of slack cover the register path.
    * - ``test_abort_waiting_for_reread``, ``test_abort_while_gathering``, ``test_abort_suspended``
      - aborts while a re-read is outstanding, while the soft attempt gathers its three slots, and
        while the job is suspended on a soft core; packets for the job afterwards are dropped
+   * - ``test_abort_gathering_with_sensings_open``, ``test_abort_gathering_without_slots``
+     - aborts of a gathering soft attempt whose two requested packets are held, and of one that
+       the quota keeps at no slot; the job completes aborted once its packets end, or at once, and
+       asks for no further sensing
    * - ``test_reset_with_soft_pool_busy``
      - reset with both soft cores decoding, an LLR load in flight and a gathering request; the
        pool comes out empty and packets of the old epoch are dropped

@@ -112,6 +112,97 @@ async def test_abort_while_gathering(dut):
     await bench.finish()
 
 
+
+def soft_sensings(bench, job):
+    return [r for r in bench.seq_model.requests if r["job"] == job and r["offset_idx"] == 0
+            and r["transfer_only"] == 0]
+
+
+@cocotb.test()
+async def test_abort_gathering_with_sensings_open(dut):
+    """A job aborted while its soft attempt waits for its third slot, with both sensings it
+    requested still open, completes aborted only once those packets end, and never asks for
+    the third."""
+    bench = DrainBench(dut, 634, max_cycles=120_000, cpl_ready=1.0)
+    await bench.start()
+    bench.require_probes()
+    profile = codes.get_profile("tiny")
+    await setup_pool(bench, {0: profile})
+    fillers = list(range(10, 72))
+    hold_where(bench, lambda r: r["job"] in fillers or
+               (r["job"] == 1 and r["transfer_only"] == 0))
+    subs = [bench.submit(job, bench.new_page(profile, rber=0.002), job_class=0)
+            for job in fillers]
+    await bench.wait_for(lambda: len(bench.seq_model.held) == len(fillers), 40_000,
+                         "62 slots to be held")
+    sub = bench.submit(1, soft_page(bench, soft_ok=False), job_class=0)
+    await bench.wait_for(lambda: len(soft_sensings(bench, 1)) == 2, 40_000,
+                         "two sensings of the soft attempt")
+    await bench.cycles(200)
+    await abort(bench, 1)
+    await bench.cycles(500)
+    if sub.get("completed"):
+        bench.error("the job completed while the sensings it requested were still held")
+    bench.seq_model.release(lambda packet: packet.request["job"] == 1)
+    released = bench.cycle
+    await bench.wait_for(lambda: sub.get("completed") or bench.cycle - released > 3000, 4000,
+                         "the aborted job")
+    if not sub.get("completed"):
+        bench.error("job 1 had not completed 3,000 cycles after the packets it requested ended")
+    bench.seq_model.release()
+    await bench.wait_subs(subs, 60_000)
+    requested = len(soft_sensings(bench, 1))
+    if requested != 2:
+        bench.error(f"the aborted soft attempt requested {requested} sensings, expected the 2 it "
+                    f"had before the abort")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_abort_gathering_without_slots(dut):
+    """A background job aborted while its soft attempt is held back by the slot quota before
+    it holds any slot completes aborted at once and requests no sensing of the attempt."""
+    bench = DrainBench(dut, 635, max_cycles=120_000, cpl_ready=1.0)
+    await bench.start()
+    bench.require_probes()
+    profile = codes.get_profile("tiny")
+    await setup_pool(bench, {0: profile})
+    fillers = [10, 11, 12]
+    hold_where(bench, lambda r: r["job"] in fillers or
+               (r["job"] == 1 and r["transfer_only"] == 1))
+    subs = [bench.submit(job, bench.new_page(profile, rber=0.002), job_class=1)
+            for job in fillers]
+    sub = bench.submit(1, soft_page(bench, soft_ok=False), job_class=1)
+    await bench.wait_for(lambda: len(bench.seq_model.held) == len(fillers) + 1, 40_000,
+                         "four background slots to be held")
+    await bench.write(block.REG_SLOT_QUOTA, 3)
+    bench.seq_model.release(lambda packet: packet.request["job"] == 1)
+    start = bench.cycle
+    while True:
+        status = await bench.read(block.REG_SLOT_STATUS, check=False)
+        if status is not None and bench.model.jobs[1].step == STEP_SOFT and \
+                status >> 16 & 0x7F == len(fillers):
+            break
+        if bench.cycle - start > 40_000:
+            bench.error("the soft attempt never gave up its slot under the quota")
+            break
+        await bench.cycles(40)
+    await bench.cycles(200)
+    await abort(bench, 1)
+    aborted = bench.cycle
+    await bench.wait_for(lambda: sub.get("completed") or bench.cycle - aborted > 3000, 4000,
+                         "the aborted job")
+    if not sub.get("completed"):
+        bench.error("job 1, aborted with no sensing of its soft attempt requested, had not "
+                    "completed 3,000 cycles later")
+    bench.seq_model.release()
+    await bench.write(block.REG_SLOT_QUOTA, 48)
+    await bench.wait_subs(subs, 60_000)
+    requested = len(soft_sensings(bench, 1))
+    if requested:
+        bench.error(f"the aborted soft attempt requested {requested} sensings, expected none")
+    await bench.finish()
+
 @cocotb.test()
 async def test_abort_suspended(dut):
     """A background job aborted while suspended on a soft core completes once, aborted or with
