@@ -65,6 +65,78 @@ placed in the cycle of the grant on the granted core because no other core had a
 waits as any host job placed beside the protected context does. Every other background context
 yields to a host job placed beside it.
 
+Background wait
+---------------
+
+The credit bounds the wait of a background job J for the soft pool, from the rise of its
+``soft_eligible`` bit to its dispatch, under a steady stream of host soft work. The stream is
+steady when a host job is soft-eligible in every cycle of the wait and both soft cores are
+enabled, not draining and allow every class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Symbol
+     - Meaning
+   * - a
+     - background jobs dispatched ahead of J, which are those that come first by key, then by
+       lower id, while both wait. Two waiting jobs age alike, so a job that becomes eligible after
+       J comes first only when its weight term (``class_weight`` << ``aging_shift``) exceeds that
+       of J by more than the cycles between the two rises. A job handed back to the table queues
+       again from its new eligibility.
+   * - r
+     - background jobs in soft contexts when J becomes eligible (at most 2)
+   * - I
+     - the largest iteration budget of these a + r jobs
+   * - b, B
+     - the smallest and the largest iteration budget of the decodes that run during the wait
+   * - T_cp
+     - the count pass, soft count + 8 cycles
+   * - T_it, T_llr, T_fill, E
+     - as in the start bound below, with T_llr including the 6 cycles of a cancel
+
+For s of 1 to 255 and W of 1 to 255, J is dispatched within
+
+.. code-block:: text
+
+   A   = E + T_p · (ceil((256 · W + 1) / (2 · s)) + (a + r) · I · 128 / min(s, 128))
+           + (a + 1) · T_d
+   T_p = T_it + (T_cp + T_llr + T_fill + E) / b
+   T_d = (B + 1) · T_it + T_cp + T_llr + T_fill + E
+
+cycles. A decode of at least b iterations adds one count pass and at most one wait for a load and
+its fill, and a free context is given new work within E, so each core completes an iteration at
+least every T_p cycles on average. C is at least −256 · W when J becomes eligible and
+every host iteration then adds s, so the first term covers the host iterations that make C
+positive. From then on each background iteration is paid for by (256 − s) / s host iterations, so
+background work receives s / 256 of the iterations of both cores. It never receives more than one
+core's worth, because the background context of the unprotected core yields to the host job
+placed beside it. At most a + r jobs run background iterations before J is dispatched, each up to
+I of them, which is the second term. The last term adds, for J and for each job dispatched ahead
+of it, the wait for a free context on a core without background work, the count pass of the job
+that leaves and the load that follows. A context on such a core is freed at the latest when its
+host decode ends.
+
+A also assumes that no credit is cut at the upper limit. While C is positive, credit grows only
+when no background context can run, and that lasts until a host decode ends on one of the cores,
+so A is stated for windows of at least B · min(s, 128) / 128 iterations. The phases are added one
+after the other, so A is not tight. The credit term also gives a lower bound: when C was at
+−256 · W at the rise of J, J is not dispatched before floor(256 · W / s) + 1 host iterations have
+completed.
+
+With the default scheduling table (share 64, window 16, aging shift 4, weights of 0) a counts the
+background jobs that became soft-eligible before J, or in the same cycle with a lower id. On the
+production profile (T_it = 760, T_cp = 581, T_llr = 241, T_fill = 404, E = 240), with background
+budgets of 30 and host budgets of 1 to 30, A is 365,844 cycles (0.92 ms at 400 MHz) for a = 0
+and r = 2, and 98,724 cycles when no background job holds a context. Each job ahead adds 158,586
+cycles. The window of 16 covers host budgets of up to 30 at the default share.
+
+A share of 0 gives background work no credit. C then stays at or below zero once any credit left
+from an earlier table is spent, and a background job is dispatched to a core whose mask allows
+host work only in a cycle in which no host job is soft-eligible. Under a steady stream of host soft
+work it waits without bound. A window of 0 holds C at 0 and has the same effect.
+
 Placement
 ---------
 
