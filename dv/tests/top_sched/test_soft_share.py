@@ -4,7 +4,8 @@ import cocotb
 
 import codes
 from sched_env import ALL_CLASSES, Traffic, sched_word0
-from pool_env import CTX_LOADED, CTX_LOADING, CTX_RUNNING, SoftBench, busy_page, median
+from pool_env import CTX_LOADED, CTX_RUNNING, SoftBench, busy_page, median
+from aging import Queue, aging_bound
 
 LONG = os.environ.get("KYL_LONG") == "1"
 
@@ -13,24 +14,8 @@ HOST_LIVE = 8
 BACKGROUND_LIVE = 4
 HOST_BUDGET = 6
 BACKGROUND_BUDGET = 30
-
-
-def background_waits(bench, low, high):
-    """(job, rise, placement, jobs ahead) of each background wait for the soft pool that began in
-    [low, high], from the eligible vector's edges."""
-    probes = bench.probes
-    waits = []
-    edges = {}
-    for cycle, core, ctx, old, new, job, host in probes.transitions:
-        if not host and new == CTX_LOADED and old == CTX_LOADING:
-            edges.setdefault(job, []).append(cycle)
-    for job, cycles in probes.background_rises.items():
-        for rise, ahead in cycles:
-            if not low <= rise <= high:
-                continue
-            placed = next((c for c in edges.get(job, []) if c >= rise), None)
-            waits.append((job, rise, placed, ahead))
-    return waits
+# the aging bound needs a window that holds the credit of a host decode on each core
+WINDOW = 8
 
 
 async def share_run(dut, share, window, measure, seed, max_cycles):
@@ -41,7 +26,7 @@ async def share_run(dut, share, window, measure, seed, max_cycles):
     await bench.setup({0: code}, epoch=0x21)
     probes = bench.probes
     probes.iteration_limit = 300
-    probes.track_background_rises()
+    queue = Queue(probes)
     word0 = sched_word0(soft_share=share, credit_window=window)
     await bench.set_sched(word0=word0, masks=HOST_ONLY_SOFT)
 
@@ -125,31 +110,41 @@ async def share_run(dut, share, window, measure, seed, max_cycles):
         bench.error("no time with background contexts on both cores and a host job loaded "
                     "beside one while the credit was positive")
 
-    # aging: a background job waits at most while the jobs ahead of it and the two in contexts
-    # each get their iterations at the background share of two cores
-    per_job = (BACKGROUND_BUDGET + 1) * iteration + 4 * code.nb + 400
+    # aging bound with both contexts' background jobs ahead as well
+    slowest = max(lengths, default=probes.iteration_limit)
     worst = None
-    for job, rise, placed, ahead in background_waits(bench, opened, end):
-        bound = int((ahead + 2) * per_job * 256 / (2 * share) * 1.5) + 2_000
-        waited = (placed if placed is not None else end) - rise
+    waits = queue.waits(opened, end)
+    for job, rise, dispatch, ahead in waits:
+        bound = aging_bound(code, slowest, share, window, ahead, resident=2,
+                            budget=BACKGROUND_BUDGET, shortest=HOST_BUDGET, longest=HOST_BUDGET)
+        waited = (dispatch if dispatch is not None else end) - rise
         if worst is None or waited > worst[0]:
             worst = (waited, job, ahead, bound)
         if waited > bound:
             bench.error(f"background job {job} waited {waited} cycles for the soft pool with "
                         f"{ahead} background jobs ahead of it, aging bound {bound}")
-    if worst is not None:
-        bench.log.info("longest background wait %d cycles (job %d, %d ahead, bound %d)", *worst)
+    if not waits:
+        bench.error("no background job became soft-eligible after the masks opened")
+    else:
+        bench.log.info("%d background waits, longest %d cycles (job %d, %d ahead, bound %d); "
+                       "iteration at most %d cycles", len(waits), *worst, slowest)
     await bench.finish()
 
 
 @cocotb.test()
 async def test_soft_share(dut):
     """With host and background work both keeping the soft pool busy, the background share of
-    soft iterations follows the programmed share, no background job waits past its aging bound,
+    soft iterations follows the programmed share, no background job waits past the aging bound,
     and a saturated credit protects the background job of one core at most."""
-    if LONG:
-        for share, seed in ((64, 631), (192, 632)):
-            await share_run(dut, share, window=4, measure=120_000, seed=seed,
-                            max_cycles=400_000)
-    else:
-        await share_run(dut, 128, window=4, measure=25_000, seed=633, max_cycles=140_000)
+    await share_run(dut, 128, window=WINDOW, measure=25_000, seed=633, max_cycles=140_000)
+
+
+# a bench runs one per test, so each long run is a test of its own
+if LONG:
+    @cocotb.test()
+    async def test_soft_share_64(dut):
+        await share_run(dut, 64, window=WINDOW, measure=120_000, seed=631, max_cycles=400_000)
+
+    @cocotb.test()
+    async def test_soft_share_192(dut):
+        await share_run(dut, 192, window=WINDOW, measure=120_000, seed=632, max_cycles=400_000)

@@ -1,0 +1,102 @@
+import math
+
+from kyl_model.block import TABLE_SCHED
+
+from sched_env import SCHED0
+
+# election and dispatch latency of the start bound
+ELECTION = 240
+# rest of a fill already on the bus, at most 2 + 256 words
+FILL_AHEAD = 258
+# a host load that must first cancel a background load
+CANCEL = 6
+
+
+def load_cycles(profile):
+    """Soft-attempt load with a cancel ahead of it, from the LLR generator's load times."""
+    return max(profile.nb + 8, 3 * profile.beats + 7) + CANCEL
+
+
+def fill_cycles(profile):
+    return 2 + -(-profile.soft_count // 4) + FILL_AHEAD
+
+
+def count_pass(profile):
+    return profile.soft_count + 8
+
+
+def aging_bound(profile, iteration, share, window, ahead, resident, budget, shortest, longest):
+    """Cycles from a background job becoming soft-eligible to its dispatch under steady host soft
+    work: ahead jobs placed before it, resident background jobs in contexts, budget the largest
+    of their iteration budgets, shortest and longest the budgets of the decodes in the pool."""
+    if share == 0 or window == 0:
+        return None
+    gap = count_pass(profile) + load_cycles(profile) + fill_cycles(profile) + ELECTION
+    per_iteration = iteration + gap / shortest
+    slot = (longest + 1) * iteration + gap
+    credit = -(-(256 * window + 1) // (2 * share))
+    queue = (ahead + resident) * budget * 128 / min(share, 128)
+    return math.ceil(ELECTION + per_iteration * (credit + queue) + (ahead + 1) * slot)
+
+
+def credit_iterations(share, window):
+    """Host iterations that turn a credit at its lower limit positive."""
+    return 256 * window // share + 1
+
+
+class Queue:
+    """Background waits for the soft pool from the edges of soft_eligible, and the jobs that the
+    class weight plus age order puts ahead of each."""
+
+    def __init__(self, probes):
+        self.probes = probes
+        self.classes = {}
+        probes.bench.on_submit.append(self.admitted)
+
+    def admitted(self, sub, kind, job):
+        if kind == "admitted":
+            self.classes[sub["job"]] = sub["job_class"]
+
+    def intervals(self, job):
+        """(rise, fall) of each time the job was soft-eligible; fall is None while it still is."""
+        spans = []
+        for cycle, level in self.probes.edges.get(job, []):
+            if level:
+                spans.append([cycle, None])
+            elif spans and spans[-1][1] is None:
+                spans[-1][1] = cycle
+        return [tuple(span) for span in spans]
+
+    def weight_term(self, job):
+        table = self.probes.bench.model.tables[TABLE_SCHED]
+        fields = SCHED0.unpack(table.words[table.current][0])
+        return fields[f"weight{self.classes[job]}"] << fields["aging_shift"]
+
+    def waits(self, low, high):
+        """(job, rise, dispatch, ahead) of every background wait that began in [low, high]."""
+        jobs = [job for job in self.probes.edges if job in self.classes and self.classes[job]]
+        found = []
+        for job in jobs:
+            for rise, fall in self.intervals(job):
+                if low <= rise <= high:
+                    found.append((job, rise, fall, self.ahead(job, rise, fall, jobs)))
+        return found
+
+    def ahead(self, job, rise, fall, jobs):
+        """Waits of other background jobs that overlap this one and come first by key, then id;
+        two waiting jobs age alike, so their order is fixed by weight term minus since."""
+        mine = self.weight_term(job) - rise
+        count = 0
+        for other in jobs:
+            if other == job:
+                continue
+            term = self.weight_term(other)
+            for since, until in self.intervals(other):
+                if fall is not None and since >= fall:
+                    continue
+                if until is not None and until <= rise:
+                    continue
+                theirs = term - since
+                if theirs > mine or (theirs == mine and other < job):
+                    count += 1
+        return count
