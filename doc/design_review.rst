@@ -141,7 +141,9 @@ Second review
      - The count rule applies only between host and background; background classes compete by
        weight plus age; on the soft pool positive credit suspends the count rule.
      - ``test_background_aging_one_core``, ``test_background_aging_six_cores``;
-       ``test_soft_share`` (background share of soft iterations under a steady host queue)
+       ``test_soft_share`` (background share of soft iterations and the aging bound under a
+       steady host queue); ``test_background_wait_from_lower_limit`` (a background job that
+       becomes eligible with the credit at its lower limit)
    * - S3
      - A host job placed beside the protected background context cannot start until the credit
        runs out, while the other core could have switched within one iteration.

@@ -407,14 +407,28 @@ every background decode runs its whole budget, which the test checks in the mode
        core has a free context fails the test, because it was placed beside the protected context
        (S3)
    * - ``test_soft_share``
-     - S2, R1. Z = 128 profile, eight host and four background soft attempts live, keeping both
-       cores busy and background work waiting. The
-       class masks first keep background work off the soft cores until the credit saturates, then
-       open. Over the next 25,000 cycles the background share of soft iterations must be within
-       2 W / (iterations) + 0.05 of the programmed share, no background job may wait past
-       (a + 2) · (budget + 1) · T_it · 256 / (2 s) · 1.5 + 2,000 cycles with a background jobs
-       ahead of it, and a time with background contexts on both cores and a loaded host job must
-       occur
+     - S2, R1. Small Z = 128 code, eight host soft attempts with a budget of 6 and four background
+       ones with a budget of 30 live, keeping both cores busy and background work waiting. The
+       window is 8, so that the aging bound covers host budgets of 6. The class masks first keep
+       background work off the soft cores until the credit saturates, then open. Over the next
+       25,000 cycles the background share of soft iterations must be within
+       2 W / (iterations) + 0.05 of the programmed share, and a time with background contexts on
+       both cores and a loaded host job must occur. Every background job that becomes eligible
+       after the masks open must be dispatched within the aging bound A of the soft-pool document
+       (section Background wait), with a counted from the eligibility edges and the class
+       weights, r = 2, I = 30, b = B = 6 and T_it the longest iteration that the probes measure
+       on this code
+   * - ``test_background_wait_from_lower_limit``, ``test_background_wait_default_table``
+     - S2. Two background jobs alone take the credit to its lower limit, then ten host soft
+       attempts with a budget of 6 keep both cores busy and more host work waiting. A background
+       job with a budget of 30 then becomes eligible with the credit at −256 · W and no
+       background job in a context. It must not be dispatched before floor(256 · W / s) + 1 host
+       iterations have completed after its rise, and must be dispatched within A for a = r = 0.
+       The test fails when the credit is not at its lower limit at the rise, a background
+       context is held then, or no host job is soft-eligible in some cycle of the wait. Small
+       Z = 128 code with T_it the longest iteration measured, at a share of 1 with a window of 1
+       (257 host iterations) and at the default share of 64 with a window of 16 (65 host
+       iterations)
    * - ``test_suspended_job_and_mask_swap``
      - R5. A background job suspended beside a host job, three times; a mask commit that allows
        only host work on both soft cores while it is suspended; it resumes in its own context, no
@@ -435,7 +449,10 @@ every background decode runs its whole budget, which the test checks in the mode
 ``KYL_LONG=1 make test SUITES=top_sched TEST_MODULES=test_soft_start`` runs
 ``test_escalated_host_start`` with at least 54 trials, a trial of two host jobs counting two starts,
 and each phase reached at least three times, in about 18 minutes. With ``KYL_LONG=1``
-``test_soft_share`` runs at shares of 64 and 192 over 120,000 cycles each.
+``test_soft_share_64`` and ``test_soft_share_192`` repeat the share test at those shares over
+120,000 cycles each, and ``test_background_wait_production_default_table`` and
+``test_background_wait_production_share_1`` repeat the background wait on the production profile
+with T_it = 760, where A is 40,169 and 136,585 cycles.
 
 Drains, swaps and resets with the soft pool
 -------------------------------------------
