@@ -89,6 +89,7 @@ async def aging_worst(dut, name, share, window, seed, max_cycles):
         return next((span for span in queue.intervals(job) if span[0] >= submitted), None)
     await bench.wait_for(lambda: wait() is not None, 10_000, f"job {job} to become soft-eligible")
     rise = wait()[0]
+
     def bound():
         return aging_bound(code, iteration(), share, window, ahead=0, resident=0,
                            budget=BACKGROUND_BUDGET, shortest=HOST_BUDGET, longest=HOST_BUDGET)
