@@ -452,7 +452,9 @@ and each phase reached at least three times, in about 18 minutes. With ``KYL_LON
 ``test_soft_share_64`` and ``test_soft_share_192`` repeat the share test at those shares over
 120,000 cycles each, and ``test_background_wait_production_default_table`` and
 ``test_background_wait_production_share_1`` repeat the background wait on the production profile
-with T_it = 760, where A is 40,169 and 136,585 cycles.
+with T_it = 760, where A is 40,169 and 136,585 cycles. ``test_soft_share_192`` fails and is listed,
+because under host soft work on both cores background work receives about one core's worth of
+the iterations.
 
 Drains, swaps and resets with the soft pool
 -------------------------------------------
