@@ -22,7 +22,8 @@ SEED ?= 1
 TEST_TIMEOUT ?= 5400
 TEST_FILTER ?=
 TEST_MODULES ?=
-KNOWN_FAILURES ?= dv/tests/known_failures.txt
+# a simulator may add a list of its own, for checks that it cannot run
+KNOWN_FAILURES ?= dv/tests/known_failures.txt $(wildcard dv/tests/known_failures.$(SIM).txt)
 TEST_DIR := $(BUILD)/test$(if $(filter-out $(SIM_DEFAULT),$(SIM)),-$(SIM))
 
 .PHONY: all help lint test elab synth model mutants mutant-equivalence hard-sweeps soft-vs-bp run-suite \
@@ -118,7 +119,7 @@ synth:
 
 test: $(addprefix suite-,$(SUITES))
 	@$(PYTHON) dv/tests/check_results.py --results $(TEST_DIR) \
-	  --known-failures $(KNOWN_FAILURES) $(if $(TEST_FILTER),--filtered) $(SUITES)
+	  $(addprefix --known-failures ,$(KNOWN_FAILURES)) $(if $(TEST_FILTER),--filtered) $(SUITES)
 
 suite-%:
 	@$(MAKE) --no-print-directory run-suite SUITE=$* SIM=$(SIM) SEED=$(SEED) \

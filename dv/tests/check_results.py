@@ -7,10 +7,9 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 
-def read_known_failures(path):
-    known = {}
+def read_known_failures(path, known):
     if not path.exists():
-        return known
+        return
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.strip()
         if not text or text.startswith("#"):
@@ -19,7 +18,6 @@ def read_known_failures(path):
         if "::" not in parts[0] or len(parts) < 2:
             sys.exit(f"{path}:{number}: expected 'suite::test_name  reason', got: {text}")
         known[parts[0]] = parts[1].strip()
-    return known
 
 
 def read_suite(suite, folder):
@@ -77,13 +75,16 @@ def read_suite(suite, folder):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--results", required=True, type=Path, help="folder of suite folders")
-    parser.add_argument("--known-failures", required=True, type=Path)
+    parser.add_argument("--known-failures", required=True, type=Path, action="append",
+                        help="list of known failures, given once per file")
     parser.add_argument("--filtered", action="store_true",
                         help="a test filter was in effect, so a shard may hold none of its tests")
     parser.add_argument("suites", nargs="+")
     args = parser.parse_args()
 
-    known = read_known_failures(args.known_failures)
+    known = {}
+    for path in args.known_failures:
+        read_known_failures(path, known)
     passed = failed = known_failed = 0
     unexpected_passes = []
     lines = []
