@@ -516,10 +516,11 @@ its slots completes the job once every sensing it requested has ended, at once w
 Simulators
 ----------
 
-Every suite runs on the simulator and, with ``SIM=verilator``, on Verilator, which measures line
-and branch coverage. Verilator builds one model for each top level, file list and option set, and
-the shards of the top-level suites share it. The testbench uses the same calls and probe paths on
-both, so a difference in a result points at one of the differences below.
+Every suite runs on the simulator and, with ``SIM=verilator``, on Verilator. Verilator is the path
+meant for line and branch coverage, which is not set up yet. It builds one model for each top
+level, file list and option set, and the shards of the top-level suites share it. The testbench
+uses the same calls and probe paths on both, so a difference in a result points at one of the
+differences below.
 
 .. list-table::
    :header-rows: 1
@@ -539,6 +540,17 @@ both, so a difference in a result points at one of the differences below.
      - two-state
      - the checks for unknown bits on ports and probes can fail only on the simulator, and with
        ``FOUR_STATE=1`` a unit suite starts from X on the simulator and from zero on Verilator
+   * - macro models
+     - checked
+     - cannot be checked
+     - ``macro_regfile_model`` and ``macro_sram_model`` of the cells suite need unknown read data,
+       so they fail on Verilator by design and are listed in
+       ``dv/tests/known_failures.verilator.txt``, which ``make test`` reads with ``SIM=verilator``
+   * - length of the first test
+     - reference
+     - one clock period (2.5 ns) longer in the cells and hard-core suites
+     - every later test of those suites starts with the offset and lasts as long as on the
+       simulator, and no verdict changes (not analysed further)
    * - combinational loops
      - none reported
      - the stage arrays of the hard and soft rotators are reported as circular
@@ -546,8 +558,80 @@ both, so a difference in a result points at one of the differences below.
      - slower evaluation only
    * - build
      - compiled at each run
-     - a ``kyl_top`` model takes about 15 minutes to compile, once per change of the RTL
+     - a ``kyl_top`` model takes about 17 minutes to compile, once per change of the RTL, and a
+       unit model under a minute
      - none on results
 
-No test has been seen to pass on one and fail on the other. The failing tests that were compared
-fail on both with the same messages at the same cycles.
+Every suite of ``make test`` was run on Verilator at commit ``d1fef0f``, seed 1, and every suite
+but ``top_drain`` on the simulator at the same commit. The shards of a suite ran one after another,
+two suites at a time, on a machine shared with other work (load average 5 to 24), so the wall times
+below include waits and do not compare the two simulators' speed. The Verilator times include the
+model build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Tests
+     - Simulator
+     - Verilator
+     - Wall time, simulator
+     - Wall time, Verilator
+   * - ``cells``
+     - 22
+     - 22 passed
+     - 20 passed, 2 listed
+     - 39 s
+     - 34 s
+   * - ``hard_core``
+     - 16
+     - 16 passed
+     - 16 passed
+     - 5 min 1 s
+     - 1 min 32 s
+   * - ``soft_core``
+     - 25
+     - 25 passed
+     - 25 passed
+     - 29 min 13 s
+     - 10 min 51 s
+   * - ``llr_gen``
+     - 14
+     - 14 passed
+     - 14 passed
+     - 12 s
+     - 27 s
+   * - ``sched_soft``
+     - 9
+     - 9 passed
+     - 9 passed
+     - 16 s
+     - 32 s
+   * - ``top``
+     - 36
+     - 36 passed
+     - 36 passed
+     - 11 min 19 s
+     - 46 min 8 s, of which 16 min 49 s model build
+   * - ``top_sched``
+     - 21
+     - 21 passed
+     - 21 passed
+     - 11 min 28 s
+     - 18 min 46 s
+   * - ``top_drain``
+     - 21
+     - not run
+     - 18 passed, 3 listed
+     - not run
+     - 8 min 51 s
+
+No verdict differs apart from the two macro model checks, whose difference comes from the
+simulator. Of the 141 tests that ran on both and passed on both, 139 end at the same simulated
+time, and the other two are the first tests of the cells and hard-core suites. The three
+``top_drain`` tests that fail on Verilator are the three listed failures, with the errors that the
+list gives (the abort during gathering issues the third sensing, the scene of a host job loaded
+beside a running background job is gone when the drain begins, and host job 23 runs 2,779 cycles
+after it became soft-eligible). The build warnings on Verilator are the rotator ``UNOPTFLAT``
+warnings and one ``CMPCONST`` on the level assertion of a FIFO instance in the cells testbench,
+where the comparison is always true for that instance's depth.
