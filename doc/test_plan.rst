@@ -546,11 +546,12 @@ differences below.
      - ``macro_regfile_model`` and ``macro_sram_model`` of the cells suite need unknown read data,
        so they fail on Verilator by design and are listed in
        ``dv/tests/known_failures.verilator.txt``, which ``make test`` reads with ``SIM=verilator``
-   * - length of the first test
-     - reference
-     - one clock period (2.5 ns) longer in the cells and hard-core suites
-     - every later test of those suites starts with the offset and lasts as long as on the
-       simulator, and no verdict changes (not analysed further)
+   * - clock start value
+     - X in the cells suite, and the drawn value in the hard-core suite, becomes 0 at time 0
+     - 0 from the start in the cells suite, and the drawn value in the hard-core suite
+     - a change to 0 at time 0 counts as the first falling edge of the reset wait, so the first
+       test of these two suites holds reset one cycle less on the simulator and ends 2.5 ns
+       earlier. Every later test lasts as long on both, and no verdict changes
    * - combinational loops
      - none reported
      - the stage arrays of the hard and soft rotators are reported as circular
