@@ -127,7 +127,10 @@ starts within
    B = E + max(T_it, T_llr, T_fill)
 
 cycles of becoming eligible, because it is placed beside an unprotected background context or on an
-idle core, and at most one core is protected.
+idle core, and at most one core is protected. The bound needs such a place. It does not hold while
+the host jobs ahead of the job in the host election, the job included, outnumber the enabled soft
+cores that are not draining and hold no host work (less the protected core), because the job then
+waits for a whole host decode or for a drained core to return.
 
 A one-sense load is bound by its nb columns at one per cycle and a soft-attempt load at Z = 256 by
 its 3 · ceil(N / 512) sense-buffer words at one per cycle. On the production profile T_llr is 158

@@ -510,7 +510,11 @@ minutes, the long form about 540,000 cycles and 26 minutes.
 The suite reads the start bound as applying to a host job that can be placed beside a background
 context or on an idle core. A host job that becomes eligible while as many host jobs as free soft
 cores are already waiting or decoding waits for a whole host decode, which no placement rule
-shortens, and is counted but not held to the bound. An abort that meets a soft attempt gathering
+shortens, and is counted but not held to the bound. A waiting host job is also released from the
+bound when a drain, a scheduling commit or a later host job with an earlier deadline leaves fewer
+free soft cores than the waiting host jobs that can be placed ahead of it, itself included. A host
+job held to the bound fails the test 1,000 cycles after its eligibility when it has not started by
+then, so a job that never starts is caught as well. An abort that meets a soft attempt gathering
 its slots completes the job once every sensing it requested has ended, at once when none was.
 
 Simulators

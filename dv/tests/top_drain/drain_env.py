@@ -22,6 +22,9 @@ CTX_NAMES = {0: "free", 1: "loading", 2: "loaded", 3: "running", 4: "suspended",
 # the escalated host start bound of the soft pool
 START_BOUND = 1000
 
+# admission is seen by the testbench a cycle or two away from the job table's own time
+DEADLINE_SLACK = 2
+
 # a launch dispatched just before a drain can wait behind other loads before its first column
 SOFT_DRAIN_LATENCY = 600
 
@@ -103,12 +106,15 @@ class DrainBench(SchedBench):
         self.host_kept = {}
         self.soft_runs = collections.Counter()
         self.iterations = [collections.Counter() for _ in range(SOFT_CORES)]
+        self.iteration_cycles = [[] for _ in range(SOFT_CORES)]
         self.state_history = []
         self.drain_start = {}
         self.soft_jobs = set()
         self.offline_seen = {}
         self.last_raw = None
         self.held_mask = 0
+        self.scene_check = None
+        self.scene_result = None
 
     async def reset(self, *args, **kwargs):
         await super().reset(*args, **kwargs)
@@ -187,6 +193,8 @@ class DrainBench(SchedBench):
         super().sample()
         if self.probes is not None:
             self.watch_soft_pool()
+            if self.eligible_since:
+                self.check_waiting_hosts(self.cycle)
 
     # soft-pool checks from the probes
     def watch_soft_pool(self):
@@ -201,6 +209,7 @@ class DrainBench(SchedBench):
                 running = [view for view in self.contexts[index] if view.state == CTX_RUNNING]
                 if running:
                     self.iterations[index][running[0].job] += 1
+                    self.iteration_cycles[index].append((cycle, running[0].job))
 
         # most cycles change nothing that the checks below look at
         if raw == self.last_raw and not eligible & self.held_mask:
@@ -297,7 +306,8 @@ class DrainBench(SchedBench):
         because a host job queued behind another host decode waits for a whole decode."""
         if not rising:
             return
-        enable = self.model.regs[block.REG_CORE_ENABLE]
+        waiting = self.waiting_hosts()
+        limit = self.host_places(views)
         for job_id in range(block.NUM_JOBS):
             if not rising >> job_id & 1:
                 continue
@@ -308,21 +318,62 @@ class DrainBench(SchedBench):
                            f"soft-eligible again with no new read")
             if job is None or not job.host:
                 continue
-            waiting = sum(1 for j in range(block.NUM_JOBS)
-                          if self.eligible >> j & 1 and j in self.model.jobs and
-                          self.model.jobs[j].host)
-            free = sum(1 for index, row in enumerate(views)
-                       if enable >> (FIRST_SOFT + index) & 1 and
-                       index not in self.drain_start and
-                       not any(view.holds() and view.host for view in row))
-            # with a positive share one background context can be protected, and a host job
-            # placed beside it waits for the credit, so one core is kept in hand
-            table = self.model.tables[block.TABLE_SCHED]
-            share = block.SCHED0.unpack(table.words[table.current][0])["soft_share"]
-            applies = waiting <= free - (1 if share else 0)
+            applies = len(waiting) <= limit
             if not applies:
                 self.start_excluded += 1
-            self.eligible_since[job_id] = (cycle, applies)
+            self.eligible_since[job_id] = [cycle, applies]
+        self.judge_waiting_hosts(views)
+
+    def waiting_hosts(self):
+        return [job_id for job_id in range(block.NUM_JOBS)
+                if self.eligible >> job_id & 1 and job_id in self.model.jobs and
+                self.model.jobs[job_id].host]
+
+    def host_places(self, views):
+        """Soft cores where a host job placed now starts within an iteration: enabled, not
+        draining and holding no host work."""
+        enable = self.model.regs[block.REG_CORE_ENABLE]
+        free = sum(1 for index, row in enumerate(views)
+                   if enable >> (FIRST_SOFT + index) & 1 and
+                   index not in self.drain_start and
+                   not any(view.holds() and view.host for view in row))
+        # with a positive share one background context can be protected, and a host job
+        # placed beside it waits for the credit, so one core is kept in hand
+        table = self.model.tables[block.TABLE_SCHED]
+        share = block.SCHED0.unpack(table.words[table.current][0])["soft_share"]
+        return free - (1 if share else 0)
+
+    def judge_waiting_hosts(self, views):
+        """Release a waiting host job from the bound once the host jobs that can be placed
+        ahead of it, itself included, outnumber the places left. A drain takes places away,
+        and a later host job with an earlier deadline goes ahead in the host election."""
+        if not self.eligible_since:
+            return
+        waiting = self.waiting_hosts()
+        limit = self.host_places(views)
+        if len(waiting) <= limit:
+            return
+        for job_id, entry in self.eligible_since.items():
+            if not entry[1] or job_id not in waiting:
+                continue
+            ahead = [other for other in waiting
+                     if other == job_id or other not in self.eligible_since or
+                     self.eligible_since[other][0] <= entry[0] or
+                     self.deadline_of(other) <= self.deadline_of(job_id) + DEADLINE_SLACK]
+            if len(ahead) > limit:
+                entry[1] = False
+                self.start_excluded += 1
+
+    def deadline_of(self, job_id):
+        job = self.model.jobs[job_id]
+        return job.admit_cycle + job.sub["deadline"]
+
+    def check_waiting_hosts(self, cycle):
+        for job_id, entry in self.eligible_since.items():
+            if entry[1] and cycle - entry[0] > START_BOUND:
+                entry[1] = False
+                self.error(f"host job {job_id} has not started {START_BOUND} cycles after it "
+                           f"became soft-eligible")
 
     def keep_host(self, job_id, core):
         """A host job that a draining core holds must finish its decode there; after that decode
@@ -343,6 +394,7 @@ class DrainBench(SchedBench):
                 for view in self.contexts[core - FIRST_SOFT]:
                     if view.holds() and view.host:
                         self.keep_host(view.job, core - FIRST_SOFT)
+        self.judge_waiting_hosts(self.contexts)
 
     def drain_ended(self, cores):
         for core in cores:
@@ -354,11 +406,17 @@ class DrainBench(SchedBench):
         before = self.model.regs[block.REG_CORE_ENABLE]
         super().apb_completed(access)
         if access["write"] and not access["slverr"] and access["addr"] == block.REG_CORE_ENABLE:
+            # the probes still hold the cycle before the write completes
+            if self.scene_check is not None:
+                self.scene_result = bool(self.scene_check(self))
+                self.scene_check = None
             after = self.model.regs[block.REG_CORE_ENABLE]
             cleared = [c for c in range(8) if before >> c & 1 and not after >> c & 1]
             restored = [c for c in range(8) if after >> c & 1 and not before >> c & 1]
             self.drain_started(cleared, access["cycle"])
             self.drain_ended(restored)
+        if access["write"] and not access["slverr"] and access["addr"] == block.REG_COMMIT:
+            self.judge_waiting_hosts(self.contexts)
         if not access["write"] and not access["slverr"] and \
                 access["addr"] == block.REG_CORE_STATUS:
             enable = self.model.regs[block.REG_CORE_ENABLE]
