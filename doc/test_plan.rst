@@ -469,7 +469,9 @@ two cycles of slack cover the register path.
      - an idle soft core goes offline at once with ``DRAIN``
    * - ``test_drain_loading_host``, ``test_drain_loaded_host_beside_background``
      - S5. A host job loading, or loaded beside a running background job, when its soft core
-       drains; it finishes on that core
+       drains; it finishes on that core. The loaded host job's read is held and released so that
+       it becomes eligible just after a preemption point, and the drain is written with at least
+       24 cycles of the background iteration left
    * - ``test_drain_loading_background``, ``test_drain_suspended_background``
      - a background job loading, or suspended under a running host job, when its core drains;
        it restarts and completes once on the other soft core
@@ -478,8 +480,9 @@ two cycles of slack cover the register path.
    * - ``test_drain_cancelled``
      - the enable bit set again while a soft core drains; online at once, the job completes once
    * - ``test_drain_both_soft_cores``
-     - both soft cores drained while host soft work waits; no load while both drain, the host jobs
-       complete after the cores return
+     - both soft cores drained while each holds a host job beside its background job and further
+       host soft work waits with no free context; no load while both drain, no background job
+       completes, the host jobs complete after the cores return
    * - ``test_swap_while_preempted``
      - a profile bank committed while a background job is suspended; it completes with its old
        bank, later jobs bind to the new one, ``REFCOUNT`` of the old bank reaches zero only when

@@ -3,9 +3,9 @@ import cocotb
 from kyl_model import block
 
 import codes
-from drain_env import (CTX_LOADED, CTX_LOADING, CTX_RUNNING, CTX_SUSPENDED, FIRST_SOFT,
-                       DrainBench, cores_of_job, find_context, set_enable, setup_pool, soft_page,
-                       wait_context, wait_offline)
+from drain_env import (CTX_LOADED, CTX_LOADING, CTX_RUNNING, CTX_SUSPENDED,
+                       FIRST_SOFT, SOFT_CORES, DrainBench, cores_of_job, find_context, set_enable,
+                       setup_pool, soft_page, wait_context, wait_offline)
 
 CORE0 = FIRST_SOFT
 CORE1 = FIRST_SOFT + 1
@@ -14,9 +14,15 @@ ONLY_SOFT1 = 0xFF & ~(1 << CORE0)
 HOST = 0
 RELOCATION = 2
 
+# cycles left before the next preemption point when the drain is written, well over an APB write
+PREEMPTION_ROOM = 24
 
-async def scene_bench(dut, seed):
-    bench = DrainBench(dut, seed, max_cycles=120_000, cpl_ready=1.0)
+# host eligibility aimed this many cycles after a preemption point
+AIM_AFTER_PREEMPTION = 8
+
+
+async def scene_bench(dut, seed, **kwargs):
+    bench = DrainBench(dut, seed, max_cycles=120_000, cpl_ready=1.0, **kwargs)
     await bench.start()
     bench.require_probes()
     profile = codes.get_profile("mid")
@@ -33,8 +39,10 @@ def background_running(bench):
 async def drain_soft0(bench, scene, check):
     """Clear soft core 0 and enable soft core 1 in one write; check is the state the scene
     needs, judged on the probes of the cycle before the write completes."""
+    bench.scene_check = check
+    bench.scene_result = None
     cycle = await set_enable(bench, ONLY_SOFT1)
-    if not check(bench):
+    if not bench.scene_result:
         bench.error(f"scene '{scene}' was gone when the drain began at cycle {cycle}")
     await wait_offline(bench, [CORE0])
     await bench.read(block.REG_IRQ_STATUS)
@@ -115,36 +123,79 @@ async def test_drain_suspended_background(dut):
     await bench.finish()
 
 
+def background_pulses(bench, job):
+    return [cycle for cycle, held in bench.iteration_cycles[0] if held == job]
+
+
+async def hold_host(bench, job):
+    page = soft_page(bench)
+    bench.hold(page)
+    sub = bench.submit(job, page, job_class=HOST)
+    await bench.wait_for(lambda: any(p.request["job"] == job for p in bench.seq_model.held),
+                         5_000, f"host job {job} to request its data")
+    return page, sub
+
+
 @cocotb.test()
 async def test_drain_loaded_host_beside_background(dut):
     """A host job loaded beside a running background job takes over at the next preemption
     point of the draining core and finishes there; the background job goes back."""
-    bench = await scene_bench(dut, 615)
-    background = bench.submit(5, soft_page(bench, soft_ok=False), job_class=RELOCATION)
+    bench = await scene_bench(dut, 615, sreq_ready=1.0, axis_pause=0.0, latency=(0, 4))
+    background = 5
+    subs = [bench.submit(background, soft_page(bench, soft_ok=False), job_class=RELOCATION,
+                         iter_budget=30)]
     await wait_context(bench, background_running, 30_000, "the background job to run")
-    subs = [background]
-    found = False
+    await bench.wait_for(lambda: len(background_pulses(bench, background)) >= 3, 5_000,
+                         "three iterations of the background job")
+    pulses = background_pulses(bench, background)
+    iteration = min(b - a for a, b in zip(pulses, pulses[1:]))
+
+    # The host load ends before the next preemption point only when the host job becomes
+    # eligible early in a background iteration, so its data is released at that phase.
+    latency = None
+    drained = None
     for job in (6, 7, 8, 9):
-        subs.append(bench.submit(job, soft_page(bench), job_class=HOST))
-        await wait_context(bench, lambda b: find_context(b, 0, job=job) or
-                           not background_running(b), 30_000, f"host job {job} to be placed")
+        page, sub = await hold_host(bench, job)
+        subs.append(sub)
+        seen = len(background_pulses(bench, background))
+        await wait_context(bench, lambda b: len(background_pulses(b, background)) > seen and
+                           background_running(b), 30_000,
+                           "a preemption point of the background job")
+        release = background_pulses(bench, background)[-1] + AIM_AFTER_PREEMPTION - \
+            (latency or 0)
+        while release < bench.cycle:
+            release += iteration
+        await bench.cycles(release - bench.cycle)
+        bench.release_pages([page])
+        await bench.wait_for(lambda: job in bench.eligible_since or
+                             find_context(bench, 0, job=job), 20_000,
+                             f"host job {job} to become soft-eligible")
+        if job in bench.eligible_since:
+            latency = bench.eligible_since[job][0] - release
+
         await wait_context(bench, lambda b: find_context(b, 0, state=CTX_LOADED, job=job) or
                            find_context(b, 0, state=CTX_RUNNING, job=job) or
                            not background_running(b), 30_000, f"host job {job} to load")
-        if find_context(bench, 0, state=CTX_LOADED, job=job) and background_running(bench):
-            found = True
+        room = background_pulses(bench, background)[-1] + iteration - bench.cycle
+        bench.log.info("host job %d seen at cycle %d, %d cycles before the preemption point, "
+                       "eligible %s cycles after its release", job, bench.cycle, room, latency)
+        if find_context(bench, 0, state=CTX_LOADED, job=job) and background_running(bench) and \
+                room >= PREEMPTION_ROOM:
+            cycle = await drain_soft0(bench, "loaded host beside running background",
+                                      lambda b: find_context(b, 0, state=CTX_LOADED, job=job) and
+                                      find_context(b, 0, state=CTX_RUNNING, job=background))
+            drained = (job, cycle)
             break
-        await bench.wait_subs(subs[-1:], 60_000)
+        await bench.wait_subs([sub], 60_000)
         if not background_running(bench):
-            break
-    if not found:
-        bench.error("no host job was seen loaded beside the running background job")
+            await wait_context(bench, background_running, 5_000, "the background job to resume")
     else:
-        cycle = await drain_soft0(bench, "loaded host beside running background",
-                                  lambda b: find_context(b, 0, state=CTX_LOADED, job=job))
-        kept_on(bench, job, cycle)
-        moved_to_core1(bench, 5, cycle)
+        bench.error("no host job was seen loaded beside the running background job with "
+                    f"{PREEMPTION_ROOM} cycles left before its preemption point")
     await bench.wait_subs(subs, 80_000)
+    if drained is not None:
+        kept_on(bench, *drained)
+        moved_to_core1(bench, background, drained[1])
     await set_enable(bench, 0xFF)
     await bench.finish()
 
@@ -191,31 +242,62 @@ async def test_drain_cancelled(dut):
     await bench.finish()
 
 
+def every_context_taken(bench):
+    """Each soft core holds a host job beside its background job, so no context is free."""
+    return all(find_context(bench, core, host=True) and find_context(bench, core, host=False)
+               for core in range(SOFT_CORES))
+
+
 @cocotb.test()
 async def test_drain_both_soft_cores(dut):
     """Both soft cores drained at once while host soft work waits: background jobs go back, no
     context loads while both drain, the host jobs wait and complete once the cores return."""
     bench = await scene_bench(dut, 618)
     await set_enable(bench, 0xFF)
-    subs = [bench.submit(20, soft_page(bench, soft_ok=False), job_class=RELOCATION),
-            bench.submit(21, soft_page(bench, soft_ok=False), job_class=3)]
-    await wait_context(bench, lambda b: background_running(b) and
-                       find_context(b, 1, state=CTX_RUNNING, host=False), 40_000,
+    backgrounds = (20, 21)
+    subs = [bench.submit(20, soft_page(bench, soft_ok=False), job_class=RELOCATION,
+                         iter_budget=30),
+            bench.submit(21, soft_page(bench, soft_ok=False), job_class=3, iter_budget=30)]
+    await wait_context(bench, lambda b: all(find_context(b, core, state=CTX_RUNNING, host=False)
+                                            for core in range(SOFT_CORES)), 40_000,
                        "both soft cores to run background jobs")
-    subs += [bench.submit(job, soft_page(bench), job_class=HOST) for job in range(22, 28)]
-    await bench.wait_for(lambda: bench.eligible and any(
-        bench.eligible >> j & 1 for j in range(22, 28)), 30_000, "host soft work to wait")
-    await set_enable(bench, 0xFF & ~(1 << CORE0) & ~(1 << CORE1))
+
+    # Host decodes that run their whole budget fill the second context of each core, so the
+    # host jobs after them find no free context and wait.
+    subs += [bench.submit(job, soft_page(bench, soft_ok=False), job_class=HOST, iter_budget=16)
+             for job in (22, 23)]
+    await wait_context(bench, every_context_taken, 30_000,
+                       "a host job beside the background job of each soft core")
+    waiting = range(24, 28)
+    subs += [bench.submit(job, soft_page(bench), job_class=HOST) for job in waiting]
+
+    def host_waits(b):
+        return every_context_taken(b) and any(b.eligible >> job & 1 for job in waiting)
+    await wait_context(bench, host_waits, 30_000, "host soft work to wait with no free context")
+    bench.scene_check = host_waits
+    bench.scene_result = None
+    drained = await set_enable(bench, 0xFF & ~(1 << CORE0) & ~(1 << CORE1))
+    if not bench.scene_result:
+        bench.error(f"scene 'both soft cores full while host soft work waits' was gone when the "
+                    f"drain began at cycle {drained}")
+
     await wait_offline(bench, [CORE0, CORE1], limit=60_000)
     await bench.read(block.REG_IRQ_STATUS)
-    waiting = [j for j in range(20, 28) if j in bench.model.jobs and
-               not bench.model.jobs[j].sub.get("completed")]
-    if not waiting:
-        bench.error("every job completed while both soft cores drained")
+    for job in backgrounds:
+        if bench.model.jobs.get(job) is None or bench.model.jobs[job].sub.get("completed"):
+            bench.error(f"background job {job} completed while both soft cores drained")
+    if all(bench.model.jobs.get(job) is None or bench.model.jobs[job].sub.get("completed")
+           for job in waiting):
+        bench.error("every waiting host job completed while both soft cores drained")
     await bench.cycles(500)
     await bench.read(block.REG_CORE_STATUS)
-    await set_enable(bench, 0xFF)
+    restored = await set_enable(bench, 0xFF)
+    loads = [(cycle, core, job) for cycle, core, _, state, job, _ in bench.state_history
+             if drained < cycle <= restored and state == CTX_LOADING]
+    if loads:
+        bench.error(f"soft contexts began loading while both soft cores drained: {loads[:4]}")
     await bench.wait_subs(subs, 120_000)
+    bench.report()
     await bench.finish()
 
 
