@@ -504,7 +504,10 @@ two cycles of slack cover the register path.
    * - ``test_acceptance_drains_and_swaps``
      - the acceptance criterion at reduced size: 20 profile swaps with LLR-map, retry and
        scheduling swaps, and 4 drains of hard and soft cores, under mixed traffic of the four
-       classes with soft decodes, preemption and re-reads
+       classes with soft decodes, preemption and re-reads. Only drains that reach offline are
+       counted, and one drain in five is cancelled on top of them. The test fails when no hard or
+       no soft core was drained, and when no soft decode of the run would have ended otherwise
+       with the LLR bank committed while its job was live
 
 ``KYL_LONG=1 make test SUITES=top_drain`` adds ``test_acceptance_drains_and_swaps_long`` with 200
 profile swaps and 20 drains. The short form takes about 65,000 to 100,000 cycles and three to five

@@ -103,6 +103,7 @@ class DrainBench(SchedBench):
         self.eligible_since = {}
         self.start_delays = []
         self.start_excluded = 0
+        self.start_released = 0
         self.host_kept = {}
         self.soft_runs = collections.Counter()
         self.iterations = [collections.Counter() for _ in range(SOFT_CORES)]
@@ -362,7 +363,7 @@ class DrainBench(SchedBench):
                      self.deadline_of(other) <= self.deadline_of(job_id) + DEADLINE_SLACK]
             if len(ahead) > limit:
                 entry[1] = False
-                self.start_excluded += 1
+                self.start_released += 1
 
     def deadline_of(self, job_id):
         job = self.model.jobs[job_id]
@@ -475,10 +476,10 @@ class DrainBench(SchedBench):
 
     def report(self):
         delays = sorted(d for d, _ in self.start_delays)
-        self.log.info("soft pool: %d soft jobs, %d host starts checked (worst %s), %d excluded, "
-                      "%d contexts changes", len(self.soft_jobs), len(delays),
-                      delays[-1] if delays else None, self.start_excluded,
-                      len(self.state_history))
+        self.log.info("soft pool: %d soft jobs, %d host starts checked (worst %s), %d excluded "
+                      "at eligibility and %d released while waiting, %d contexts changes",
+                      len(self.soft_jobs), len(delays), delays[-1] if delays else None,
+                      self.start_excluded, self.start_released, len(self.state_history))
 
 
 def block_error(errors):

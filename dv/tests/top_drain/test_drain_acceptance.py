@@ -1,11 +1,12 @@
 import cocotb
+import numpy as np
 from cocotb.triggers import Lock
 
-from kyl_model import block
+from kyl_model import block, soft
 
 import codes
-from drain_env import (FIRST_SOFT, LLR_MAPS, SOFT_CORES, STEP_SOFT, DrainBench, set_enable,
-                       soft_page, soft_sched, wait_offline)
+from drain_env import (FIRST_SOFT, LLR_MAPS, SOFT_CORES, STEP_SOFT, DrainBench, bound_llr_map,
+                       set_enable, soft_page, soft_sched, wait_offline)
 from sched_env import (HARD_CORES, RETRY_OFFSETS, SwappedProfile, Traffic, discriminating_page,
                        retry_loop, shift_variant, swap_loop)
 
@@ -26,7 +27,8 @@ def mixed_masks(rng):
 
 async def drain_cores(bench, cores, cancel):
     """Clear the enable bits of some cores and follow them to offline through CORE_STATUS and
-    IRQ_STATUS, each read judged by the model, or set them again while they drain."""
+    IRQ_STATUS, each read judged by the model, or set them again while they drain. True when
+    the cores went offline."""
     enable = bench.model.regs[block.REG_CORE_ENABLE]
     mask = sum(1 << core for core in cores)
     await set_enable(bench, enable & ~mask)
@@ -35,12 +37,35 @@ async def drain_cores(bench, cores, cancel):
         await bench.read(block.REG_CORE_STATUS)
         await set_enable(bench, bench.model.regs[block.REG_CORE_ENABLE] | mask)
         await bench.read(block.REG_CORE_STATUS)
-        return
-    await wait_offline(bench, cores, limit=40_000)
+        return False
+    offline = await wait_offline(bench, cores, limit=40_000)
     await bench.read(block.REG_IRQ_STATUS)
     await bench.write(block.REG_IRQ_STATUS, block.DRAIN_BIT)
     await set_enable(bench, bench.model.regs[block.REG_CORE_ENABLE] | mask)
     await bench.read(block.REG_CORE_STATUS)
+    return offline is not None
+
+
+def other_llr_result(bench, job, commits):
+    """True when a one-sense soft decode of the job would have ended otherwise with the map of
+    the other LLR bank, committed while the job was live."""
+    if not any(job.admit_cycle < cycle for cycle in commits):
+        return False
+    own = bound_llr_map(bench, job)
+    words = bench.model.tables[block.TABLE_LLR].words[1 - job.binding.llr_bank]
+    other = soft.LlrMap.from_word(words.get(job.sub["llr_map"], 0))
+    if other.one_sense == own.one_sense:
+        return False
+    page = bench.pages.get((job.sub["die"], job.sub["page"]))
+    for step in job.steps:
+        if step.soft is None or step.step == STEP_SOFT or step.request is None or page is None:
+            continue
+        result = bench.codec.soft_decode(job.profile, other.map_one(page.read(step.request)),
+                                         job.sub["iter_budget"])
+        if (result.success, result.iterations) != (step.soft.success, step.soft.iterations) or \
+                not np.array_equal(result.x, step.soft.x):
+            return True
+    return False
 
 
 async def acceptance(dut, swaps, drain_count, max_cycles):
@@ -67,6 +92,13 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
     traffic = Traffic(bench, ids=range(0, 112))
     pins = Traffic(bench, ids=range(112, 128))
     running = [True]
+    llr_commits = []
+    llr_discriminated = [0]
+
+    def note_llr_bank(job, record):
+        if other_llr_result(bench, job, llr_commits):
+            llr_discriminated[0] += 1
+    bench.on_completion.append(note_llr_bank)
 
     def submit_one():
         kind = bench.rng.random()
@@ -99,23 +131,30 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
         submit_one()
 
     per_slot = swaps // len(slots)
-    drained = {"hard": 0, "soft": 0}
+    drained = {"hard": 0, "soft": 0, "cancelled": 0}
+
+    # every fifth drain is cancelled, and those come on top of the drains that go offline
+    attempts = drain_count + drain_count // 4
 
     async def drain_loop():
-        for number in range(drain_count):
-            due = (number + 1) * swaps // (drain_count + 1)
+        for number in range(attempts):
+            due = (number + 1) * swaps // (attempts + 1)
             await bench.wait_for(lambda: sum(slot.swaps for slot in slots) >= due,
                                  max_cycles, f"{due} swaps before drain {number + 1}")
             await bench.cycles(bench.rng.randint(0, 300))
             if number % 2 == 0:
+                kind = "soft"
                 cores = [FIRST_SOFT + bench.rng.randrange(SOFT_CORES)]
                 if number % 4 == 2:
                     cores = [FIRST_SOFT, FIRST_SOFT + 1]
-                drained["soft"] += 1
             else:
+                kind = "hard"
                 cores = bench.rng.sample(range(HARD_CORES), bench.rng.choice([1, 2]))
-                drained["hard"] += 1
-            await drain_cores(bench, cores, cancel=number % 5 == 4)
+            cancel = number % 5 == 4
+            if await drain_cores(bench, cores, cancel):
+                drained[kind] += 1
+            elif cancel:
+                drained["cancelled"] += 1
 
     async def llr_loop():
         number = 0
@@ -126,6 +165,7 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
             async with lock:
                 number += 1
                 await bench.load_llr(LLR_MAPS[number % 2])
+                llr_commits.append(bench.apb_commit_cycles[-1])
 
     async def sched_loop():
         while any(slot.swaps < per_slot for slot in slots):
@@ -147,13 +187,19 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
     await bench.drain(limit=max_cycles)
 
     done = sum(slot.swaps for slot in slots)
-    bench.log.info("%d profile swaps, drains %s, %d jobs, %d soft jobs", done, drained,
-                   len(bench.admitted), len(bench.soft_jobs))
+    bench.log.info("%d profile swaps, drains %s, %d jobs, %d soft jobs, %d jobs whose soft decode "
+                   "the other LLR bank would have changed", done, drained, len(bench.admitted),
+                   len(bench.soft_jobs), llr_discriminated[0])
     bench.report()
-    if done < swaps or sum(drained.values()) < drain_count or not drained["soft"]:
-        bench.error(f"{done} profile swaps of {swaps} and drains {drained} of {drain_count}")
+    if done < swaps or drained["hard"] + drained["soft"] < drain_count or \
+            not drained["hard"] or not drained["soft"]:
+        bench.error(f"{done} profile swaps of {swaps} and drains {drained}, {drain_count} "
+                    f"completed drains of hard and soft cores needed")
     if not bench.start_delays:
         bench.error("no escalated host job was seen to start, so the start bound was not checked")
+    if not llr_discriminated[0]:
+        bench.error("no job had a soft decode that the LLR bank committed during its life would "
+                    "have changed, so the LLR binding was not checked")
     preempted = sum(1 for _, _, _, state, _, _ in bench.state_history if state == 4)
     if not preempted:
         bench.error("no background job was preempted")
