@@ -451,7 +451,8 @@ is, never what it decodes, and every test checks on every cycle:
   an offline one takes no work, and a host job that a draining core holds becomes soft-eligible
   again only after a new read of a later step;
 * every host job starts within 1,000 cycles of becoming soft-eligible, whenever the host jobs then
-  waiting do not outnumber the enabled soft cores that hold no host work.
+  waiting do not outnumber the enabled soft cores that are not draining and hold no host work,
+  less one while the share credit can be positive.
 
 ``CORE_STATUS`` and ``IRQ_STATUS.DRAIN`` are predicted by the model from the ``CORE_ENABLE`` writes
 and the work the probes show on each core. A draining core reads online and draining while it holds
@@ -517,11 +518,17 @@ The suite reads the start bound as applying to a host job that can be placed bes
 context or on an idle core. A host job that becomes eligible while as many host jobs as free soft
 cores are already waiting or decoding waits for a whole host decode, which no placement rule
 shortens, and is counted but not held to the bound. A waiting host job is also released from the
-bound when a drain, a scheduling commit or a later host job with an earlier deadline leaves fewer
-free soft cores than the waiting host jobs that can be placed ahead of it, itself included. A host
-job held to the bound fails the test 1,000 cycles after its eligibility when it has not started by
-then, so a job that never starts is caught as well. An abort that meets a soft attempt gathering
-its slots completes the job once every sensing it requested has ended, at once when none was.
+bound when a drain, a scheduling commit, the credit turning positive or a later host job with an
+earlier deadline leaves fewer free soft cores than the waiting host jobs that can be placed ahead of
+it, itself included. A host job held to the bound fails the test 1,000 cycles after its eligibility
+when it has not started by then, so a job that never starts is caught as well. The testbench keeps
+an upper bound of the credit from the ``iteration_done`` and ``iteration_host`` pulses, taking each
+change at the pulse and adding the share for every host iteration with a background job
+soft-eligible in the three cycles before it. A host job that has left ``soft_eligible`` but is not
+yet shown by a context counts as host work on one core.
+
+An abort that meets a soft attempt gathering its slots completes the job once every sensing it
+requested has ended, at once when none was.
 
 Simulators
 ----------

@@ -116,6 +116,9 @@ class DrainBench(SchedBench):
         self.held_mask = 0
         self.scene_check = None
         self.scene_result = None
+        self.credit_high = 0
+        self.background_waits = False
+        self.background_seen = None
 
     async def reset(self, *args, **kwargs):
         await super().reset(*args, **kwargs)
@@ -123,6 +126,8 @@ class DrainBench(SchedBench):
         self.offline_seen.clear()
         self.host_kept.clear()
         self.eligible_since.clear()
+        self.credit_high = 0
+        self.background_seen = None
 
     # probes
 
@@ -202,6 +207,12 @@ class DrainBench(SchedBench):
         cycle = self.cycle
         eligible = self.vector(self.probes["eligible"])
         rising = eligible & ~self.eligible
+        if eligible != self.eligible:
+            self.background_waits = any(job_id in self.model.jobs and
+                                        not self.model.jobs[job_id].host
+                                        for job_id in bits_of(eligible))
+        if self.background_waits:
+            self.background_seen = cycle
         self.eligible = eligible
         raw = tuple((self.raw(core["state"]), self.raw(core["job"]), self.raw(core["host"]))
                     for core in self.probes["cores"])
@@ -211,6 +222,7 @@ class DrainBench(SchedBench):
                 if running:
                     self.iterations[index][running[0].job] += 1
                     self.iteration_cycles[index].append((cycle, running[0].job))
+                self.count_credit(cycle, self.high_handle(core["iteration_host"]))
 
         # most cycles change nothing that the checks below look at
         if raw == self.last_raw and not eligible & self.held_mask:
@@ -338,11 +350,34 @@ class DrainBench(SchedBench):
                    if enable >> (FIRST_SOFT + index) & 1 and
                    index not in self.drain_start and
                    not any(view.holds() and view.host for view in row))
-        # with a positive share one background context can be protected, and a host job
-        # placed beside it waits for the credit, so one core is kept in hand
+
+        # a host job whose eligibility fell is on a core before its context shows it
+        held = {view.job for row in views for view in row if view.holds()}
+        free -= sum(1 for job_id, entry in self.eligible_since.items()
+                    if not self.eligible >> job_id & 1 and job_id not in held)
+
+        # while the credit can be positive one background context can be protected, and a
+        # host job placed beside it waits for the credit, so one core is kept in hand
+        return free - (1 if self.credit_high > 0 else 0)
+
+    def sched_fields(self):
         table = self.model.tables[block.TABLE_SCHED]
-        share = block.SCHED0.unpack(table.words[table.current][0])["soft_share"]
-        return free - (1 if share else 0)
+        fields = block.SCHED0.unpack(table.words[table.current][0])
+        return fields["soft_share"], fields["credit_window"]
+
+    def count_credit(self, cycle, host):
+        """Keep an upper bound of the share credit. A host iteration adds the share when a
+        background job was soft-eligible in the three cycles before its pulse, and every change
+        is taken at the pulse rather than two cycles later."""
+        share, window = self.sched_fields()
+        before = self.credit_high
+        if not host:
+            self.credit_high -= 256 - share
+        elif self.background_seen is not None and cycle - self.background_seen <= 3:
+            self.credit_high += share
+        self.credit_high = max(-256 * window, min(256 * window, self.credit_high))
+        if before <= 0 < self.credit_high:
+            self.judge_waiting_hosts(self.contexts)
 
     def judge_waiting_hosts(self, views):
         """Release a waiting host job from the bound once the host jobs that can be placed
@@ -417,6 +452,8 @@ class DrainBench(SchedBench):
             self.drain_started(cleared, access["cycle"])
             self.drain_ended(restored)
         if access["write"] and not access["slverr"] and access["addr"] == block.REG_COMMIT:
+            window = self.sched_fields()[1]
+            self.credit_high = max(-256 * window, min(256 * window, self.credit_high))
             self.judge_waiting_hosts(self.contexts)
         if not access["write"] and not access["slverr"] and \
                 access["addr"] == block.REG_CORE_STATUS:
@@ -480,6 +517,13 @@ class DrainBench(SchedBench):
                       "at eligibility and %d released while waiting, %d contexts changes",
                       len(self.soft_jobs), len(delays), delays[-1] if delays else None,
                       self.start_excluded, self.start_released, len(self.state_history))
+
+
+def bits_of(vector):
+    while vector:
+        low = vector & -vector
+        yield low.bit_length() - 1
+        vector ^= low
 
 
 def block_error(errors):
