@@ -200,7 +200,10 @@ starts within
    B = E + max(T_it, T_llr, T_fill)
 
 cycles of becoming eligible, because it is placed beside an unprotected background context or on an
-idle core, and at most one core is protected.
+idle core, and at most one core is protected. The bound needs such a place. It does not hold while
+the host jobs ahead of the job in the host election, the job included, outnumber the enabled soft
+cores that are not draining and hold no host work (less the protected core), because the job then
+waits for a whole host decode or for a drained core to return.
 
 The bound assumes that the job can be placed as it leaves the election trees. While no soft core
 that may take host work is enabled and not draining, no host job is placed, and the bound of a job

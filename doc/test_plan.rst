@@ -472,7 +472,8 @@ is, never what it decodes, and every test checks on every cycle:
   an offline one takes no work, and a host job that a draining core holds becomes soft-eligible
   again only after a new read of a later step;
 * every host job starts within 1,000 cycles of becoming soft-eligible, whenever the host jobs then
-  waiting do not outnumber the enabled soft cores that hold no host work.
+  waiting do not outnumber the enabled soft cores that are not draining and hold no host work,
+  less one while the share credit can be positive.
 
 ``CORE_STATUS`` and ``IRQ_STATUS.DRAIN`` are predicted by the model from the ``CORE_ENABLE`` writes
 and the work the probes show on each core. A draining core reads online and draining while it holds
@@ -490,7 +491,9 @@ two cycles of slack cover the register path.
      - an idle soft core goes offline at once with ``DRAIN``
    * - ``test_drain_loading_host``, ``test_drain_loaded_host_beside_background``
      - S5. A host job loading, or loaded beside a running background job, when its soft core
-       drains; it finishes on that core
+       drains; it finishes on that core. The loaded host job's read is held and released so that
+       it becomes eligible just after a preemption point, and the drain is written with at least
+       24 cycles of the background iteration left
    * - ``test_drain_loading_background``, ``test_drain_suspended_background``
      - a background job loading, or suspended under a running host job, when its core drains;
        it restarts and completes once on the other soft core
@@ -499,8 +502,9 @@ two cycles of slack cover the register path.
    * - ``test_drain_cancelled``
      - the enable bit set again while a soft core drains; online at once, the job completes once
    * - ``test_drain_both_soft_cores``
-     - both soft cores drained while host soft work waits; no load while both drain, the host jobs
-       complete after the cores return
+     - both soft cores drained while each holds a host job beside its background job and further
+       host soft work waits with no free context; no load while both drain, no background job
+       completes, the host jobs complete after the cores return
    * - ``test_swap_while_preempted``
      - a profile bank committed while a background job is suspended; it completes with its old
        bank, later jobs bind to the new one, ``REFCOUNT`` of the old bank reaches zero only when
@@ -526,7 +530,10 @@ two cycles of slack cover the register path.
    * - ``test_acceptance_drains_and_swaps``
      - the acceptance criterion at reduced size: 20 profile swaps with LLR-map, retry and
        scheduling swaps, and 4 drains of hard and soft cores, under mixed traffic of the four
-       classes with soft decodes, preemption and re-reads
+       classes with soft decodes, preemption and re-reads. Only drains that reach offline are
+       counted, and one drain in five is cancelled on top of them. The test fails when no hard or
+       no soft core was drained, and when no soft decode of the run would have ended otherwise
+       with the LLR bank committed while its job was live
 
 ``KYL_LONG=1 make test SUITES=top_drain`` adds ``test_acceptance_drains_and_swaps_long`` with 200
 profile swaps and 20 drains. The short form takes about 65,000 to 100,000 cycles and three to five
@@ -535,8 +542,18 @@ minutes, the long form about 540,000 cycles and 26 minutes.
 The suite reads the start bound as applying to a host job that can be placed beside a background
 context or on an idle core. A host job that becomes eligible while as many host jobs as free soft
 cores are already waiting or decoding waits for a whole host decode, which no placement rule
-shortens, and is counted but not held to the bound. An abort that meets a soft attempt gathering
-its slots completes the job once every sensing it requested has ended, at once when none was.
+shortens, and is counted but not held to the bound. A waiting host job is also released from the
+bound when a drain, a scheduling commit, the credit turning positive or a later host job with an
+earlier deadline leaves fewer free soft cores than the waiting host jobs that can be placed ahead of
+it, itself included. A host job held to the bound fails the test 1,000 cycles after its eligibility
+when it has not started by then, so a job that never starts is caught as well. The testbench keeps
+an upper bound of the credit from the ``iteration_done`` and ``iteration_host`` pulses, taking each
+change at the pulse and adding the share for every host iteration with a background job
+soft-eligible in the three cycles before it. A host job that has left ``soft_eligible`` but is not
+yet shown by a context counts as host work on one core.
+
+An abort that meets a soft attempt gathering its slots completes the job once every sensing it
+requested has ended, at once when none was.
 
 Simulators
 ----------
