@@ -200,17 +200,15 @@ starts within
    B = E + max(T_it, T_llr, T_fill)
 
 cycles of becoming eligible, because it is placed beside an unprotected background context or on an
-idle core, and at most one core is protected. The bound needs such a place. It does not hold while
-the host jobs ahead of the job in the host election, the job included, outnumber the enabled soft
-cores that are not draining and hold no host work (less the protected core), because the job then
-waits for a whole host decode or for a drained core to return.
+idle core, and at most one core is protected.
 
-The bound assumes that the job can be placed as it leaves the election trees. While no soft core
-that may take host work is enabled and not draining, no host job is placed, and the bound of a job
-that is eligible in that time counts from the cycle in which such a core is enabled again. A job
-also waits for a whole host decode when the host jobs ahead of it in the election order (earlier
-deadline first) fill every core that holds no host work, and no placement rule shortens that wait.
-The bound is stated for a job that meets neither case.
+The bound needs such a place when the job leaves the election trees. It does not hold while the
+host jobs ahead of the job in the election order (earlier deadline first), the job included,
+outnumber the enabled soft cores that are not draining and hold no host work, less the protected
+core, because the job then waits for a whole host decode and no placement rule shortens that wait.
+While no soft core that may take host work is enabled and not draining, no host job is placed, and
+the bound of a job that is eligible in that time counts from the cycle in which such a core is
+enabled again.
 
 A one-sense load is bound by its nb columns at one per cycle and a soft-attempt load at Z = 256 by
 its 3 · ceil(N / 512) sense-buffer words at one per cycle. On the production profile T_llr is 158

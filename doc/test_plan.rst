@@ -672,9 +672,10 @@ model build.
 No verdict differs apart from the two macro model checks, whose difference comes from the
 simulator. Of the 141 tests that ran on both and passed on both, 139 end at the same simulated
 time, and the other two are the first tests of the cells and hard-core suites. The three
-``top_drain`` tests that fail on Verilator are the three listed failures, with the errors that the
-list gives (the abort during gathering issues the third sensing, the scene of a host job loaded
-beside a running background job is gone when the drain begins, and host job 23 runs 2,779 cycles
-after it became soft-eligible). The build warnings on Verilator are the rotator ``UNOPTFLAT``
+``top_drain`` tests that failed on Verilator were the three listed failures of that commit, with
+the errors that the list gave (the abort during gathering issued the third sensing, the scene of a
+host job loaded beside a running background job was gone when the drain began, and host job 23 ran
+2,779 cycles after it became soft-eligible). The block was changed for the first and the tests for
+the other two after that run. The build warnings on Verilator are the rotator ``UNOPTFLAT``
 warnings and one ``CMPCONST`` on the level assertion of a FIFO instance in the cells testbench,
 where the comparison is always true for that instance's depth.
