@@ -2,10 +2,10 @@ module kyl_sched_tree
   import kyl_pkg::*;
 #(
     parameter int unsigned NUM_ENTRIES = NUM_JOBS,
-    parameter int unsigned LEVELS_PER_STAGE = 2,
     parameter bit BY_DEADLINE = 1'b1,
     localparam int unsigned LEVELS = $clog2(NUM_ENTRIES),
-    localparam int unsigned INDEX_W = (LEVELS > 0) ? LEVELS : 1
+    localparam int unsigned INDEX_W = (LEVELS > 0) ? LEVELS : 1,
+    localparam int unsigned STAGES = (LEVELS + 1) / 2
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -45,14 +45,20 @@ module kyl_sched_tree
     return right_valid && (!left_valid || earlier_deadline || (same_deadline && earlier_since));
   endfunction
 
-  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-    localparam int unsigned WIDTH = NUM_ENTRIES >> level;
-    localparam bit STAGED = (level > 0) && (((level % LEVELS_PER_STAGE) == 0) || (level == LEVELS));
+  function automatic int unsigned stage_level(int unsigned stage);
+    return (2 * stage < LEVELS) ? 2 * stage : LEVELS;
+  endfunction
+
+  // Two tree levels per stage. The second level's four comparisons are made beside the first
+  // level's two, from the stage's own registers, so that a stage holds one comparison and one
+  // select rather than two of each. The winner is the same as that of the plain tree.
+  for (genvar stage = 0; stage <= STAGES; stage++) begin : g_stage
+    localparam int unsigned WIDTH = NUM_ENTRIES >> stage_level(stage);
 
     logic       node_valid[WIDTH];
     candidate_t node      [WIDTH];
 
-    if (level == 0) begin : g_leaves
+    if (stage == 0) begin : g_leaves
       always_comb begin
         for (int i = 0; i < WIDTH; i++) begin
           node_valid[i]    = entry_valid[i];
@@ -62,66 +68,109 @@ module kyl_sched_tree
         end
       end
     end else begin : g_merge
+      localparam int unsigned SPAN = 1 << (stage_level(stage) - stage_level(stage - 1));
+
       logic       merged_valid[WIDTH];
       candidate_t merged      [WIDTH];
 
-      always_comb begin
-        for (int i = 0; i < WIDTH; i++) begin
-          merged_valid[i] = g_level[level-1].node_valid[2*i] || g_level[level-1].node_valid[2*i+1];
-          merged[i] = right_wins(
-            g_level[level-1].node_valid[2*i],
-            g_level[level-1].node[2*i].deadline,
-            g_level[level-1].node[2*i].since,
-            g_level[level-1].node_valid[2*i+1],
-            g_level[level-1].node[2*i+1].deadline,
-            g_level[level-1].node[2*i+1].since
-          ) ? g_level[level-1].node[2*i+1] : g_level[level-1].node[2*i];
+      if (SPAN == 4) begin : g_four
+        always_comb begin
+          for (int i = 0; i < WIDTH; i++) begin
+            logic       valid      [4];
+            candidate_t entry      [4];
+            logic       over       [4] [4];
+            logic       left_pick;
+            logic       right_pick;
+            logic       right_half;
+
+            for (int k = 0; k < 4; k++) begin
+              valid[k] = g_stage[stage-1].node_valid[4*i+k];
+              entry[k] = g_stage[stage-1].node[4*i+k];
+            end
+
+            // every pair, the later entry over the earlier one
+            for (int left = 0; left < 4; left++) begin
+              for (int right = 0; right < 4; right++) begin
+                over[left][right] = (right > left) && right_wins(
+                  valid[left],
+                  entry[left].deadline,
+                  entry[left].since,
+                  valid[right],
+                  entry[right].deadline,
+                  entry[right].since
+                );
+              end
+            end
+
+            left_pick  = over[0][1];
+            right_pick = over[2][3];
+            if (left_pick) begin
+              right_half = right_pick ? over[1][3] : over[1][2];
+            end else begin
+              right_half = right_pick ? over[0][3] : over[0][2];
+            end
+
+            merged_valid[i] = valid[0] || valid[1] || valid[2] || valid[3];
+            if (right_half) begin
+              merged[i] = right_pick ? entry[3] : entry[2];
+            end else begin
+              merged[i] = left_pick ? entry[1] : entry[0];
+            end
+          end
+        end
+      end else begin : g_two
+        always_comb begin
+          for (int i = 0; i < WIDTH; i++) begin
+            merged_valid[i] = g_stage[stage-1].node_valid[2*i] ||
+                g_stage[stage-1].node_valid[2*i+1];
+            merged[i] = right_wins(
+              g_stage[stage-1].node_valid[2*i],
+              g_stage[stage-1].node[2*i].deadline,
+              g_stage[stage-1].node[2*i].since,
+              g_stage[stage-1].node_valid[2*i+1],
+              g_stage[stage-1].node[2*i+1].deadline,
+              g_stage[stage-1].node[2*i+1].since
+            ) ? g_stage[stage-1].node[2*i+1] : g_stage[stage-1].node[2*i];
+          end
         end
       end
 
-      if (STAGED) begin : g_stage
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            for (int i = 0; i < WIDTH; i++) begin
-              node_valid[i] <= 1'b0;
-            end
-          end else begin
-            node_valid <= merged_valid;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (int i = 0; i < WIDTH; i++) begin
+            node_valid[i] <= 1'b0;
           end
+        end else begin
+          node_valid <= merged_valid;
         end
+      end
 
-        always_ff @(posedge clk) begin
-          node <= merged;
-        end
-      end else begin : g_pass
-        assign node_valid = merged_valid;
-        assign node       = merged;
+      always_ff @(posedge clk) begin
+        node <= merged;
       end
     end
   end
 
-  assign winner_valid    = g_level[LEVELS].node_valid[0];
-  assign winner_index    = g_level[LEVELS].node[0].index;
-  assign winner_deadline = g_level[LEVELS].node[0].deadline;
-  assign winner_since    = g_level[LEVELS].node[0].since;
+  assign winner_valid    = g_stage[STAGES].node_valid[0];
+  assign winner_index    = g_stage[STAGES].node[0].index;
+  assign winner_deadline = g_stage[STAGES].node[0].deadline;
+  assign winner_since    = g_stage[STAGES].node[0].since;
 
 `ifndef SYNTHESIS
-  localparam int unsigned LATENCY = (LEVELS + LEVELS_PER_STAGE - 1) / LEVELS_PER_STAGE;
-
   int unsigned settled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settled <= 0;
-    end else if (settled < LATENCY) begin
+    end else if (settled < STAGES) begin
       settled <= settled + 1;
     end
   end
 
-  // a winner comes out exactly when some entry was valid LATENCY cycles before
+  // a winner comes out exactly when some entry was valid STAGES cycles before
   assert property (@(posedge clk) disable iff (!rst_n)
-    (settled == LATENCY) |-> winner_valid == $past(
-      |entry_valid, LATENCY
+    (settled == STAGES) |-> winner_valid == $past(
+      |entry_valid, STAGES
   ))
   else $error("kyl_sched_tree: winner valid disagrees with the entries it was elected from");
   assert property (@(posedge clk) disable iff (!rst_n) winner_valid |-> !$isunknown(winner_index))
