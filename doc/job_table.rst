@@ -510,6 +510,12 @@ job spent suspended in its soft context, which the core reports with every resul
 output, and which is zero for a hard decode and for a return of the LLR generator. The execution
 part is taken as zero if ``suspended`` exceeds it. Both totals saturate at 2^32 − 1.
 
+The dispatch cycle of a hard or soft dispatch is written to ``job_since`` one cycle after the state
+changes to core or soft, from registers, because both dispatches are decided late in their cycle.
+The job is not eligible in that cycle, and its dispatch event reads the field in stage 1 no earlier
+than the cycle after. An abort of a ready or soft-ready job writes the abort cycle at once, also when
+a dispatch of the same cycle stands, since the two cycles are the same.
+
 Abort
 -----
 

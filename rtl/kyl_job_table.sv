@@ -486,6 +486,41 @@ module kyl_job_table
     llr_return_valid && llr_return_ready |-> job_state[llr_return.job] == JOB_SOFT)
   else $error("kyl_job_table: llr_return of job %0d that is not in the soft pool", llr_return.job);
 
+  // stage 1 never reads a since whose dispatch time is still being written
+  logic    dispatch_last;
+  job_id_t dispatch_last_job;
+  logic    soft_dispatch_last;
+  job_id_t soft_dispatch_last_job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_last      <= 1'b0;
+      soft_dispatch_last <= 1'b0;
+    end else begin
+      dispatch_last      <= hard_dispatch_valid;
+      soft_dispatch_last <= soft_dispatch_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dispatch_last_job      <= hard_dispatch_job;
+    soft_dispatch_last_job <= soft_dispatch_job;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && dispatch_last |-> s1_event.job != dispatch_last_job)
+  else
+    $error(
+        "kyl_job_table: stage 1 reads the since of job %0d before its dispatch time", s1_event.job
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && soft_dispatch_last |-> s1_event.job != soft_dispatch_last_job)
+  else
+    $error(
+        "kyl_job_table: stage 1 reads the since of job %0d before its dispatch time", s1_event.job
+    );
+
   // one payload event per cycle, never two of one job in flight
   assert property (@(posedge clk) disable iff (!rst_n) !(submit_take && issue))
   else $error("kyl_job_table: submission and event issued together");
