@@ -62,21 +62,25 @@ module kyl_sched
   // hard-pool election
   logic    [NUM_CLASSES-1:0]                  winner_valid;
   job_id_t [NUM_CLASSES-1:0]                  winner_job;
+  logic    [NUM_CLASSES-1:0][   NUM_JOBS-1:0] winner_onehot;
+  logic    [NUM_CLASSES-1:0]                  winner_in_class;
   logic    [NUM_CLASSES-1:0][NUM_CLASSES-1:0] beats;
 
   kyl_sched_elect u_hard_elect (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .now         (now),
-      .eligible    (hard_eligible),
-      .job_class   (job_class),
-      .job_deadline(job_deadline),
-      .job_since   (job_since),
-      .class_weight(class_weight),
-      .aging_shift (aging_shift),
-      .winner_valid(winner_valid),
-      .winner_job  (winner_job),
-      .beats       (beats)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .eligible       (hard_eligible),
+      .job_class      (job_class),
+      .job_deadline   (job_deadline),
+      .job_since      (job_since),
+      .class_weight   (class_weight),
+      .aging_shift    (aging_shift),
+      .winner_valid   (winner_valid),
+      .winner_job     (winner_job),
+      .winner_onehot  (winner_onehot),
+      .winner_in_class(winner_in_class),
+      .beats          (beats)
   );
 
   // winners that have not left the ready state since the election
@@ -84,8 +88,8 @@ module kyl_sched
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      fresh[class_index] = winner_valid[class_index] && hard_eligible[winner_job[class_index]] &&
-          (job_class[winner_job[class_index]] == job_class_e'(class_index));
+      fresh[class_index] = winner_valid[class_index] &&
+          ((hard_eligible & winner_onehot[class_index]) != '0) && winner_in_class[class_index];
     end
   end
 

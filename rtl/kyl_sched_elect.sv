@@ -13,6 +13,8 @@ module kyl_sched_elect
     // one winner per class, background winners two cycles behind the host winner
     output logic       [NUM_CLASSES-1:0]                  winner_valid,
     output job_id_t    [NUM_CLASSES-1:0]                  winner_job,
+    output logic       [NUM_CLASSES-1:0][   NUM_JOBS-1:0] winner_onehot,
+    output logic       [NUM_CLASSES-1:0]                  winner_in_class,
     // background order by key, then lowest id
     output logic       [NUM_CLASSES-1:0][NUM_CLASSES-1:0] beats
 );
@@ -107,6 +109,21 @@ module kyl_sched_elect
     end
   end
 
+  // The background winners' one-hot ids and class checks are registered beside order_job, so the
+  // schedulers look a winner up without a 128-way select. A class read one cycle early is exact,
+  // because a job whose class changed in the last cycle was just submitted and is not eligible.
+  logic [NUM_CLASSES-1:0][NUM_JOBS-1:0] order_onehot;
+  logic [NUM_CLASSES-1:0]               order_in_class;
+
+  always_ff @(posedge clk) begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        order_onehot[class_index][job] <= (key_job[class_index] == job_id_t'(job));
+      end
+      order_in_class[class_index] <= (job_class[key_job[class_index]] == job_class_e'(class_index));
+    end
+  end
+
   always_ff @(posedge clk) begin
     order_job <= key_job;
     for (int row = 0; row < NUM_CLASSES; row++) begin
@@ -120,8 +137,14 @@ module kyl_sched_elect
   always_comb begin
     winner_valid = order_valid;
     winner_job = order_job;
+    winner_onehot = order_onehot;
+    winner_in_class = order_in_class;
     winner_valid[CLASS_HOST] = tree_valid[CLASS_HOST];
     winner_job[CLASS_HOST] = tree_job[CLASS_HOST];
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      winner_onehot[CLASS_HOST][job] = (tree_job[CLASS_HOST] == job_id_t'(job));
+    end
+    winner_in_class[CLASS_HOST] = (job_class[tree_job[CLASS_HOST]] == CLASS_HOST);
   end
 
 `ifndef SYNTHESIS
@@ -134,6 +157,19 @@ module kyl_sched_elect
         else $error("kyl_sched_elect: classes %0d and %0d are not ordered", row, col);
       end
     end
+  end
+
+  // the one-hot id and class check agree with the winner's id
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_lookup_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      winner_valid[class_index] |->
+      winner_onehot[class_index] == (NUM_JOBS'(1) << winner_job[class_index]))
+    else $error("kyl_sched_elect: one-hot id of class %0d disagrees with its winner", class_index);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      winner_valid[class_index] && eligible[winner_job[class_index]] |->
+      winner_in_class[class_index] ==
+      (job_class[winner_job[class_index]] == job_class_e'(class_index)))
+    else $error("kyl_sched_elect: class check of class %0d disagrees with the table", class_index);
   end
 
   // winner valid is known out of reset
