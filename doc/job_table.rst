@@ -557,12 +557,14 @@ Scheduler
 The scheduler runs two elections every cycle, one over ``hard_eligible`` for the hard pool and one
 over ``soft_eligible`` for the soft pool, each in its own ``kyl_sched_elect``. Each class has its
 own tournament tree over the 128 entries, two levels per pipeline stage, so a winner leaves the
-tree four cycles after the eligibility it was elected from. The host tree prefers the earlier
-deadline as a signed 32-bit difference, then the earlier ``since``, then the lower id. The
-background trees prefer the earlier ``since``, then the lower id. A background winner then gets its
-key, (``class_weight`` << ``aging_shift``) + (``now`` − ``since``) saturating at 2^32 − 1, in stage
-5, and the three background winners are ordered by key, then lower id, in stage 6. The weight term
-of the key is registered in stage 4, so it comes from the scheduling table of the cycle before.
+tree four cycles after the eligibility it was elected from. A stage compares all six pairs of each
+group of four entries at once and selects once, which gives the same winner as two levels in
+series. The host tree prefers the earlier deadline as a signed 32-bit difference, then the earlier
+``since``, then the lower id. The background trees prefer the earlier ``since``, then the lower id.
+A background winner then gets its key, (``class_weight`` << ``aging_shift``) + (``now`` −
+``since``) saturating at 2^32 − 1, in stage 5, and the three background winners are ordered by key,
+then lower id, in stage 6. The weight term of the key is registered in stage 4, so it comes from the
+scheduling table of the cycle before.
 
 The pick is made from the current eligibility. A winner that is no longer eligible, or whose id now
 holds a job of another class, is dropped. Each pool makes at most one dispatch per cycle, and the

@@ -40,7 +40,7 @@ module kyl_sched_tree
     deadline_diff    = right_deadline - left_deadline;
     since_diff       = right_since - left_since;
     earlier_deadline = BY_DEADLINE && deadline_diff[TIME_W-1];
-    same_deadline    = !BY_DEADLINE || (deadline_diff == '0);
+    same_deadline    = !BY_DEADLINE || (right_deadline == left_deadline);
     earlier_since    = since_diff[TIME_W-1];
     return right_valid && (!left_valid || earlier_deadline || (same_deadline && earlier_since));
   endfunction
