@@ -6,8 +6,8 @@ from kyl_model import block
 
 import codes
 from sched_env import Traffic, sched_word0
-from pool_env import (CTX_FREE, CTX_LOADING, CTX_RUNNING, FILL_BOUND, HOLDING, START_BOUND,
-                      SoftBench, busy_page, escalating_page, median, sweep_variant)
+from pool_env import (CTX_FREE, CTX_LOADED, CTX_LOADING, CTX_RUNNING, FILL_BOUND, HOLDING,
+                      START_BOUND, SoftBench, busy_page, escalating_page, median, sweep_variant)
 
 LONG = os.environ.get("KYL_LONG") == "1"
 
@@ -23,6 +23,7 @@ WINDOW = 2
 ITERATION_GUESS = 659
 LATENCY_GUESS = 450
 LOAD_GAP_GUESS = 660
+HOLD_GUESS = 16
 
 FILLERS = [("random", 64), ("cold", 64), ("pair", 64), ("random", 255), ("credit", 255)]
 PHASES = ("credit", "llr_busy", "count_pass", "cold", "pair")
@@ -39,6 +40,7 @@ class Trials:
         self.hosts = Traffic(bench, ids=range(100, 128))
         self.latencies = []
         self.load_gaps = []
+        self.holds = []
         self.records = []
         self.share = 64
         self.pending_llr = False
@@ -46,6 +48,7 @@ class Trials:
         self.hits = {phase: 0 for phase in PHASES}
         bench.probes.listeners.append(self.watch)
         self.count_pass_starts = {}
+        self.loads_after_count_pass = {}
         self.prepared = None
         self.prepared_at = 0
 
@@ -60,6 +63,11 @@ class Trials:
         return int(median(self.latencies, LATENCY_GUESS))
 
     @property
+    def hold(self):
+        """Submission of a host job to the request for its data."""
+        return int(median(self.holds, HOLD_GUESS))
+
+    @property
     def load_gap(self):
         return int(median(self.load_gaps, LOAD_GAP_GUESS))
 
@@ -72,9 +80,15 @@ class Trials:
                 context.iterations == BACKGROUND_BUDGET:
             self.count_pass_starts[context.core] = cycle
         if kind == "state" and context.state == CTX_LOADING:
-            begun = self.count_pass_starts.pop(context.core, None)
+            begun = self.count_pass_starts.get(context.core)
             if begun is not None and cycle - begun < 3000:
-                self.load_gaps.append(cycle - begun)
+                self.loads_after_count_pass[context.core, context.ctx] = cycle - begun
+        if kind == "state" and context.state == CTX_LOADED:
+            # ctx_host names a new load only from here on, and host loads are left out
+            gap = self.loads_after_count_pass.pop((context.core, context.ctx), None)
+            if gap is not None and not context.host:
+                self.load_gaps.append(gap)
+                self.count_pass_starts.pop(context.core, None)
 
     def background_contexts(self):
         """Background contexts that a host job can preempt: with a positive credit the
@@ -85,14 +99,52 @@ class Trials:
                 if c.state in HOLDING and not c.host and
                 (protected is None or protected[:2] != (c.core, c.ctx))]
 
+    def host_core(self):
+        """The soft core that a host job placed now would go to: an idle core, then one beside
+        an unprotected background context, then one with host work only, then the protected one,
+        the lower number on a tie."""
+        probes = self.bench.probes
+        protected = probes.credit.protected if probes.credit.low > 0 else None
+        ranks = []
+        for core, contexts in enumerate(probes.contexts):
+            if not any(c.state == CTX_FREE for c in contexts):
+                continue
+            background = [c for c in contexts if c.state != CTX_FREE and not c.host]
+            if all(c.state == CTX_FREE for c in contexts):
+                rank = 0
+            elif not background:
+                rank = 2
+            elif protected is not None and protected[:2] == (core, background[0].ctx):
+                rank = 3
+            else:
+                rank = 1
+            ranks.append((rank, core))
+        return min(ranks)[1] if ranks else None
+
+    def last_iteration_lead(self):
+        """The running background context beside which the next host job would be placed,
+        when it is within six iterations of its count pass."""
+        core = self.host_core()
+        return next((c for c in self.background_contexts()
+                     if c.core == core and c.state == CTX_RUNNING and
+                     BACKGROUND_BUDGET - 6 <= c.iterations < BACKGROUND_BUDGET), None)
+
+    def count_pass_window(self, lead):
+        """Release cycles that make the host job eligible within the last iteration of lead,
+        32 cycles clear of either end."""
+        iteration = self.iteration
+        # a context that resumed after its last pulse counts its iteration from the resume
+        last = max(lead.iteration_cycles[-1:] + [lead.since])
+        last += (BACKGROUND_BUDGET - 1 - lead.iterations) * iteration
+        return last + 32 - self.latency, last + iteration - 32 - self.latency
+
     # phases
     def next_phase(self):
         if self.pending_llr:
             self.pending_llr = False
             return "llr_busy", self.share
-        lead = max((c.iterations for c in self.background_contexts()
-                    if c.iterations < BACKGROUND_BUDGET), default=0)
-        if lead >= BACKGROUND_BUDGET - 4:
+        lead = self.last_iteration_lead()
+        if lead is not None and self.count_pass_window(lead)[1] > self.bench.cycle + self.hold:
             self.pending_llr = True
             return "count_pass", self.share
         phase = FILLERS[self.filler % len(FILLERS)]
@@ -108,22 +160,28 @@ class Trials:
         rng = bench.rng
         iteration = self.iteration
         if phase == "count_pass":
-            lead = None
+            # the aim is drawn again whenever the core that the placement rules pick, or its
+            # background job, changes before the release
             start = bench.cycle
-            while lead is None:
-                ready = [c for c in self.background_contexts()
-                         if BACKGROUND_BUDGET - 2 <= c.iterations < BACKGROUND_BUDGET]
-                if ready:
-                    lead = max(ready, key=lambda c: c.iterations)
-                elif bench.cycle - start > 40 * iteration:
-                    bench.error("no background job reached its last iterations")
-                    return
+            aim = None
+            while aim is None or aim[1] > bench.cycle:
+                lead = self.last_iteration_lead()
+                if lead is None:
+                    aim = None
                 else:
-                    await bench.cycles(8)
-            last = lead.iteration_cycles[-1]
-            if lead.iterations == BACKGROUND_BUDGET - 2:
-                last += iteration
-            await self.release_at(last + rng.randint(32, iteration - 32) - self.latency)
+                    earliest, latest = self.count_pass_window(lead)
+                    key = (lead.core, lead.job)
+                    if aim is None or aim[0] != key or not earliest <= aim[1] <= latest:
+                        aim = (key, rng.randint(max(earliest, bench.cycle), latest)) \
+                            if latest >= bench.cycle else None
+                if bench.cycle - start > 40 * iteration:
+                    bench.error("no background job reached its last iteration on the soft core "
+                                "that a host job would be placed on")
+                    return
+                if aim is None or aim[1] > bench.cycle:
+                    await bench.cycles(8 if aim is None else min(8, aim[1] - bench.cycle))
+            bench.log.info("count pass aimed at background job %d on soft core %d", aim[0][1],
+                           aim[0][0])
         elif phase == "llr_busy":
             # a count pass that begins after this host job was held, usually the one that the
             # host job of the count-pass trial put off
@@ -197,9 +255,11 @@ class Trials:
         bench = self.bench
         page = escalating_page(bench, self.host_code, self.soft_code, 0.0005, 3, die=die)
         bench.hold(page)
+        submitted = bench.cycle
         job = self.hosts.submit(page, profile=HOST_PROFILE, job_class=0, iter_budget=4)
         await bench.wait_for(lambda: any(p.request["job"] == job for p in bench.seq_model.held),
                              5_000, f"host job {job} to request its data")
+        self.holds.append(bench.cycle - submitted)
         return page, job
 
     async def run_one(self, number):
@@ -302,9 +362,9 @@ async def escalated_start(dut, trials, least_hits, seed, max_cycles):
     worst_record = runner.records[figures.index(worst)]
     bench.log.info("escalated host start: worst %d cycles over %d trials (trial %d, %s), bound "
                    "%d; conditions reached %s; iteration %d, eligible latency %d, count pass to "
-                   "next background load %d", worst, len(figures), worst_record[0],
+                   "next background load %d, hold %d", worst, len(figures), worst_record[0],
                    worst_record[1], START_BOUND, runner.hits, runner.iteration, runner.latency,
-                   runner.load_gap)
+                   runner.load_gap, runner.hold)
     bench.probes.dump("escalated_host_start")
     missing = [phase for phase, hits in runner.hits.items() if hits < least_hits]
     if missing:
