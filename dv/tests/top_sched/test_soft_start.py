@@ -72,8 +72,8 @@ class Trials:
         return int(median(self.load_gaps, LOAD_GAP_GUESS))
 
     def watch(self, kind, cycle, context):
-        """Note where each background count pass begins and how long until the next load on
-        that core, which is a background load while one host job runs at a time."""
+        """Note where each background count pass begins and how long until the next background
+        load on that core."""
         if kind == "iteration" and not context.host and context.iterations == BACKGROUND_BUDGET:
             self.count_pass_starts[context.core] = cycle
         if kind == "state" and context.state == CTX_RUNNING and not context.host and \
