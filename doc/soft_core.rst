@@ -261,7 +261,9 @@ cache, and a fill is requested when the tag differs, with ``host`` from ``load_d
 is requested before a background one. A loaded context runs only with a complete cache.
 
 When no context runs, the core starts a loaded or suspended context on its own, a host context
-first and context 0 on a tie. ``switch_valid`` names the context that must run next. It takes effect
+first and context 0 on a tie. When both contexts hold host work, the one whose load began first
+starts first, and the core waits for its load and cache fill even when the other context could
+start sooner. ``switch_valid`` names the context that must run next. It takes effect
 at the next preemption point of the running context, or at once when none runs, and until its target
 has started no other context starts. A switch to a context that is still loading therefore leaves
 the core waiting for that load, as the soft-pool rules ask. A switch naming a context that holds no

@@ -156,6 +156,11 @@ core takes the request once the host context is loading, so a core that is free 
 waits for the host load instead of starting the background job. A switch withheld because of the
 protection is requested as soon as the protection ends.
 
+Two host contexts of one core run in the order of their placement. The generator serves host loads
+oldest first, so the host loads of a core begin in that order and the core takes the order from
+them. A free core therefore waits for the load and schedule-cache fill of the host context placed
+first, even when the one placed later hits in its cache and could start sooner.
+
 Loads
 -----
 

@@ -89,6 +89,8 @@ module kyl_soft_ctx
   logic                              switch_live;
   logic    [   CTX_W-1:0]            result_ctx;
   logic    [   CTX_W-1:0]            return_ctx;
+  logic    [   CTX_W-1:0]            first_loaded;
+  logic                              hosts_queued;
 
   // per-context events
   logic    [CONTEXTS-1:0]            holds_job;
@@ -164,12 +166,19 @@ module kyl_soft_ctx
   // next context when the core has none: the switch target only, else a host job first
   assign core_free = !running || (pass_end && !keeps_running);
 
+  // Two waiting host contexts run in the order of their loads, even when the later one has its
+  // cache first, because the earlier one was placed first and a later host job waits for it.
+  assign hosts_queued = holds_job[0] && holds_job[1] && ctx_desc[0].host && ctx_desc[1].host;
+
   always_comb begin
     pick_valid = 1'b0;
     pick       = '0;
     if (switch_live) begin
       pick_valid = startable[switch_target];
       pick       = switch_target;
+    end else if (hosts_queued) begin
+      pick_valid = startable[first_loaded];
+      pick       = first_loaded;
     end else begin
       for (int c = CONTEXTS - 1; c >= 0; c--) begin
         if (startable[c] && (!pick_valid || !ctx_desc[pick].host || ctx_desc[c].host)) begin
@@ -238,6 +247,19 @@ module kyl_soft_ctx
       switch_target  <= switch_ctx;
     end else if (!switch_live || (start && (start_ctx == switch_target))) begin
       switch_pending <= 1'b0;
+    end
+  end
+
+  // the context loaded before the other, meaningful while both hold a job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_loaded <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (load_first[c]) begin
+          first_loaded <= CTX_W'(CONTEXTS - 1 - c);
+        end
+      end
     end
   end
 
@@ -454,6 +476,10 @@ module kyl_soft_ctx
     ))
     else $error("kyl_soft_ctx: suspended count of context %0d moved outside a suspension", c);
   end
+  assert property (@(posedge clk) disable iff (!rst_n) start && hosts_queued && !switch_live |->
+    (start_ctx == first_loaded))
+  else
+    $error("kyl_soft_ctx: host context %0d started ahead of the one loaded before it", start_ctx);
   assert property (@(posedge clk) disable iff (!rst_n) kept_fail |-> running && decode)
   else $error("kyl_soft_ctx: kept-word check outside a decode pass");
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !running || pass_end)
