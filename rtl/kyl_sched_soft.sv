@@ -419,6 +419,24 @@ module kyl_sched_soft
         soft_dispatch_core
     );
 
+  // host contexts of a core run in the order of their placement
+  ctx_idx_t [NUM_SOFT-1:0] placed_first;
+  ctx_idx_t [NUM_SOFT-1:0] placed_second;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed_first <= '0;
+    end else if (soft_dispatch_valid) begin
+      placed_first[soft_dispatch_core] <= ctx_idx_t'(NUM_CTX - 1 - int'(soft_dispatch_ctx));
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      placed_second[core] = ctx_idx_t'(NUM_CTX - 1 - int'(placed_first[core]));
+    end
+  end
+
   // at most one protected core, one background context per core
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(protect))
   else $error("kyl_sched_soft: more than one core protected");
@@ -431,6 +449,18 @@ module kyl_sched_soft
 
     assert property (@(posedge clk) disable iff (!rst_n) protect[core] |-> has_background[core])
     else $error("kyl_sched_soft: core %0d protected with no background context", core);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((taken[core] & held_host[core]) == '1) &&
+      (ctx_state[core][placed_second[core]] == CTX_RUNNING) |->
+      (ctx_state[core][placed_first[core]] == CTX_UNLOADING))
+    else
+      $error(
+          "kyl_sched_soft: core %0d runs host context %0d ahead of context %0d, placed before it",
+          core,
+          placed_second[core],
+          placed_first[core]
+      );
 
     for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
       // the generator and the core show a dispatched job as recorded
