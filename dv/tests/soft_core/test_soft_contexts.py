@@ -527,3 +527,99 @@ async def test_repeated_requests(dut):
     bench.pulses.clear()
     await bench.settle()
     bench.report()
+
+
+def fill_ends(bench):
+    """Watcher that records the cycle of the last word of every fill."""
+    ends = []
+    busy = [False]
+
+    def watcher():
+        now = bool(bench.fill.queue)
+        if busy[0] and not now:
+            ends.append(bench.cycle)
+        busy[0] = now
+    bench.watchers.append(watcher)
+    return ends, watcher
+
+
+def run_end(bench, ctx, after):
+    """Cycles at which ctx left running, and whether it was suspended, from cycle after on."""
+    ends = [cycle for cycle, c, before, _ in bench.state_log
+            if c == ctx and cycle >= after and before == RUNNING]
+    suspended = any(c == ctx and cycle >= after and now == SUSPENDED
+                    for cycle, c, _, now in bench.state_log)
+    return ends, suspended
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_host_contexts_in_load_order(dut):
+    """Two host contexts start in the order their loads began: the core waits through the slow
+    fill of a cold context loaded first while a warm one beside it is ready, and runs a warm one
+    loaded first at once."""
+    bench = await bench_for(dut, "host_load_order", out_ready_rate=1.0, result_ready_rate=1.0)
+    profile = load_profile("heavy")
+    bench.write_bank(0, 0, profile, gen=5)
+    bench.write_bank(1, 1, profile, gen=6)
+    bench.write_bank(2, 1, profile, gen=7)
+
+    # warm the cache of context 0
+    x = codeword(bench, profile)
+    warmup = bench.make_job(1, 0, 0, one_sense_llr(bench, profile, x, 2e-3), 10, host=1,
+                            codeword=x)
+    bench.submit(warmup, 0)
+    await bench.wait_job(warmup, bench.budget_cycles([warmup]))
+
+    # about ten cycles per fill word from here on
+    bench.fill.gap_rate = 0.9
+    bench.fill.ready_rate = 0.2
+
+    # case 0 loads the cold context first, case 1 the warm one
+    for case, cold_bank in enumerate([(1, 1), (2, 1)]):
+        cold = long_job(bench, 10 + case, *cold_bank, host=1, at_least=6, rber=4e-2,
+                        fail=False)
+        warm = long_job(bench, 20 + case, 0, 0, host=1, at_least=6, rber=4e-2, fail=False)
+        first, second = (cold, warm) if case == 0 else (warm, cold)
+        requests_before = len(bench.fill.requests)
+        ends, watcher = fill_ends(bench)
+        since = bench.cycle
+        bench.submit(first, 1 if first is cold else 0)
+        bench.submit(second, 1 if second is cold else 0)
+        await bench.wait_all(bench.budget_cycles([first, second]))
+        bench.watchers.remove(watcher)
+
+        # one fill, for the cold context
+        requests = [request for _, request in bench.fill.requests[requests_before:]]
+        keys = [(request["profile"], request["bank"]) for request in requests]
+        if keys != [cold_bank]:
+            bench.error(f"case {case}: fill requests {keys}, expected one for {cold_bank}")
+        fill_end = next((cycle for cycle in ends if cycle >= cold.load_started_at), None)
+        if fill_end is None:
+            bench.error(f"case {case}: no fill ended for the cold context")
+            continue
+        dut._log.info(f"case {case}: cold loaded {cold.loaded_at}, fill ended {fill_end}, "
+                      f"started {cold.started_at}; warm loaded {warm.loaded_at}, started "
+                      f"{warm.started_at}")
+        if case == 0 and warm.loaded_at >= fill_end:
+            bench.error("case not reached: the warm context loaded only after the cold fill "
+                        "ended")
+
+        # first loaded, first started, after its load and fill
+        if first.started_at >= second.started_at:
+            bench.error(f"case {case}: job {second.job} started at {second.started_at}, before "
+                        f"job {first.job} loaded first and started at {first.started_at}")
+        if first.started_at <= first.loaded_at:
+            bench.error(f"case {case}: job {first.job} started before its load ended")
+        if cold.started_at <= fill_end:
+            bench.error(f"case {case}: cold job started at {cold.started_at}, before its fill "
+                        f"ended at {fill_end}")
+
+        # the second waits for the whole decode of the first
+        ends_first, suspended = run_end(bench, first.ctx, since)
+        if suspended:
+            bench.error(f"case {case}: job {first.job} was suspended for the later host job")
+        if not ends_first or second.started_at < ends_first[0]:
+            bench.error(f"case {case}: job {second.job} started at {second.started_at} while "
+                        f"job {first.job} decoded, its run ended at {ends_first}")
+    await bench.settle()
+    bench.report()
