@@ -555,6 +555,27 @@ yet shown by a context counts as host work on one core.
 An abort that meets a soft attempt gathering its slots completes the job once every sensing it
 requested has ended, at once when none was.
 
+Soft-core contexts
+------------------
+
+The ``test_soft_contexts`` module of the ``soft_core`` suite drives one soft core at its ports. It
+checks every state change of both contexts, and every decode against the model bit for bit. A
+warm context holds the schedule cache of its job's profile and bank from an earlier decode, and a
+cold one must fill it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``test_host_contexts_in_load_order``
+     - host jobs of six or more iterations in both contexts, with about one fill word in ten
+       cycles: a cold context 1 loaded ahead of a warm context 0, then the warm context loaded
+       ahead of a cold one
+     - start order of two host contexts, wait for the load and schedule-cache fill of the first
+
 Simulators
 ----------
 
