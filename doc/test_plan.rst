@@ -450,7 +450,7 @@ every background decode runs its whole budget, which the test checks in the mode
 
 ``KYL_LONG=1 make test SUITES=top_sched TEST_MODULES=test_soft_start`` runs
 ``test_escalated_host_start`` with at least 54 trials, a trial of two host jobs counting two starts,
-and each phase reached at least three times, in about 18 minutes. With ``KYL_LONG=1``
+and each phase reached at least three times, in about 7 minutes (63 trials in the last run). With ``KYL_LONG=1``
 ``test_soft_share_64`` and ``test_soft_share_192`` repeat the share test at those shares over
 120,000 cycles each, and ``test_background_wait_production_default_table`` and
 ``test_background_wait_production_share_1`` repeat the background wait on the production profile
@@ -537,7 +537,7 @@ two cycles of slack cover the register path.
 
 ``KYL_LONG=1 make test SUITES=top_drain`` adds ``test_acceptance_drains_and_swaps_long`` with 200
 profile swaps and 20 drains. The short form takes about 65,000 to 100,000 cycles and three to five
-minutes, the long form about 540,000 cycles and 26 minutes.
+minutes, the long form about 520,000 cycles and 18 to 26 minutes.
 
 The suite reads the start bound as applying to a host job that can be placed beside a background
 context or on an idle core. A host job that becomes eligible while as many host jobs as free soft
