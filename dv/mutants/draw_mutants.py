@@ -115,7 +115,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
     parser.add_argument("--seed", required=True, help="seed of the shuf draw")
-    parser.add_argument("--count", type=int, required=True, help="rows to add")
+    counts = parser.add_mutually_exclusive_group(required=True)
+    counts.add_argument("--count", type=int, help="rows to add")
+    counts.add_argument("--per-unit", type=int, help="rows to add for each unit")
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=SUITE[::TEST]",
                         help="test that should catch a fault of the unit")
     parser.add_argument("files", nargs="+", type=Path, help="unit files, rtl/<unit>.sv")
@@ -139,9 +141,20 @@ def main():
         source.write((args.seed + "\n") * 65536)
         source.flush()
         drawn = subprocess.run(
-            ["shuf", f"--random-source={source.name}", "-n", str(args.count)],
+            ["shuf", f"--random-source={source.name}"] + (["-n", str(args.count)] if args.count else []),
             input="\n".join(candidates) + "\n", capture_output=True, text=True, check=True,
         ).stdout.splitlines()
+
+    # per unit, the first lines of each unit in the shuffled order
+    if args.per_unit:
+        taken_per_unit = {}
+        kept = []
+        for entry in drawn:
+            unit = entry.split("\t")[0]
+            taken_per_unit[unit] = taken_per_unit.get(unit, 0) + 1
+            if taken_per_unit[unit] <= args.per_unit:
+                kept.append(entry)
+        drawn = kept
 
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     added = []
