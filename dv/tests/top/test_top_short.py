@@ -1,0 +1,28 @@
+import cocotb
+
+import codes
+from bench import Bench
+
+
+@cocotb.test()
+async def test_short_mixed(dut):
+    """Jobs of every class on a small and the production profile, one rejected, one that needs a
+    re-read, with the ring on, under a watchdog short enough that a hang costs little."""
+    bench = Bench(dut, seed=901, max_cycles=15_000)
+    await bench.start()
+    small = codes.get_profile("tiny")
+    large = codes.get_profile("production")
+    await bench.setup({0: small, 1: large}, retry={1: [10, 20]}, ring=True, ring_size=16)
+
+    ids = bench.rng.sample(range(128), 12)
+    for number, job in enumerate(ids[:9]):
+        profile = large if number % 4 == 1 else small
+        bench.submit(job, bench.new_page(profile, rber=0.002 if profile is small else 0.0),
+                     profile=0 if profile is small else 1, job_class=number % 4)
+    bench.submit(ids[9], bench.new_page(small), iter_budget=0)
+    bench.submit(ids[10], bench.new_page(small, rber={0: 0.2, 10: 0.0}), retry_list=1)
+    bench.submit(ids[11], bench.new_page(small, rber=0.004), job_class=0)
+    await bench.finish()
+    if len(bench.completions) != 12:
+        bench.error(f"{len(bench.completions)} completions for 12 jobs")
+    bench.assert_clean()
