@@ -40,3 +40,66 @@ async def test_load_after_cancel_waits_for_fill(dut):
         bench.error(f"a fill was still arriving at the next load in {reached} of 4 cases")
     await bench.settle()
     bench.report()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_fill_request_host(dut):
+    """Every schedule-cache fill request carries the host flag of the load that asked for it."""
+    bench = await bench_for(dut, "fill_request_host")
+    for index, name in enumerate(["z64", "z128", "heavy"]):
+        bench.write_bank(index, index & 1, load_profile(name), gen=11 + index)
+    job_id = 0
+    for prof_index, host in [(0, 1), (1, 0), (2, 1), (0, 0), (1, 1), (2, 0)]:
+        profile = bench.banks[(prof_index, prof_index & 1)][0]
+        x = codeword(bench, profile)
+        job = bench.make_job(job_id, prof_index, prof_index & 1,
+                             one_sense_llr(bench, profile, x, 2e-3), 20, host=host, codeword=x)
+        seen = len(bench.fill.requests)
+        bench.submit(job, job_id & 1)
+        await bench.wait_job(job, bench.budget_cycles([job]))
+        requests = bench.fill.requests[seen:]
+        if not requests:
+            bench.error(f"job {job_id} on profile {prof_index} loaded without a fill request")
+        for cycle, request in requests:
+            if request["host"] != host:
+                bench.error(f"cycle {cycle}: fill request {request} for job {job_id}, whose "
+                            f"load_desc.host is {host}")
+        job_id += 1
+    await bench.settle()
+    bench.report()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_commit_in_claim_cycle(dut):
+    """A commit of the bank that a load claims in that same cycle drops the new tag, so the next
+    load of that bank into the context fills again."""
+    bench = await bench_for(dut, "commit_in_claim_cycle", load_gap_rate=0.0)
+    profile = load_profile("z64")
+    bench.write_bank(1, 0, profile, gen=6)
+    drive_load = bench.drive_load
+    armed = []
+
+    # the first beat of a load into a free context is its claim
+    def drive_load_with_commit():
+        before = bench.load_beat
+        drive_load()
+        if armed and before is None and bench.load_beat == 0:
+            bench.commit(*armed.pop())
+
+    bench.drive_load = drive_load_with_commit
+    fills = []
+    for job_id, ctx, commit in [(1, 0, True), (2, 0, False), (3, 1, True), (4, 1, False),
+                                (5, 1, False)]:
+        if commit:
+            armed.append((1, 0))
+        x = codeword(bench, profile)
+        job = bench.make_job(job_id, 1, 0, one_sense_llr(bench, profile, x, 3e-3), 20,
+                             host=job_id & 1, codeword=x)
+        before = len(bench.fill.requests)
+        bench.submit(job, ctx)
+        await bench.wait_job(job, bench.budget_cycles([job]))
+        fills.append(len(bench.fill.requests) - before)
+    if fills != [1, 1, 1, 1, 0]:
+        bench.error(f"fill requests per job {fills}, expected [1, 1, 1, 1, 0]")
+    await bench.settle()
+    bench.report()
