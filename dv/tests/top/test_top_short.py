@@ -26,3 +26,26 @@ async def test_short_mixed(dut):
     if len(bench.completions) != 12:
         bench.error(f"{len(bench.completions)} completions for 12 jobs")
     bench.assert_clean()
+
+
+@cocotb.test()
+async def test_reset_between_jobs(dut):
+    """A reset with the block idle after a job leaves no trace in the post-decode check of the
+    jobs that follow."""
+    bench = Bench(dut, seed=902, max_cycles=20_000)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    for round_number in range(3):
+        await bench.setup({0: profile})
+        for job in range(2):
+            bench.submit(job, bench.new_page(profile, rber=0.002))
+        await bench.drain()
+        await bench.cycles(20 * round_number)
+        await bench.reset(cycles=3 + round_number)
+    await bench.setup({0: profile})
+    for job in range(3):
+        bench.submit(job, bench.new_page(profile, rber=0.002))
+    await bench.finish()
+    if len(bench.completions) != 9:
+        bench.error(f"{len(bench.completions)} completions for 9 jobs")
+    bench.assert_clean()
