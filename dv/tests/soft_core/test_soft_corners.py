@@ -2,7 +2,7 @@ import cocotb
 
 from kyl_bench import load_profile
 from soft_core_env import codeword, one_sense_llr
-from soft_core_jobs import bench_for, TEST_LIMIT_NS
+from soft_core_jobs import bench_for, noisy_llr, run_jobs, TEST_LIMIT_NS
 
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
@@ -102,4 +102,23 @@ async def test_commit_in_claim_cycle(dut):
     if fills != [1, 1, 1, 1, 0]:
         bench.error(f"fill requests per job {fills}, expected [1, 1, 1, 1, 0]")
     await bench.settle()
+    bench.report()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_short_noisy(dut):
+    """A few noisy codewords of Z = 64 and Z = 128 through one-sense and three-sense maps, on
+    both contexts, with small budgets so that a wrong decode ends the test early."""
+    bench = await bench_for(dut, "short_noisy")
+    for index, name in enumerate(["z64", "z128"]):
+        bench.write_bank(index, index, load_profile(name), gen=3 + index)
+    placed = []
+    for job_id, (index, rber, sense) in enumerate([(0, 6e-3, 1), (1, 4e-3, 3), (0, 1e-2, 3),
+                                                   (1, 3e-3, 1)]):
+        profile = bench.banks[(index, index)][0]
+        x = codeword(bench, profile)
+        job = bench.make_job(job_id, index, index, noisy_llr(bench, profile, x, rber, sense),
+                             6 + job_id, host=job_id & 1, codeword=x)
+        placed.append((job, job_id & 1))
+    await run_jobs(bench, placed, margin=1000)
     bench.report()
