@@ -192,6 +192,13 @@ Tests
    * - ``test_ring_write_error``
      - SLVERR on the third ring write, the ring cleared and restarted
      - R6, ring stop
+   * - ``test_short_mixed``
+     - twelve jobs of the four classes on a small and the production profile, one rejected and
+       one that needs a re-read, the ring on, a 15,000-cycle watchdog
+     - data path end to end, quickly, for the mutant table
+   * - ``test_reset_between_jobs``
+     - three resets with the block idle after a job, each followed by new tables and jobs
+     - reset of the post-decode check and CRC pipeline between streams
 
 The soft-pool findings are covered by the soft-pool sections below: R8 also by
 ``test_soft_host_burst_at_limit``, S1 by ``test_soft_quota_gathering``, and R5 and S5 by the
@@ -575,6 +582,39 @@ cold one must fill it.
        cycles: a cold context 1 loaded ahead of a warm context 0, then the warm context loaded
        ahead of a cold one
      - start order of two host contexts, wait for the load and schedule-cache fill of the first
+
+Unit corner cases
+-----------------
+
+These unit tests cover cases that the other unit tests reach only by chance. Each decode is
+checked against the model bit for bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``test_load_after_cancel_waits_for_fill``
+     - a load cancelled after its first beat while its schedule-cache fill arrives slowly, then
+       a load of another profile into the same context
+     - a load opens only into a context whose cache has no fill outstanding
+   * - ``test_fill_request_host``
+     - host and background loads of three profiles into alternating contexts
+     - ``host`` of every fill request equals ``load_desc.host``
+   * - ``test_commit_in_claim_cycle``
+     - a commit of the bank that a load claims, in the cycle of its first beat
+     - the new tag is dropped, so the next load of that bank fills again
+   * - ``test_short_noisy``
+     - four noisy codewords of Z = 64 and Z = 128, one-sense and three-sense, budgets 6 to 9
+     - soft decode, quickly, for the mutant table
+   * - ``test_no_request_around_reset``
+     - the scheduler in reset and in its first cycles after it, with nothing placed
+     - no switch, yield or cancel without a context to act on
+
+The first four are in the ``test_soft_corners`` module of the ``soft_core`` suite and the last is
+in the ``test_sched_reset`` module of the ``sched_soft`` suite.
 
 Simulators
 ----------
