@@ -1,7 +1,15 @@
 import cocotb
 
+from kyl_model import profile_gen
+
 import codes
 from bench import Bench
+
+# small codes whose CRC input ends 12 and 24 bytes short of a beat
+PADDED_PROFILES = [
+    dict(z=64, mb=4, nb=12, kb=8, user_bytes=40, meta_bytes=12, seed=21),
+    dict(z=64, mb=4, nb=12, kb=8, user_bytes=24, meta_bytes=16, seed=22),
+]
 
 
 @cocotb.test()
@@ -48,4 +56,27 @@ async def test_reset_between_jobs(dut):
     await bench.finish()
     if len(bench.completions) != 9:
         bench.error(f"{len(bench.completions)} completions for 9 jobs")
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_crc_padding(dut):
+    """Codes whose user data and metadata end 12 and 24 bytes into their last beat, clean,
+    corrected and with a bad CRC."""
+    bench = Bench(dut, seed=903, max_cycles=15_000)
+    await bench.start()
+    profiles = {}
+    for index, spec in enumerate(PADDED_PROFILES):
+        profiles[index] = profile_gen.make_profile(
+            f"padded_{index}", weights=[3] * spec["kb"], command="dv/tests/top/test_top_short.py",
+            **spec, **codes.SMALL_DECODER)
+    await bench.setup(profiles)
+    job = 0
+    for index, profile in profiles.items():
+        for rber in (0.0, 0.002, 0.004):
+            bench.submit(job, bench.new_page(profile, rber=rber), profile=index)
+            job += 1
+        bench.submit(job, bench.new_page(profile, payload_crc=0x600DF00D), profile=index)
+        job += 1
+    await bench.finish()
     bench.assert_clean()
