@@ -196,6 +196,10 @@ Tests
      - twelve jobs of the four classes on a small and the production profile, one rejected and
        one that needs a re-read, the ring on, a 15,000-cycle watchdog
      - data path end to end, quickly, for the mutant table
+   * - ``test_crc_padding``
+     - two small codes whose user data and metadata end 12 and 24 bytes into the last beat,
+       clean, corrected and with a bad CRC
+     - the padding steps of the CRC check that the shipped codes leave unused
    * - ``test_reset_between_jobs``
      - three resets with the block idle after a job, each followed by new tables and jobs
      - reset of the post-decode check and CRC pipeline between streams
