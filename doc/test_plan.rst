@@ -200,6 +200,10 @@ Tests
      - two small codes whose user data and metadata end 12 and 24 bytes into the last beat,
        clean, corrected and with a bad CRC
      - the padding steps of the CRC check that the shipped codes leave unused
+   * - ``test_abort_waiting_for_soft_core``
+     - four jobs that fail their hard decode with both soft cores offline, aborted while they
+       wait for a soft core
+     - the completion of an aborted job describes its hard decode exactly
    * - ``test_reset_between_jobs``
      - three resets with the block idle after a job, each followed by new tables and jobs
      - reset of the post-decode check and CRC pipeline between streams

@@ -1,6 +1,7 @@
 import cocotb
 
-from kyl_model import profile_gen
+from kyl_model import block, profile_gen
+from kyl_model.block import DECODER_HARD, STATUS_ABORTED
 
 import codes
 from bench import Bench
@@ -80,3 +81,44 @@ async def test_crc_padding(dut):
         job += 1
     await bench.finish()
     bench.assert_clean()
+
+
+@cocotb.test()
+async def test_abort_waiting_for_soft_core(dut):
+    """Jobs whose hard decode failed wait with both soft cores offline and are aborted there.
+    Each completion describes the hard decode, which was the job's last."""
+    bench = Bench(dut, seed=904, max_cycles=20_000)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile})
+    await bench.write(block.REG_CORE_ENABLE, 0x3F)
+    ids = [3, 40, 77, 126]
+    subs = [bench.submit(job, bench.new_page(profile, rber=0.06), job_class=job & 3)
+            for job in ids]
+
+    def read_in(job):
+        live = bench.model.jobs.get(job)
+        return live is not None and live.steps and live.steps[-1].read_in_cycle is not None
+    await bench.wait_for(lambda: all(read_in(job) for job in ids), 5_000, "the reads of the jobs")
+    decodes = {job: bench.model.jobs[job].steps[-1].decode for job in ids}
+
+    # every hard decode has ended long before this
+    await bench.cycles(2_000)
+    for job in ids:
+        await bench.write(block.REG_ABORT, job)
+    await bench.wait_subs(subs, 2_000)
+    for _, job in bench.completions:
+        if job.id not in decodes or decodes[job.id].success:
+            continue
+        seen = job.completion
+        wanted = dict(status=STATUS_ABORTED, decoder=DECODER_HARD,
+                      iterations=int(decodes[job.id].sweeps),
+                      syndrome_weight=int(decodes[job.id].syndrome_weight))
+        for name, value in wanted.items():
+            if seen[name] != value:
+                bench.error(f"job {job.id} aborted after its hard decode: {name} {seen[name]}, "
+                            f"expected {value}")
+    if all(decode.success for decode in decodes.values()):
+        bench.error("every hard decode succeeded, so no job waited for a soft core")
+    await bench.write(block.REG_CORE_ENABLE, 0xFF)
+    await bench.finish()
