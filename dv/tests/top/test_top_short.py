@@ -1,7 +1,7 @@
 import cocotb
 
 from kyl_model import block, profile_gen
-from kyl_model.block import DECODER_HARD, STATUS_ABORTED
+from kyl_model.block import DECODER_HARD, SCHED_WORD0_RESET, STATUS_ABORTED, sched_word1
 
 import codes
 from bench import Bench
@@ -16,12 +16,14 @@ PADDED_PROFILES = [
 @cocotb.test()
 async def test_short_mixed(dut):
     """Jobs of every class on a small and the production profile, one rejected, one that needs a
-    re-read, with the ring on, under a watchdog short enough that a hang costs little."""
+    re-read, with the ring on and a scheduling table loaded, under a watchdog short enough that a
+    hang costs little."""
     bench = Bench(dut, seed=901, max_cycles=15_000)
     await bench.start()
     small = codes.get_profile("tiny")
     large = codes.get_profile("production")
     await bench.setup({0: small, 1: large}, retry={1: [10, 20]}, ring=True, ring_size=16)
+    await bench.load_sched(SCHED_WORD0_RESET, sched_word1([0xF] * 8))
 
     ids = bench.rng.sample(range(128), 12)
     for number, job in enumerate(ids[:9]):
