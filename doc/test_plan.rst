@@ -197,7 +197,7 @@ Tests
        one that needs a re-read, the ring on, a 15,000-cycle watchdog
      - data path end to end, quickly, for the mutant table
    * - ``test_crc_padding``
-     - two small codes whose user data and metadata end 12 and 24 bytes into the last beat,
+     - two small codes whose user data and metadata end 12 and 24 bytes short of a whole beat,
        clean, corrected and with a bad CRC
      - the padding steps of the CRC check that the shipped codes leave unused
    * - ``test_abort_waiting_for_soft_core``

@@ -64,7 +64,7 @@ async def test_reset_between_jobs(dut):
 
 @cocotb.test()
 async def test_crc_padding(dut):
-    """Codes whose user data and metadata end 12 and 24 bytes into their last beat, clean,
+    """Codes whose user data and metadata end 12 and 24 bytes short of a whole beat, clean,
     corrected and with a bad CRC."""
     bench = Bench(dut, seed=903, max_cycles=15_000)
     await bench.start()
