@@ -204,6 +204,9 @@ Tests
      - four jobs that fail their hard decode with both soft cores offline, aborted while they
        wait for a soft core
      - the completion of an aborted job describes its hard decode exactly
+   * - ``test_soft_attempt_start``
+     - four jobs that start at the soft attempt, from clean to hopeless
+     - the three sensings of the soft attempt, quickly
    * - ``test_reset_between_jobs``
      - three resets with the block idle after a job, each followed by new tables and jobs
      - reset of the post-decode check and CRC pipeline between streams

@@ -124,3 +124,17 @@ async def test_abort_waiting_for_soft_core(dut):
         bench.error("every hard decode succeeded, so no job waited for a soft core")
     await bench.write(block.REG_CORE_ENABLE, 0xFF)
     await bench.finish()
+
+
+@cocotb.test()
+async def test_soft_attempt_start(dut):
+    """Jobs that start at the soft attempt, each read as three sensings."""
+    bench = Bench(dut, seed=905, max_cycles=15_000)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile})
+    for job, rber in enumerate([0.0, 0.01, 0.03, 0.2]):
+        bench.submit(job, bench.new_page(profile, rber=rber), start_step=16, iter_budget=8,
+                     job_class=job & 3)
+    await bench.finish()
+    bench.assert_clean()
