@@ -271,6 +271,15 @@ job, or the running one, is dropped. The core sees a pass drained two cycles aft
 write-back and starts the next pass in that cycle. A switch starts the other context in the same
 cycle in which the running one would have started its next pass, so it costs no cycle.
 
+A switch can name a context of either class, and the target is taken from the last request before
+the preemption point. The scheduler uses this to alternate a protected core between its host and
+background contexts, and it withdraws a switch it no longer wants by naming the running context
+(Kyllini-LDPC soft pool, section Choice at a preemption point). A host context suspended by such a
+switch keeps its messages and iteration count and resumes bit-exactly, as a background one does,
+and its suspended cycles are counted in the same way. The core itself makes no choice by credit:
+without a switch it goes on with the running context, and when none runs it starts a host context
+first.
+
 ``yield_valid`` stops a running context at its next preemption point, and a loaded or suspended one
 at once, and offers its job on ``return_data``. A yield of a loading context takes effect when the
 load ends. A decode whose kept word passes its check at that preemption point reports its success

@@ -2,8 +2,9 @@ Kyllini-LDPC soft pool
 ======================
 
 The soft pool is two layered min-sum cores with two resident contexts each. This section fixes how
-jobs are placed on them, when a host job preempts a background one, and the start bound of an
-escalated host job. The scheduler (``kyl_sched``), the LLR generator (``kyl_llr_gen``) and the two
+jobs are placed on them, when a host job preempts a background one, how a protected core shares
+its iterations between a host and a background context, and the start bound of an escalated host
+job. The scheduler (``kyl_sched``), the LLR generator (``kyl_llr_gen``) and the two
 soft cores implement these rules, and the soft-pool tests of the ``top_sched`` and ``top_drain``
 suites check them at the block's ports.
 
@@ -34,8 +35,8 @@ yield runs from the next preemption point, so it can stay loaded for as little a
 Share credit
 ------------
 
-The scheduler keeps a signed credit C in units of 1/256 iteration. Let s be the soft share of the
-scheduling table (0 to 255, in 256ths) and W its credit window in iterations.
+The scheduler keeps a signed pool credit C in units of 1/256 iteration. Let s be the soft share of
+the scheduling table (0 to 255, in 256ths) and W its credit window in iterations.
 
 * Every host iteration completed while an eligible background job waits for the soft pool adds s.
 * Every background iteration completed subtracts 256 − s.
@@ -52,18 +53,118 @@ a host winner takes a free context first, and a core whose mask allows host work
 background job while a host job is soft-eligible. Among the background classes the winner is chosen
 by class weight plus age, as on the hard pool.
 
-While C is positive the background context of at most one core is protected from preemption. When
-no core is protected, the protection goes to the lowest-numbered core that runs a background job,
-is not draining and has its other context free. The grant is made ahead of the placement of the
-same cycle, so the free context of the protected core is the last choice for a host job placed in
-that cycle. Were the placement first, a context freed beside a running background job would go to a
-host job at once under steady host load, and no background job would ever be protected. The
-protection is kept until that job stops running, C falls to zero or below, or the core drains. A
-core with host work beside its background job is not given the protection, because that host job
-was placed on the promise of a preemption within one iteration. The one exception is a host job
-placed in the cycle of the grant on the granted core because no other core had a free context; it
-waits as any host job placed beside the protected context does. Every other background context
-yields to a host job placed beside it.
+Protected cores
+---------------
+
+While C is positive the background contexts of up to P cores are protected, where P is 1 for a
+share of 128 or less and 2 above it. A background context is runnable when it is loaded, running
+or suspended and its job is not being sent away by a drain or an abort. A core with no background
+context, with one that is still loading, or with one whose load was cancelled has no runnable
+background context.
+
+A core is granted protection when C is positive, the core is not draining, it holds a runnable
+background context and fewer than P cores are protected. Grants go to the lowest-numbered such
+core first. A core keeps its protection while C is positive, the core is not draining, it holds a
+runnable background context and fewer than P lower-numbered cores keep theirs. A swap that lowers
+the share to 128 or less therefore removes the protection of core 1 when both cores had it. The
+grant is made ahead of the placement of the same cycle, so the placement sees it. A host context
+beside the background context does not prevent the grant.
+
+Each core k also keeps a signed core credit D_k in units of 1/256 iteration, with a target t of its
+own iterations for background work:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share s
+     - P
+     - Target t
+   * - 0 to 128
+     - 1
+     - min(2 · s, 255)
+   * - 129 to 255
+     - 2
+     - s
+
+With one protected core, that core carries the whole share of the pool, which is twice the share
+of its own iterations. The target is held at 255 so that a host context beside the protected
+context always keeps a part of the core. The credit follows the arithmetic of the pool credit over
+the iterations of its own core:
+
+* Every host iteration of core k completed while core k holds a runnable background context adds t.
+* Every background iteration of core k subtracts 256 − t.
+* D_k is held within −256 and 256, about one iteration's worth.
+
+The first iteration of a newly loaded host context counts like any other. A host iteration adds t
+when core k held a runnable background context in the cycle of its pulse, and D_k changes two
+cycles after the pulse. Every core keeps its credit, protected or not, and D_k is 0 after reset.
+The count pass is not an iteration and changes neither credit.
+
+Choice at a preemption point
+----------------------------
+
+A core that holds a runnable host context and a runnable background context chooses between them
+at each preemption point, which is the end of an iteration and the start of the count pass. The
+core runs its background context when all of these hold, and its host context otherwise:
+
+* the core is protected,
+* C is positive,
+* D'_k is positive.
+
+D'_k is the core credit after the step of the pass that ends at the preemption point: D_k plus t
+when that pass is a host pass and minus 256 − t when it is a background pass, within the limits
+of D_k. The scheduler holds D_k for every pass before the running one, because every pass lasts
+longer than the 4 cycles between a pulse and the choice that uses it. The choice at a preemption
+point in cycle x is made from C, D_k, the protection and the context states of cycle x − 2. When
+the choice names a host context that is still loading, the core waits for the load. Two host
+contexts beside no background context run in the order of their placement, as before.
+
+A core without a runnable background context runs its host context, whatever the credits. A core
+without a runnable host context runs its background context. A core that is not protected runs a
+host context that is runnable beside a background one at its next preemption point, so an
+unprotected background context yields to a host job loaded beside it.
+
+With the choice above, a protected core with work of both kinds runs background iterations for t
+of every 256 of its iterations. From D'_k at or below 0 a host pass is run, and from D'_k above 0
+background passes are run until the credit is spent. Once D_k has come within (−(256 − t), t], a
+host iteration is always followed by a background one when t is above 128, and a background
+iteration by a host one when t is 128 or less.
+
+Delivered share
+---------------
+
+The delivered share is measured as b / N over a window, where N is the number of decode
+iterations that both soft cores complete in the window and b the number of them that are background
+iterations (``iteration_done`` with ``iteration_host`` low). Count passes are not counted. The
+share is measured under steady load: both cores enabled, not draining and allowing every class,
+the production profile, the default scheduling table with only the share changed, at least one
+background job soft-eligible and not dispatched in every cycle, every background job with a
+budget of 30 that does not converge, and a host job soft-eligible in every cycle.
+
+The window is the 2,048 decode iterations that follow the first 512 decode iterations after the
+share takes effect. With host jobs of budget 30 that do not converge, b / N is within 0.05 of
+s / 256 at every share. With host jobs that converge in their first iteration, b / N is within 0.05
+of s / 256 for shares above 128, and at least s / 256 − 0.05 for shares of 128 or less, because
+each core then runs its background context in the gap between two host jobs.
+
+The tolerance is derived as follows. From the rules above, for each core k over the window,
+256 · b_k = t · N_k − t · f_k − ΔD_k − U_k + V_k, where f_k counts host iterations run with no
+runnable background context beside them, ΔD_k is the change of D_k (at most 512 in size), and U_k
+and V_k are what the upper and lower limits of D_k cut off. A pass chosen by the credit never
+meets a limit. Apart from f_k, a core runs a pass against its credit only when the other kind of
+context is not runnable or C is not positive, and only such a pass can meet a limit of D_k. Each
+such pass moves 256 · b_k by at most 256. In the steady load a context that ends is followed by a new one
+of its kind within E + T_llr, which is shorter than an iteration, so each job that ends on a core
+gives at most one such pass. Every job runs at least 30 iterations, so at most N / 30 + 4 jobs
+end in the window on the two cores. With one protected core, the other core runs background
+iterations only in those passes, and the two cores complete numbers of iterations that differ by
+at most their count passes, N / 60 + 2. Together this gives
+|b − s · N / 256| ≤ N / 30 + N / 120 + 9 + N / 1,024, which is under 0.05 · N at N = 2,048, the last term
+being the target held at 255 for a share of 128. While C stays between its limits the pool credit
+alone gives the tighter |b − s · N / 256| ≤ 2 · W, and C is cut at its upper limit only while the
+core credits hold background work back. With host jobs that converge at once every host iteration
+ends a job, which leaves the bound unchanged for t above 128 because a background pass is due then
+anyway.
 
 Background wait
 ---------------
@@ -100,8 +201,9 @@ For s of 1 to 255 and W of 1 to 255, J is dispatched within
 
 .. code-block:: text
 
-   A   = E + T_p · (ceil((256 · W + 1) / (2 · s)) + (a + r) · I · 128 / min(s, 128))
+   A   = E + T_p · (ceil((256 · W + 1) / (2 · s)) + (a + r) · I · 256 / u)
            + (a + 1) · T_d
+   u   = min(2 · s, 255) for s up to 128, and 2 · s above
    T_p = T_it + (T_cp + T_llr + T_fill + E) / b
    T_d = (B + 1) · T_it + T_cp + T_llr + T_fill + E
 
@@ -109,18 +211,20 @@ cycles. A decode of at least b iterations adds one count pass and at most one wa
 its fill, and a free context is given new work within E, so each core completes an iteration at
 least every T_p cycles on average. C is at least −256 · W when J becomes eligible and
 every host iteration then adds s, so the first term covers the host iterations that make C
-positive. From then on each background iteration is paid for by (256 − s) / s host iterations, so
-background work receives s / 256 of the iterations of both cores. It never receives more than one
-core's worth, because the background context of the unprotected core yields to the host job
-placed beside it. At most a + r jobs run background iterations before J is dispatched, each up to
+positive. From then on the protected cores run background iterations for t of every 256 of their
+iterations, which is u / 256 background iterations per T_p over the pool: the target of the one
+protected core for a share of 128 or less, and the targets of both cores above it. A pass that a
+core runs against its credit because its background job has just ended falls in the load wait that
+T_p already covers. At most a + r jobs run background iterations before J is dispatched, each up to
 I of them, which is the second term. The last term adds, for J and for each job dispatched ahead
 of it, the wait for a free context on a core without background work, the count pass of the job
 that leaves and the load that follows. A context on such a core is freed at the latest when its
 host decode ends.
 
-A also assumes that no credit is cut at the upper limit. While C is positive, credit grows only
-when no background context can run, and that lasts until a host decode ends on one of the cores,
-so A is stated for windows of at least B · min(s, 128) / 128 iterations. The phases are added one
+A also assumes that no credit is cut at the upper limit. While C is positive and the protected
+cores run their background contexts, the core credits keep the pool credit level, so C grows only
+while no background context can run on either core. That lasts until a host decode ends on one of
+the cores, so A is stated for windows of at least B · s / 128 iterations. The phases are added one
 after the other, so A is not tight. The credit term also gives a lower bound: when C was at
 −256 · W at the rise of J, J is not dispatched before floor(256 · W / s) + 1 host iterations have
 completed.
@@ -130,7 +234,9 @@ background jobs that became soft-eligible before J, or in the same cycle with a 
 production profile (T_it = 760, T_cp = 581, T_llr = 241, T_fill = 404, E = 240), with background
 budgets of 30 and host budgets of 1 to 30, A is 365,844 cycles (0.92 ms at 400 MHz) for a = 0
 and r = 2, and 98,724 cycles when no background job holds a context. Each job ahead adds 158,586
-cycles. The window of 16 covers host budgets of up to 30 at the default share.
+cycles. The window of 16 covers host budgets of up to 30 at the default share. For a share of 127
+or less u / 256 equals 2 · s / 256, so A is the same as under the earlier rule of one protected
+core. For a share above 128 the second term is half of what one protected core gave.
 
 A share of 0 gives background work no credit. C then stays at or below zero once any credit left
 from an earlier table is spent, and a background job is dispatched to a core whose mask allows
@@ -140,21 +246,38 @@ work it waits without bound. A window of 0 holds C at 0 and has the same effect.
 Placement
 ---------
 
-A host winner is placed on a core that has a free context, chosen in this order: an idle core, then
-a core whose background context is not protected, then a core that holds only host work, then the
-protected core. Ties go to the lower core number. A host job beside an unprotected background
-context starts within one iteration, beside host work it waits for that job to finish, and beside
-the protected context it waits for the credit to run out or the background job to end. A host job
-is therefore never placed beside the protected context while another core has a free context. A
-background winner is placed on a core that has no background context and a free context, lowest
+A host winner is placed on a core that has a free context. The cores are ranked as follows, and the
+lowest rank wins, ties going to the lower core number:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rank
+     - Core
+   * - 0
+     - idle
+   * - 1
+     - a background context that yields at its next preemption point: not protected, or protected
+       with D'_k at or below 0
+   * - 2
+     - host work only
+   * - 3
+     - a protected background context with D'_k above 0
+
+The ranks use the protection and D'_k of the same cycle, grants of that cycle included, so they
+agree with the choice the core will make. A host job of rank 1 starts at the next preemption point
+of the background job, because D'_k only grows by host iterations and none runs before. Beside
+host work it waits for that job to finish, and at rank 3 it waits for the core credit to be spent,
+as stated under Host progress on a protected core. A background winner is placed on a core that has no background context and a free context, lowest
 number first. The job goes to the lower-numbered free context of the core. A core takes no job when
 its ``core_enabled`` is low or it is draining.
 
-While a host context is placed, loading or loaded beside a background context that is not
-protected, the scheduler requests a switch of that core to the host context in every cycle. The
-core takes the request once the host context is loading, so a core that is free at that point
-waits for the host load instead of starting the background job. A switch withheld because of the
-protection is requested as soon as the protection ends.
+While a core holds a background context and a host context that is placed, loading, loaded or
+suspended, the scheduler requests a switch in every cycle, naming the context that the choice of
+the section Choice at a preemption point picks. When that is the running context the request
+withdraws any switch the core still holds. The core takes a request for a host context once it is
+loading, so a core that is free at that point waits for the host load instead of starting the
+background job. A draining core gets no request for its background context.
 
 Two host contexts of one core run in the order of their placement. The generator serves host loads
 oldest first, so the host loads of a core begin in that order and the core takes the order from
@@ -174,8 +297,8 @@ entries per word, so the production profile's soft list of 573 circulants fills 
 Drains
 ------
 
-Draining a soft core stops its elections. A running host job finishes on the core. A host context
-that is loading or loaded but not running also stays, takes over at the next preemption point and
+Draining a soft core stops its elections and ends its protection. A running host job finishes on
+the core. A host context that is loading, loaded or suspended but not running also stays, takes over at the next preemption point and
 finishes there, because sending it back to the table would restart its load on the other core and
 can break the start bound. A running background job stops at its next preemption point and goes back
 to the table, and so does every background context that is not running. Each such context is first
@@ -204,13 +327,61 @@ starts within
 
    B = E + max(T_it, T_llr, T_fill)
 
-cycles of becoming eligible, because it is placed beside an unprotected background context or on an
-idle core, and at most one core is protected.
+cycles of becoming eligible, because it is placed on an idle core or at rank 1 of the section
+Placement, beside a background context that yields at its next preemption point.
 
 The bound needs such a place when the job leaves the election trees. It does not hold while the
 host jobs ahead of the job in the election order (earlier deadline first), the job included,
-outnumber the enabled soft cores that are not draining and hold no host work, less the protected
-core, because the job then waits for a whole host decode and no placement rule shortens that wait.
+outnumber the enabled soft cores that are not draining, hold no host work and are not at rank 3,
+because the job then waits for a whole host decode or for a core credit, and no placement rule
+shortens that wait.
+
+A protected core is at rank 1 whenever its host demand has stayed within its part. D_k is at most
+256 after any host iteration, and every background iteration takes 256 − t from it, so D'_k is at
+or below 0 once the core has completed
+
+   m = ceil(256 / (256 − t))
+
+background iterations since its last host iteration, the running one included. The start bound
+therefore holds on a protected core that has run at least m background iterations since its last
+host iteration. In the acceptance scene (both soft cores on background jobs of 30 iterations, the
+background queue full and no host soft work before the escalation) both cores meet this at every
+share, because D_k then sits at its lower limit. A host job that escalates within m iterations of a
+host iteration on both cores can wait up to the bound of the next section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share s
+     - Target t
+     - m
+   * - 32
+     - 64
+     - 2
+   * - 64
+     - 128
+     - 2
+   * - 120
+     - 240
+     - 16
+   * - 128
+     - 255
+     - 256
+   * - 129
+     - 129
+     - 3
+   * - 160
+     - 160
+     - 3
+   * - 192
+     - 192
+     - 4
+   * - 240
+     - 240
+     - 16
+   * - 255
+     - 255
+     - 256
 While no soft core that may take host work is enabled and not draining, no host job is placed, and
 the bound of a job that is eligible in that time counts from the cycle in which such a core is
 enabled again.
@@ -233,3 +404,23 @@ For the production profile T_it stays under 760 cycles, T_llr under 245 and T_fi
 stays under 1,000 with E up to 240 cycles. A profile whose iteration length exceeds
 1,000 − E cycles cannot meet the bound by preemption at iteration boundaries, so the bound is
 stated for the production profile.
+
+Host progress on a protected core
+---------------------------------
+
+A host context on a protected core never waits for the pool credit alone. Once it is runnable, the
+core runs background passes only while D'_k is positive, and at most m background iterations and
+one count pass can follow one another before D'_k is at or below 0 or the background job ends.
+Every pass is at most T_it long. A host decode of R passes (its iterations and any count pass)
+placed beside a protected background context therefore ends on the core within
+
+.. code-block:: text
+
+   H = E + T_llr + T_fill + (R + 1) · (m + 2) · T_it
+
+cycles of becoming soft-eligible, whatever the other core does. The end is the result offer, or the
+last output word of a successful decode. On the production profile with a host decode of one pass,
+H is 393,049 cycles at a share of 128 (m = 256) and 28,249 cycles at a share of 120 (m = 16),
+with T_it = 760, T_llr = 245, T_fill = 404 and E = 240. An abort of the host job takes effect at
+the next preemption point of the host context, or at once when it is loaded or suspended, because
+its context is then yielded, and its job, bank references and slot are freed as for any abort.
