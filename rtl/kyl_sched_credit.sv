@@ -1,10 +1,12 @@
 module kyl_sched_credit
   import kyl_pkg::*;
 #(
-    localparam int unsigned SHARE_W  = 8,
+    localparam int unsigned SHARE_W = 8,
     localparam int unsigned WINDOW_W = 8,
     // 256 · W with W up to 255, its sign, and room for one step past the limit
-    localparam int unsigned CREDIT_W = SHARE_W + WINDOW_W + 2
+    localparam int unsigned CREDIT_W = SHARE_W + WINDOW_W + 2,
+    // ±256 and one step of up to 256 past it
+    localparam int unsigned CORE_CREDIT_W = SHARE_W + 3
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -13,15 +15,23 @@ module kyl_sched_credit
     input  logic        [NUM_SOFT-1:0] iteration_done,
     input  logic        [NUM_SOFT-1:0] iteration_host,
     input  logic                       background_waiting,
+    input  logic        [NUM_SOFT-1:0] background_runnable,
     output logic signed [CREDIT_W-1:0] credit,
-    output logic                       credit_positive
+    output logic                       credit_positive,
+    output logic                       two_protected,
+    output logic        [NUM_SOFT-1:0] core_positive,
+    output logic        [NUM_SOFT-1:0] core_positive_after_host,
+    output logic        [NUM_SOFT-1:0] core_positive_after_background
 );
 
   localparam int unsigned SHARE_STEP_W = SHARE_W + 2;
   localparam int unsigned DELTA_W = SHARE_STEP_W + $clog2(NUM_SOFT);
+  localparam int unsigned HALF_SHARE = 128;
+  localparam int unsigned CORE_LIMIT = 256;
 
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic signed [CREDIT_W-1:0] credit_t;
+  typedef logic signed [CORE_CREDIT_W-1:0] core_credit_t;
 
   // steps of the iterations that ended this cycle
   delta_t delta;
@@ -67,6 +77,86 @@ module kyl_sched_credit
 
   assign credit_positive = (credit > 0);
 
+  // target of a core's own iterations: twice the share while one core carries it, held at 255
+  logic         [SHARE_W-1:0] target;
+  logic                       two_protected_next;
+  core_credit_t               host_step;
+  core_credit_t               background_step;
+
+  assign two_protected_next = (soft_share > SHARE_W'(HALF_SHARE));
+
+  always_comb begin
+    if (two_protected_next) begin
+      target = soft_share;
+    end else if (soft_share[SHARE_W-1]) begin
+      target = '1;
+    end else begin
+      target = {soft_share[SHARE_W-2:0], 1'b0};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      two_protected   <= 1'b0;
+      host_step       <= '0;
+      background_step <= '0;
+    end else begin
+      two_protected   <= two_protected_next;
+      host_step       <= core_credit_t'({1'b0, target});
+      background_step <= -core_credit_t'({1'b0, 9'd256 -{1'b0, target}});
+    end
+  end
+
+  // core credits, stepped two cycles after each iteration pulse
+  core_credit_t [NUM_SOFT-1:0] core_credit;
+  core_credit_t [NUM_SOFT-1:0] core_delta;
+
+  function automatic core_credit_t clamp_core(core_credit_t value);
+    if (value > core_credit_t'(CORE_LIMIT)) begin
+      return core_credit_t'(CORE_LIMIT);
+    end else if (value < -core_credit_t'(CORE_LIMIT)) begin
+      return -core_credit_t'(CORE_LIMIT);
+    end
+    return value;
+  endfunction
+
+  for (genvar core = 0; core < NUM_SOFT; core++) begin : g_core
+    core_credit_t core_next;
+    core_credit_t after_host;
+    core_credit_t after_background;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        core_delta[core] <= '0;
+      end else if (iteration_done[core] && !iteration_host[core]) begin
+        core_delta[core] <= background_step;
+      end else if (iteration_done[core] && background_runnable[core]) begin
+        core_delta[core] <= host_step;
+      end else begin
+        core_delta[core] <= '0;
+      end
+    end
+
+    // the credit after the pass that runs now, for the choice at its end
+    assign core_next        = clamp_core(core_credit[core] + core_delta[core]);
+    assign after_host       = clamp_core(core_next + host_step);
+    assign after_background = clamp_core(core_next + background_step);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        core_credit[core]                    <= '0;
+        core_positive[core]                  <= 1'b0;
+        core_positive_after_host[core]       <= 1'b0;
+        core_positive_after_background[core] <= 1'b0;
+      end else begin
+        core_credit[core]                    <= core_next;
+        core_positive[core]                  <= (core_next > 0);
+        core_positive_after_host[core]       <= (after_host > 0);
+        core_positive_after_background[core] <= (after_background > 0);
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) (credit <= credit_t'({$past(
       credit_window
@@ -74,6 +164,18 @@ module kyl_sched_credit
       credit_window
   ), 8'd0})))
   else $error("kyl_sched_credit: credit %0d outside the window", credit);
+
+  for (genvar core = 0; core < NUM_SOFT; core++) begin : g_core_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (core_credit[core] <= core_credit_t'(CORE_LIMIT)) &&
+      (core_credit[core] >= -core_credit_t'(CORE_LIMIT)))
+    else
+      $error("kyl_sched_credit: core %0d credit %0d outside its limits", core, core_credit[core]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      core_positive[core] == (core_credit[core] > 0))
+    else $error("kyl_sched_credit: core %0d credit sign out of step", core);
+  end
 `endif
 
 endmodule

@@ -7,10 +7,9 @@ module kyl_sched_ctrl
     input  ctx_state_e [NUM_SOFT-1:0][NUM_CTX-1:0] ctx_state,
     input  logic       [NUM_SOFT-1:0][NUM_CTX-1:0] taken,
     input  logic       [NUM_SOFT-1:0][NUM_CTX-1:0] held_host,
-    input  job_id_t    [NUM_SOFT-1:0][NUM_CTX-1:0] held_job,
-    input  logic       [NUM_JOBS-1:0]              job_abort_mark,
-    input  logic       [NUM_SOFT-1:0]              core_draining,
-    input  logic       [NUM_SOFT-1:0]              protect,
+    input  logic       [NUM_SOFT-1:0][NUM_CTX-1:0] leaving,
+    input  logic       [NUM_SOFT-1:0][NUM_CTX-1:0] ready,
+    input  logic       [NUM_SOFT-1:0]              background_turn,
     // requests to the cores and the generator, one cycle after the state they answer
     output logic       [NUM_SOFT-1:0]              switch_valid,
     output ctx_idx_t   [NUM_SOFT-1:0]              switch_ctx,
@@ -24,30 +23,35 @@ module kyl_sched_ctrl
   localparam int unsigned NUM_SLOTS_CTX = NUM_SOFT * NUM_CTX;
 
   // contexts that must leave, and how
-  logic [NUM_SOFT-1:0][NUM_CTX-1:0] leave;
   logic [NUM_SOFT-1:0][NUM_CTX-1:0] yield_need;
   logic [NUM_SOFT-1:0][NUM_CTX-1:0] cancel_need;
   logic [NUM_SOFT-1:0][NUM_CTX-1:0] host_waits;
   logic [NUM_SOFT-1:0][NUM_CTX-1:0] background_held;
+  logic [NUM_SOFT-1:0][NUM_CTX-1:0] host_running;
+  logic [NUM_SOFT-1:0][NUM_CTX-1:0] background_resumable;
 
   always_comb begin
     for (int core = 0; core < NUM_SOFT; core++) begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        leave[core][ctx] = taken[core][ctx] && (job_abort_mark[held_job[core][ctx]] ||
-            (core_draining[core] && !held_host[core][ctx]));
-        yield_need[core][ctx] = leave[core][ctx] && ((ctx_state[core][ctx] == CTX_LOADED) ||
+        yield_need[core][ctx] = leaving[core][ctx] && ((ctx_state[core][ctx] == CTX_LOADED) ||
             (ctx_state[core][ctx] == CTX_RUNNING) || (ctx_state[core][ctx] == CTX_SUSPENDED));
-        cancel_need[core][ctx] = leave[core][ctx] && ((ctx_state[core][ctx] == CTX_LOADING) ||
+        cancel_need[core][ctx] = leaving[core][ctx] && ((ctx_state[core][ctx] == CTX_LOADING) ||
             (ctx_state[core][ctx] == CTX_FREE));
         host_waits[core][ctx] = taken[core][ctx] && held_host[core][ctx] &&
             (ctx_state[core][ctx] != CTX_RUNNING) && (ctx_state[core][ctx] != CTX_UNLOADING);
         background_held[core][ctx] = taken[core][ctx] && !held_host[core][ctx] &&
             (ctx_state[core][ctx] != CTX_UNLOADING);
+        host_running[core][ctx] = taken[core][ctx] && held_host[core][ctx] &&
+            (ctx_state[core][ctx] == CTX_RUNNING);
+        background_resumable[core][ctx] = taken[core][ctx] && !held_host[core][ctx] &&
+            ready[core][ctx] && (ctx_state[core][ctx] != CTX_RUNNING);
       end
     end
   end
 
-  // switch to a waiting host context unless the background context beside it is protected
+  // choice of the next context of a core that holds work of both kinds
+  // The request is repeated every cycle and names the running context when that one should go
+  // on, which withdraws a switch the core took earlier but that the credits no longer allow.
   logic     [NUM_SOFT-1:0] switch_next;
   ctx_idx_t [NUM_SOFT-1:0] switch_ctx_next;
 
@@ -56,9 +60,21 @@ module kyl_sched_ctrl
       switch_next[core]     = 1'b0;
       switch_ctx_next[core] = '0;
       for (int ctx = NUM_CTX - 1; ctx >= 0; ctx--) begin
-        if (host_waits[core][ctx]) begin
-          switch_next[core]     = (background_held[core] != '0) && !protect[core];
-          switch_ctx_next[core] = ctx_idx_t'(ctx);
+        if (host_waits[core][ctx] && (background_held[core] != '0)) begin
+          switch_next[core] = 1'b1;
+          if (!background_turn[core]) begin
+            switch_ctx_next[core] = ctx_idx_t'(ctx);
+          end else begin
+            switch_ctx_next[core] = ctx_idx_t'(NUM_CTX - 1 - ctx);
+          end
+        end
+        if (host_running[core][ctx] && (background_resumable[core] != '0)) begin
+          switch_next[core] = 1'b1;
+          if (background_turn[core]) begin
+            switch_ctx_next[core] = ctx_idx_t'(NUM_CTX - 1 - ctx);
+          end else begin
+            switch_ctx_next[core] = ctx_idx_t'(ctx);
+          end
         end
       end
     end
@@ -126,15 +142,22 @@ module kyl_sched_ctrl
   // a yield or cancel only ever reaches a context that must leave
   for (genvar core = 0; core < NUM_SOFT; core++) begin : g_checks
     assert property (@(posedge clk) disable iff (!rst_n)
-      yield_next[core] |-> leave[core][yield_ctx_next[core]])
+      yield_next[core] |-> leaving[core][yield_ctx_next[core]])
     else
       $error(
           "kyl_sched_ctrl: yield of core %0d context %0d that may stay", core, yield_ctx_next[core]
       );
 
+    // a switch names the host context unless it is the background context's turn
     assert property (@(posedge clk) disable iff (!rst_n)
-      switch_next[core] |-> host_waits[core][switch_ctx_next[core]] && !protect[core])
-    else $error("kyl_sched_ctrl: switch of core %0d to no waiting host context", core);
+      switch_next[core] && !background_turn[core] |->
+        taken[core][switch_ctx_next[core]] && held_host[core][switch_ctx_next[core]])
+    else $error("kyl_sched_ctrl: core %0d switched away from host work out of turn", core);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      switch_next[core] && background_turn[core] |->
+        taken[core][switch_ctx_next[core]] && !held_host[core][switch_ctx_next[core]])
+    else $error("kyl_sched_ctrl: core %0d switched to host work in the background turn", core);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) cancel_any |-> $onehot(

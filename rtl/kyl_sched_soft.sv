@@ -150,75 +150,122 @@ module kyl_sched_soft
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [17:0] credit;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic two_protected;
+  logic [NUM_SOFT-1:0] core_positive;
+  logic [NUM_SOFT-1:0] core_positive_after_host;
+  logic [NUM_SOFT-1:0] core_positive_after_background;
+  logic [NUM_SOFT-1:0] background_runnable;
 
   kyl_sched_credit u_credit (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .soft_share        (soft_share),
-      .credit_window     (credit_window),
-      .iteration_done    (iteration_done),
-      .iteration_host    (iteration_host),
-      .background_waiting(background_waiting_q),
-      .credit            (credit),
-      .credit_positive   (credit_positive)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .soft_share                    (soft_share),
+      .credit_window                 (credit_window),
+      .iteration_done                (iteration_done),
+      .iteration_host                (iteration_host),
+      .background_waiting            (background_waiting_q),
+      .background_runnable           (background_runnable),
+      .credit                        (credit),
+      .credit_positive               (credit_positive),
+      .two_protected                 (two_protected),
+      .core_positive                 (core_positive),
+      .core_positive_after_host      (core_positive_after_host),
+      .core_positive_after_background(core_positive_after_background)
   );
 
   // core occupancy
-  logic     [NUM_SOFT-1:0] open;
-  logic     [NUM_SOFT-1:0] idle;
-  logic     [NUM_SOFT-1:0] has_free;
-  ctx_idx_t [NUM_SOFT-1:0] free_ctx;
-  logic     [NUM_SOFT-1:0] has_background;
-  logic     [NUM_SOFT-1:0] background_running;
-  logic     [NUM_SOFT-1:0] protect;
+  logic     [NUM_SOFT-1:0]              open;
+  logic     [NUM_SOFT-1:0]              idle;
+  logic     [NUM_SOFT-1:0]              has_free;
+  ctx_idx_t [NUM_SOFT-1:0]              free_ctx;
+  logic     [NUM_SOFT-1:0]              has_background;
+  logic     [NUM_SOFT-1:0]              host_running;
+  logic     [NUM_SOFT-1:0]              background_running;
+  logic     [NUM_SOFT-1:0]              protect;
+
+  logic     [NUM_SOFT-1:0][NUM_CTX-1:0] leaving;
+  logic     [NUM_SOFT-1:0][NUM_CTX-1:0] ready;
 
   always_comb begin
     for (int core = 0; core < NUM_SOFT; core++) begin
-      open[core]               = core_enabled[core] && !core_draining[core];
-      idle[core]               = (taken[core] == '0);
-      has_free[core]           = (taken[core] != '1);
-      free_ctx[core]           = '0;
-      has_background[core]     = 1'b0;
-      background_running[core] = 1'b0;
+      open[core]                = core_enabled[core] && !core_draining[core];
+      idle[core]                = (taken[core] == '0);
+      has_free[core]            = (taken[core] != '1);
+      free_ctx[core]            = '0;
+      has_background[core]      = 1'b0;
+      host_running[core]        = 1'b0;
+      background_running[core]  = 1'b0;
+      background_runnable[core] = 1'b0;
       for (int ctx = NUM_CTX - 1; ctx >= 0; ctx--) begin
+        leaving[core][ctx] = taken[core][ctx] && (job_abort_mark[held_job[core][ctx]] ||
+            (core_draining[core] && !held_host[core][ctx]));
+        ready[core][ctx] = ((ctx_state[core][ctx] == CTX_LOADED) ||
+            (ctx_state[core][ctx] == CTX_RUNNING) || (ctx_state[core][ctx] == CTX_SUSPENDED)) &&
+            !leaving[core][ctx];
         if (!taken[core][ctx]) begin
           free_ctx[core] = ctx_idx_t'(ctx);
         end
+        if (ctx_state[core][ctx] == CTX_RUNNING) begin
+          host_running[core]       = held_host[core][ctx];
+          background_running[core] = !held_host[core][ctx];
+        end
         if (taken[core][ctx] && !held_host[core][ctx]) begin
           has_background[core] = 1'b1;
-          if (ctx_state[core][ctx] == CTX_RUNNING) begin
-            background_running[core] = 1'b1;
+          if (ready[core][ctx]) begin
+            background_runnable[core] = 1'b1;
           end
         end
       end
     end
   end
 
-  // protection of one running background context while the credit is positive
-  // The grant is made before the placement of the same cycle, so a context freed beside the
-  // candidate is not handed to a host job first, which under steady host load would leave every
-  // background job unprotected.
-  logic [NUM_SOFT-1:0] protect_candidate;
-  logic [NUM_SOFT-1:0] protect_grant;
-  logic [NUM_SOFT-1:0] protect_seen;
+  // core credit after the pass that runs now
+  logic [NUM_SOFT-1:0] credit_ahead;
 
   always_comb begin
     for (int core = 0; core < NUM_SOFT; core++) begin
-      protect_candidate[core] = background_running[core] && !core_draining[core] &&
-          (taken[core] != '1);
-    end
-    protect_grant = '0;
-    if (credit_positive && (protect == '0)) begin
-      for (int core = NUM_SOFT - 1; core >= 0; core--) begin
-        if (protect_candidate[core]) begin
-          protect_grant = '0;
-          protect_grant[core] = 1'b1;
-        end
+      if (host_running[core]) begin
+        credit_ahead[core] = core_positive_after_host[core];
+      end else if (background_running[core]) begin
+        credit_ahead[core] = core_positive_after_background[core];
+      end else begin
+        credit_ahead[core] = core_positive[core];
       end
     end
   end
 
-  assign protect_seen = protect | protect_grant;
+  // protection of up to one core, two above half the share, while the credit is positive
+  // The grant is made before the placement of the same cycle, so a context freed beside the
+  // candidate is not handed to a host job first, which under steady host load would leave every
+  // background job unprotected.
+  logic [NUM_SOFT-1:0] protect_allowed;
+  logic [NUM_SOFT-1:0] protect_kept;
+  logic [NUM_SOFT-1:0] protect_grant;
+  logic [NUM_SOFT-1:0] protect_seen;
+
+  always_comb begin
+    int unsigned kept_count;
+    int unsigned seen_count;
+    int unsigned limit;
+    limit = two_protected ? NUM_SOFT : 1;
+    kept_count = 0;
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      protect_allowed[core] = credit_positive && !core_draining[core] && background_runnable[core];
+      protect_kept[core] = protect[core] && protect_allowed[core] && (kept_count < limit);
+      if (protect_kept[core]) begin
+        kept_count++;
+      end
+    end
+    seen_count = kept_count;
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      protect_grant[core] = !protect_kept[core] && protect_allowed[core] && (seen_count < limit);
+      if (protect_grant[core]) begin
+        seen_count++;
+      end
+    end
+  end
+
+  assign protect_seen = protect_kept | protect_grant;
 
   // host placement: idle core, unprotected background beside, host work only, protected core
   logic      [NUM_SOFT-1:0] host_fit;
@@ -232,7 +279,8 @@ module kyl_sched_soft
       if (idle[core]) begin
         host_rank[core] = RANK_IDLE;
       end else if (has_background[core]) begin
-        host_rank[core] = protect_seen[core] ? RANK_PROTECTED : RANK_BACKGROUND;
+        host_rank[core] = (protect_seen[core] && credit_ahead[core]) ? RANK_PROTECTED :
+            RANK_BACKGROUND;
       end else begin
         host_rank[core] = RANK_HOST;
       end
@@ -342,15 +390,15 @@ module kyl_sched_soft
     if (!rst_n) begin
       protect <= '0;
     end else begin
-      for (int core = 0; core < NUM_SOFT; core++) begin
-        if (protect_grant[core]) begin
-          protect[core] <= 1'b1;
-        end else if (!credit_positive || core_draining[core] || !background_running[core]) begin
-          protect[core] <= 1'b0;
-        end
-      end
+      protect <= protect_seen;
     end
   end
+
+  // a protected core goes on with background work while both credits allow it
+  logic [NUM_SOFT-1:0] background_turn;
+
+  assign background_turn = protect & credit_ahead & {NUM_SOFT{credit_positive}} &
+      background_runnable;
 
   // switches, yields and cancels
   kyl_sched_ctrl u_ctrl (
@@ -359,10 +407,9 @@ module kyl_sched_soft
       .ctx_state       (ctx_state),
       .taken           (taken),
       .held_host       (held_host),
-      .held_job        (held_job),
-      .job_abort_mark  (job_abort_mark),
-      .core_draining   (core_draining),
-      .protect         (protect),
+      .leaving         (leaving),
+      .ready           (ready),
+      .background_turn (background_turn),
       .switch_valid    (switch_valid),
       .switch_ctx      (switch_ctx),
       .yield_valid     (yield_valid),
@@ -441,9 +488,14 @@ module kyl_sched_soft
     end
   end
 
-  // at most one protected core, one background context per core
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(protect))
-  else $error("kyl_sched_soft: more than one core protected");
+  // one protected core up to half the share, one background context per core
+  assert property (@(posedge clk) disable iff (!rst_n) !two_protected |=> $onehot0(protect))
+  else $error("kyl_sched_soft: more than one core protected at a share of 128 or less");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (protect != '0) |-> credit_positive || $past(
+      credit_positive
+  ))
+  else $error("kyl_sched_soft: protection held without credit");
 
   for (genvar core = 0; core < NUM_SOFT; core++) begin : g_core_checks
     assert property (@(posedge clk) disable iff (!rst_n) $countones(
