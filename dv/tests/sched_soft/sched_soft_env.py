@@ -21,6 +21,10 @@ RETURN_DELAY = 3
 # the credit takes an iteration two cycles after its pulse
 CREDIT_LATENCY = 2
 
+# core credits are held within one iteration's worth
+CORE_LIMIT = 256
+HALF_SHARE = 128
+
 # a context that must leave sees its yield or cancel within these cycles
 YIELD_LIMIT = 2
 CANCEL_LIMIT = NUM_SOFT * NUM_CTX + 1
@@ -323,8 +327,11 @@ class Bench:
         # model of the scheduler's own state, from the specification
         self.credit = 0
         self.credit_steps = []
-        self.protected = None
-        self.grant = None
+        self.core_credit = [0] * NUM_SOFT
+        self.core_steps = []
+        self.shares = [64, 64]
+        self.protected = set()
+        self.protected_seen = set()
         self.placed = {}
         self.previous = None
         self.leave_since = {}
@@ -450,13 +457,46 @@ class Bench:
     def background_waiting(self):
         return any(j.state == "eligible" and not j.host for j in self.table.jobs.values())
 
+    @staticmethod
+    def target(share):
+        if share > HALF_SHARE:
+            return share
+        return min(2 * share, 255)
+
+    def share_before(self, cycles):
+        return self.shares[-cycles] if len(self.shares) >= cycles else 64
+
+    def two_protected(self):
+        return self.share_before(1) > HALF_SHARE
+
+    def context_ready(self, view, core, ctx):
+        taken, host, job, state = view[core][ctx]
+        leaving = taken and job is not None and (job.abort or (self.draining[core] and not host))
+        return taken and state in (LOADED, RUNNING, SUSPENDED) and not leaving
+
+    def background_runnable(self, view, core):
+        return any(view[core][k][0] and not view[core][k][1] and self.context_ready(view, core, k)
+                   for k in range(NUM_CTX))
+
+    def credit_ahead(self, view, core):
+        """Sign of the core credit after the pass that runs now."""
+        credit = self.core_credit[core]
+        t = self.target(self.share_before(2))
+        for taken, host, _, state in view[core]:
+            if state == RUNNING:
+                step = t if host else t - 256
+                credit = max(-CORE_LIMIT, min(CORE_LIMIT, credit + step))
+        return credit > 0
+
     def host_rank(self, view, core):
         taken = [t for t, _, _, _ in view[core]]
         background = any(t and not h for t, h, _, _ in view[core])
         if not any(taken):
             return 0
         if background:
-            return 3 if core in (self.protected, self.grant) else 1
+            if core in self.protected_seen and self.credit_ahead(view, core):
+                return 3
+            return 1
         return 2
 
     def open(self, core):
@@ -512,36 +552,54 @@ class Bench:
                         result[(i, k)] = "cancel"
         return result
 
+    def background_turn(self, view, core):
+        return (core in self.protected and self.credit > 0 and self.credit_ahead(view, core) and
+                self.background_runnable(view, core))
+
     def expected_switch(self, view):
         result = []
         for i in range(NUM_SOFT):
-            target = None
+            turn = self.background_turn(view, i)
+            background = any(t and not h and s != UNLOADING for t, h, _, s in view[i])
+            expected = (False, 0)
             for k in range(NUM_CTX - 1, -1, -1):
                 taken, host, _, state = view[i][k]
-                if taken and host and state not in (RUNNING, UNLOADING):
-                    target = k
-            background = any(t and not h and s != UNLOADING for t, h, _, s in view[i])
-            if target is not None and background and self.protected != i:
-                result.append((True, target))
-            else:
-                result.append((False, 0))
+                other = NUM_CTX - 1 - k
+                if taken and host and state not in (RUNNING, UNLOADING) and background:
+                    expected = (True, other if turn else k)
+                resumable = (view[i][other][0] and not view[i][other][1] and
+                             self.context_ready(view, i, other) and view[i][other][3] != RUNNING)
+                if taken and host and state == RUNNING and resumable:
+                    expected = (True, other if turn else k)
+            result.append(expected)
         return result
 
     def next_protection(self, view):
-        positive = self.credit > 0
-        running = [any(t and not h and s == RUNNING for t, h, _, s in view[i])
+        """Cores kept protected, lower numbers first, then grants up to the limit."""
+        limit = NUM_SOFT if self.two_protected() else 1
+        allowed = [self.credit > 0 and not self.draining[i] and self.background_runnable(view, i)
                    for i in range(NUM_SOFT)]
-        if self.protected is not None:
-            i = self.protected
-            if not positive or self.draining[i] or not running[i]:
-                return None
-            return i
-        if positive:
-            for i in range(NUM_SOFT):
-                if (running[i] and not self.draining[i] and
-                        not all(t for t, _, _, _ in view[i])):
-                    return i
-        return None
+        kept = set()
+        for i in range(NUM_SOFT):
+            if i in self.protected and allowed[i] and len(kept) < limit:
+                kept.add(i)
+        seen = set(kept)
+        for i in range(NUM_SOFT):
+            if i not in kept and allowed[i] and len(seen) < limit:
+                seen.add(i)
+        return seen
+
+    def core_credit_step(self, view):
+        t = self.target(self.share_before(1))
+        steps = []
+        for i, core in enumerate(self.cores):
+            if core.iteration_done and not core.iteration_host:
+                steps.append(t - 256)
+            elif core.iteration_done and self.background_runnable(view, i):
+                steps.append(t)
+            else:
+                steps.append(0)
+        return steps
 
     def credit_step(self):
         limit = 256 * self.credit_window
@@ -598,10 +656,17 @@ class Bench:
             if leaving.get(key[0]) != key[1]:
                 del self.leave_since[key]
 
-        # credit of the model against the design
+        # credits of the model against the design
         seen_credit = dut.u_soft.u_credit.credit.value.to_signed()
         if seen_credit != self.credit:
             self.error(f"credit {seen_credit}, expected {self.credit}")
+        for i in range(NUM_SOFT):
+            seen_core = dut.u_soft.u_credit.core_credit[i].value.to_signed()
+            if seen_core != self.core_credit[i]:
+                self.error(f"core {i} credit {seen_core}, expected {self.core_credit[i]}")
+        seen_protect = {i for i in range(NUM_SOFT) if (int(dut.u_soft.protect.value) >> i) & 1}
+        if seen_protect != self.protected:
+            self.error(f"protected cores {sorted(seen_protect)}, expected {sorted(self.protected)}")
 
         # dispatch pending: a dispatch not yet seen at the generator or the core
         pending = int(dut.dispatch_pending.value) >> NUM_HARD
@@ -612,7 +677,7 @@ class Bench:
 
         # a protection granted in this cycle ranks ahead of the placement of the same cycle
         protected_next = self.next_protection(view)
-        self.grant = protected_next if self.protected is None else None
+        self.protected_seen = protected_next
 
         dispatch = None
         if int(dut.soft_dispatch_valid.value):
@@ -631,14 +696,21 @@ class Bench:
         expected_switch = self.expected_switch(view)
         background_now = self.background_waiting()
 
-        # credit: pulses of this cycle, waiting state of the cycle before
+        # credits: pulses of this cycle, waiting state of the cycle before
         delta, _ = self.credit_step()
         self.credit_steps.append(delta)
+        self.core_steps.append(self.core_credit_step(view))
         if len(self.credit_steps) >= CREDIT_LATENCY:
             step = self.credit_steps[-CREDIT_LATENCY]
             limit = 256 * self.credit_window
             self.credit = max(-limit, min(limit, self.credit + step))
+            for i, core_step in enumerate(self.core_steps[-CREDIT_LATENCY]):
+                self.core_credit[i] = max(-CORE_LIMIT, min(CORE_LIMIT,
+                                                           self.core_credit[i] + core_step))
         self.background_waited = background_now
+        self.shares.append(self.soft_share)
+        del self.shares[:-4]
+        del self.core_steps[:-4]
 
         # state of the next cycle
         cycle = self.cycle

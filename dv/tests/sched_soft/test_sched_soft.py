@@ -59,51 +59,139 @@ async def test_host_placement_order(dut):
     bench.finish()
 
 
-async def protected_scenario(bench):
-    """Core 0 runs a protected background job while core 1 serves host work only."""
-    bench.soft_share = 255
+async def protected_scenario(bench, share, beside_iterations=20):
+    """Core 0 runs a protected background job beside a host job, core 1 host work only.
+
+    The host job beside the background job is placed while the credit is still negative, so the
+    host iterations of both cores bring it up until core 0 is protected.
+    """
+    bench.soft_share = share
     set_soft_masks(bench, ALL_CLASSES, HOST_ONLY)
     await bench.start()
 
-    background = bench.submit(1, RETRY, iterations=400)
+    background = bench.submit(1, RETRY, iterations=2000)
+    background.budget = 2000
     await bench.run_until(lambda: running_on(bench, background, 0), 200, "background start")
-    waiting = bench.submit(2, SCAN, iterations=3)
-    host = bench.submit(3, CLASS_HOST, iterations=300)
-    await bench.run_until(lambda: bench.protected == 0, 400, "protection of core 0")
-    await bench.run(1)
+    bench.submit(2, SCAN, iterations=3)
+    host = bench.submit(3, CLASS_HOST, iterations=2000)
+    host.budget = 2000
+    await bench.run_until(lambda: host.placements, 100, "first host placement")
     expect(bench, bench.placement_of(host) == 1, "first host job not on the idle core 1")
+    beside = bench.submit(4, CLASS_HOST, iterations=beside_iterations)
+    beside.budget = beside_iterations
+    await bench.run_until(lambda: beside.placements, 100, "second host placement")
+    expect(bench, bench.placement_of(beside) == 0,
+           "second host job not beside the unprotected background job")
+    await bench.run_until(lambda: bench.protected == {0}, 4000, "protection of core 0")
+    await bench.run(1)
     expect(bench, int(bench.dut.u_soft.protect.value) == 1, "core 0 not protected in the design")
-    return background, waiting, host
+    return background, beside
+
+
+async def core_iterations(bench, core, count, limit):
+    """Classes of the next iterations of a core, True for host."""
+    seen = []
+    for _ in range(limit):
+        if len(seen) >= count:
+            break
+        await bench.tick()
+        if bench.cores[core].iteration_done:
+            seen.append(bench.cores[core].iteration_host)
+    return seen
 
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
-async def test_protected_core_last(dut):
-    """A host job goes beside host work before the protected core, which switches at credit 0."""
+async def test_protected_core_alternates(dut):
+    """A host job beside the protected context gets its part of the core by the core credit."""
     bench = Bench(dut)
-    background, waiting, host = await protected_scenario(bench)
+    background, beside = await protected_scenario(bench, share=120, beside_iterations=200)
 
-    second = bench.submit(4, CLASS_HOST, iterations=20)
-    await bench.run_until(lambda: second.placements, 100, "second host placement")
-    expect(bench, bench.placement_of(second) == 1,
-           "second host job placed beside the protected context while core 1 had room")
-
-    third = bench.submit(5, CLASS_HOST, iterations=20)
-    await bench.run_until(lambda: third.placements, 100, "third host placement")
-    expect(bench, bench.placement_of(third) == 0, "third host job not on the protected core")
-    await bench.run(600)
-    expect(bench, third.started_at is None, "the protected background job was preempted")
-    expect(bench, bench.credit > 0, "the credit fell to zero before the end of the hold")
-
-    bench.soft_share = 0
-    await bench.run_until(lambda: bench.credit <= 0, 20000, "credit at zero")
-    ended = bench.cycle
-    await bench.run_until(lambda: third.started_at is not None, 400, "third host start")
-    bound = bench.cores[0].iteration_length + 8
-    expect(bench, third.started_at is not None and third.started_at - ended <= bound,
-           f"third host job started at {third.started_at}, credit at zero at {ended}")
+    # target 240 of 256: one host iteration, then fifteen background ones, once the credit
+    # built up while core 0 was unprotected has been spent
+    await core_iterations(bench, 0, 17, 17 * 60)
+    pattern = await core_iterations(bench, 0, 64, 64 * 60)
+    hosts = sum(pattern)
+    expect(bench, 3 <= hosts <= 5, f"{hosts} host iterations of 64 on the protected core")
+    runs = "".join("h" if h else "b" for h in pattern).split("h")
+    expect(bench, max(len(r) for r in runs) <= 16,
+           f"the host job waited {max(len(r) for r in runs)} background iterations")
 
     set_soft_masks(bench, ALL_CLASSES, ALL_CLASSES)
-    await bench.run_until(lambda: not bench.table.live(), 60000, "all jobs done")
+    for job in (1, 3, 4):
+        bench.table.abort(job, bench.cycle)
+    await bench.run_until(lambda: not bench.table.live(), 100000, "all jobs done")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_host_progress_at_half_share(dut):
+    """At a share of 128 the host job beside the protected context still ends."""
+    bench = Bench(dut)
+    for core in bench.cores:
+        core.iteration_length = 12
+    background, second = await protected_scenario(bench, share=128, beside_iterations=12)
+    started = bench.cycle
+    # one host iteration in every 257 at most, and the background job of 400 iterations runs on
+    limit = 13 * (256 + 2) * bench.cores[0].iteration_length
+    await bench.run_until(lambda: second.outcome is not None, limit, "second host job done")
+    expect(bench, second.outcome is not None and second.outcome[0] == "done",
+           f"second host job {second.outcome} within {bench.cycle - started} cycles")
+
+    set_soft_masks(bench, ALL_CLASSES, ALL_CLASSES)
+    for job in (1, 3):
+        bench.table.abort(job, bench.cycle)
+    await bench.run_until(lambda: not bench.table.live(), 100000, "all jobs done")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_two_protected_above_half(dut):
+    """Above a share of 128 both cores are protected, and a swap across 128 follows at once."""
+    bench = Bench(dut)
+    bench.soft_share = 192
+    await bench.start()
+
+    first = bench.submit(1, RETRY, iterations=300)
+    second = bench.submit(2, RELOCATE, iterations=300)
+    await bench.run_until(lambda: running_on(bench, first, 0) and running_on(bench, second, 1),
+                          300, "background on both cores")
+    bench.submit(3, SCAN, iterations=300)
+    for job in range(4, 8):
+        bench.submit(job, CLASS_HOST, iterations=200)
+    await bench.run_until(lambda: bench.protected == {0, 1}, 2000, "both cores protected")
+
+    bench.soft_share = 64
+    await bench.run_until(lambda: bench.protected == {0}, 8, "core 1 released at share 64")
+    bench.soft_share = 255
+    await bench.run_until(lambda: bench.protected == {0, 1}, 8, "both cores again at share 255")
+    pattern = await core_iterations(bench, 1, 40, 40 * 60)
+    expect(bench, sum(pattern) <= 2, f"{sum(pattern)} host iterations of 40 on core 1")
+
+    bench.soft_share = 0
+    for job in range(1, 4):
+        bench.table.abort(job, bench.cycle)
+    await bench.run_until(lambda: not bench.table.live(), 100000, "all jobs done")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_host_beside_aborted_background(dut):
+    """A protected core whose background context is sent away runs its host context."""
+    bench = Bench(dut)
+    background, second = await protected_scenario(bench, share=240, beside_iterations=200)
+    await bench.run_until(
+        lambda: any(c.job is second and c.state == SUSPENDED for c in bench.cores[0].ctx),
+        400, "host suspended for the background turn")
+    bench.table.abort(1, bench.cycle)
+    aborted = bench.cycle
+    await bench.run_until(lambda: running_on(bench, second, 0), 400, "host resumes")
+    expect(bench, bench.cycle - aborted <= bench.cores[0].iteration_length + 8,
+           f"host resumed {bench.cycle - aborted} cycles after the abort")
+
+    set_soft_masks(bench, ALL_CLASSES, ALL_CLASSES)
+    for job in (3, 4):
+        bench.table.abort(job, bench.cycle)
+    await bench.run_until(lambda: not bench.table.live(), 100000, "all jobs done")
     bench.finish()
 
 
@@ -331,7 +419,7 @@ async def test_random_traffic(dut):
                 if not bench.enabled[core] and not bench.draining[core]:
                     bench.enabled[core] = True
         if rng.random() < 0.002:
-            bench.soft_share = rng.choice([0, 16, 64, 128, 255])
+            bench.soft_share = rng.choice([0, 16, 64, 128, 129, 192, 255])
             bench.credit_window = rng.choice([0, 1, 4, 16, 255])
         if rng.random() < 0.001:
             set_soft_masks(bench, rng.choice([HOST_ONLY, ALL_CLASSES, 0xE, 0x5]),
