@@ -94,16 +94,32 @@ module kyl_sched_soft
   end
 
   // jobs dispatched and not yet seen downstream
+  // The vector is kept in flops, set by the dispatch and cleared with its record, so the decode
+  // of the recorded ids stays off the path from the pick to the job table.
   logic [NUM_JOBS-1:0] in_flight;
+  logic [NUM_JOBS-1:0] in_flight_clear;
+  logic [NUM_JOBS-1:0] in_flight_set;
 
   always_comb begin
-    in_flight = '0;
+    in_flight_clear = '0;
     for (int core = 0; core < NUM_SOFT; core++) begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (placed[core][ctx]) begin
-          in_flight[placed_job[core][ctx]] = 1'b1;
+        if (placed[core][ctx] && (llr_pending[core][ctx] || loaded[core][ctx])) begin
+          in_flight_clear[placed_job[core][ctx]] = 1'b1;
         end
       end
+    end
+    in_flight_set = '0;
+    if (soft_dispatch_valid) begin
+      in_flight_set[soft_dispatch_job] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= (in_flight & ~in_flight_clear) | in_flight_set;
     end
   end
 
@@ -445,6 +461,23 @@ module kyl_sched_soft
     else
       $error("kyl_sched_soft: job %0d elected while a context holds it", winner_job[class_index]);
   end
+
+  // the kept vector is the decode of the dispatch records
+  logic [NUM_JOBS-1:0] in_flight_decoded;
+
+  always_comb begin
+    in_flight_decoded = '0;
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (placed[core][ctx]) begin
+          in_flight_decoded[placed_job[core][ctx]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight == in_flight_decoded)
+  else $error("kyl_sched_soft: jobs in flight out of step with the dispatch records");
 
   // a dispatch names an eligible job of an allowed class, a free context and an open core
   assert property (@(posedge clk) disable iff (!rst_n)
