@@ -116,7 +116,9 @@ when that pass is a host pass and minus 256 − t when it is a background pass, 
 of D_k. The scheduler holds D_k for every pass before the running one, because every pass lasts
 longer than the 4 cycles between a pulse and the choice that uses it. The choice at a preemption
 point in cycle x is made from C, D_k, the protection and the context states of cycle x − 2. When
-the choice names a host context that is still loading, the core waits for the load. Two host
+the choice names a host context that is still loading, the core waits for the load. A host context
+that is placed but not yet loading cannot be switched to, so at that point the core goes on as if
+it were absent, and a core with no running context starts its background context. Two host
 contexts beside no background context run in the order of their placement, as before.
 
 A core without a runnable background context runs its host context, whatever the credits. A core
@@ -128,7 +130,9 @@ With the choice above, a protected core with work of both kinds runs background 
 of every 256 of its iterations. From D'_k at or below 0 a host pass is run, and from D'_k above 0
 background passes are run until the credit is spent. Once D_k has come within (−(256 − t), t], a
 host iteration is always followed by a background one when t is above 128, and a background
-iteration by a host one when t is 128 or less.
+iteration by a host one when t is 128 or less. The pipeline model of Kyllini-LDPC soft pool
+protocol checks these rules cycle by cycle for one core, with the other core's protection and the
+sign of C as free inputs.
 
 Delivered share
 ---------------
@@ -153,17 +157,24 @@ runnable background context beside them, ΔD_k is the change of D_k (at most 512
 and V_k are what the upper and lower limits of D_k cut off. A pass chosen by the credit never
 meets a limit. Apart from f_k, a core runs a pass against its credit only when the other kind of
 context is not runnable or C is not positive, and only such a pass can meet a limit of D_k. Each
-such pass moves 256 · b_k by at most 256. In the steady load a context that ends is followed by a new one
-of its kind within E + T_llr, which is shorter than an iteration, so each job that ends on a core
-gives at most one such pass. Every job runs at least 30 iterations, so at most N / 30 + 4 jobs
-end in the window on the two cores. With one protected core, the other core runs background
-iterations only in those passes, and the two cores complete numbers of iterations that differ by
-at most their count passes, N / 60 + 2. Together this gives
-|b − s · N / 256| ≤ N / 30 + N / 120 + 9 + N / 1,024, which is under 0.05 · N at N = 2,048, the last term
-being the target held at 255 for a share of 128. While C stays between its limits the pool credit
-alone gives the tighter |b − s · N / 256| ≤ 2 · W, and C is cut at its upper limit only while the
-core credits hold background work back. With host jobs that converge at once every host iteration
-ends a job, which leaves the bound unchanged for t above 128 because a background pass is due then
+such pass moves 256 · b_k by at most 256. In the steady load a context that ends is followed by a
+new one of its kind within E + T_llr, so each job that ends on a core gives at most
+g = 1 + floor((E + T_llr) / T_it) such passes, which is 1 on the production profile. Every job
+runs at least 30 iterations, so at most N / 30 + 4 jobs end in the window on the two cores. With
+one protected core, the other core runs background iterations only in those passes, and the two
+cores complete numbers of iterations that differ by at most their count passes, N / 60 + 2.
+Together this gives
+
+.. code-block:: text
+
+   |b − s · N / 256| ≤ g · (N / 30 + 4) + N / 120 + 5 + N / 1,024
+
+where the last term is the target held at 255 for a share of 128. With g = 1 and N = 2,048 the
+bound is under 0.05 · N. The same formula gives the bound on another profile and another window
+length, with g taken from that profile. While C stays between its limits the pool credit alone
+gives the tighter |b − s · N / 256| ≤ 2 · W, and C is cut at its upper limit only while the core
+credits hold background work back. With host jobs that converge at once every host iteration ends
+a job, which leaves the bound unchanged for t above 128 because a background pass is due then
 anyway.
 
 Background wait
