@@ -17,8 +17,8 @@ and overtake one another. A message that its receiver does not expect in its pre
 error.
 
 Firmware can at any time submit a free job of either class, write the bank that is not current
-while its reference count is zero, commit the other bank, abort a background job that a core
-holds, drain a core, and enable an offline core again.
+while its reference count is zero, commit the other bank, drain a core, and enable an offline core
+again.
 
 .. list-table::
    :header-rows: 1
@@ -44,15 +44,19 @@ holds, drain a core, and enable an offline core again.
 Rules
 -----
 
-The model passes with the following rules, which the units must keep.
+The model passes with the following rules, which the units must keep. Rule 7 is not in the model,
+which leaves aborts out (section Limits), and the scheduler testbench and the abort tests of the
+``top_drain`` suite cover it.
 
 #. A job that is loading into a context or suspended in one belongs to that context. It takes part
-   in no election and is resumed only by its own core, whatever the class masks say.
+   in no election and is resumed only by its own core, whatever the class masks say. This holds
+   for a host job that a protected core suspends for its background job as it does for a
+   background job.
 #. A soft core holds at most one background context, so its other context is free for host work.
 #. A host load that finds the LLR generator loading a background job cancels that load, empties
    the context and returns the background job to the job table in the same cycle.
-#. A draining core keeps its host contexts. A host context that is loading or loaded runs at the
-   next preemption point and finishes on that core. Every background context is invalidated, which
+#. A draining core keeps its host contexts. A host context that is loading, loaded or suspended
+   runs at the next preemption point and finishes on that core. Every background context is invalidated, which
    cancels a load into it, and only then is its job returned. A draining core never starts or
    resumes a background context.
 #. A core has at most one fill outstanding, because fill words name the core and not the context.
@@ -69,6 +73,8 @@ The model keeps no generation numbers. The reference counts and the commit drop 
 decode on the content of its own bank, so the 8-bit generation of the interface is a second guard,
 and its wrap is harmless.
 
+Either context of a core may run at any preemption point in the model: a host context may preempt
+a background one, and a protected core may go back from a host context to its background context.
 Each of the rules 1, 3, 4 and 6 can be taken back by a constant of the model, and ``make model``
 checks that each such variant ends in a counterexample.
 
@@ -80,6 +86,9 @@ checks that each such variant ends in a counterexample.
    * - ``SUSPENDED_ELIGIBLE``
      - a preempted background job counts as eligible while its context still holds it, so a
        second core can elect it (ownership fails)
+   * - ``SUSPENDED_HOST_ELIGIBLE``
+     - a host job suspended by a protected core for its background job counts as eligible, so
+       the other core elects it while the first still holds it (ownership fails)
    * - ``HAND_BACK_BEFORE_CANCEL``
      - a drain returns a background job whose load is still running, and the load later
        completes into the emptied context (the LLR generator loads a context that is not loading)
@@ -97,8 +106,9 @@ The model ``soft_pipeline`` follows one soft core, its two contexts, the LLR gen
 job table cycle by cycle, with two jobs. One rule is one clock cycle: every unit reads the
 registers as they were at the start of the cycle and writes its own at the end, and the inputs of
 the cycle (firmware, the election's next winner, preemption points, the end of a decode, the load
-handshake, the table's ready for returns and the generator's ready for launches) are chosen
-freely. It has only the stalls and bypasses that the soft-pool sections state:
+handshake, the table's ready for returns, the generator's ready for launches, the sign of the pool
+credit and the protection of the other core) are chosen freely. It has only the stalls and
+bypasses that the soft-pool sections state:
 
 * The scheduler registers its winner and dispatches it in a later cycle only if the job is still
   soft-eligible in that cycle. The job table takes every dispatch into its queue and clears the
@@ -126,6 +136,15 @@ freely. It has only the stalls and bypasses that the soft-pool sections state:
   because such a context has no preemption point of its own.
 * The configuration manager takes a draining core offline in the first cycle in which all its
   contexts are free and neither ``dispatch_pending`` nor ``pending`` is set.
+* The core is protected from the cycle after one in which the pool credit is positive, it holds a
+  runnable background context, it is not draining, and the other core is not protected or the
+  share is above 128. Its core credit steps at each preemption point by the target for a host
+  iteration beside a runnable background context, the first one included, and down by the rest
+  for a background iteration, within its limits. The scheduler names the background context for
+  the next preemption point while the core is protected, the pool credit is positive, the
+  background context is runnable and the core credit after the running pass is positive, and the
+  host context otherwise, and it starts the host context of an idle core first unless that choice
+  names the background context.
 
 Without the last two rules the model finds a background job handed back twice: a drain stops its
 load as the core takes the last column, the scheduler yields the loaded context, and the
@@ -135,9 +154,18 @@ wins, so the rules above were written into this section and the race is driven b
 
 Its properties are ownership as above (a dispatched job is in exactly one queue entry, launch,
 context or return), one background and one running context, no load into a context that is not
-free, no dispatch into a context that holds or expects a job, an offline core holding nothing, and
-progress of jobs and drains. Each constant below takes back one stated stall or bypass and must
-end in a counterexample.
+free, no dispatch into a context that holds or expects a job, an offline core holding nothing,
+progress of jobs and drains, and three properties of the share:
+
+* a runnable host context waits for at most 3 background passes in a row (the core credit holds
+  at most one iteration's worth, which pays for two, and the request made in the cycle before a
+  preemption point can add one),
+* while the core must be protected, the credit counted as the specification counts it, from the
+  core credit of the first such cycle and with every host iteration included, stays at or below
+  5 (one iteration's worth plus the host pass chosen before the protection took effect),
+* a core with a runnable host context idles for at most one cycle.
+
+Each constant below takes back one stated stall, bypass or rule and must end in a counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -158,12 +186,28 @@ end in a counterexample.
    * - ``RETURN_BEFORE_CANCEL``
      - a cancelled job is offered to the table in the same cycle as the cancel pulse, so for one
        cycle it is both in the return and in the context (ownership fails)
+   * - ``CHOICE_BY_POOL_CREDIT``
+     - a protected core chooses its background context whenever the pool credit is positive, and
+       a host job beside it waits for as long as the pool credit stays positive, which the other
+       core's host work can keep up (the host wait fails)
+   * - ``FIRST_HOST_ITERATION_FREE``
+     - the first iteration of a host context leaves the core credit alone; host jobs that end
+       after one iteration then never raise it, and host work takes every other pass of a
+       protected core (the host part fails)
+   * - ``LOADING_BACKGROUND_RUNNABLE``
+     - a background context that is still loading counts as runnable, so a protected core with
+       a loaded host context names the loading background context and idles (the idle bound
+       fails)
+   * - ``PROTECT_ONE_ABOVE_HALF``
+     - a core is not protected while the other one is, whatever the share, so above 128 the
+       second core gives every pass to host work (the host part fails)
 
 Results
 -------
 
 Every model and variant was run by ``dv/rumur/run_model.sh``, which ``make model`` calls, on two
-threads of a shared machine.
+threads of a shared machine. The runs with the share rules were made with the machine at a load
+of about 18 to 23 on its 8 cores, so their times are long against the five-minute limit.
 
 .. list-table::
    :header-rows: 1
@@ -174,24 +218,28 @@ threads of a shared machine.
      - Time
    * - ``soft_pool``
      - no error, every cover point reached
-     - 2,086,117
-     - 177 to 232 s
+     - 1,059,716
+     - 190 s
    * - ``soft_pool`` variants other than ``DRAIN_HOLDS_HOST``
      - counterexample
-     - 74 to 11,230
+     - 71 to 8,403
      - 1 s or less
    * - ``soft_pool`` with ``DRAIN_HOLDS_HOST``
      - counterexample (progress, found after the whole state space)
-     - 2,086,117
-     - 205 s
+     - 1,059,716
+     - 213 s
    * - ``soft_pipeline``
      - no error, every cover point reached
-     - 1,415
-     - 14 s
-   * - each ``soft_pipeline`` variant
+     - 16,627
+     - 134 to 192 s
+   * - ``soft_pipeline`` variants other than ``PENDING_AT_FIRST_BEAT``
      - counterexample
-     - 43 to 1,655
-     - 18 s or less
+     - 96 to 18,856
+     - 63 s or less
+   * - ``soft_pipeline`` with ``PENDING_AT_FIRST_BEAT``
+     - counterexample (progress, found after the whole state space)
+     - 19,003
+     - 226 s
 
 Limits
 ------
@@ -199,19 +247,34 @@ Limits
 The protocol model leaves out class masks and generation tags in the caches: with both it passed
 10 million states without an error but did not finish within five minutes. Masks only gate
 elections, and rule 1 keeps them away from held jobs. It also leaves out the hard pool, the
-soft-pool credit and its protection of one background context (a running background job may or
-may not yield at any boundary, which covers both), iteration counts, aborts of eligible jobs and
-of host jobs (the first complete in the table, the second take the path of background aborts),
-the LLR-map and retry-table banks (which follow the profile rules), the word-by-word timing of
-loads and fills, and the enabling of a core while it drains. Enabling a draining core only ends its
+soft-pool credits and the protection of background contexts (a running background job may or may
+not yield to a host context at any boundary, and a running host job may or may not yield to its
+core's background context, which covers every protected set and credit), iteration counts,
+aborts, the LLR-map and retry-table banks (which follow the profile rules), the word-by-word timing
+of loads and fills, and the enabling of a core while it drains. Aborts were in the model until
+host jobs could be suspended; with both it ran past five minutes on a loaded machine, and aborts,
+which take the drain path for the context that holds the job, were taken out. Enabling a draining core only ends its
 drain early, and leaving it out makes the progress property for drains strong: a drain must reach
 offline without help. The drain cancelled by an enable is left to the top-level tests.
 
-The pipeline model has one soft core and no banks, fills, masks, credit or aborts, and its load is
-one column or more with no fixed length. Its jobs of both classes enter from firmware with no
-hard step, so the ladder, the slots and the sense data are left out. It shows that the stated
-stalls and bypasses keep ownership at cycle level for one core. Two cores share the generator's
-priority rule, which the protocol model covers.
+The pipeline model has one soft core and no banks, fills, masks or aborts, and its load is one
+column or more with no fixed length. Its jobs of both classes enter from firmware with no hard
+step, so the ladder, the slots and the sense data are left out. It shows that the stated stalls
+and bypasses keep ownership at cycle level for one core. Two cores share the generator's priority
+rule, which the protocol model covers.
+
+For the share, the pool credit enters as its sign and the other core as its protection and the
+share's side of 128, both chosen freely in every cycle, so the model covers every credit and
+every state of the other core but measures no share. The core credit counts in thirds of an
+iteration with a target of two thirds, the smallest size at which a host iteration is always
+followed by a background one. Every pass is an iteration, so the count pass and its preemption
+point are left out, and the credit steps at the preemption point itself, where the design steps
+it two cycles after the iteration pulse. A preemption point comes at the earliest two cycles
+after its pass starts, which stands for the design's passes being longer than the four cycles
+from a pulse to the choice that uses it. The core takes the switch request of the cycle before a
+preemption point and keeps none from earlier cycles, where the design's core keeps the last one.
+The delivered share and the bounds in cycles are left to the scheduler testbench and the
+top-level tests.
 
 Top-level tests
 ---------------

@@ -39,6 +39,10 @@ if [[ -z $variant ]]; then
   echo "model $name: failed (exit status $status), trace in $outdir/$name.log"
   exit 1
 fi
+if grep -qE 'read of undefined value|out of range' "$outdir/$name.log"; then
+  echo "model $name: the run stopped on a modelling error, not on a property"
+  exit 1
+fi
 if grep -qE 'error trace|property .* violated' "$outdir/$name.log"; then
   echo "model $name: counterexample as expected: $(grep -m1 -E 'failed$|violated:$' "$outdir/$name.log" | sed 's/^[[:space:]]*//')"
   exit 0

@@ -4,6 +4,19 @@ const
   STALE_WINNER: false;
   DISPATCH_PENDING_ONE_CYCLE: false;
   RETURN_BEFORE_CANCEL: false;
+  CHOICE_BY_POOL_CREDIT: false;
+  FIRST_HOST_ITERATION_FREE: false;
+  LOADING_BACKGROUND_RUNNABLE: false;
+  PROTECT_ONE_ABOVE_HALF: false;
+
+  -- core credit in thirds of an iteration: a target of two thirds for background work, held
+  -- within one iteration's worth
+  CORE_LIMIT: 3;
+  TARGET: 2;
+  -- bounds of the properties, derived in the soft-pool protocol section
+  HOST_WAIT_LIMIT: 3;
+  SHADOW_LIMIT: 5;
+  IDLE_LIMIT: 1;
 
 type
   job_t: scalarset(2);
@@ -30,7 +43,11 @@ type
   ctx_r: record
     state: ctx_state_t;
     job: job_t;
+    ran: boolean;
   end;
+
+  core_credit_t: -3..3;
+  shadow_t: -3..6;
 
   event_r: record
     valid: boolean;
@@ -72,6 +89,18 @@ var
   -- configuration manager
   enabled: boolean;
   draining: boolean;
+
+  -- scheduler: protection and core credit of this core, the other core being core 0
+  protect: boolean;
+  core_credit: core_credit_t;
+  fresh: boolean;
+
+  -- property state: the credit as the specification counts it while the core must be protected,
+  -- background passes that a runnable host context has waited, cycles a host context has idled
+  must_protect: boolean;
+  shadow: shadow_t;
+  host_wait: 0..4;
+  idle_wait: 0..2;
 
 -- helpers
 
@@ -156,6 +185,45 @@ begin
   return forall k: ctx_t do ctx[k].state = C_FREE end;
 end;
 
+function clamp_credit(value: -6..6): core_credit_t;
+begin
+  if value > CORE_LIMIT then return CORE_LIMIT; end;
+  if value < -CORE_LIMIT then return -CORE_LIMIT; end;
+  return value;
+end;
+
+-- a background context that can run: loaded, running or suspended, and not sent away by a drain
+function background_runnable(): boolean;
+begin
+  return exists k: ctx_t do
+    ctx[k].state != C_FREE & !host_of(ctx[k].job) & !draining
+    & (ctx[k].state = C_LOADED | ctx[k].state = C_RUNNING | ctx[k].state = C_SUSPENDED
+       | (LOADING_BACKGROUND_RUNNABLE & ctx[k].state = C_LOADING))
+  end;
+end;
+
+-- the same as the specification states it, for the properties
+function background_ready(): boolean;
+begin
+  return exists k: ctx_t do
+    (ctx[k].state = C_LOADED | ctx[k].state = C_RUNNING | ctx[k].state = C_SUSPENDED)
+    & !draining & !host_of(ctx[k].job)
+  end;
+end;
+
+function host_ready(): boolean;
+begin
+  return exists k: ctx_t do
+    (ctx[k].state = C_LOADED | ctx[k].state = C_SUSPENDED) & host_of(ctx[k].job)
+  end;
+end;
+
+-- step of a pass of the given class to the core credit
+function step_of(host: boolean): -1..2;
+begin
+  return host ? TARGET : TARGET - CORE_LIMIT;
+end;
+
 -- start state
 
 startstate
@@ -171,6 +239,7 @@ begin
     pending[k] := false;
     ctx[k].state := C_FREE;
     undefine ctx[k].job;
+    undefine ctx[k].ran;
     dispatch_pending[k] := false;
     dispatch_host[k] := false;
   end;
@@ -184,6 +253,13 @@ begin
   clear_request(cancel_request);
   enabled := true;
   draining := false;
+  protect := false;
+  core_credit := 0;
+  fresh := false;
+  must_protect := false;
+  undefine shadow;
+  host_wait := 0;
+  idle_wait := 0;
 end;
 
 -- One rule is one clock cycle. Every unit reads the registers as they were at the start of the
@@ -191,21 +267,35 @@ end;
 -- (0 nothing, 1 drain, 2 enable an offline core, 3 submit a host job, 4 submit a background job),
 -- the job it submits, the election's next winner if any, a preemption point of the running
 -- context and whether its decode ends there, the load handshake and its last beat, the table's
--- ready for returns, the table's offer of a launch, and whether a column is on offer when a load
--- is stopped.
+-- ready for returns, the table's offer of a launch, whether a column is on offer when a load
+-- is stopped, and the pool credit with the other core's protection (0 credit not positive,
+-- 1 positive and the other core not protected, 2 positive and the other core protected at a
+-- share of 128 or less, 3 positive and the other core protected above it). Related inputs share
+-- one parameter (point: 1 preemption point, 2 one where the decode ends; feed: 1 beat, 2 last
+-- beat), and an input that has no effect in the cycle is held low, so that no two rules lead to
+-- the same state.
 
-ruleset firmware: 0..4; subject: job_t; elect: boolean; pick: job_t; boundary: boolean;
-        ends: boolean; beat: boolean; last: boolean; table_ready: boolean; launch: boolean;
-        offered: boolean do
+ruleset firmware: 0..4; subject: job_t; elect: boolean; pick: job_t; point: 0..2; feed: 0..2;
+        table_ready: boolean; launch: boolean; offered: boolean; pool: 0..3 do
 rule "cycle"
   (firmware < 3 | jobs[subject].state = J_FREE)
   & (firmware != 1 | enabled)
   & (firmware != 2 | (!enabled & !draining))
   & (!elect | jobs[pick].state = J_ELIGIBLE)
-  & (boundary | !ends)
-  & (beat | !last)
+  & (point = 0 | (running_ctx_exists() & !fresh))
+  & (feed = 0 | loading.valid)
+  & (!offered | loading.valid)
+  & (!launch | queue[0].valid)
+  & (!table_ready | llr_return.valid | core_return.valid)
+  & (pool <= 1 | background_runnable())
 ==>
 var
+  boundary: boolean;
+  ends: boolean;
+  beat: boolean;
+  last: boolean;
+  credit: boolean;
+  other: 0..2;
   next_jobs: array [job_t] of job_r;
   next_queue: array [0..1] of launch_r;
   next_taken: launch_r;
@@ -229,9 +319,25 @@ var
   free_count: 0..2;
   running: ctx_t;
   has_running: boolean;
-  candidate: boolean;
-  candidate_ctx: ctx_t;
+  runnable: boolean;
+  room: boolean;
+  ahead: -6..6;
+  turn: boolean;
+  host_found: boolean;
+  host_ctx: ctx_t;
+  background_found: boolean;
+  background_ctx: ctx_t;
+  next_protect: boolean;
+  next_credit: -6..6;
+  starting: boolean;
+  base: -6..9;
 begin
+  boundary := point >= 1;
+  ends := point = 2;
+  beat := feed >= 1;
+  last := feed = 2;
+  credit := pool >= 1;
+  other := pool >= 1 ? pool - 1 : 0;
   next_jobs := jobs;
   next_queue := queue;
   next_taken := taken;
@@ -316,25 +422,53 @@ begin
       running := k;
     end;
   end;
-  -- a host context runs first; a draining core starts no background context
-  candidate := false;
+  -- protection of this core: granted behind the other core, which is lower-numbered, unless both
+  -- may be protected; kept while the credit is positive and the background context runnable
+  runnable := background_runnable();
+  room := other = 0 | (other = 2 & !PROTECT_ONE_ABOVE_HALF);
+  next_protect := credit & runnable & room;
+
+  -- choice at the next preemption point: the core credit after the running pass decides
+  ahead := core_credit;
+  if has_running then
+    ahead := clamp_credit(core_credit + step_of(host_of(ctx[running].job)));
+  end;
+  turn := protect & credit & runnable & (ahead > 0 | CHOICE_BY_POOL_CREDIT);
+
+  host_found := false;
+  background_found := false;
   for k: ctx_t do
-    if (ctx[k].state = C_LOADED | ctx[k].state = C_SUSPENDED)
-       & (host_of(ctx[k].job) | (!draining & !has_running)) then
-      if !candidate | host_of(ctx[k].job) then
-        candidate := true;
-        candidate_ctx := k;
+    if ctx[k].state != C_FREE & ctx[k].state != C_UNLOADING & ctx[k].state != C_RUNNING then
+      if host_of(ctx[k].job) then
+        if ctx[k].state != C_LOADING then
+          host_found := true;
+          host_ctx := k;
+        end;
+      elsif !draining then
+        background_found := true;
+        background_ctx := k;
       end;
     end;
   end;
-  if candidate then
-    if !has_running then
+  if !has_running then
+    if turn & background_found then
       next_switch.valid := true;
-      next_switch.ctx := candidate_ctx;
-    elsif !host_of(ctx[running].job) & host_of(ctx[candidate_ctx].job) then
+      next_switch.ctx := background_ctx;
+    elsif host_found then
       next_switch.valid := true;
-      next_switch.ctx := candidate_ctx;
+      next_switch.ctx := host_ctx;
+    elsif background_found & ctx[background_ctx].state != C_LOADING then
+      next_switch.valid := true;
+      next_switch.ctx := background_ctx;
     end;
+  elsif host_of(ctx[running].job) then
+    if turn & background_found then
+      next_switch.valid := true;
+      next_switch.ctx := background_ctx;
+    end;
+  elsif host_found & !turn then
+    next_switch.valid := true;
+    next_switch.ctx := host_ctx;
   end;
   if draining then
     for k: ctx_t do
@@ -474,6 +608,7 @@ begin
       assert x.state = C_LOADING | x.state = C_LOADED "cancel of a context that is not loading";
       next_ctx[cancel_pulse.ctx].state := C_FREE;
       undefine next_ctx[cancel_pulse.ctx].job;
+      undefine next_ctx[cancel_pulse.ctx].ran;
     end;
   end;
 
@@ -484,6 +619,7 @@ begin
       next_core_return.job := ctx[k].job;
       next_ctx[k].state := C_FREE;
       undefine next_ctx[k].job;
+      undefine next_ctx[k].ran;
     end;
   end;
 
@@ -495,6 +631,16 @@ begin
     end;
   end;
 
+  -- scheduler: core credit, stepped by every iteration of the core
+  next_credit := core_credit;
+  if has_running & boundary then
+    if !host_of(ctx[running].job) then
+      next_credit := clamp_credit(core_credit + step_of(false));
+    elsif runnable & !(FIRST_HOST_ITERATION_FREE & isundefined(ctx[running].ran)) then
+      next_credit := clamp_credit(core_credit + step_of(true));
+    end;
+  end;
+
   -- soft core: preemption point of the running context
   if has_running then
     if boundary then
@@ -503,6 +649,7 @@ begin
         next_core_result.job := ctx[running].job;
         next_ctx[running].state := C_FREE;
         undefine next_ctx[running].job;
+        undefine next_ctx[running].ran;
       elsif yield_request.valid & yield_request.ctx = running then
         next_ctx[running].state := C_UNLOADING;
       end;
@@ -514,6 +661,12 @@ begin
           next_ctx[running].state := C_SUSPENDED;
         end;
         next_ctx[switch_request.ctx].state := C_RUNNING;
+      elsif switch_request.valid & switch_request.ctx != running
+            & ctx[switch_request.ctx].state = C_LOADING
+            & next_ctx[switch_request.ctx].state = C_LOADING
+            & next_ctx[running].state = C_RUNNING then
+        -- a switch to a context that still loads leaves the core waiting for the load
+        next_ctx[running].state := C_SUSPENDED;
       end;
     end;
   elsif switch_request.valid
@@ -531,6 +684,48 @@ begin
   if firmware = 1 then
     next_draining := true;
   end;
+
+  if FIRST_HOST_ITERATION_FREE & has_running & boundary then
+    if next_ctx[running].state != C_FREE then
+      next_ctx[running].ran := true;
+    end;
+  end;
+
+  -- properties: a pass starts when a context becomes running or goes on at a preemption point
+  starting := exists k: ctx_t do
+    next_ctx[k].state = C_RUNNING & (ctx[k].state != C_RUNNING | boundary)
+  end;
+  if exists k: ctx_t do next_ctx[k].state = C_RUNNING & host_of(next_ctx[k].job) end
+     | !host_ready() then
+    host_wait := 0;
+  elsif starting & host_wait < 4 then
+    host_wait := host_wait + 1;
+  end;
+  if !has_running & host_ready() & !starting then
+    if idle_wait < 2 then idle_wait := idle_wait + 1; end;
+  else
+    idle_wait := 0;
+  end;
+  -- the credit as the specification counts it, from the cycle after the one in which this core
+  -- must first be protected: every host iteration adds the target, the first one included
+  if must_protect & credit & background_ready() & other != 1 then
+    if isundefined(shadow) then
+      base := next_credit;
+    elsif has_running & boundary then
+      base := shadow + step_of(host_of(ctx[running].job));
+    else
+      base := shadow;
+    end;
+    if base < -CORE_LIMIT then base := -CORE_LIMIT; end;
+    if base > 6 then base := 6; end;
+    shadow := base;
+  else
+    undefine shadow;
+  end;
+  must_protect := credit & background_ready() & other != 1;
+  protect := next_protect;
+  core_credit := next_credit;
+  fresh := starting;
 
   jobs := next_jobs;
   queue := next_queue;
@@ -574,6 +769,15 @@ invariant "an offline core holds nothing"
   (!enabled & !draining) -> (core_idle() & !loading.valid & !taken.valid
                              & !queue[0].valid);
 
+invariant "a runnable host context waits a bounded number of background passes"
+  host_wait <= HOST_WAIT_LIMIT;
+
+invariant "host work gets no more than its part while the core must be protected"
+  !isundefined(shadow) -> shadow <= SHADOW_LIMIT;
+
+invariant "a core idles beside a runnable host context for one cycle at most"
+  idle_wait <= IDLE_LIMIT;
+
 liveness "every job can complete"
   forall j: job_t do jobs[j].state = J_FREE end;
 
@@ -584,7 +788,13 @@ cover "a host load cancels a background load"
   exists k: ctx_t do cancel_pulse.valid & ctx[k].state = C_RUNNING end;
 
 cover "a host job preempts a background job"
-  exists k: ctx_t do ctx[k].state = C_SUSPENDED end;
+  exists k: ctx_t do ctx[k].state = C_SUSPENDED & !host_of(ctx[k].job) end;
+
+cover "a protected core suspends a host job for its background job"
+  protect & exists k: ctx_t do ctx[k].state = C_SUSPENDED & host_of(ctx[k].job) end;
+
+cover "a core credit at its upper limit"
+  core_credit = CORE_LIMIT;
 
 cover "a stopped load waits for the column on offer"
   loading.valid & loading.cancelling & loading.offered;

@@ -4,6 +4,7 @@ const
   HAND_BACK_BEFORE_CANCEL: false;
   SUSPENDED_ELIGIBLE: false;
   DRAIN_HOLDS_HOST: false;
+  SUSPENDED_HOST_ELIGIBLE: false;
 
 type
   job_t: scalarset(2);
@@ -21,7 +22,6 @@ type
     state: job_state_t;
     host: boolean;
     bank: bank_t;
-    aborted: boolean;
   end;
 
   ctx_r: record
@@ -182,7 +182,6 @@ begin
     jobs[j].state := J_FREE;
     undefine jobs[j].host;
     undefine jobs[j].bank;
-    undefine jobs[j].aborted;
   end;
   for c: core_t do
     cores[c].enabled := true;
@@ -220,18 +219,7 @@ ruleset j: job_t; host: boolean do
     jobs[j].state := J_ELIGIBLE;
     jobs[j].host := host;
     jobs[j].bank := current;
-    jobs[j].aborted := false;
     refs[current] := refs[current] + 1;
-  end;
-end;
-
--- a context that holds an aborted job is yielded or cancelled; aborts of eligible jobs, which
--- complete at once, and of host jobs, which take the same path, are left out to keep the run short
-ruleset j: job_t do
-  rule "abort"
-    jobs[j].state = J_HELD & !jobs[j].host & !jobs[j].aborted
-  ==>
-    jobs[j].aborted := true;
   end;
 end;
 
@@ -406,19 +394,11 @@ ruleset c: core_t; x: ctx_t do
     empty_ctx(c, x);
   end;
 
-  rule "abort stops running context"
-    cores[c].ctx[x].state = X_RUNNING & jobs[cores[c].ctx[x].job].aborted
-  ==>
-    send(M_RETURN, cores[c].ctx[x].job);
-    empty_ctx(c, x);
-  end;
-
   -- a host context stays on a draining core and takes over at the next preemption point
-  rule "drain or abort invalidates context"
+  rule "drain invalidates context"
     (cores[c].ctx[x].state = X_LOADING | cores[c].ctx[x].state = X_READY
      | cores[c].ctx[x].state = X_SUSPENDED)
-    & ((cores[c].draining & !jobs[cores[c].ctx[x].job].host)
-       | jobs[cores[c].ctx[x].job].aborted)
+    & cores[c].draining & !jobs[cores[c].ctx[x].job].host
   ==>
     -- the context is invalidated, and its load cancelled, before the job goes back
     if llr_busy & llr_core = c & llr_ctx = x & !HAND_BACK_BEFORE_CANCEL then
@@ -432,14 +412,31 @@ end;
 ruleset c: core_t; x: ctx_t; y: ctx_t do
   rule "preempt at boundary"
     x != y & cores[c].ctx[x].state = X_RUNNING & !jobs[cores[c].ctx[x].job].host
-    & cores[c].ctx[y].state = X_READY & jobs[cores[c].ctx[y].job].host
-    & !cores[c].draining & cache_fits(c, y)
+    & (cores[c].ctx[y].state = X_READY | cores[c].ctx[y].state = X_SUSPENDED)
+    & jobs[cores[c].ctx[y].job].host & !cores[c].draining & cache_fits(c, y)
   ==>
     check_decode(c, x);
     check_decode(c, y);
     cores[c].ctx[x].state := X_SUSPENDED;
     cores[c].ctx[y].state := X_RUNNING;
     if SUSPENDED_ELIGIBLE then
+      jobs[cores[c].ctx[x].job].state := J_ELIGIBLE;
+    end;
+  end;
+
+  -- a protected core goes back to its background context while the credits allow it; the
+  -- credits are left out, so the switch may come at any preemption point
+  rule "protected core resumes background"
+    x != y & cores[c].ctx[x].state = X_RUNNING & jobs[cores[c].ctx[x].job].host
+    & (cores[c].ctx[y].state = X_READY | cores[c].ctx[y].state = X_SUSPENDED)
+    & !jobs[cores[c].ctx[y].job].host
+    & !cores[c].draining & cache_fits(c, y)
+  ==>
+    check_decode(c, x);
+    check_decode(c, y);
+    cores[c].ctx[x].state := X_SUSPENDED;
+    cores[c].ctx[y].state := X_RUNNING;
+    if SUSPENDED_HOST_ELIGIBLE then
       jobs[cores[c].ctx[x].job].state := J_ELIGIBLE;
     end;
   end;
@@ -453,13 +450,11 @@ ruleset j: job_t do
   ==>
     alias job: jobs[j] do
       assert job.state = J_HELD "message for a job that no core holds";
-      -- an aborted job that comes back completes
-      if to_table[j].kind = M_RESULT | job.aborted then
+      if to_table[j].kind = M_RESULT then
         refs[job.bank] := refs[job.bank] - 1;
         job.state := J_FREE;
         undefine job.host;
         undefine job.bank;
-        undefine job.aborted;
       else
         job.state := J_ELIGIBLE;
       end;
@@ -519,16 +514,22 @@ cover "a drain meets a suspended job"
     cores[c].ctx[x].state = X_SUSPENDED & cores[c].draining
   end end;
 
+cover "a host job waits suspended beside its protected background job"
+  exists c: core_t do exists x: ctx_t do
+    cores[c].ctx[x].state = X_SUSPENDED & jobs[cores[c].ctx[x].job].host
+  end end;
+
+cover "a drain meets a suspended host job"
+  exists c: core_t do exists x: ctx_t do
+    cores[c].ctx[x].state = X_SUSPENDED & jobs[cores[c].ctx[x].job].host & cores[c].draining
+  end end;
+
 cover "a host job takes over on a draining core"
   exists c: core_t do exists x: ctx_t do
     cores[c].ctx[x].state = X_RUNNING & cores[c].draining & jobs[cores[c].ctx[x].job].host
     & exists y: ctx_t do y != x & cores[c].ctx[y].state = X_SUSPENDED end
   end end;
 
-cover "an aborted job waits in a suspended context"
-  exists c: core_t do exists x: ctx_t do
-    cores[c].ctx[x].state = X_SUSPENDED & jobs[cores[c].ctx[x].job].aborted
-  end end;
 
 cover "a host load goes on into a draining core"
   exists c: core_t do exists x: ctx_t do
