@@ -327,3 +327,19 @@ Expected values come from the reference model.
      - abort of a held job
      - a suspended background job is aborted; it completes once, aborted or with the status its
        decode decides, and asks for no re-read
+   * - ``test_host_beside_protected_128``, ``test_host_beside_protected_120`` (``top_sched``)
+     - ``CHOICE_BY_POOL_CREDIT``, ``SUSPENDED_HOST_ELIGIBLE``
+     - soft core 1 allows host work only and is kept busy by it while soft core 0 runs a protected
+       background job; a host job placed beside it is suspended for background passes, completes
+       once within the bound of Kyllini-LDPC soft pool, section Host progress on a protected core,
+       and an abort of it completes and frees its bank
+   * - ``test_soft_share_quick_192``, ``test_soft_share_quick_240``,
+       ``test_soft_share_quick_255`` (``top_sched``)
+     - ``FIRST_HOST_ITERATION_FREE``, ``PROTECT_ONE_ABOVE_HALF``
+     - host jobs that converge in their first iteration on both soft cores and a full background
+       queue; the background share of soft iterations is within the tolerance of Kyllini-LDPC
+       soft pool, section Delivered share
+   * - ``test_host_beside_cancelled_load`` (``top_sched``)
+     - ``LOADING_BACKGROUND_RUNNABLE``
+     - a protected core whose background load is cancelled by a host load, with the pool credit
+       positive, runs its host context at once
