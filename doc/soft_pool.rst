@@ -98,7 +98,8 @@ the iterations of its own core:
 The first iteration of a newly loaded host context counts like any other. A host iteration adds t
 when core k held a runnable background context in the cycle of its pulse, and D_k changes two
 cycles after the pulse. Every core keeps its credit, protected or not, and D_k is 0 after reset.
-A new share reaches P, t and the steps of D_k one cycle after it reaches the pool credit.
+A new share reaches P and the steps of D_k one cycle after it reaches the pool credit, and D'_k one
+cycle later.
 The count pass is not an iteration and changes neither credit.
 
 Choice at a preemption point
