@@ -44,7 +44,7 @@ if grep -qE 'read of undefined value|out of range' "$outdir/$name.log"; then
   exit 1
 fi
 if grep -qE 'error trace|property .* violated' "$outdir/$name.log"; then
-  echo "model $name: counterexample as expected: $(grep -m1 -E 'failed$|violated:$' "$outdir/$name.log" | sed 's/^[[:space:]]*//')"
+  echo "model $name: counterexample as expected: $(grep -m1 -E 'failed$|violated:$|Assertion failed' "$outdir/$name.log" | sed 's/^[[:space:]]*//')"
   exit 0
 fi
 echo "model $name: expected a counterexample, found none (exit status $status)"
