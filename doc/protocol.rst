@@ -206,8 +206,8 @@ Results
 -------
 
 Every model and variant was run by ``dv/rumur/run_model.sh``, which ``make model`` calls, on two
-threads of a shared machine. The runs with the share rules were made with the machine at a load
-of about 18 to 23 on its 8 cores, so their times are long against the five-minute limit.
+threads of a shared machine, most of them with the machine at a load of 18 to 23 on its 8 cores.
+The last ``make model`` run passed as a whole, with every variant ending in its counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -219,7 +219,7 @@ of about 18 to 23 on its 8 cores, so their times are long against the five-minut
    * - ``soft_pool``
      - no error, every cover point reached
      - 1,059,716
-     - 190 s
+     - 72 to 190 s
    * - ``soft_pool`` variants other than ``DRAIN_HOLDS_HOST``
      - counterexample
      - 71 to 8,403
