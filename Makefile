@@ -272,3 +272,18 @@ hard-sweeps:
 
 soft-vs-bp:
 	$(PYTHON) dv/model/runs/soft_vs_bp.py --codewords 2000
+
+# formal proofs of dv/formal, each by induction; a proof that ends in anything but a pass fails
+FORMAL_PROOFS := $(wildcard dv/formal/*.sby)
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 1800
+
+.PHONY: formal help-formal
+
+help: help-formal
+
+help-formal:
+	@echo "make formal                    SymbiYosys proofs of dv/formal"
+
+formal:
+	@dv/formal/run_formal.sh $(BUILD) $(FORMAL_JOBS) $(FORMAL_TIMEOUT) $(FORMAL_PROOFS)

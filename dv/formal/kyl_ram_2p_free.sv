@@ -1,0 +1,48 @@
+// Payload ram of the job table proofs. The read data is chosen freely at every read, except for
+// the fields that the reference proof follows (profile, binding, rejected), which are stored.
+module kyl_ram_2p
+  import kyl_job_pkg::*;
+#(
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned DEPTH  = 2,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              write_enable,
+    input  logic [ADDR_W-1:0] write_address,
+    input  logic [ WIDTH-1:0] write_data,
+    input  logic              read_enable,
+    input  logic [ADDR_W-1:0] read_address,
+    output logic [ WIDTH-1:0] read_data
+);
+
+  (* anyseq *) logic [WIDTH-1:0] any_word;
+  logic       [WIDTH-1:0] memory[DEPTH];
+  job_entry_t             kept;
+  logic                   unused;
+
+  if (WIDTH != $bits(job_entry_t)) begin : g_bad_width
+    $error("kyl_ram_2p: the proof model holds only the job payload");
+  end
+
+  always_comb begin
+    kept = '0;
+`ifdef KYL_PROVE_REFERENCES
+    kept.profile  = '1;
+    kept.binding  = '1;
+    kept.rejected = 1'b1;
+`endif
+  end
+
+  assign unused = rst_n;
+
+  always_ff @(posedge clk) begin
+    if (write_enable) memory[write_address] <= write_data & kept;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_enable) read_data <= (memory[read_address] & kept) | (any_word & ~kept);
+  end
+
+endmodule

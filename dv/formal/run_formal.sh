@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# usage: run_formal.sh BUILD_DIR JOBS TIMEOUT_S PROOF.sby...
+set -u
+
+build=$1
+jobs=$2
+limit=$3
+shift 3
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=$build/formal
+job_count=${KYL_FORMAL_JOB_COUNT:-4}
+
+command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
+[ $# -gt 0 ] || { echo "formal: no proofs in dv/formal"; exit 1; }
+mkdir -p "$out"
+
+# the job table proofs run with a small job count, set in a copy of the package
+sed -E "s/(NUM_JOBS +=) 128;/\1 $job_count;/" "$root/rtl/kyl_pkg.sv" >"$out/kyl_pkg.sv"
+grep -Eq "NUM_JOBS += $job_count;" "$out/kyl_pkg.sv" ||
+  { echo "formal: NUM_JOBS not found in rtl/kyl_pkg.sv"; exit 1; }
+
+# every proof runs its prove task, and its cover task to show that the assumptions leave the
+# checked events reachable
+runs=()
+for proof in "$@"; do
+  name=$(basename "$proof" .sby)
+  grep -q '^prove: mode prove' "$proof" ||
+    { echo "formal: $name has no prove task"; exit 1; }
+  runs+=("$proof prove" "$proof cover")
+done
+
+run_one() {
+  proof=$1 task=$2 out=$3 limit=$4
+  name=$(basename "$proof" .sby)
+  dir=$out/${name}_$task
+  start=$(date +%s)
+  TMPDIR=/tmp timeout "$limit" sby -f -d "$dir" "$proof" "$task" >"$dir.log" 2>&1
+  rc=$?
+  status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
+  [ $rc -eq 124 ] && status=TIMEOUT
+  echo "formal $name $task: ${status:-ERROR} in $(($(date +%s) - start)) s"
+  [ "$status" = PASS ]
+}
+export -f run_one
+
+printf '%s\n' "${runs[@]}" |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$2" "$3" "$0" "$1"' "$out" "$limit" >"$out/summary.txt"
+rc=$?
+sort "$out/summary.txt"
+if [ $rc -ne 0 ] || grep -vq ': PASS in' "$out/summary.txt"; then
+  echo "formal failed"
+  exit 1
+fi
+echo "formal passed"
