@@ -101,7 +101,8 @@ module kyl_sched_switch_formal
   logic     [NUM_SOFT-1:0]              pool_positive;
   logic     [NUM_SOFT-1:0]              core_positive_ahead;
   logic     [NUM_SOFT-1:0]              background_chosen;
-  logic     [NUM_SOFT-1:0][NUM_CTX-1:0] host_loaded;
+  logic     [NUM_SOFT-1:0][NUM_CTX-1:0] host_waiting;
+  logic     [NUM_SOFT-1:0][NUM_CTX-1:0] host_running_in;
   logic     [NUM_SOFT-1:0][NUM_CTX-1:0] background_held;
   logic     [NUM_SOFT-1:0][NUM_CTX-1:0] background_runnable;
   logic     [NUM_SOFT-1:0]              protection_allowed;
@@ -120,8 +121,10 @@ module kyl_sched_switch_formal
           host_running       = ctx_host[core][ctx];
           background_running = !ctx_host[core][ctx];
         end
-        host_loaded[core][ctx] = u_soft.taken[core][ctx] && u_soft.held_host[core][ctx] &&
-            (ctx_state[core][ctx] == CTX_LOADED);
+        host_waiting[core][ctx] = u_soft.taken[core][ctx] && u_soft.held_host[core][ctx] &&
+            (ctx_state[core][ctx] != CTX_RUNNING) && (ctx_state[core][ctx] != CTX_UNLOADING);
+        host_running_in[core][ctx] = u_soft.taken[core][ctx] && u_soft.held_host[core][ctx] &&
+            (ctx_state[core][ctx] == CTX_RUNNING);
         background_held[core][ctx] = u_soft.taken[core][ctx] && !u_soft.held_host[core][ctx] &&
             (ctx_state[core][ctx] != CTX_UNLOADING);
         background_runnable[core][ctx] = u_soft.taken[core][ctx] &&
@@ -145,25 +148,28 @@ module kyl_sched_switch_formal
   // what the scheduler must request in the next cycle
   logic [NUM_SOFT-1:0][NUM_CTX-1:0] host_due;
   logic [NUM_SOFT-1:0][NUM_CTX-1:0] background_due;
+  logic [NUM_SOFT-1:0][NUM_CTX-1:0] background_named;
   logic [NUM_SOFT-1:0][NUM_CTX-1:0] background_target;
-  logic [NUM_SOFT-1:0]              background_allowed;
   logic [NUM_SOFT-1:0]              allowed_1;
   int                               protect_limit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_due          <= '0;
+      background_due    <= '0;
+      background_named  <= '0;
       background_target <= '0;
       allowed_1         <= '0;
       protect_limit     <= 1;
     end else begin
       for (int core = 0; core < NUM_SOFT; core++) begin
         for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-          host_due[core][ctx] <= host_loaded[core][ctx] &&
-              (background_held[core][NUM_CTX-1-ctx] &&
-               !(background_chosen[core] && background_runnable[core][NUM_CTX-1-ctx]));
+          host_due[core][ctx] <= host_waiting[core][ctx] && background_held[core][NUM_CTX-1-ctx] &&
+              !(background_chosen[core] && background_runnable[core][NUM_CTX-1-ctx]);
+          background_due[core][ctx] <= background_chosen[core] && background_runnable[core][ctx] &&
+              (host_waiting[core][NUM_CTX-1-ctx] || host_running_in[core][NUM_CTX-1-ctx]);
+          background_named[core][ctx] <= background_chosen[core] && background_runnable[core][ctx];
           background_target[core][ctx] <= background_held[core][ctx];
-          background_due[core][ctx] <= background_chosen[core] && background_runnable[core][ctx];
         end
       end
       allowed_1     <= protection_allowed;
@@ -175,12 +181,16 @@ module kyl_sched_switch_formal
     if (rst_n) begin
       for (int core = 0; core < NUM_SOFT; core++) begin
         for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-          // a host context that has finished loading and not yet run takes the core at its next
-          // preemption point, unless the protected background context beside it is chosen
-          assert (!host_due[core][ctx] || (switch_valid[core] && (switch_ctx[core] == ctx_idx_t'(ctx))));
+          // a host context placed, loading, loaded or suspended beside a background context is
+          // requested unless the choice picks the background context, and a chosen background
+          // context is requested beside a waiting or running host context
+          assert (!host_due[core][ctx] ||
+                  (switch_valid[core] && (switch_ctx[core] == ctx_idx_t'(ctx))));
+          assert (!background_due[core][ctx] ||
+                  (switch_valid[core] && (switch_ctx[core] == ctx_idx_t'(ctx))));
           // a switch names a background context only when the choice picks it
           assert (!(switch_valid[core] && (switch_ctx[core] == ctx_idx_t'(ctx)) &&
-                    background_target[core][ctx]) || background_due[core][ctx]);
+                    background_target[core][ctx]) || background_named[core][ctx]);
         end
         // protection only while the pool credit is positive, not draining, and with a runnable
         // background context
@@ -188,7 +198,7 @@ module kyl_sched_switch_formal
       end
       // at most one protected core, two for a share above 128
       assert (protected_count <= protect_limit);
-      cover (switch_valid[0] && host_due[0] != '0);
+      cover (switch_valid[0] && (host_due[0] != '0));
       cover (switch_valid[1] && (background_due[1] != '0));
     end
   end

@@ -2,7 +2,8 @@
 # usage: run_formal.sh BUILD_DIR JOBS TIMEOUT_S PROOF.sby...
 set -u
 
-build=$1
+mkdir -p "$1/formal"
+build=$(cd "$1" && pwd)
 jobs=$2
 limit=$3
 shift 3
@@ -12,7 +13,6 @@ job_count=${KYL_FORMAL_JOB_COUNT:-4}
 
 command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
 [ $# -gt 0 ] || { echo "formal: no proofs in dv/formal"; exit 1; }
-mkdir -p "$out"
 
 # the job table proofs run with a small job count, set in a copy of the package
 sed -E "s/(NUM_JOBS +=) 128;/\1 $job_count;/" "$root/rtl/kyl_pkg.sv" >"$out/kyl_pkg.sv"
@@ -34,7 +34,9 @@ run_one() {
   name=$(basename "$proof" .sby)
   dir=$out/${name}_$task
   start=$(date +%s)
-  TMPDIR=/tmp timeout "$limit" sby -f -d "$dir" "$proof" "$task" >"$dir.log" 2>&1
+  # the proofs name their files relative to dv/formal
+  (cd "$(dirname "$proof")" &&
+    TMPDIR=/tmp timeout "$limit" sby -f -d "$dir" "$(basename "$proof")" "$task") >"$dir.log" 2>&1
   rc=$?
   status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
   [ $rc -eq 124 ] && status=TIMEOUT
