@@ -11,7 +11,9 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$build/formal
 job_count=${KYL_FORMAL_JOB_COUNT:-4}
 
-command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
+for tool in sby yosys yosys-smtbmc yices-smt2; do
+  command -v $tool >/dev/null || { echo "formal: $tool is not installed"; exit 1; }
+done
 [ $# -gt 0 ] || { echo "formal: no proofs in dv/formal"; exit 1; }
 
 # the job table proofs run with a small job count, set in a copy of the package
