@@ -465,6 +465,12 @@ module kyl_cfg_mgr
       {core_idle, dispatch_pending, load_pending}
   ))
   else $error("kyl_cfg_mgr: unknown drain input");
+
+  // caches are dropped only for a bank that no job holds
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid |-> prof_refs[commit_profile][commit_bank] == '0)
+  else $error("kyl_cfg_mgr: caches of profile %0d bank %0d dropped while jobs hold it",
+              commit_profile, commit_bank);
 `endif
 
 endmodule

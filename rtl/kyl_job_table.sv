@@ -620,6 +620,51 @@ module kyl_job_table
   else $error("kyl_job_table: soft event of job %0d that holds no soft context", soft_end_job);
   assert property (@(posedge clk) disable iff (!rst_n) (soft_eligible & in_context) == '0)
   else $error("kyl_job_table: a soft-eligible job is held by a soft context");
+
+  // one record per admission, releasing the references that its admission raised
+  logic         [NUM_JOBS-1:0] record_owed;
+  logic         [NUM_JOBS-1:0] record_queued;
+  logic         [NUM_JOBS-1:0] refs_held;
+  prof_idx_t    [NUM_JOBS-1:0] refs_profile;
+  kyl_binding_t [NUM_JOBS-1:0] refs_binding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_owed   <= '0;
+      record_queued <= '0;
+      refs_held     <= '0;
+    end else begin
+      if (free_valid) begin
+        record_owed[cpl_data.job]   <= 1'b0;
+        record_queued[cpl_data.job] <= 1'b0;
+        refs_held[cpl_data.job]     <= 1'b0;
+      end
+      if (submit_take) record_owed[sub_data.job] <= 1'b1;
+      if (complete) record_queued[s2_job] <= 1'b1;
+      if (ref_inc_valid) begin
+        refs_held[s1_event.job]    <= 1'b1;
+        refs_profile[s1_event.job] <= ref_inc_profile;
+        refs_binding[s1_event.job] <= ref_inc_binding;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) submit_take |-> !record_owed[sub_data.job])
+  else $error("kyl_job_table: job %0d admitted while its record is owed", sub_data.job);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    complete |-> record_owed[s2_job] && !record_queued[s2_job])
+  else $error("kyl_job_table: second record, or record of a job not admitted, for job %0d", s2_job);
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> record_queued[cpl_data.job])
+  else $error("kyl_job_table: job %0d freed without its record", cpl_data.job);
+  assert property (@(posedge clk) disable iff (!rst_n) ref_inc_valid |-> !refs_held[s1_event.job])
+  else $error("kyl_job_table: references of job %0d raised twice", s1_event.job);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid |-> (ref_dec_valid == refs_held[cpl_data.job]) &&
+    (!ref_dec_valid || ((ref_dec_profile == refs_profile[cpl_data.job]) &&
+                        (ref_dec_binding == refs_binding[cpl_data.job]))))
+  else $error("kyl_job_table: references released by job %0d differ from those it raised",
+              cpl_data.job);
+
 `endif
 
   for (genvar core = 0; core < NUM_HARD; core++) begin : g_result_checks

@@ -527,6 +527,43 @@ module kyl_sched_soft
       else $error("kyl_sched_soft: core %0d context %0d loaded another job", core, ctx);
     end
   end
+
+  // switch requests and protection at the preemption points
+  logic [NUM_SOFT-1:0] background_chosen;
+
+  assign background_chosen = protect & {NUM_SOFT{credit_positive}} & credit_ahead;
+
+  for (genvar core = 0; core < NUM_SOFT; core++) begin : g_switch_checks
+    for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+      localparam int unsigned OTHER = NUM_CTX - 1 - ctx;
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+        taken[core][ctx] && held_host[core][ctx] && (ctx_state[core][ctx] != CTX_RUNNING) &&
+        (ctx_state[core][ctx] != CTX_UNLOADING) && taken[core][OTHER] &&
+        !held_host[core][OTHER] && (ctx_state[core][OTHER] != CTX_UNLOADING) &&
+        !(background_chosen[core] && ready[core][OTHER]) |=>
+        switch_valid[core] && (switch_ctx[core] == ctx_idx_t'(ctx)))
+      else $error("kyl_sched_soft: core %0d not switched to its host context %0d", core, ctx);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+        taken[core][ctx] && !held_host[core][ctx] && background_chosen[core] && ready[core][ctx] &&
+        taken[core][OTHER] && held_host[core][OTHER] &&
+        (ctx_state[core][OTHER] != CTX_UNLOADING) |=>
+        switch_valid[core] && (switch_ctx[core] == ctx_idx_t'(ctx)))
+      else $error("kyl_sched_soft: core %0d not switched to its chosen background context %0d",
+                  core, ctx);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+        taken[core][ctx] && !held_host[core][ctx] &&
+        !(background_chosen[core] && ready[core][ctx]) |=>
+        !(switch_valid[core] && (switch_ctx[core] == ctx_idx_t'(ctx))))
+      else $error("kyl_sched_soft: core %0d switched to background context %0d not chosen", core, ctx);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(credit_positive && !core_draining[core] && background_runnable[core]) |=> !protect[core])
+    else $error("kyl_sched_soft: core %0d protected without credit or runnable background", core);
+  end
 `endif
 
 endmodule
