@@ -139,8 +139,8 @@ from the scheduler.
 Run time
 --------
 
-``make formal`` took 4 min 54 s of wall time for its eight tasks, two at a time, on a machine
-shared with other work.
+``make formal`` ran its eight tasks, two at a time, in 3 min 24 s of wall time on a machine shared
+with other work, and in 4 min 54 s in an earlier run under a heavier load.
 
 .. list-table::
    :header-rows: 1
@@ -149,14 +149,14 @@ shared with other work.
      - Prove task
      - Cover task
    * - ``job_completion``
-     - 187 s
-     - 8 s
+     - 108 s
+     - 10 s
    * - ``bank_references_table``
-     - 290 s
-     - 13 s
+     - 202 s
+     - 7 s
    * - ``bank_references_config``
-     - 32 s
-     - 4 s
+     - 21 s
+     - 2 s
    * - ``soft_switch``
      - 4 s
-     - 2 s
+     - 4 s
