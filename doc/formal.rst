@@ -9,8 +9,9 @@ pass. Each proof also has a cover task, which must reach the events that its ass
 that assumptions which exclude every run cannot pass unnoticed. ``make formal`` runs the prove and
 cover task of every proof, two at a time, and fails unless all of them end in a pass.
 
-The prover takes immediate assertions only, so the harnesses state each property in that form. The
-same properties are written again as concurrent assertions at the end of ``kyl_job_table``,
+The prover takes immediate assertions and clocked assertions of a single expression, but no
+implications or sequences, so the harnesses state each property as immediate assertions. The same
+properties are written again as concurrent assertions at the end of ``kyl_job_table``,
 ``kyl_cfg_mgr`` and ``kyl_sched_soft``, where every simulation checks them.
 
 .. list-table::
@@ -60,9 +61,10 @@ table (4 entries each) can be full, as can the abort and read queues, whose dept
 The job table proofs at 128 jobs were not run. The completion queue of ``kyl_cpl`` has 2 entries
 in the proof, through its configuration parameter, and its ring has 4 entries at address 0.
 
-The reference counts are 8 bits wide. Because each count equals the number of live jobs bound to
-its bank, it never exceeds the job count (128 at full size), so it neither overflows nor
-underflows. The configuration proof with 128 jobs did not finish its induction step in 13 minutes
+The reference counts are 8 bits wide. The proof shows that each count equals the number of live
+jobs bound to its bank, so a count never falls below zero, and it cannot exceed the job count. At
+the full size of 128 jobs the same equality would keep every count below its limit of 255, but it
+is proved at 4 jobs only. The configuration proof with 128 jobs did not finish its induction step in 13 minutes
 and was stopped, so it also runs with 4 jobs.
 
 The scheduler proof uses the same 4-job package, which only narrows the election trees and the
