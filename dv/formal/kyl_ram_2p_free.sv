@@ -17,8 +17,8 @@ module kyl_ram_2p
     output logic [ WIDTH-1:0] read_data
 );
 
-  // Read data is loaded from a free word into a register. Left as an undriven output, it was
-  // given a different value at each use and made the outcome of one event inconsistent.
+  // Read data is loaded from a free word into a register. With the output left undriven instead,
+  // the prover reported an event outcome that no single read value gives.
   (* anyseq *) logic [WIDTH-1:0] any_word;
   logic       [WIDTH-1:0] memory[DEPTH];
   job_entry_t             kept;
