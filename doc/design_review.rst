@@ -26,8 +26,9 @@ First review
      - The credit grows only while background work waits and protects one core's background
        context at most; every other one yields at its next iteration boundary.
      - ``test_escalated_host_start``; the soft-pool monitor of the ``top_sched`` soft-pool tests
-       (one core at most keeps background work beside a loaded host job); the formal proof of the
-       preemption bound is not set up
+       (one core at most keeps background work beside a loaded host job); the soft-pool switch
+       proof of Kyllini-LDPC formal proofs covers the switch requests and the protection limit,
+       and the iteration length that the bound adds is not proved
    * - R2
      - A hard sweep where each column sees every earlier flip needs rotation, match, count and
        compare in one cycle, or stalls that miss the throughput target.
