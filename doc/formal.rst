@@ -67,8 +67,7 @@ the full size of 128 jobs the same equality would keep every count below its lim
 is proved at 4 jobs only. The configuration proof with 128 jobs did not finish its induction step in 13 minutes
 and was stopped, so it also runs with 4 jobs.
 
-The scheduler proof uses the same 4-job package, which only narrows the election trees and the
-abort marks. Its properties do not depend on the job count.
+The scheduler proof runs at the full size of 128 jobs.
 
 Assumptions
 -----------
@@ -142,7 +141,8 @@ Run time
 --------
 
 ``make formal`` ran its eight tasks, two at a time, in 3 min 24 s of wall time on a machine shared
-with other work, and in 4 min 54 s in an earlier run under a heavier load.
+with other work, and in 4 min 54 s in an earlier run under a heavier load, both with the scheduler
+proof at 4 jobs. The scheduler proof at 128 jobs was timed alone.
 
 .. list-table::
    :header-rows: 1
@@ -160,5 +160,5 @@ with other work, and in 4 min 54 s in an earlier run under a heavier load.
      - 21 s
      - 2 s
    * - ``soft_switch``
-     - 4 s
-     - 4 s
+     - 26 s
+     - 23 s

@@ -16,7 +16,7 @@ read_slang kyl_pkg.sv kyl_rr_arb.sv kyl_sched_tree.sv kyl_sched_elect.sv kyl_sch
 prep -top kyl_sched_switch_formal
 
 [files]
-kyl_pkg.sv ../../build/formal/kyl_pkg.sv
+../../rtl/kyl_pkg.sv
 ../../rtl/kyl_rr_arb.sv
 ../../rtl/kyl_sched_tree.sv
 ../../rtl/kyl_sched_elect.sv
