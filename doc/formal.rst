@@ -140,9 +140,9 @@ from the scheduler.
 Run time
 --------
 
-``make formal`` ran its eight tasks, two at a time, in 3 min 24 s of wall time on a machine shared
-with other work, and in 4 min 54 s in an earlier run under a heavier load, both with the scheduler
-proof at 4 jobs. The scheduler proof at 128 jobs was timed alone.
+``make formal`` ran its eight tasks, two at a time, in 3 min 18 s of wall time on a machine shared
+with other work. An earlier run under a heavier load, with the scheduler proof at 4 jobs, took
+4 min 54 s.
 
 .. list-table::
    :header-rows: 1
@@ -151,14 +151,14 @@ proof at 4 jobs. The scheduler proof at 128 jobs was timed alone.
      - Prove task
      - Cover task
    * - ``job_completion``
-     - 108 s
+     - 98 s
      - 10 s
    * - ``bank_references_table``
-     - 202 s
-     - 7 s
+     - 193 s
+     - 8 s
    * - ``bank_references_config``
-     - 21 s
-     - 2 s
+     - 19 s
+     - 4 s
    * - ``soft_switch``
-     - 26 s
-     - 23 s
+     - 32 s
+     - 27 s
