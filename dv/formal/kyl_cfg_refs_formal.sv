@@ -1,4 +1,3 @@
-// bank reference counts of the configuration manager against the jobs that hold them
 module kyl_cfg_refs_formal
   import kyl_pkg::*;
 (

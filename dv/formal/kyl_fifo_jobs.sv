@@ -1,5 +1,3 @@
-// job ids held by one kyl_fifo, read through its internal registers, with the FIFO's own
-// invariants that the induction needs
 module kyl_fifo_jobs
   import kyl_pkg::*;
 #(
@@ -20,6 +18,7 @@ module kyl_fifo_jobs
     output logic        [    NUM_JOBS-1:0][3:0] count
 );
 
+  // ids in the head register and the live part of the ring
   always_comb begin
     count = '0;
     if (head_valid) count[head_job] += 4'd1;
@@ -30,6 +29,7 @@ module kyl_fifo_jobs
     end
   end
 
+  // level and pointers agree, as the induction needs
   always_comb begin
     if (rst_n) begin
       assert (int'(level) == int'(ring_level) + int'(head_valid));

@@ -1,4 +1,3 @@
-// units around the job table, reduced to the ordering rules that the job table relies on
 module kyl_job_env
   import kyl_pkg::*;
 (

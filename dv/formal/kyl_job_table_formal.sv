@@ -1,4 +1,3 @@
-// the job table between its units and the completion queue
 module kyl_job_table_formal
   import kyl_pkg::*;
   import kyl_job_pkg::*;

@@ -1,5 +1,3 @@
-// Payload ram of the job table proofs. The read data is chosen freely at every read, except for
-// the fields that the reference proof follows (profile, binding, rejected), which are stored.
 module kyl_ram_2p
   import kyl_job_pkg::*;
 #(
@@ -28,6 +26,7 @@ module kyl_ram_2p
     $error("kyl_ram_2p: the proof model holds only the job payload");
   end
 
+  // fields stored for the reference proof, the rest of a read is free
   always_comb begin
     kept = '0;
 `ifdef KYL_PROVE_REFERENCES

@@ -1,4 +1,3 @@
-// switch requests and protection of the soft-pool scheduler, against the rules of the soft pool
 module kyl_sched_switch_formal
   import kyl_pkg::*;
 (
