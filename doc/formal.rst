@@ -1,9 +1,10 @@
 Kyllini-LDPC formal proofs
 ==========================
 
-Four properties of the block are proved with SymbiYosys on small harnesses in ``dv/formal``: one
+Three properties of the block are proved with SymbiYosys on small harnesses in ``dv/formal``: one
 completion per job, the bank reference counts (in two proofs, one per side of the reference ports)
-and the switch rules of the soft-pool scheduler. Every proof is complete. It runs k-induction with
+and the preemption rules of the soft pool (in two proofs, the switch requests of the scheduler and
+the spending of a protected core's credit). Every proof is complete. It runs k-induction with
 the ``smtbmc`` engine and Yices, and passes only when both the base case and the induction step
 pass. Each proof also has a cover task, which must reach the events that its assertions check, so
 that assumptions which exclude every run cannot pass unnoticed. ``make formal`` runs the prove and
@@ -12,7 +13,7 @@ cover task of every proof, two at a time, and fails unless all of them end in a 
 The prover takes immediate assertions and clocked assertions of a single expression, but no
 implications or sequences, so the harnesses state each property as immediate assertions. The same
 properties are written again as concurrent assertions at the end of ``kyl_job_table``,
-``kyl_cfg_mgr`` and ``kyl_sched_soft``, where every simulation checks them.
+``kyl_cfg_mgr``, ``kyl_sched_soft`` and ``kyl_sched_credit``, where every simulation checks them.
 
 .. list-table::
    :header-rows: 1
@@ -49,6 +50,13 @@ properties are written again as concurrent assertions at the end of ``kyl_job_ta
        runnable background context and no drain, and at most one core is protected for a share of
        128 or less
      - 4
+   * - ``host_progress``
+     - ``kyl_sched_credit``
+     - once m = ceil(256 / (256 − t)) background iterations of a core have reached its credit since
+       its last host iteration, the core credit is at or below zero, so the choice at the next
+       preemption point picks a waiting host context; with ``soft_switch`` a host context beside a
+       protected background context is requested after at most m background iterations
+     - 3
 
 Sizes
 -----
@@ -67,7 +75,7 @@ the full size of 128 jobs the same equality would keep every count below its lim
 is proved at 4 jobs only. The configuration proof with 128 jobs did not finish its induction step in 13 minutes
 and was stopped, so it also runs with 4 jobs.
 
-The scheduler proof runs at the full size of 128 jobs.
+The scheduler proofs run at full size, with 128 jobs.
 
 Assumptions
 -----------
@@ -106,6 +114,9 @@ them.
    * - ``soft_switch``
      - each context reports a defined state, and at most one context of a core runs
      - Kyllini-LDPC soft core, section Contexts
+   * - ``host_progress``
+     - the share stays the same throughout, and no iteration ends in the first cycle after reset
+     - one scheduling table; a pass needs a load before it
 
 The payload RAM of the job table is replaced in these proofs by a model whose read data is chosen
 freely at every read, except for the profile, binding and rejected fields, which are stored. Steps,

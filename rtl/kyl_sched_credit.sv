@@ -176,6 +176,46 @@ module kyl_sched_credit
       core_positive[core] == (core_credit[core] > 0))
     else $error("kyl_sched_credit: core %0d credit sign out of step", core);
   end
+
+  // a core credit is spent once m = ceil(256 / (256 - t)) background iterations have landed since
+  // the core's last host iteration, which is once their cost reaches 256; a share swap starts the
+  // count again
+  logic [SHARE_W-1:0]             share_1;
+  logic [SHARE_W-1:0]             share_2;
+  logic [NUM_SOFT-1:0]            background_1;
+  logic [NUM_SOFT-1:0]            host_1;
+  logic [NUM_SOFT-1:0][8:0]       background_landed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_1           <= '0;
+      share_2           <= '0;
+      background_1      <= '0;
+      host_1            <= '0;
+      background_landed <= '0;
+    end else begin
+      share_1      <= soft_share;
+      share_2      <= share_1;
+      background_1 <= iteration_done & ~iteration_host;
+      host_1       <= iteration_done & iteration_host;
+      for (int core = 0; core < NUM_SOFT; core++) begin
+        if (host_1[core] || (soft_share != share_1) || (share_1 != share_2)) begin
+          background_landed[core] <= '0;
+        end else if (background_1[core] && (background_landed[core] != '1)) begin
+          background_landed[core] <= background_landed[core] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar core = 0; core < NUM_SOFT; core++) begin : g_spend_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (soft_share == share_1) && (share_1 == share_2) &&
+      (18'(background_landed[core]) * 18'(9'd256 - {1'b0, target}) >= 18'd256) |->
+      (core_credit[core] <= 0))
+    else $error("kyl_sched_credit: core %0d credit %0d positive after %0d background iterations",
+                core, core_credit[core], background_landed[core]);
+  end
 `endif
 
 endmodule
