@@ -151,9 +151,9 @@ from the scheduler.
 Run time
 --------
 
-``make formal`` ran its eight tasks, two at a time, in 3 min 18 s of wall time on a machine shared
-with other work. An earlier run under a heavier load, with the scheduler proof at 4 jobs, took
-4 min 54 s.
+``make formal`` ran its ten tasks, two at a time, in 3 min 20 s of wall time on a machine shared
+with other work. An earlier run under a heavier load, without ``host_progress`` and with the
+scheduler proof at 4 jobs, took 4 min 54 s.
 
 .. list-table::
    :header-rows: 1
@@ -162,14 +162,17 @@ with other work. An earlier run under a heavier load, with the scheduler proof a
      - Prove task
      - Cover task
    * - ``job_completion``
-     - 98 s
-     - 10 s
+     - 92 s
+     - 7 s
    * - ``bank_references_table``
-     - 193 s
+     - 197 s
      - 8 s
    * - ``bank_references_config``
-     - 19 s
-     - 4 s
+     - 15 s
+     - 3 s
    * - ``soft_switch``
-     - 32 s
-     - 27 s
+     - 25 s
+     - 37 s
+   * - ``host_progress``
+     - 15 s
+     - 1 s
