@@ -146,7 +146,10 @@ iteration length of the production profile.
 The scheduler proof reads the scheduler's own records (context taken, host or background) and its
 core credits. The core credit after the running pass is computed in the harness from the share of
 the scheduling table, with the targets and limits of the soft-pool specification, and not taken
-from the scheduler.
+from the scheduler. The host progress proof holds one share throughout, and its concurrent form
+in ``kyl_sched_credit`` starts its count again after a share swap. That a core takes the switch it
+is asked for at its next preemption point is a rule of the soft core, which simulation checks and
+no proof covers.
 
 Run time
 --------
