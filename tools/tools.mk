@@ -26,3 +26,28 @@ endef
 define synth_command
 tools/synth.sh $(1) $(2) $(3)
 endef
+
+# layout of one unit under the stock flow, from the netlist of synth.sh
+# $(1) unit, $(2) file list, $(3) layout folder, $(4) synthesis folder, $(5) config.mk
+LAYOUT_TOOL := laypnr
+PNR_CORES ?= 3
+PNR_RESULTS = $(3)/results/asap7/$(1)/base
+
+define pnr_command
+tools/synth.sh $(1) $(2) $(4) && \
+rm -rf $(3) && mkdir -p $(PNR_RESULTS) && \
+cp $(4)/$(1).v $(PNR_RESULTS)/1_2_yosys.v && \
+cp $(dir $(5))constraint.sdc $(PNR_RESULTS)/1_2_yosys.sdc && \
+$(MAKE) --no-print-directory -C $(3) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath $(5)) \
+  WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) SYNTH_NETLIST_FILES=$(abspath $(4)/$(1).v) \
+  NUM_CORES=$(PNR_CORES) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v \
+  -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish
+endef
+
+# config and SDC of one layout read by the router against a stand-in netlist, in seconds
+# $(1) config.mk, $(2) scratch folder
+define pnr_parse_command
+$(MAKE) --no-print-directory -s -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+  WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=1 \
+  RUN_SCRIPT=$(ROOT)/syn/pnr/parse_check.tcl run
+endef
