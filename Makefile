@@ -272,3 +272,38 @@ hard-sweeps:
 
 soft-vs-bp:
 	$(PYTHON) dv/model/runs/soft_vs_bp.py --codewords 2000
+
+# layout, outside CI: each unit from its own config.mk and constraint.sdc in syn/pnr
+
+PNR_UNITS := kyl_llr_gen kyl_hard_core kyl_soft_core
+
+.PHONY: pnr pnr-unit
+
+pnr:
+	@failed=; for unit in $(if $(UNIT),$(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi; \
+	echo "pnr passed"
+
+pnr-unit:
+	@test -f syn/pnr/$(PNR_UNIT)/config.mk -a -f rtl/$(PNR_UNIT).f || \
+	  { echo "pnr: $(PNR_UNIT) needs syn/pnr/$(PNR_UNIT)/config.mk and rtl/$(PNR_UNIT).f"; exit 1; }
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	$(call pnr_command,$(PNR_UNIT),rtl/$(PNR_UNIT).f,$(BUILD)/pnr/$(PNR_UNIT),$(BUILD)/synth/$(PNR_UNIT),syn/pnr/$(PNR_UNIT)/config.mk)
+	$(PYTHON) syn/pnr/check_reports.py --unit $(PNR_UNIT) --flow $(BUILD)/pnr/$(PNR_UNIT)
+
+# the layout configs and SDCs parse, checked with lint
+lint: pnr-parse
+
+.PHONY: pnr-parse
+pnr-parse:
+	@rm -rf $(BUILD)/pnr-parse && mkdir -p $(BUILD)/pnr-parse
+	@test -n "$$FLOW_HOME" || { echo "pnr-parse: FLOW_HOME is not set"; exit 1; }
+	@failed=; for unit in $(PNR_UNITS); do \
+	  $(call pnr_parse_command,syn/pnr/$$unit/config.mk,$(BUILD)/pnr-parse/$$unit) \
+	    >$(BUILD)/pnr-parse/$$unit.log 2>&1 && grep -q '^parse check passed' $(BUILD)/pnr-parse/$$unit.log || \
+	    { cat $(BUILD)/pnr-parse/$$unit.log; failed="$$failed $$unit"; }; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr-parse failed:$$failed"; exit 1; fi; \
+	echo "pnr-parse passed"

@@ -1,0 +1,31 @@
+set report $::env(REPORTS_DIR)/6_figures.rpt
+set checks {
+  {setup_WC_worst max WC {}}
+  {setup_WC_violators max WC {-slack_max 0 -group_path_count 1000000}}
+  {hold_BC_worst min BC {}}
+  {hold_BC_violators min BC {-slack_max 0 -group_path_count 1000000}}
+  {setup_BC_worst max BC {}}
+  {hold_WC_worst min WC {}}
+}
+
+proc begin_section {report name} {
+  set channel [open $report a]
+  puts $channel "\n== $name"
+  close $channel
+}
+
+close [open $report w]
+foreach check $checks {
+  lassign $check name delay scene options
+  begin_section $report $name
+  report_checks -path_delay $delay -scenes $scene -format end {*}$options >> $report
+}
+
+begin_section $report design_area
+tee -file $report -append {report_design_area}
+
+begin_section $report cell_usage
+tee -file $report -append {report_cell_usage}
+
+begin_section $report antennas
+tee -file $report -append {check_antennas}
