@@ -33,6 +33,12 @@ LAYOUT_TOOL := laypnr
 PNR_CORES ?= 3
 PNR_RESULTS = $(3)/results/asap7/$(1)/base
 
+# The macro placer lets neighbouring macros share one halo unless told otherwise. That left 2 um
+# channels along the pin edges of the register files, where the detailed router could not reach
+# the pins without spacing faults, so each macro gets its halo in full.
+PNR_MACRO_ARGS = RTLMP_ARGS='-halo_width $$(word 1,$$(MACRO_PLACE_HALO)) \
+  -halo_height $$(word 2,$$(MACRO_PLACE_HALO)) -use_full_halo'
+
 define pnr_command
 tools/synth.sh $(1) $(2) $(4) && \
 rm -rf $(3) && mkdir -p $(PNR_RESULTS) && \
@@ -40,7 +46,7 @@ cp $(4)/$(1).v $(PNR_RESULTS)/1_2_yosys.v && \
 cp $(dir $(5))constraint.sdc $(PNR_RESULTS)/1_2_yosys.sdc && \
 $(MAKE) --no-print-directory -C $(3) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath $(5)) \
   WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) SYNTH_NETLIST_FILES=$(abspath $(4)/$(1).v) \
-  NUM_CORES=$(PNR_CORES) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v \
+  NUM_CORES=$(PNR_CORES) $(PNR_MACRO_ARGS) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v \
   -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish
 endef
 
