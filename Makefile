@@ -276,6 +276,9 @@ soft-vs-bp:
 # layout, outside CI: each unit from its own config.mk and constraint.sdc in syn/pnr
 
 PNR_UNITS := kyl_llr_gen kyl_hard_core kyl_soft_core
+export PNR_MACRO_LEF_DIR := $(BUILD)/pnr/macro_lef
+PNR_MACRO_LEFS = $(PYTHON) syn/pnr/macro_lef.py --out $(PNR_MACRO_LEF_DIR) \
+  $$FLOW_HOME/platforms/asap7/lef/fake*.lef >/dev/null
 
 .PHONY: pnr pnr-unit
 
@@ -290,6 +293,7 @@ pnr-unit:
 	@test -f syn/pnr/$(PNR_UNIT)/config.mk -a -f rtl/$(PNR_UNIT).f || \
 	  { echo "pnr: $(PNR_UNIT) needs syn/pnr/$(PNR_UNIT)/config.mk and rtl/$(PNR_UNIT).f"; exit 1; }
 	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@$(PNR_MACRO_LEFS)
 	$(call pnr_command,$(PNR_UNIT),rtl/$(PNR_UNIT).f,$(BUILD)/pnr/$(PNR_UNIT),$(BUILD)/synth/$(PNR_UNIT),syn/pnr/$(PNR_UNIT)/config.mk)
 	$(PYTHON) syn/pnr/check_reports.py --unit $(PNR_UNIT) --flow $(BUILD)/pnr/$(PNR_UNIT)
 
@@ -300,6 +304,7 @@ lint: pnr-parse
 pnr-parse:
 	@rm -rf $(BUILD)/pnr-parse && mkdir -p $(BUILD)/pnr-parse
 	@test -n "$$FLOW_HOME" || { echo "pnr-parse: FLOW_HOME is not set"; exit 1; }
+	@$(PNR_MACRO_LEFS)
 	@failed=; for unit in $(PNR_UNITS); do \
 	  $(call pnr_parse_command,syn/pnr/$$unit/config.mk,$(BUILD)/pnr-parse/$$unit) \
 	    >$(BUILD)/pnr-parse/$$unit.log 2>&1 && grep -q '^parse check passed' $(BUILD)/pnr-parse/$$unit.log || \

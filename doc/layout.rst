@@ -75,7 +75,10 @@ The RAM wrapper maps every array over 4,096 bits onto the platform's ``fakeram``
 which ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` are formed. The macros have no GDS of their own,
 so the merge accepts them empty (``GDS_ALLOW_EMPTY = fake.*``). The flow's macro placer places
 them with a halo of 2 µm on each side (``MACRO_PLACE_HALO = 2 2``), the same halo that the
-platform's power grid keeps around a macro.
+platform's power grid keeps around a macro. Every macro keeps its whole halo, so neighbours stand
+at least 4 µm apart. The register files have a pin on every third track of one long edge, and with
+the halo shared between neighbours the 2 µm channels left the router thousands of spacing faults
+at those pins (``kyl_hard_core``, first run).
 
 .. list-table::
    :header-rows: 1

@@ -11,8 +11,8 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# memory macros of the RAM wrapper
-export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+# memory macros of the RAM wrapper, with the LEF copies of macro_lef.py in PNR_MACRO_LEF_DIR
+export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PNR_MACRO_LEF_DIR)/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
