@@ -33,9 +33,9 @@ LAYOUT_TOOL := laypnr
 PNR_CORES ?= 3
 PNR_RESULTS = $(3)/results/asap7/$(1)/base
 
-# The macro placer lets neighbouring macros share one halo unless told otherwise. That left 2 um
-# channels along the pin edges of the register files, where the detailed router could not reach
-# the pins without spacing faults, so each macro gets its halo in full.
+# The macro placer lets neighbouring macros share one halo unless told otherwise, which leaves
+# 2 um channels between macros whose pin edges, with a pin on every third track, may face each
+# other. Each macro gets its halo in full to leave the router more room there.
 PNR_MACRO_ARGS = RTLMP_ARGS='-halo_width $$(word 1,$$(MACRO_PLACE_HALO)) \
   -halo_height $$(word 2,$$(MACRO_PLACE_HALO)) -use_full_halo'
 
