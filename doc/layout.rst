@@ -76,9 +76,16 @@ which ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` are formed. The macros have no
 so the merge accepts them empty (``GDS_ALLOW_EMPTY = fake.*``). The flow's macro placer places
 them with a halo of 2 µm on each side (``MACRO_PLACE_HALO = 2 2``), the same halo that the
 platform's power grid keeps around a macro. Every macro keeps its whole halo, so neighbours stand
-at least 4 µm apart. The register files have a pin on every third track of one long edge, and with
-the halo shared between neighbours the 2 µm channels left the router thousands of spacing faults
-at those pins (``kyl_hard_core``, first run).
+at least 4 µm apart. The register files have a pin on every third track of one long edge, and two
+such edges can face each other across a channel.
+
+The layout reads the macros' LEF from copies that ``syn/pnr/macro_lef.py`` writes into
+``build/pnr/macro_lef``. In the platform's ``fakeregfile_128x64`` and in most ``fakeram`` LEFs the
+M4 supply rails begin 24 nm from the signal pins on the pin edge, where M4 wider than 25 nm needs
+72 nm of spacing. Every wire that reached such a pin was a spacing fault against the rail, about
+2,700 of them in ``kyl_hard_core``, whether neighbouring macros shared their halos or not. The
+copies begin those rails 72 nm past the pins, as ``fakeregfile_64x64`` already does, and change
+nothing else. The macros have no layout of their own, so the rails exist only in these views.
 
 .. list-table::
    :header-rows: 1
