@@ -170,7 +170,7 @@ and on any antenna violation. The flow itself stops with an error if a net is le
      - the same at the other corner
      - no negative slack
    * - cells, macros
-     - ``report_cell_usage``, less fill and tap cells
+     - ``report_cell_usage``, less fill cells, tap cells and macros
      - none
    * - area and utilisation
      - ``report_design_area``
@@ -191,3 +191,61 @@ register with the ports ``clk``, ``rst_n``, one data input and one output. It fa
 or an SDC line does not parse, when a hook file is missing or incomplete, or when a port of the
 stand-in netlist lacks a minimum or a maximum delay. It takes about three seconds a unit. It does
 not check the unit's own port names, which only synthesis gives.
+
+Results
+-------
+
+Each unit was laid out with ``make pnr UNIT=<unit>`` on three cores (``PNR_CORES=3``), from the
+RTL of commit ``fec6460``. Slacks are in ps after the final extraction. Cells exclude fill and tap
+cells and macros, and include the buffers of the layout. Wall time and peak memory cover synthesis and
+layout together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup WNS, TNS at WC
+     - Hold WNS at BC
+     - Setup WNS at BC, hold WNS at WC
+     - Cells
+     - Macros
+     - Area, utilisation
+     - DRC, antenna violations
+     - Wall time, peak memory
+   * - ``kyl_llr_gen``
+     - +576, 0
+     - +1.8
+     - +1282, +37.2
+     - 66,002
+     - 0
+     - 8,443 µm², 32 %
+     - 0, 0
+     - 3 min 33 s, 1.2 GB
+   * - ``kyl_hard_core``
+     - +1017, 0
+     - +5.7
+     - +1240, +31.7
+     - 187,473
+     - 48
+     - 37,772 µm², 45 %
+     - 0, 0
+     - 13 min 14 s, 3.3 GB
+
+Every target is met in these units. Hold repair adds most of the layout's buffers (12,143 in
+``kyl_llr_gen`` and 23,465 in ``kyl_hard_core``), because hold is checked with the same 50 ps of
+clock uncertainty as setup, which is more than the clock-to-output delay and logic of short
+register paths give at the fast corner.
+
+Known limits
+------------
+
+The rest of ``kyl_top``, with the hard and soft cores as hardened blocks, has not been laid out.
+Apart from its eight cores it holds about 449,000 cells and 62 memory macros (synthesis of the
+whole block), three times what the flow was seen to take to GDS in five minutes, and it needs a
+top netlist in which the cores are black boxes behind their layout abstracts, which the project's
+synthesis does not yet write. Its place and route, and the timing between the cores and the rest
+of the block, are therefore unchecked.
+
+The port delays assume that the neighbouring units share this unit's clock tree. At the top
+level the cores' clock pins are reached through the top's own tree, whose insertion delay is not
+part of these runs.

@@ -112,7 +112,8 @@ def main():
                                                    "hold_BC_violators"),
             "setup_wns_bc_ps": worst_slack(found["setup_BC_worst"], "setup_BC_worst"),
             "hold_wns_wc_ps": worst_slack(found["hold_WC_worst"], "hold_WC_worst"),
-            "cells": counts["Total"] - counts.get("Fill cell", 0) - counts.get("Tap cell", 0),
+            "cells": counts["Total"] - counts.get("Fill cell", 0) - counts.get("Tap cell", 0)
+            - counts.get("Macro", 0),
             "macros": counts.get("Macro", 0),
             "area_um2": design_area,
             "utilisation_pct": utilisation,
