@@ -273,7 +273,7 @@ hard-sweeps:
 soft-vs-bp:
 	$(PYTHON) dv/model/runs/soft_vs_bp.py --codewords 2000
 
-# layout, outside CI: each unit from its own config.mk and constraint.sdc in syn/pnr
+# layout of each unit from syn/pnr/<unit>, outside CI
 
 PNR_UNITS := kyl_llr_gen kyl_hard_core kyl_soft_core
 export PNR_MACRO_LEF_DIR := $(BUILD)/pnr/macro_lef
