@@ -3,9 +3,10 @@ Kyllini-LDPC layout
 
 Kyllini-LDPC holds about 1.6 million cells and several hundred memory macros, far past the
 40,000 cells that a flat layout run can take on the project's machines. It is therefore laid out
-unit by unit. Every unit past 40,000 cells that has its own file list is a layout unit: the LLR
-generator ``kyl_llr_gen``, the hard core ``kyl_hard_core`` and the soft core ``kyl_soft_core``.
-The rest of ``kyl_top``, with the cores as hardened blocks, is not laid out (see Known limits).
+unit by unit. The layout units are the LLR generator ``kyl_llr_gen`` (46,000 cells after
+synthesis), the hard core ``kyl_hard_core`` (142,000) and the soft core ``kyl_soft_core``
+(208,000). The rest of ``kyl_top``, with the cores as hardened blocks, is not laid out (see Known
+limits).
 
 Flow
 ----
@@ -45,9 +46,9 @@ settings that every unit shares are in ``syn/pnr/common.mk``, which each ``confi
 Corners
 -------
 
-Setup is closed at the slow corner and hold at the fast one, and both checks are reported at
-both corners after the final extraction. The flow's optimisation works at the slow corner
-(``CORNER = WC``).
+Setup is closed at the slow corner and hold at the fast one. Both checks are reported at both
+corners after the final extraction, and a layout must meet both at both. ``CORNER = WC`` selects
+the slow corner wherever the flow reads a single corner.
 
 .. list-table::
    :header-rows: 1
@@ -135,8 +136,9 @@ the logic and wires outside at worst and 20 ps at best.
 
 The neighbouring registers are clocked by the same tree as the unit's own, so the delays count
 from the clock as it reaches a register of the unit (``-reference_pin``), not from the clock
-port. Counted from the port, every input misses hold by the insertion delay of the tree, about
-270 ps at the slow corner in ``kyl_llr_gen``. The reference is the clock pin of the first
+port. Counted from the port, every input path needs about the insertion delay of the tree in hold
+buffers, about 270 ps at the slow corner in ``kyl_llr_gen``. A first run of that unit with delays
+counted from the port ran hold repair to its buffer limit and ended at −53 ps of hold slack at BC. The reference is the clock pin of the first
 edge-triggered register that the timer lists. Inputs are driven by a ``BUFx2`` and outputs load
 2 fF.
 
