@@ -232,9 +232,20 @@ layout together.
      - 37,772 µm², 45 %
      - 0, 0
      - 13 min 14 s, 3.3 GB
+   * - ``kyl_soft_core``
+     - +716, 0
+     - +1.1
+     - +1150, −5.9 (not met)
+     - 348,844
+     - 346
+     - 135,775 µm², 45 %
+     - 0, 0
+     - 16 min 27 s, 5.4 GB
 
-Every target is met in these units. Hold repair adds most of the layout's buffers (12,143 in
-``kyl_llr_gen`` and 23,465 in ``kyl_hard_core``), because hold is checked with the same 50 ps of
+Every target is met in ``kyl_llr_gen`` and ``kyl_hard_core``. ``kyl_soft_core`` meets setup at
+both corners, hold at BC and the DRC and antenna targets, and misses hold at WC on seven endpoints
+(see Known limits), so ``make pnr UNIT=kyl_soft_core`` fails. Hold repair adds most of the layout's buffers (12,143 in
+``kyl_llr_gen``, 23,465 in ``kyl_hard_core`` and 77,066 in ``kyl_soft_core``), because hold is checked with the same 50 ps of
 clock uncertainty as setup, which is more than the clock-to-output delay and logic of short
 register paths give at the fast corner.
 
@@ -247,6 +258,14 @@ whole block), three times what the flow was seen to take to GDS in five minutes,
 top netlist in which the cores are black boxes behind their layout abstracts, which the project's
 synthesis does not yet write. Its place and route, and the timing between the cores and the rest
 of the block, are therefore unchecked.
+
+``kyl_soft_core`` misses hold at the slow corner by 5.9 ps on seven endpoints, the registers
+``u_post.load_llr_q`` that take the input ``load_llr`` directly. Its clock tree has 310 ps of skew
+(insertion 462 to 773 ps at WC), so these registers are clocked far later than the reference pin
+of the port delays, and the final extraction took about 20 ps from the hold slack that repair had
+left. A first run ended at −8.5 ps, and a second, with hold repair aiming 20 ps above zero
+(``HOLD_SLACK_MARGIN``), at −5.9 ps. The path has no logic, so the fix lies in the layout, not in
+the RTL.
 
 The port delays assume that the neighbouring units share this unit's clock tree. At the top
 level the cores' clock pins are reached through the top's own tree, whose insertion delay is not
