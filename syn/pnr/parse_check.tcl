@@ -1,6 +1,3 @@
-# reads a unit's constraint.sdc and hooks the way the flow does, against a stand-in netlist with
-# the clock, the reset and one data port each way, so that a config or SDC that does not parse
-# fails in seconds without a layout
 foreach variable {TECH_LEF SC_LEF SDC_FILE CORNERS OBJECTS_DIR PRE_CTS_TCL POST_FINAL_REPORT_TCL} {
   if {![info exists ::env($variable)] || $::env($variable) eq ""} {
     error "parse check: $variable is not set by the config"
@@ -22,7 +19,7 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# stand-in netlist
+# stand-in netlist: clock, reset and one data port each way
 file mkdir $::env(OBJECTS_DIR)
 set netlist $::env(OBJECTS_DIR)/parse_check.v
 set channel [open $netlist w]
