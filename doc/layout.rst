@@ -222,7 +222,7 @@ layout together.
      - 0
      - 8,443 µm², 32 %
      - 0, 0
-     - 3 min 33 s, 1.2 GB
+     - 3 min 23 s, 1.2 GB
    * - ``kyl_hard_core``
      - +1017, 0
      - +5.7
