@@ -208,7 +208,7 @@ sim_script_verilator = sh -c 'model=$(TEST_DIR)/models/$$(echo "$(strip $(VERILA
   -LDFLAGS "-Wl,-rpath,$(VERILATOR_COCOTB_LIB) -L$(VERILATOR_COCOTB_LIB) -lcocotbvpi_verilator" \
   $(VERILATOR_OPTIONS) $$(cocotb-config --share)/lib/verilator/verilator.cpp && \
   $$model/Vtop +verilator+seed+$(SEED) \
-  $(if $(SUITE_RANDOM_INIT),+verilator+rand+reset+2)'
+  $(if $(SUITE_RANDOM_INIT),+verilator+rand+reset+2) $(call verilator_run_options,$(1))'
 
 # protocol models, outside CI
 
@@ -272,3 +272,45 @@ hard-sweeps:
 
 soft-vs-bp:
 	$(PYTHON) dv/model/runs/soft_vs_bp.py --codewords 2000
+
+# line and branch coverage, outside CI
+# This is the Verilator run of every suite, into its own folder and models. Each simulation writes
+# its coverage beside its results.xml, and the merged data is judged per unit with the exclusions
+# and cover points of dv/coverage.
+
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_OPTIONS := --coverage-line
+COVERAGE_SUITES ?= $(TEST_SUITES)
+
+verilator_run_options = $(if $(KYL_COVERAGE),+verilator+coverage+file+$(1)/coverage.dat)
+
+# the cover point recorder of dv/tests/common, for every suite
+ifdef SUITE
+SUITE_PATH := $(SUITE_PATH):$(ROOT)/dv/tests/common
+endif
+
+.PHONY: coverage coverage-report
+
+coverage:
+	@mkdir -p $(COVERAGE_DIR)
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k test SIM=verilator SUITES='$(COVERAGE_SUITES)' \
+	  TEST_DIR=$(COVERAGE_DIR) VERILATOR_EXTRA='$(COVERAGE_OPTIONS)' KYL_COVERAGE=1 || status=$$?; \
+	echo "coverage: suites took $$(( $$(date +%s) - start )) s, make test status $$status"; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	echo "coverage: $$(( $$(date +%s) - start )) s wall"; \
+	exit $$status
+
+coverage-report:
+	@rm -rf $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated
+	@files=$$(find $(COVERAGE_DIR) -path $(COVERAGE_DIR)/models -prune -o -name coverage.dat -print | sort); \
+	test -n "$$files" || { echo "coverage: no coverage data under $(COVERAGE_DIR)"; exit 1; }; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$files >$(COVERAGE_DIR)/merge.log 2>&1 || \
+	  { cat $(COVERAGE_DIR)/merge.log; echo "coverage: merge failed"; exit 1; }; \
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-all \
+	  $(COVERAGE_DIR)/merged.dat >$(COVERAGE_DIR)/annotate.log 2>&1 || \
+	  { cat $(COVERAGE_DIR)/annotate.log; echo "coverage: annotation failed"; exit 1; }
+	@$(PYTHON) dv/coverage/coverage_table.py --data $(COVERAGE_DIR)/merged.dat \
+	  --exclusions dv/coverage/exclusions.txt --results $(COVERAGE_DIR) \
+	  --cover-points dv/coverage/cover_points.txt --suites '$(COVERAGE_SUITES)' \
+	  --out $(COVERAGE_DIR)/coverage.rst

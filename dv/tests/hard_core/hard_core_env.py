@@ -6,6 +6,7 @@ from cocotb.triggers import Event, FallingEdge, ReadOnly
 
 from kyl_bench import (BEAT_BITS, DEC_HDR, DEC_RESULT, FILL_REQ, FILL_WORD, HARD_LOAD,
                        FillResponder, UnitBench, bits_to_words)
+import kyl_cover
 from kyl_model import hard
 from kyl_model.block import DECODER_HARD
 
@@ -56,6 +57,7 @@ class HardCoreBench(UnitBench):
         self.out_beats = []
         self.out_hdr = None
         self.epoch = 0
+        self.last_z = None
 
     # setup
     async def start(self, reset_cycles=4):
@@ -141,6 +143,9 @@ class HardCoreBench(UnitBench):
                 free_seen = bool(int(dut.core_free.value))
                 continue
             job = self.load_queue.popleft()
+            if self.last_z is not None and job.profile.z != self.last_z:
+                kyl_cover.hit("hard core: Z change between back-to-back jobs")
+            self.last_z = job.profile.z
             beats = bits_to_words(job.read_bits, job.profile.beats, self.rng)
             dut.load_desc.value = HARD_LOAD.pack(job.desc)
             index = 0
@@ -301,6 +306,11 @@ class HardCoreBench(UnitBench):
         self.finish(job)
 
     def finish(self, job):
+        if not self.errors and job.expected is not None and job.expected.sweeps >= 2:
+            kyl_cover.hit("hard decode of two sweeps or more, bit-exact")
+            if any(len([word for word in job.profile.hard_list if word[0] == column]) == 2
+                   for column in range(job.profile.kb)):
+                kyl_cover.hit("hard decode with two-word columns, bit-exact")
         job.finished_at = self.cycle
         job.checked = True
         self.pending.discard(job.job)

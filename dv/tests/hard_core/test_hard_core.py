@@ -2,6 +2,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge
 
+import kyl_cover
 from hard_core_env import HardCoreBench
 from kyl_bench import load_profile
 from kyl_model import channel, encoder, hard, profile_gen
@@ -238,6 +239,8 @@ async def test_stop_with_flips_pending(dut):
                       f"stop at step {job.expected.steps}, {job.expected.sweeps} sweeps")
         jobs.append(job)
     await run_jobs(bench, jobs)
+    if not bench.errors:
+        kyl_cover.hit("zero syndrome with flips pending, decode went on")
     bench.report()
 
 

@@ -19,6 +19,7 @@ from kyl_model.block import BEAT_TAG, CPL, SUB, BlockModel, STATUS_NAMES, STATUS
 from kyl_model.nand import SenseSequencer
 
 import codes
+import kyl_cover
 
 CLOCK_NS = 2.5
 BUF_BASE = 0x1_0000_0000
@@ -110,6 +111,7 @@ class Bench:
         self.codec = codec or codes.Codec()
         self.soft_cores = block.NUM_SOFT if soft_pool_present(dut) else 0
         self.model = BlockModel(self.codec, soft_cores=self.soft_cores)
+        kyl_cover.watch_aborts(self.model, block.STEP_SOFT)
         self.cpl_ready_probability = cpl_ready
         self.sub_gap = sub_gap
         self.axi_pause = axi_pause
@@ -133,7 +135,7 @@ class Bench:
         self.open_slots = {}
         self.apb_commit_cycles = []
         self.cpl_hold = False
-        self.cover = collections.Counter()
+        self.cover = kyl_cover.Recorder()
         self.stalled = {}
         self.strict_times = False
         self.ring_consumer_on = False
@@ -476,6 +478,7 @@ class Bench:
 
     def admit(self, sub, callback):
         kind, job = self.model.submit(sub, self.cycle)
+        kyl_cover.admitted(self.cover, self.model, block.NUM_JOBS, sub, kind, self.cycle)
         for hook in self.on_submit:
             hook(sub, kind, job)
         if callback is not None:
@@ -739,6 +742,8 @@ class Bench:
         if wrong:
             details = ", ".join(f"{n} {record[n]} (expected {job.expected[n]})" for n in wrong)
             self.error(f"job {job.id} completion: {details}")
+        if not wrong:
+            kyl_cover.completion(self.cover, job, block.STEP_SOFT, set(self.apb_commit_cycles))
         if record["status"] == STATUS_OK:
             self.check_buffer(job)
         self.check_times(job, record)
@@ -795,6 +800,8 @@ class Bench:
                        f"{ELIGIBLE_SLACK}")
         if any(s.soft is not None for s in steps):
             self.cover["time bounds of a soft completion"] += 1
+        if self.strict_times and low <= total <= high:
+            self.cover["time totals within the strict bounds"] += 1
 
     def time_bounds(self, job, steps):
         """(low, high, exec_low) of wait plus execution, from the testbench's event times."""
@@ -867,6 +874,7 @@ class Bench:
             return
         if request["write"]:
             reason = self.model.write_refusal(address, request["data"], request["live_ids"])
+            kyl_cover.apb_write(self.cover, address, request["data"], reason, access["slverr"], block)
             expect = request["expect"] or ("refused" if reason else "accepted")
             if expect == "refused" and not access["slverr"]:
                 self.error(f"APB write {address:#05x} = {request['data']:#x} accepted, expected "
@@ -888,6 +896,8 @@ class Bench:
         if request["check"] and not reason and not value.accepts(access["rdata"]):
             name = block.REGISTERS[address][0]
             self.error(f"{name} reads {access['rdata']:#x}, expected {value!r}")
+        elif not reason:
+            kyl_cover.apb_read(self.cover, self.model, address, access["rdata"], block)
 
     # tables
     async def write_table(self, table_id, bank, words):

@@ -5,6 +5,7 @@ import numpy as np
 from kyl_model import block, channel, encoder, soft
 
 from bench import Bench
+import kyl_cover
 
 CTX_FREE = 0
 CTX_LOADING = 1
@@ -62,6 +63,7 @@ class SoftBench(Bench):
         self.context_log = []
         self.context_hooks = []
         self.pages_of = {}
+        self.cover_states = {}
 
     async def start(self):
         await super().start()
@@ -141,6 +143,7 @@ class SoftBench(Bench):
                 self.contexts = states
                 self.context_log.append((self.cycle, states))
                 self.note_contexts(states)
+                kyl_cover.context_samples(self, states, self.cover_states)
                 for hook in list(self.context_hooks):
                     hook(states)
 

@@ -186,6 +186,7 @@ async def test_reset_in_traffic(dut):
         packet = Packet(request, beats, request["die"] % bench.seq_model.channels, bench.cycle,
                         kind="stale")
         bench.seq_model.inject(packet, drops=(len(beats), len(beats)))
+        bench.cover["beat of the old epoch matching an open request"] += 1
     if stale:
         bench.on_request.append(old_epoch_first)
     else:

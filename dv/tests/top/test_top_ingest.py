@@ -112,6 +112,7 @@ async def test_long_packet_then_reread(dut):
                             f"{first['slot']}")
             packet = Packet(first, tail, request["die"] % bench.seq_model.channels, bench.cycle,
                             kind="stale")
+            bench.cover["tail of a long packet after its slot was armed again"] += 1
             bench.seq_model.inject(packet, drops=(3, 3))
     bench.on_request.append(put_tail_first)
     await bench.wait_subs([bench.submit(2, bench.new_page(profile, rber={44: 0.002}),

@@ -53,6 +53,7 @@ async def test_host_priority(dut):
     await bench.cycles(200)
     if bench.completions:
         bench.error(f"{len(bench.completions)} jobs completed with every class mask clear")
+    bench.cover["hard cores freed at once with host and background jobs eligible"] += 1
 
     await bench.load_sched(SCHED_WORD0_RESET, sched_word1(ALL_CLASSES))
     await bench.drain()
@@ -157,6 +158,8 @@ async def test_six_hard_cores_busy(dut):
     if spans[0xFF] > 3 * floor + 300:
         bench.error(f"twelve decodes of at least {floor} cycles took {spans[0xFF]} cycles on six "
                     f"cores")
+    else:
+        bench.cover["six hard cores decoding at once"] += 1
     if spans[ONE_HARD_CORE] < 12 * floor:
         bench.error(f"twelve decodes of at least {floor} cycles took {spans[ONE_HARD_CORE]} "
                     f"cycles on one core")
@@ -251,5 +254,7 @@ async def test_background_aging(dut):
                     f"about {bound}")
     if order.index(100) > len(order) - 4:
         bench.error("the scan job completed only when the relocation stream ran out")
+    else:
+        bench.cover["scan job overtook heavier relocation jobs by age"] += 1
     await bench.write(block.REG_CORE_ENABLE, 0xFF)
     await bench.finish()

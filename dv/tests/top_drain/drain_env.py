@@ -6,6 +6,7 @@ from cocotb.triggers import RisingEdge
 from kyl_model import block, soft
 from kyl_model.block import CoreStatusModel, STEP_SOFT, predict_core_status
 
+import kyl_cover
 from sched_env import HARD_CORES, SchedBench, sched_word0
 
 SOFT_CORES = 2
@@ -276,6 +277,7 @@ class DrainBench(SchedBench):
         if (old.state, old.job) == (new.state, new.job):
             return
         self.state_history.append((cycle, core, ctx, new.state, new.job, new.host))
+        kyl_cover.context_state(core, ctx, new.state, new.job)
         if old.state == CTX_FREE and core in self.offline_seen:
             self.error(f"soft core {core}, offline since cycle {self.offline_seen[core]}, took "
                        f"job {new.job}")
@@ -413,6 +415,8 @@ class DrainBench(SchedBench):
         for core in cores:
             if core >= FIRST_SOFT:
                 self.drain_start[core - FIRST_SOFT] = cycle
+                kyl_cover.drain(self.cover, [(view.state, view.job, view.host)
+                                             for view in self.contexts[core - FIRST_SOFT]])
                 for view in self.contexts[core - FIRST_SOFT]:
                     if view.holds() and view.host:
                         self.keep_host(view.job, core - FIRST_SOFT)

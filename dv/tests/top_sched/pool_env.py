@@ -12,6 +12,7 @@ from kyl_model import block, soft
 from kyl_model.block import TABLE_SCHED
 
 import codes
+import kyl_cover
 from bench import BenchError, Page
 from sched_env import SCHED0, SchedBench
 
@@ -607,6 +608,7 @@ class SoftBench(SchedBench):
     async def start(self):
         await super().start()
         self.probes = SoftProbes(self)
+        self.probes.listeners.append(kyl_cover.PoolWatch(self, self.probes))
         self.on_submit.append(self.probes.admitted)
 
     def sample(self):

@@ -366,6 +366,11 @@ async def escalated_start(dut, trials, least_hits, seed, max_cycles):
                    worst_record[1], START_BOUND, runner.hits, runner.iteration, runner.latency,
                    runner.load_gap, runner.hold)
     bench.probes.dump("escalated_host_start")
+    if figures:
+        bench.cover["escalated host start on the production profile"] += 1
+    for phase, hits in runner.hits.items():
+        if hits:
+            bench.cover[f"escalated host start at phase {phase}"] += 1
     missing = [phase for phase, hits in runner.hits.items() if hits < least_hits]
     if missing:
         bench.error(f"conditions reached fewer than {least_hits} times in {len(figures)} trials: "
