@@ -69,3 +69,31 @@ async def test_short_codes(dut):
     await bench.wait_all(bench.budget(jobs, factor=8))
     await bench.settle()
     bench.report()
+
+
+@cocotb.test()
+async def test_success_in_last_sweep(dut):
+    """Decodes that the model ends with success in their last allowed sweep, so the zero
+    syndrome is found while the pipeline drains after the sweep limit."""
+    bench = await bench_for(dut, "last_sweep")
+    jobs = []
+    for index, limit in enumerate((2, 3)):
+        code = load_profile("z64").copy()
+        code.sweep_limit = limit
+        bench.write_bank(index, 0, code, gen=50 + index)
+        found = 0
+        for attempt in range(600):
+            x, _, _ = encoder.random_codeword(code, bench.np_rng)
+            y = channel.bsc(x, (2e-3, 5e-3, 1e-2)[attempt % 3], bench.np_rng)
+            job = bench.make_job(len(jobs) + 90, index, 0, y, codeword=x)
+            if job.expected.success and job.expected.sweeps == limit:
+                jobs.append(job)
+                found += 1
+            if found == 4:
+                break
+        assert found == 4, f"the model ends too few decodes in sweep {limit}"
+    for job in jobs:
+        bench.submit(job)
+    await bench.wait_all(bench.budget(jobs, factor=8))
+    await bench.settle()
+    bench.report()
