@@ -58,42 +58,50 @@ def read_points(path):
 
 
 def read_exclusions(path):
-    """[(file, first, last, kind, reason)] where kind is line, branch or both."""
+    """[(file, first, last, kind, reason)]; kind is line, both, branch or branch:<name>."""
     exclusions = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         text = raw.strip()
         if not text or text.startswith("#"):
             continue
-        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(line|branch|both)\s+(.+)", text)
+        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(line|both|branch(?::\w+)?)\s+(.+)",
+                             text)
         if not match or len(match.group(5).split()) < 3:
-            raise Problem(f"{path}:{number}: expected 'rtl/file:line[-line] line|branch|both "
-                          f"reason', got: {text}")
+            raise Problem(f"{path}:{number}: expected 'rtl/file:line[-line] "
+                          f"line|branch[:name]|both reason', got: {text}")
         first = int(match.group(2))
         exclusions.append((match.group(1), first, int(match.group(3) or first), match.group(4),
                            match.group(5)))
     return exclusions
 
 
-def excluded_by(exclusions, file, lines, kind):
+def excluded_by(exclusions, file, line, kind, comment=None):
     for index, (efile, first, last, ekind, _) in enumerate(exclusions):
-        if efile == file and ekind in (kind, "both") and all(first <= n <= last for n in lines):
+        if efile != file or not first <= line <= last:
+            continue
+        if ekind == "both" or ekind == kind or (kind == "branch" and ekind == f"branch:{comment}"):
             return index
     return None
 
 
 def unit_figures(points, exclusions):
-    """Per file: line and branch counts, with and without the exclusions."""
+    """Per file: line and branch counts, with and without the exclusions. An excluded point that
+    was hit counts as hit, and is reported, because its reason cannot hold."""
     units = collections.defaultdict(lambda: collections.Counter())
     line_points = collections.defaultdict(lambda: collections.defaultdict(list))
     used = collections.Counter()
+    contradicted = []
     unhit = []
     for (file, kind, line, column, comment), (count, lines) in sorted(points.items()):
         if kind == "v_branch":
-            index = excluded_by(exclusions, file, [line], "branch")
+            index = excluded_by(exclusions, file, line, "branch", comment)
             if index is not None:
                 used[index] += 1
-                units[file]["branches excluded"] += 1
-                continue
+                if count:
+                    contradicted.append(f"{file}:{line} branch {comment}")
+                else:
+                    units[file]["branches excluded"] += 1
+                    continue
             units[file]["branches"] += 1
             units[file]["branches hit"] += count > 0
             if not count:
@@ -103,18 +111,21 @@ def unit_figures(points, exclusions):
                 line_points[file][number].append(count)
     for file, lines in line_points.items():
         for number, counts in sorted(lines.items()):
-            index = excluded_by(exclusions, file, [number], "line")
+            # lcov's rule: a line is hit when any block that holds it ran
+            hit = any(counts)
+            index = excluded_by(exclusions, file, number, "line")
             if index is not None:
                 used[index] += 1
-                units[file]["lines excluded"] += 1
-                continue
+                if hit:
+                    contradicted.append(f"{file}:{number} line")
+                else:
+                    units[file]["lines excluded"] += 1
+                    continue
             units[file]["lines"] += 1
-            # a line counts as hit only when every block it belongs to ran
-            hit = all(counts)
             units[file]["lines hit"] += hit
             if not hit:
                 unhit.append(f"{file}:{number} line")
-    return units, used, unhit
+    return units, used, unhit, contradicted
 
 
 def read_hits(results):
@@ -181,7 +192,8 @@ def main():
     if not points:
         sys.exit(f"coverage: no point of rtl/ in {args.data}")
 
-    units, used, unhit = unit_figures(points, exclusions)
+    units, used, unhit, contradicted = unit_figures(points, exclusions)
+    failures += [f"excluded point was hit: {where}" for where in contradicted]
     lines = ["Coverage", "========", "",
              f"Suites: {args.suites}. Written by dv/coverage/coverage_table.py from "
              f"{args.data.name}.", ""]
