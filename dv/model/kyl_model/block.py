@@ -967,6 +967,9 @@ class BlockModel:
         """Field names of a completion record that the model does not accept."""
         wrong = []
         for name, _ in CPL.fields:
+            # correction counts are defined for status ok only
+            if name in ("corr_0to1", "corr_1to0") and record["status"] != STATUS_OK:
+                continue
             if not job.expected[name].accepts(record[name]):
                 wrong.append(name)
         return wrong
