@@ -765,7 +765,7 @@ class Bench:
             self.error(f"job {job.id}: status ok with {len(missing)} of {len(record.beats)} data "
                        f"beats never written")
             return
-        if record.last_b_cycle is None or record.last_b_cycle > self.cycle:
+        if record.beats and (record.last_b_cycle is None or record.last_b_cycle > self.cycle):
             self.error(f"job {job.id}: status ok before every data write had its response")
         nbytes = job.profile.user_bytes + job.profile.meta_bytes
         stored = self.memory.read(job.buf_addr, nbytes)
