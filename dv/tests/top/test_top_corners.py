@@ -1,10 +1,12 @@
 import cocotb
+from cocotbext.axi.constants import AxiResp
 
 from kyl_model import block
 from kyl_model.block import SCHED_WORD0_RESET, sched_word1
+from kyl_model.nand import Fault
 
 import codes
-from bench import Bench
+from bench import RING_BASE, Bench
 from test_top_sched import ALL_CLASSES, reads_in, stall_elections
 
 # hard cores take every class, the soft cores none
@@ -79,4 +81,50 @@ async def test_profile_without_user_data(dut):
     await bench.setup({0: empty})
     jobs = [bench.submit(job, bench.new_page(empty, rber=0.002)) for job in range(12)]
     await bench.wait_subs(jobs)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_ring_error_with_writes_in_flight(dut):
+    """A ring write error while later ring writes are already offered, with stalls on every write
+    channel; the ring stops and no job completes twice."""
+    bench = Bench(dut, seed=613, max_cycles=200_000, cpl_ready=1.0)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile}, ring=True, ring_size=16)
+    bench.set_axi_pause(0.85)
+    bench.error_response(RING_BASE + 1 * 64, RING_BASE + 2 * 64, AxiResp.SLVERR)
+    for job in range(16):
+        bench.submit(job, bench.new_page(profile, rber=0.002))
+    await bench.drain()
+    await bench.read(block.REG_RING_STATUS)
+    await bench.read(block.REG_ERR_STATUS)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_soft_attempt_read_error_with_sensings_open(dut):
+    """A failed sensing of the soft attempt while its other two packets are held: the read is
+    done, and the job completes with a read error, only once the held packets end."""
+    bench = Bench(dut, seed=614, max_cycles=200_000)
+    await bench.start()
+    if not bench.soft_cores:
+        bench.error("the build has no soft pool")
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile})
+
+    def faults(request):
+        if request["job"] != 5:
+            return []
+        return [Fault("fail", 1)] if request["sense_idx"] == 0 else [Fault("hold")]
+    bench.seq_model.fault_for = faults
+    bench.submit(5, bench.new_page(profile, rber=0.002), start_step=block.STEP_SOFT)
+    await bench.wait_for(lambda: len(bench.seq_model.requests) == 3, 20_000,
+                         "the three sensings of job 5")
+    await bench.cycles(2000)
+    if bench.completions:
+        bench.error("job 5 completed while two of its sensings were still held")
+    await bench.read(block.REG_SLOT_STATUS)
+    bench.seq_model.fault_for = lambda request: []
+    bench.seq_model.release()
     await bench.finish()
