@@ -202,35 +202,54 @@ refusals of
 Cover points
 ------------
 
+The cover points are counted at the ports by the testbench. Each bench keeps a counter of named
+scenes, and ``dv/tests/common/kyl_cover.py`` writes the first count of each name in a test to
+``cover_points.txt`` in the test's result folder. Most names are taken from what the benches
+already compare: every completion that matches the model in every field gives its status, the
+ladder steps its job went through (by class), a successful decode with a bad CRC and its number of
+re-reads; APB reads that match the model give a slot quota reached, all slots held, a full or
+stopped ring and dropped stale beats; refused table stores give their reason; the context probes
+of the soft cores give preemptions, cancelled loads, Z changes on one core, host placement and
+the context states at each drain and commit. A few scenes that only a test knows are named by
+that test where its stimulus has reached them. ``make coverage`` sums the points of every
+simulation of the run against ``dv/coverage/cover_points.txt``, which names the points that
+verification needs and the recorded names that hit each one, and fails when a point is not hit.
+
 .. list-table::
    :header-rows: 1
 
-   * - Cover point
-     - Test
-   * - each completion status
-     - ``test_random_traffic``, ``test_abort``, ``test_dma_error``
-   * - a submission in the cycle of a commit, and in the cycle after
-     - ``test_bank_swaps_under_traffic`` (fails when neither occurs)
-   * - a burst split at a 4 KB boundary, and at 16 beats
-     - ``test_smoke``, ``test_dma_error``
-   * - a data write error in a burst other than the first of a step
-     - ``test_dma_error``
-   * - the tail of a long packet dropped while its slot is armed again
-     - ``test_long_packet_then_reread``
-   * - a beat of the old epoch matching an open request in every other field
-     - ``test_reset_in_traffic``
-   * - all 64 slots held, and the background quota reached
-     - ``test_slot_exhaustion``, ``test_background_quota``
-   * - all 128 ids live
-     - ``test_all_job_ids``
-   * - six hard cores decoding at once
-     - ``test_six_hard_cores_busy``
-   * - 15 re-reads of one job
-     - ``test_recovery_ladder``
-   * - ring full, ring wrap, ring stopped
-     - ``test_ring``, ``test_ring_write_error``
-   * - a refused table store for each reason
-     - ``test_apb_refusals``
+   * - Group
+     - Points
+     - Observed by
+   * - corner cases of the requirements
+     - 6
+     - commits while a context is suspended, aborts before a re-read's packet, bad CRCs of
+       successful decodes, Z of consecutive loads on one core (hard-core suite and soft-core
+       probes), ``test_soft_host_burst_at_limit``
+   * - design review findings
+     - 19, one per row
+     - the scene of the covering test or bench check, as named in the list
+   * - job class and ladder step
+     - 20
+     - the model's step records of matched completions: first read and re-read, each with its
+       hard and one-sense decode, and the soft attempt, for each of the four classes
+   * - completion status
+     - 6
+     - matched completions
+   * - drain of a soft core
+     - 6
+     - the context states at the ``CORE_ENABLE`` write: idle core, and a context loading, loaded,
+       running, suspended or unloading
+   * - soft pool and slots
+     - 4
+     - preemption at an iteration boundary and at the start of the count pass (iteration pulses
+       of the context against the job's budget), a cancelled background load, the slot quota
+   * - earlier points of this plan
+     - 17
+     - bursts split at 4 KB and 16 beats, a write error after the first burst, the tail of a long
+       packet and an old-epoch beat, submissions in and after a commit's cycle, all slots and ids
+       in use, six hard cores busy, 15 re-reads, ring full, wrap and stop, and each reason of a
+       refused table store
 
 Interpretations
 ---------------
@@ -576,11 +595,57 @@ cold one must fill it.
        ahead of a cold one
      - start order of two host contexts, wait for the load and schedule-cache fill of the first
 
+Coverage
+--------
+
+``make coverage`` is the run of every suite of ``make test`` on Verilator, built with
+``--coverage-line`` into ``build/coverage``, its own folder and models. Each simulation writes its
+coverage data beside its ``results.xml``, ``verilator_coverage`` merges the data of the run and
+writes annotated sources, and ``dv/coverage/coverage_table.py`` writes the table
+``build/coverage/coverage.rst`` with a list of every point not hit beside it. The target fails when
+a suite fails other than as listed, when a figure is below its target, when a cover point is not
+hit, and when an exclusion matches no point or one of its points was hit.
+
+The table has one row per file of ``rtl/``, and each file holds one unit or package. Points are
+summed over every instance and parameter set of a file in every suite, so a unit counts as covered
+by its own suite and the top-level suites together. A line is hit when any block that holds it ran,
+as lcov counts lines. A branch is one arm of an ``if``, a ``case`` item or a conditional operator.
+Continuous assignments carry no point on Verilator, so the figures are those of procedural code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - lines of ``rtl/``
+     - 95 %
+   * - branches of ``rtl/``
+     - 90 %
+   * - lines of each unit
+     - 90 %
+   * - cover points (section Cover points)
+     - every one hit
+
+Every point left unhit was read against the RTL. It was either hit by a new test or entered in
+``dv/coverage/exclusions.txt`` with its reason: a function that runs only at elaboration or only in
+assertions, a ``default`` arm of a case that lists every state, a saturation beyond any reachable
+value or past any simulation's length, a path that the connections of ``kyl_top`` or the commit
+rules rule out, and case items and if arms that end in ``return``, which Verilator 5.052 counts as
+never hit although the function's block is hit on every call. The table gives every figure with and
+without the exclusions, and lists each exclusion with its reason and the points it removes.
+
+The tests added for coverage are ``test_hard_core_corners`` of the hard-core suite (loads that
+pause for most cycles, codes of two and three block columns whose hard list comes round while
+decisions still land, decodes that succeed in their last allowed sweep) and ``test_top_corners`` of
+the top-level suite (aborts of jobs waiting for a hard or a soft core, a profile without user data
+or metadata, a ring write error with later ring writes offered, and a failed sensing of the soft
+attempt beside two held ones).
+
 Simulators
 ----------
 
-Every suite runs on the simulator and, with ``SIM=verilator``, on Verilator. Verilator is the path
-meant for line and branch coverage, which is not set up yet. It builds one model for each top
+Every suite runs on the simulator and, with ``SIM=verilator``, on Verilator. Verilator also
+measures line and branch coverage (section Coverage). It builds one model for each top
 level, file list and option set, and the shards of the top-level suites share it. The testbench
 uses the same calls and probe paths on both, so a difference in a result points at one of the
 differences below.

@@ -1,7 +1,7 @@
 SUITE_TOPLEVEL := kyl_top
 SUITE_FILELIST := rtl/kyl_top.f
 SUITE_MODULES := test_drain_states test_drain_swaps test_drain_aborts test_drain_resets \
-  test_drain_races test_drain_acceptance
+  test_drain_races test_drain_acceptance test_drain_unloading
 SUITE_PYTHONPATH := dv/tests/top dv/tests/top_sched
 SUITE_RANDOM_INIT := kyl_top
 
