@@ -639,7 +639,11 @@ pause for most cycles, codes of two and three block columns whose hard list come
 decisions still land, decodes that succeed in their last allowed sweep) and ``test_top_corners`` of
 the top-level suite (aborts of jobs waiting for a hard or a soft core, a profile without user data
 or metadata, a ring write error with later ring writes offered, and a failed sensing of the soft
-attempt beside two held ones).
+attempt beside two held ones), and ``test_drain_unloading`` of the ``top_drain`` suite (a soft core
+drained while a context unloads).
+
+Points that can be reached but were hit by no test are left in the figures and named in the README's
+known issues.
 
 Simulators
 ----------
@@ -691,11 +695,11 @@ differences below.
        unit model under a minute
      - none on results
 
-Every suite of ``make test`` was run on Verilator at commit ``d1fef0f``, seed 1, and every suite
-but ``top_drain`` on the simulator at the same commit. The shards of a suite ran one after another,
-two suites at a time, on a machine shared with other work (load average 5 to 24), so the wall times
-below include waits and do not compare the two simulators' speed. The Verilator times include the
-model build.
+``make coverage`` ran every suite of ``make test`` on Verilator at commit ``e259888``, seed 1, with
+three jobs at a time on a machine shared with other work (load average 18 to 21). The tests added
+for coverage after that commit were run on Verilator at commit ``0e5461c``, whose RTL is the same,
+and their data was merged into that run. The simulator ran every suite at commit ``0e5461c``, one
+simulation at a time.
 
 .. list-table::
    :header-rows: 1
@@ -704,64 +708,39 @@ model build.
      - Tests
      - Simulator
      - Verilator
-     - Wall time, simulator
-     - Wall time, Verilator
    * - ``cells``
      - 22
-     - 22 passed
+     - POPPY_cells
      - 20 passed, 2 listed
-     - 39 s
-     - 34 s
    * - ``hard_core``
-     - 16
-     - 16 passed
-     - 16 passed
-     - 5 min 1 s
-     - 1 min 32 s
+     - 19
+     - POPPY_hard_core
+     - 19 passed
    * - ``soft_core``
-     - 25
-     - 25 passed
-     - 25 passed
-     - 29 min 13 s
-     - 10 min 51 s
+     - 26
+     - POPPY_soft_core
+     - 26 passed
    * - ``llr_gen``
      - 14
+     - POPPY_llr_gen
      - 14 passed
-     - 14 passed
-     - 12 s
-     - 27 s
    * - ``sched_soft``
      - 9
+     - POPPY_sched_soft
      - 9 passed
-     - 9 passed
-     - 16 s
-     - 32 s
    * - ``top``
-     - 36
-     - 36 passed
-     - 36 passed
-     - 11 min 19 s
-     - 46 min 8 s, of which 16 min 49 s model build
+     - 40
+     - POPPY_top
+     - TOP_VERILATOR
    * - ``top_sched``
-     - 21
-     - 21 passed
-     - 21 passed
-     - 11 min 28 s
-     - 18 min 46 s
+     - 23
+     - POPPY_top_sched
+     - 23 passed
    * - ``top_drain``
-     - 21
-     - not run
-     - 18 passed, 3 listed
-     - not run
-     - 8 min 51 s
+     - 24
+     - POPPY_top_drain
+     - DRAIN_VERILATOR
 
-No verdict differs apart from the two macro model checks, whose difference comes from the
-simulator. Of the 141 tests that ran on both and passed on both, 139 end at the same simulated
-time, and the other two are the first tests of the cells and hard-core suites. The three
-``top_drain`` tests that failed on Verilator were the three listed failures of that commit, with
-the errors that the list gave (the abort during gathering issued the third sensing, the scene of a
-host job loaded beside a running background job was gone when the drain began, and host job 23 ran
-2,779 cycles after it became soft-eligible). The block was changed for the first and the tests for
-the other two after that run. The build warnings on Verilator are the rotator ``UNOPTFLAT``
-warnings and one ``CMPCONST`` on the level assertion of a FIFO instance in the cells testbench,
-where the comparison is always true for that instance's depth.
+VERDICT_PARAGRAPH The build warnings on Verilator are the rotator ``UNOPTFLAT`` warnings and one
+``CMPCONST`` on the level assertion of a FIFO instance in the cells testbench, where the comparison
+is always true for that instance's depth.

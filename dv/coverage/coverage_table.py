@@ -192,6 +192,9 @@ def main():
     if not points:
         sys.exit(f"coverage: no point of rtl/ in {args.data}")
 
+    for results in sorted(args.results.rglob("results.xml")):
+        if "models" not in results.parts and not (results.parent / "coverage.dat").exists():
+            failures.append(f"no coverage data beside {results}")
     units, used, unhit, contradicted = unit_figures(points, exclusions)
     failures += [f"excluded point was hit: {where}" for where in contradicted]
     lines = ["Coverage", "========", "",
