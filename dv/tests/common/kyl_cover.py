@@ -75,13 +75,15 @@ def completion(cover, job, soft_step, commit_cycles=()):
         cover["submission in the cycle of a commit"] += 1
     if job.admit_cycle - 1 in commit_cycles:
         cover["submission in the cycle after a commit"] += 1
-    for step in ladder_steps(job, soft_step):
-        cover[f"class {klass} at {step}"] += 1
-    for record in job.steps:
-        for output in record.outputs:
-            check = getattr(output, "check", None)
-            if check is not None and not check.crc_ok:
-                cover["zero syndrome with a bad CRC"] += 1
+    # the model decodes a read when it arrives, so an aborted job may not have run its decodes
+    if not job.abort_requested:
+        for step in ladder_steps(job, soft_step):
+            cover[f"class {klass} at {step}"] += 1
+        for record in job.steps:
+            for output in record.outputs:
+                check = getattr(output, "check", None)
+                if check is not None and not check.crc_ok:
+                    cover["zero syndrome with a bad CRC"] += 1
     if getattr(job, "aborted_before_reread", False) and job.steps[-1].read_in_cycle is not None:
         cover["re-read data after the abort of its job"] += 1
 
