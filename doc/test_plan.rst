@@ -211,7 +211,9 @@ re-reads; APB reads that match the model give a slot quota reached, all slots he
 stopped ring and dropped stale beats; refused table stores give their reason; the context probes
 of the soft cores give preemptions, cancelled loads, Z changes on one core, host placement and
 the context states at each drain and commit. A few scenes that only a test knows are named by
-that test where its stimulus has reached them. ``make coverage`` sums the points of every
+that test where its stimulus has reached them. An aborted job gives no ladder step and no bad CRC,
+because the model decodes a read when it arrives and cannot tell which of those decodes the block
+ran before the abort. ``make coverage`` sums the points of every
 simulation of the run against ``dv/coverage/cover_points.txt``, which names the points that
 verification needs and the recorded names that hit each one, and fails when a point is not hit.
 

@@ -44,10 +44,6 @@ class Recorder(collections.Counter):
 
 # points taken from the completions that the top-level benches compare
 
-LADDER_STEPS = ("first read, hard", "first read, one-sense", "re-read, hard", "re-read, one-sense",
-                "soft attempt")
-
-
 def ladder_steps(job, soft_step):
     """The ladder steps that a completed job went through, by the model's step records."""
     for record in job.steps:
