@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 from cocotbext.axi.constants import AxiResp
 
 from kyl_model import block
@@ -127,4 +128,55 @@ async def test_soft_attempt_read_error_with_sensings_open(dut):
     await bench.read(block.REG_SLOT_STATUS)
     bench.seq_model.fault_for = lambda request: []
     bench.seq_model.release()
+    await bench.finish()
+
+
+async def back_to_back_writes(bench, writes):
+    """APB writes driven at the pins, each setup phase in the cycle after the previous access
+    completed."""
+    dut = bench.dut
+    async with bench.apb_lock:
+        before = len(bench.apb_log)
+        for address, data in writes:
+            bench.apb_expect.append(dict(write=True, addr=address, data=data, expect=None,
+                                         live_ids=None, strobe=-1))
+        for number, (address, data) in enumerate(writes):
+            dut.apb_paddr.value = address
+            dut.apb_pwdata.value = data
+            dut.apb_pwrite.value = 1
+            dut.apb_pstrb.value = 0xF
+            dut.apb_pprot.value = 0
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 0
+            await RisingEdge(dut.clk)
+            dut.apb_penable.value = 1
+            for _ in range(8):
+                await RisingEdge(dut.clk)
+                if len(bench.apb_log) > before + number:
+                    break
+            else:
+                bench.error(f"APB write {address:#05x} never completed")
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+
+
+@cocotb.test()
+async def test_commit_right_after_table_store(dut):
+    """A commit whose setup phase follows at once the table store it makes current."""
+    bench = Bench(dut, seed=615, max_cycles=100_000)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile})
+    bank = 1 - bench.model.tables[block.TABLE_LLR].current
+    await bench.write(block.REG_TBL_ADDR, (block.TABLE_LLR << 16) | (bank << 12) | 5)
+    await bench.write(block.REG_TBL_DATA0, 0x12345678)
+    await bench.write(block.REG_TBL_DATA1, 0x0)
+    await back_to_back_writes(bench, [(block.REG_TBL_DATA2, 0), (block.REG_COMMIT,
+                                                                  block.TABLE_LLR)])
+    await bench.read(block.REG_BANK_STATUS)
+    await bench.write(block.REG_TBL_ADDR, (block.TABLE_LLR << 16) | (bank << 12) | 5)
+    await bench.read(block.REG_TBL_DATA0)
+    jobs = [bench.submit(job, bench.new_page(profile, rber=0.002)) for job in range(4)]
+    await bench.wait_subs(jobs)
     await bench.finish()
