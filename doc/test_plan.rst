@@ -640,8 +640,9 @@ The tests added for coverage are ``test_hard_core_corners`` of the hard-core sui
 pause for most cycles, codes of two and three block columns whose hard list comes round while
 decisions still land, decodes that succeed in their last allowed sweep) and ``test_top_corners`` of
 the top-level suite (aborts of jobs waiting for a hard or a soft core, a profile without user data
-or metadata, a ring write error with later ring writes offered, and a failed sensing of the soft
-attempt beside two held ones), and ``test_drain_unloading`` of the ``top_drain`` suite (a soft core
+or metadata, a ring write error with later ring writes offered, a failed sensing of the soft
+attempt beside two held ones, and a commit whose setup phase follows at once the table store it
+makes current), and ``test_drain_unloading`` of the ``top_drain`` suite (a soft core
 drained while a context unloads).
 
 Points that can be reached but were hit by no test are left in the figures and named in the README's
