@@ -700,9 +700,9 @@ differences below.
 
 ``make coverage`` ran every suite of ``make test`` on Verilator at commit ``e259888``, seed 1, with
 three jobs at a time on a machine shared with other work (load average 18 to 21). The tests added
-for coverage after that commit were run on Verilator at commit ``0e5461c``, whose RTL is the same,
-and their data was merged into that run. The simulator ran every suite at commit ``0e5461c``, one
-simulation at a time.
+for coverage after that commit were run on Verilator at commits ``0e5461c`` and ``f3bfe13``, whose
+RTL is the same, and their data was merged into that run. The simulator ran every suite at commit
+``f3bfe13``, three jobs at a time.
 
 .. list-table::
    :header-rows: 1
@@ -713,37 +713,39 @@ simulation at a time.
      - Verilator
    * - ``cells``
      - 22
-     - POPPY_cells
+     - 22 passed
      - 20 passed, 2 listed
    * - ``hard_core``
      - 19
-     - POPPY_hard_core
+     - 19 passed
      - 19 passed
    * - ``soft_core``
      - 26
-     - POPPY_soft_core
+     - 26 passed
      - 26 passed
    * - ``llr_gen``
      - 14
-     - POPPY_llr_gen
+     - 14 passed
      - 14 passed
    * - ``sched_soft``
      - 9
-     - POPPY_sched_soft
+     - 9 passed
      - 9 passed
    * - ``top``
-     - 40
-     - POPPY_top
-     - TOP_VERILATOR
+     - 41
+     - 41 passed
+     - 41 passed
    * - ``top_sched``
      - 23
-     - POPPY_top_sched
+     - 23 passed
      - 23 passed
    * - ``top_drain``
      - 24
-     - POPPY_top_drain
-     - DRAIN_VERILATOR
+     - 24 passed
+     - 24 passed
 
-VERDICT_PARAGRAPH The build warnings on Verilator are the rotator ``UNOPTFLAT`` warnings and one
-``CMPCONST`` on the level assertion of a FIFO instance in the cells testbench, where the comparison
-is always true for that instance's depth.
+No verdict differs apart from the two macro model checks of the cells suite, which need unknown
+values and are listed in ``dv/tests/known_failures.verilator.txt``. Every test added for coverage
+passes on both. The simulator took 17 min 58 s of wall time for the whole run, and its cover points,
+counted with the recorder of commit ``f3bfe13``, are also 78 of 78. The ``kyl_top`` build on
+Verilator warns only of ``UNOPTFLAT``, on the stage arrays of the hard and soft rotators.
