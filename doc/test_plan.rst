@@ -213,9 +213,9 @@ of the soft cores give preemptions, cancelled loads, Z changes on one core, host
 the context states at each drain and commit. A few scenes that only a test knows are named by
 that test where its stimulus has reached them. An aborted job gives no ladder step and no bad CRC,
 because the model decodes a read when it arrives and cannot tell which of those decodes the block
-ran before the abort. ``make coverage`` sums the points of every
-simulation of the run against ``dv/coverage/cover_points.txt``, which names the points that
-verification needs and the recorded names that hit each one, and fails when a point is not hit.
+ran before the abort. ``make coverage`` sums the points of every simulation of the run against
+``dv/coverage/cover_points.txt``, which names the points that verification needs and the recorded
+names that hit each one, and fails when a point is not hit.
 
 .. list-table::
    :header-rows: 1
@@ -628,8 +628,9 @@ Continuous assignments carry no point on Verilator, so the figures are those of 
    * - cover points (section Cover points)
      - every one hit
 
-Every point left unhit was read against the RTL. It was either hit by a new test or entered in
-``dv/coverage/exclusions.txt`` with its reason: a function that runs only at elaboration or only in
+Every point that the suites left unhit was read against the RTL. Most were then hit by the tests
+below, and those that no test can reach are entered in ``dv/coverage/exclusions.txt`` with their
+reason: a function that runs only at elaboration or only in
 assertions, a ``default`` arm of a case that lists every state, a saturation beyond any reachable
 value or past any simulation's length, a path that the connections of ``kyl_top`` or the commit
 rules rule out, and case items and if arms that end in ``return``, which Verilator 5.052 counts as
@@ -638,15 +639,13 @@ without the exclusions, and lists each exclusion with its reason and the points 
 
 The tests added for coverage are ``test_hard_core_corners`` of the hard-core suite (loads that
 pause for most cycles, codes of two and three block columns whose hard list comes round while
-decisions still land, decodes that succeed in their last allowed sweep) and ``test_top_corners`` of
+decisions still land, decodes that succeed in their last allowed sweep), ``test_top_corners`` of
 the top-level suite (aborts of jobs waiting for a hard or a soft core, a profile without user data
 or metadata, a ring write error with later ring writes offered, a failed sensing of the soft
 attempt beside two held ones, and a commit whose setup phase follows at once the table store it
-makes current), and ``test_drain_unloading`` of the ``top_drain`` suite (a soft core
-drained while a context unloads).
-
-Points that can be reached but were hit by no test are left in the figures and named in the README's
-known issues.
+makes current) and ``test_drain_unloading`` of the ``top_drain`` suite (a soft core drained while
+a context unloads). Three branches that a test can reach were hit by none. They stay in the figures
+and are named in the README's known issues.
 
 Simulators
 ----------
