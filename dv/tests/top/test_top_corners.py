@@ -180,3 +180,18 @@ async def test_commit_right_after_table_store(dut):
     jobs = [bench.submit(job, bench.new_page(profile, rber=0.002)) for job in range(4)]
     await bench.wait_subs(jobs)
     await bench.finish()
+
+
+@cocotb.test()
+async def test_miscorrection_count_saturates(dut):
+    """A page stored with a wrong CRC read over a retry list of 15 offsets: every hard and soft
+    decode ends with a zero syndrome and a bad CRC, so the miscorrection count passes 15."""
+    bench = Bench(dut, seed=616, max_cycles=200_000)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile}, retry={1: list(range(1, 16))})
+    page = bench.new_page(profile, payload_crc=0x5A5A5A5A)
+    await bench.wait_subs([bench.submit(9, page, retry_list=1)])
+    await bench.finish()
+    bench.expect_cover("zero syndrome with a bad CRC")
+    bench.assert_clean()
