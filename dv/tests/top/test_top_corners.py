@@ -86,17 +86,22 @@ async def test_profile_without_user_data(dut):
 
 
 @cocotb.test()
-async def test_ring_error_with_writes_in_flight(dut):
-    """A ring write error while later ring writes are already offered, with stalls on every write
-    channel; the ring stops and no job completes twice."""
-    bench = Bench(dut, seed=613, max_cycles=200_000, cpl_ready=1.0)
+async def test_ring_error_beside_long_outputs(dut):
+    """A ring write error among completions of long and short outputs, with stalls on every write
+    channel, so that later ring writes queue behind data bursts; the ring stops and no job
+    completes twice."""
+    bench = Bench(dut, seed=613, max_cycles=300_000, cpl_ready=1.0)
     await bench.start()
-    profile = codes.get_profile("tiny")
-    await bench.setup({0: profile}, ring=True, ring_size=16)
+    tiny = codes.get_profile("tiny")
+    production = codes.get_profile("production")
+    await bench.setup({0: tiny, 1: production}, ring=True, ring_size=16)
     bench.set_axi_pause(0.85)
     bench.error_response(RING_BASE + 1 * 64, RING_BASE + 2 * 64, AxiResp.SLVERR)
     for job in range(16):
-        bench.submit(job, bench.new_page(profile, rber=0.002))
+        if job % 2:
+            bench.submit(job, bench.new_page(production), profile=1)
+        else:
+            bench.submit(job, bench.new_page(tiny, rber=0.002))
     await bench.drain()
     await bench.read(block.REG_RING_STATUS)
     await bench.read(block.REG_ERR_STATUS)
