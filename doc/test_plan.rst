@@ -641,7 +641,7 @@ The tests added for coverage are ``test_hard_core_corners`` of the hard-core sui
 pause for most cycles, codes of two and three block columns whose hard list comes round while
 decisions still land, decodes that succeed in their last allowed sweep), ``test_top_corners`` of
 the top-level suite (aborts of jobs waiting for a hard or a soft core, a profile without user data
-or metadata, a ring write error with later ring writes offered, a failed sensing of the soft
+or metadata, a ring write error among long and short outputs, a failed sensing of the soft
 attempt beside two held ones, a commit whose setup phase follows at once the table store it makes
 current, and a miscorrection count that passes 15) and ``test_drain_unloading`` of the ``top_drain`` suite (a soft core drained while
 a context unloads). Two branches that a test can reach were hit by none. They stay in the figures
@@ -699,9 +699,9 @@ differences below.
 
 ``make coverage`` ran every suite of ``make test`` on Verilator at commit ``e259888``, seed 1, with
 three jobs at a time on a machine shared with other work (load average 18 to 21). The tests added
-for coverage after that commit were run on Verilator at commits ``0e5461c`` to ``3ddc6f2``, whose
+for coverage after that commit were run on Verilator at commits ``0e5461c`` to ``52f7294``, whose
 RTL is the same, and their data was merged into that run. The simulator ran every suite at commit
-``f3bfe13``, three jobs at a time, and ``test_miscorrection_count_saturates`` alone at ``3ddc6f2``.
+``f3bfe13``, three jobs at a time, and ``test_top_corners`` again at ``52f7294``.
 
 .. list-table::
    :header-rows: 1
