@@ -36,7 +36,7 @@ def span_lines(fields):
 
 
 def read_points(path):
-    """Points of rtl/ merged over instances: {(file, kind, line, column, comment): [count, lines]}."""
+    """Points of rtl/ summed over instances, by (file, kind, line, column, comment)."""
     points = {}
     with open(path, encoding="utf-8", errors="replace") as data:
         for number, raw in enumerate(data, 1):

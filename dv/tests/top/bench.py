@@ -874,7 +874,8 @@ class Bench:
             return
         if request["write"]:
             reason = self.model.write_refusal(address, request["data"], request["live_ids"])
-            kyl_cover.apb_write(self.cover, address, request["data"], reason, access["slverr"], block)
+            kyl_cover.apb_write(self.cover, address, request["data"], reason, access["slverr"],
+                                block)
             expect = request["expect"] or ("refused" if reason else "accepted")
             if expect == "refused" and not access["slverr"]:
                 self.error(f"APB write {address:#05x} = {request['data']:#x} accepted, expected "
