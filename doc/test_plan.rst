@@ -644,8 +644,8 @@ the top-level suite (aborts of jobs waiting for a hard or a soft core, a profile
 or metadata, a ring write error among long and short outputs, a failed sensing of the soft
 attempt beside two held ones, a commit whose setup phase follows at once the table store it makes
 current, and a miscorrection count that passes 15) and ``test_drain_unloading`` of the ``top_drain`` suite (a soft core drained while
-a context unloads). Two branches that a test can reach were hit by none. They stay in the figures
-and are named in the README's known issues.
+a context unloads). One branch that a test can reach was hit by none. It stays in the figures and
+is named in the README's known issues.
 
 Simulators
 ----------
