@@ -220,35 +220,56 @@ refusals of
 Cover points
 ------------
 
+The cover points are counted at the ports by the testbench. Each bench keeps a counter of named
+scenes, and ``dv/tests/common/kyl_cover.py`` writes the first count of each name in a test to
+``cover_points.txt`` in the test's result folder. Most names are taken from what the benches
+already compare: every completion that matches the model in every field gives its status, the
+ladder steps its job went through (by class), a successful decode with a bad CRC and its number of
+re-reads; APB reads that match the model give a slot quota reached, all slots held, a full or
+stopped ring and dropped stale beats; refused table stores give their reason; the context probes
+of the soft cores give preemptions, cancelled loads, Z changes on one core, host placement and
+the context states at each drain and commit. A few scenes that only a test knows are named by
+that test where its stimulus has reached them. An aborted job gives no ladder step and no bad CRC,
+because the model decodes a read when it arrives and cannot tell which of those decodes the block
+ran before the abort. ``make coverage`` sums the points of every simulation of the run against
+``dv/coverage/cover_points.txt``, which names the points that verification needs and the recorded
+names that hit each one, and fails when a point is not hit.
+
 .. list-table::
    :header-rows: 1
 
-   * - Cover point
-     - Test
-   * - each completion status
-     - ``test_random_traffic``, ``test_abort``, ``test_dma_error``
-   * - a submission in the cycle of a commit, and in the cycle after
-     - ``test_bank_swaps_under_traffic`` (fails when neither occurs)
-   * - a burst split at a 4 KB boundary, and at 16 beats
-     - ``test_smoke``, ``test_dma_error``
-   * - a data write error in a burst other than the first of a step
-     - ``test_dma_error``
-   * - the tail of a long packet dropped while its slot is armed again
-     - ``test_long_packet_then_reread``
-   * - a beat of the old epoch matching an open request in every other field
-     - ``test_reset_in_traffic``
-   * - all 64 slots held, and the background quota reached
-     - ``test_slot_exhaustion``, ``test_background_quota``
-   * - all 128 ids live
-     - ``test_all_job_ids``
-   * - six hard cores decoding at once
-     - ``test_six_hard_cores_busy``
-   * - 15 re-reads of one job
-     - ``test_recovery_ladder``
-   * - ring full, ring wrap, ring stopped
-     - ``test_ring``, ``test_ring_write_error``
-   * - a refused table store for each reason
-     - ``test_apb_refusals``
+   * - Group
+     - Points
+     - Observed by
+   * - corner cases of the requirements
+     - 6
+     - commits while a context is suspended, aborts before a re-read's packet, bad CRCs of
+       successful decodes, Z of consecutive loads on one core (hard-core suite and soft-core
+       probes), ``test_soft_host_burst_at_limit``
+   * - design review findings
+     - 19, one per row
+     - the scene of the covering test or bench check, as named in the list
+   * - job class and ladder step
+     - 20
+     - the model's step records of matched completions: first read and re-read, each with its
+       hard and one-sense decode, and the soft attempt, for each of the four classes
+   * - completion status
+     - 6
+     - matched completions
+   * - drain of a soft core
+     - 6
+     - the context states at the ``CORE_ENABLE`` write: idle core, and a context loading, loaded,
+       running, suspended or unloading
+   * - soft pool and slots
+     - 4
+     - preemption at an iteration boundary and at the start of the count pass (iteration pulses
+       of the context against the job's budget), a cancelled background load, the slot quota
+   * - earlier points of this plan
+     - 17
+     - bursts split at 4 KB and 16 beats, a write error after the first burst, the tail of a long
+       packet and an old-epoch beat, submissions in and after a commit's cycle, all slots and ids
+       in use, six hard cores busy, 15 re-reads, ring full, wrap and stop, and each reason of a
+       refused table store
 
 Interpretations
 ---------------
@@ -627,11 +648,61 @@ checked against the model bit for bit.
 The first four are in the ``test_soft_corners`` module of the ``soft_core`` suite and the last is
 in the ``test_sched_reset`` module of the ``sched_soft`` suite.
 
+Coverage
+--------
+
+``make coverage`` is the run of every suite of ``make test`` on Verilator, built with
+``--coverage-line`` into ``build/coverage``, its own folder and models. Each simulation writes its
+coverage data beside its ``results.xml``, ``verilator_coverage`` merges the data of the run and
+writes annotated sources, and ``dv/coverage/coverage_table.py`` writes the table
+``build/coverage/coverage.rst`` with a list of every point not hit beside it. The target fails when
+a suite fails other than as listed, when a figure is below its target, when a cover point is not
+hit, and when an exclusion matches no point or one of its points was hit.
+
+The table has one row per file of ``rtl/``, and each file holds one unit or package. Points are
+summed over every instance and parameter set of a file in every suite, so a unit counts as covered
+by its own suite and the top-level suites together. A line is hit when any block that holds it ran,
+as lcov counts lines. A branch is one arm of an ``if``, a ``case`` item or a conditional operator.
+Continuous assignments carry no point on Verilator, so the figures are those of procedural code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - lines of ``rtl/``
+     - 95 %
+   * - branches of ``rtl/``
+     - 90 %
+   * - lines of each unit
+     - 90 %
+   * - cover points (section Cover points)
+     - every one hit
+
+Every point that the suites left unhit was read against the RTL. Most were then hit by the tests
+below, and those that no test can reach are entered in ``dv/coverage/exclusions.txt`` with their
+reason: a function that runs only at elaboration or only in
+assertions, a ``default`` arm of a case that lists every state, a saturation beyond any reachable
+value or past any simulation's length, a path that the connections of ``kyl_top`` or the commit
+rules rule out, and case items and if arms that end in ``return``, which Verilator 5.052 counts as
+never hit although the function's block is hit on every call. The table gives every figure with and
+without the exclusions, and lists each exclusion with its reason and the points it removes.
+
+The tests added for coverage are ``test_hard_core_corners`` of the hard-core suite (loads that
+pause for most cycles, codes of two and three block columns whose hard list comes round while
+decisions still land, decodes that succeed in their last allowed sweep), ``test_top_corners`` of
+the top-level suite (aborts of jobs waiting for a hard or a soft core, a profile without user data
+or metadata, a ring write error among long and short outputs, a failed sensing of the soft
+attempt beside two held ones, a commit whose setup phase follows at once the table store it makes
+current, and a miscorrection count that passes 15) and ``test_drain_unloading`` of the ``top_drain`` suite (a soft core drained while
+a context unloads). One branch that a test can reach was hit by none. It stays in the figures and
+is named in the README's known issues.
+
 Simulators
 ----------
 
-Every suite runs on the simulator and, with ``SIM=verilator``, on Verilator. Verilator is the path
-meant for line and branch coverage, which is not set up yet. It builds one model for each top
+Every suite runs on the simulator and, with ``SIM=verilator``, on Verilator. Verilator also
+measures line and branch coverage (section Coverage). It builds one model for each top
 level, file list and option set, and the shards of the top-level suites share it. The testbench
 uses the same calls and probe paths on both, so a difference in a result points at one of the
 differences below.
@@ -677,11 +748,11 @@ differences below.
        unit model under a minute
      - none on results
 
-Every suite of ``make test`` was run on Verilator at commit ``d1fef0f``, seed 1, and every suite
-but ``top_drain`` on the simulator at the same commit. The shards of a suite ran one after another,
-two suites at a time, on a machine shared with other work (load average 5 to 24), so the wall times
-below include waits and do not compare the two simulators' speed. The Verilator times include the
-model build.
+``make coverage`` ran every suite of ``make test`` on Verilator at commit ``e259888``, seed 1, with
+three jobs at a time on a machine shared with other work (load average 18 to 21). The tests added
+for coverage after that commit were run on Verilator at commits ``0e5461c`` to ``52f7294``, whose
+RTL is the same, and their data was merged into that run. The simulator ran every suite at commit
+``f3bfe13``, three jobs at a time, and ``test_top_corners`` again at ``52f7294``.
 
 .. list-table::
    :header-rows: 1
@@ -690,64 +761,41 @@ model build.
      - Tests
      - Simulator
      - Verilator
-     - Wall time, simulator
-     - Wall time, Verilator
    * - ``cells``
      - 22
      - 22 passed
      - 20 passed, 2 listed
-     - 39 s
-     - 34 s
    * - ``hard_core``
-     - 16
-     - 16 passed
-     - 16 passed
-     - 5 min 1 s
-     - 1 min 32 s
+     - 19
+     - 19 passed
+     - 19 passed
    * - ``soft_core``
-     - 25
-     - 25 passed
-     - 25 passed
-     - 29 min 13 s
-     - 10 min 51 s
+     - 26
+     - 26 passed
+     - 26 passed
    * - ``llr_gen``
      - 14
      - 14 passed
      - 14 passed
-     - 12 s
-     - 27 s
    * - ``sched_soft``
      - 9
      - 9 passed
      - 9 passed
-     - 16 s
-     - 32 s
    * - ``top``
-     - 36
-     - 36 passed
-     - 36 passed
-     - 11 min 19 s
-     - 46 min 8 s, of which 16 min 49 s model build
+     - 42
+     - 42 passed
+     - 42 passed
    * - ``top_sched``
-     - 21
-     - 21 passed
-     - 21 passed
-     - 11 min 28 s
-     - 18 min 46 s
+     - 23
+     - 23 passed
+     - 23 passed
    * - ``top_drain``
-     - 21
-     - not run
-     - 18 passed, 3 listed
-     - not run
-     - 8 min 51 s
+     - 24
+     - 24 passed
+     - 24 passed
 
-No verdict differs apart from the two macro model checks, whose difference comes from the
-simulator. Of the 141 tests that ran on both and passed on both, 139 end at the same simulated
-time, and the other two are the first tests of the cells and hard-core suites. The three
-``top_drain`` tests that failed on Verilator were the three listed failures of that commit, with
-the errors that the list gave (the abort during gathering issued the third sensing, the scene of a
-host job loaded beside a running background job was gone when the drain began, and host job 23 ran
-2,779 cycles after it became soft-eligible). The block was changed for the first and the tests for
-the other two after that run. The build warnings on Verilator are the rotator ``UNOPTFLAT``
-warnings and one ``CMPCONST`` on the level assertion of a FIFO instance in the cells testbench,
-where the comparison is always true for that instance's depth.
+No verdict differs apart from the two macro model checks of the cells suite, which need unknown
+values and are listed in ``dv/tests/known_failures.verilator.txt``. Every test added for coverage
+passes on both. The simulator took 17 min 58 s of wall time for the whole run, and its cover points,
+counted with the recorder of commit ``f3bfe13``, are also 78 of 78. The ``kyl_top`` build on
+Verilator warns only of ``UNOPTFLAT``, on the stage arrays of the hard and soft rotators.
