@@ -487,15 +487,6 @@ package kyl_pkg;
     logic                    retry_bank;
   } kyl_binding_t;
 
-  // helpers
-  function automatic int unsigned z_value(z_sel_e sel);
-    case (sel)
-      Z_64:    return 64;
-      Z_128:   return 128;
-      default: return 256;
-    endcase
-  endfunction
-
   // words of a codeword in a slot, ceil(nb * Z / 512)
   // verilator lint_off UNUSEDSIGNAL
   // only z_sel and nb of the header are needed
