@@ -50,11 +50,18 @@ if [[ -z $cells || -z $slack || -z $area ]]; then
   exit 1
 fi
 
+if [[ ! -f $outdir/negative.txt ]]; then
+  echo "synth: $outdir/negative.txt is missing, so negative endpoints cannot be counted" >&2
+  exit 1
+fi
+negative=$(grep -c '^Endpoint .* slack -' "$outdir/negative.txt" || true)
+
 {
   echo "unit $unit"
   echo "cells $cells"
   echo "area_um2 $area"
   echo "worst_slack_ps $slack"
+  echo "negative_endpoints $negative"
 } | tee "$outdir/summary.txt"
 
 if [[ ${slack%%.*} == -* ]]; then

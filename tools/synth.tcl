@@ -45,6 +45,9 @@ report_estimate -path_count 4 > $outdir/estimate.txt
 report_checks -path_count 30 > $outdir/paths.txt
 report_checks -path_count 200 -format end > $outdir/endpoints.txt
 
+# every endpoint with a negative slack in the same view, one line each, for the count of summary.txt
+report_checks -path_count 10000000 -slack_max 0 -format end > $outdir/negative.txt
+
 # every macro input pin with the worst path into it, so that memory controls can be followed
 # beyond the 200 worst endpoints
 set macro_inputs [get_pins -hierarchical -quiet -filter "direction==input" *u_macro/*]
