@@ -52,12 +52,15 @@ module kyl_dma
   localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int unsigned PAGE_BEATS_W = $clog2(PAGE_BEATS + 1);
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned PAGE_SHIFT = 12;
   localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
   localparam logic [AXI_ID_W-1:0] DATA_ID = AXI_ID_W'(0);
   localparam logic [AXI_ID_W-1:0] RING_ID = AXI_ID_W'(1);
 
   typedef logic [BEAT_IDX_W:0] beat_count_t;
   typedef logic [BURST_W-1:0] burst_len_t;
+  typedef logic [AXI_ADDR_W-1:PAGE_SHIFT] page_t;
+  typedef logic [PAGE_SHIFT-1:BEAT_SHIFT] offset_t;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
@@ -134,7 +137,15 @@ module kyl_dma
   beat_count_t                    beat_index;
   burst_len_t                     burst_left;
   beat_count_t                    step_bursts;
-  logic        [  AXI_ADDR_W-1:0] next_addr;
+  logic                           first_beat;
+  page_t                          next_page;
+  logic                           up_from_header;
+  logic                           up_from_page;
+  page_t                          header_page_up;
+  page_t                          next_page_up;
+  offset_t                        next_offset;
+  page_t                          beat_page;
+  offset_t                        beat_offset;
   logic        [  AXI_ADDR_W-1:0] beat_addr;
   logic                           burst_start;
   logic                           skip;
@@ -142,11 +153,32 @@ module kyl_dma
   logic        [PAGE_BEATS_W-1:0] page_left;
   burst_len_t                     burst_len;
 
-  assign beat_addr   = (beat_index == '0) ? wr_hdr.buf_addr : next_addr;
+  // The page number of the beat after a page end is taken from an increment registered in the
+  // cycle before, so no beat waits for a 52-bit carry. The header holds for the whole step, so the
+  // increment of its page is ready for the second beat, and that of next_page for any later one.
+  always_ff @(posedge clk) begin
+    header_page_up <= wr_hdr.buf_addr[AXI_ADDR_W-1:PAGE_SHIFT] + 1'b1;
+    next_page_up   <= next_page + 1'b1;
+  end
+
+  always_comb begin
+    beat_offset = first_beat ? wr_hdr.buf_addr[PAGE_SHIFT-1:BEAT_SHIFT] : next_offset;
+    if (first_beat) begin
+      beat_page = wr_hdr.buf_addr[AXI_ADDR_W-1:PAGE_SHIFT];
+    end else if (up_from_header) begin
+      beat_page = header_page_up;
+    end else if (up_from_page) begin
+      beat_page = next_page_up;
+    end else begin
+      beat_page = next_page;
+    end
+  end
+
+  assign beat_addr   = {beat_page, beat_offset, BEAT_SHIFT'(0)};
   assign burst_start = (burst_left == '0);
   assign skip        = (wr_beats == '0);
   assign beats_left  = wr_beats - beat_index;
-  assign page_left   = PAGE_BEATS_W'(PAGE_BEATS) - PAGE_BEATS_W'(beat_addr[11:BEAT_SHIFT]);
+  assign page_left   = PAGE_BEATS_W'(PAGE_BEATS) - PAGE_BEATS_W'(beat_offset);
 
   // a burst stops at 16 beats, the end of the step or the 4 KB page
   always_comb begin
@@ -213,10 +245,12 @@ module kyl_dma
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_index  <= '0;
+      first_beat  <= 1'b1;
       burst_left  <= '0;
       step_bursts <= '0;
     end else if (data_fire) begin
       beat_index  <= wr_last ? '0 : beat_index + 1'b1;
+      first_beat  <= wr_last;
       step_bursts <= wr_last ? '0 : step_bursts + beat_count_t'(burst_start && !skip);
       if (!skip) begin
         burst_left <= burst_start ? burst_len - 1'b1 : burst_left - 1'b1;
@@ -226,7 +260,10 @@ module kyl_dma
 
   always_ff @(posedge clk) begin
     if (data_fire) begin
-      next_addr <= beat_addr + (AXI_ADDR_W'(1) << BEAT_SHIFT);
+      next_page      <= beat_page;
+      next_offset    <= beat_offset + 1'b1;
+      up_from_header <= first_beat && (beat_offset == '1);
+      up_from_page   <= !first_beat && (beat_offset == '1);
     end
   end
 
@@ -328,6 +365,21 @@ module kyl_dma
   assert property (@(posedge clk) disable iff (!rst_n)
     data_fire && beat_index == '0 |-> wr_hdr.buf_addr[BEAT_SHIFT-1:0] == '0)
   else $error("kyl_dma: buffer not 64-byte aligned");
+  assert property (@(posedge clk) disable iff (!rst_n) first_beat == (beat_index == '0))
+  else $error("kyl_dma: first-beat flag disagrees with the beat index");
+
+  // every beat after the first of a step is one beat above the last
+  logic [AXI_ADDR_W-1:0] last_beat_addr;
+
+  always_ff @(posedge clk) begin
+    if (data_fire) begin
+      last_beat_addr <= beat_addr;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_fire && !first_beat |-> beat_addr == last_beat_addr + AXI_ADDR_W'(BEAT_BYTES))
+  else $error("kyl_dma: beat address is not one beat above the last");
 
   // ring input
   assert property (@(posedge clk) disable iff (!rst_n)
