@@ -320,6 +320,8 @@ requested profile bank.
 
 The store reads one word per cycle from the profile RAM and broadcasts it two cycles after the read
 as ``kyl_fill_word_t``, with ``dest`` the requester, the word's index and ``last`` on the final word.
+The word is registered once for each core and ``fill_word`` has one copy per requester, all equal,
+because a single register would drive the loads of eight cores across the block.
 The next fill is granted in the cycle after the last read of the previous one. A table word for the
 profile RAM takes the RAM in the cycle in which it arrives, and the fill read of that cycle moves
 to the next one, so ``fill_word_valid`` can drop between words of a fill. Because table words

@@ -27,7 +27,7 @@ module kyl_profile_store
     output logic           [NUM_CORES-1:0] fill_req_ready,
     input  kyl_fill_req_t  [NUM_CORES-1:0] fill_req,
     output logic                           fill_word_valid,
-    output kyl_fill_word_t                 fill_word
+    output kyl_fill_word_t [NUM_CORES-1:0] fill_word
 );
 
   localparam int unsigned PS_DEPTH = NUM_PROFILES * NUM_BANKS * PS_WORDS_PER_REGION;
@@ -258,14 +258,22 @@ module kyl_profile_store
     end
   end
 
+  // One copy of the word for each core. A single register drives about 50 loads spread over the
+  // whole block, and its own hold path then misses the clock without the buffers of layout.
+  kyl_fill_word_t [NUM_CORES-1:0] word_copy;
+
   always_ff @(posedge clk) begin
     if (read_valid) begin
-      fill_word.dest  <= read_core;
-      fill_word.index <= read_index;
-      fill_word.last  <= read_last;
-      fill_word.data  <= ram_read_data;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        word_copy[core].dest  <= read_core;
+        word_copy[core].index <= read_index;
+        word_copy[core].last  <= read_last;
+        word_copy[core].data  <= ram_read_data;
+      end
     end
   end
+
+  assign fill_word = word_copy;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)

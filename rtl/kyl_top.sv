@@ -145,7 +145,7 @@ module kyl_top
   logic             [      NUM_CORES-1:0]                   fill_req_ready;
   kyl_fill_req_t    [      NUM_CORES-1:0]                   fill_req;
   logic                                                     fill_word_valid;
-  kyl_fill_word_t                                           fill_word;
+  kyl_fill_word_t   [      NUM_CORES-1:0]                   fill_word;
 
   // jobs, elections and dispatch
   logic             [       NUM_JOBS-1:0]                   hard_eligible;
@@ -646,7 +646,7 @@ module kyl_top
         .fill_req_ready (fill_req_ready[CORE]),
         .fill_req       (fill_req[CORE]),
         .fill_word_valid(fill_word_valid),
-        .fill_word      (fill_word),
+        .fill_word      (fill_word[CORE]),
         .commit_valid   (commit_valid),
         .commit_profile (commit_profile),
         .commit_bank    (commit_bank),
@@ -717,7 +717,7 @@ module kyl_top
         .fill_req_ready (fill_req_ready[c]),
         .fill_req       (fill_req[c]),
         .fill_word_valid(fill_word_valid),
-        .fill_word      (fill_word),
+        .fill_word      (fill_word[c]),
         .commit_valid   (commit_valid),
         .commit_profile (commit_profile),
         .commit_bank    (commit_bank),
