@@ -559,7 +559,8 @@ over ``soft_eligible`` for the soft pool, each in its own ``kyl_sched_elect``. E
 own tournament tree over the 128 entries, two levels per pipeline stage, so a winner leaves the
 tree four cycles after the eligibility it was elected from. A stage compares all six pairs of each
 group of four entries at once and selects once, which gives the same winner as two levels in
-series. The host tree prefers the earlier deadline as a signed 32-bit difference, then the earlier
+series. Each select is built once for every eight bits of the candidate that it moves, so that no
+select drives more than about 16 loads. The host tree prefers the earlier deadline as a signed 32-bit difference, then the earlier
 ``since``, then the lower id. The background trees prefer the earlier ``since``, then the lower id.
 A background winner then gets its key, (``class_weight`` << ``aging_shift``) + (``now`` −
 ``since``) saturating at 2^32 − 1, in stage 5, and the three background winners are ordered by key,

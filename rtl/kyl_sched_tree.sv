@@ -24,25 +24,45 @@ module kyl_sched_tree
     stamp_t             since;
   } candidate_t;
 
+  localparam int unsigned CANDIDATE_W = $bits(candidate_t);
+  localparam int unsigned SLICE_W = 8;
+  localparam int unsigned SLICES = (CANDIDATE_W + SLICE_W - 1) / SLICE_W;
+  localparam int unsigned PAIRS = 6;
+  localparam int unsigned PAIR_01 = 0;
+  localparam int unsigned PAIR_02 = 1;
+  localparam int unsigned PAIR_03 = 2;
+  localparam int unsigned PAIR_12 = 3;
+  localparam int unsigned PAIR_13 = 4;
+  localparam int unsigned PAIR_23 = 5;
+
   if ((NUM_ENTRIES < 2) || (NUM_ENTRIES != (1 << LEVELS))) begin : g_bad_size
     $error("kyl_sched_tree: NUM_ENTRIES must be a power of two of at least 2");
   end
 
-  // earlier deadline, then eligible longer, ties to the left side with the lower ids
-  function automatic logic right_wins(logic left_valid, stamp_t left_deadline, stamp_t left_since,
-                                      logic right_valid, stamp_t right_deadline,
-                                      stamp_t right_since);
+  // comparison of a right entry with a left one, apart from their valid bits
+  typedef struct packed {
+    logic earlier_deadline;
+    logic same_deadline;
+    logic earlier_since;
+  } order_t;
+
+  function automatic order_t compare(stamp_t left_deadline, stamp_t left_since,
+                                     stamp_t right_deadline, stamp_t right_since);
     stamp_t deadline_diff;
     stamp_t since_diff;
-    logic   earlier_deadline;
-    logic   same_deadline;
-    logic   earlier_since;
-    deadline_diff    = right_deadline - left_deadline;
-    since_diff       = right_since - left_since;
-    earlier_deadline = BY_DEADLINE && deadline_diff[TIME_W-1];
-    same_deadline    = !BY_DEADLINE || (right_deadline == left_deadline);
-    earlier_since    = since_diff[TIME_W-1];
-    return right_valid && (!left_valid || earlier_deadline || (same_deadline && earlier_since));
+    order_t order;
+    deadline_diff          = right_deadline - left_deadline;
+    since_diff             = right_since - left_since;
+    order.earlier_deadline = BY_DEADLINE && deadline_diff[TIME_W-1];
+    order.same_deadline    = !BY_DEADLINE || (right_deadline == left_deadline);
+    order.earlier_since    = since_diff[TIME_W-1];
+    return order;
+  endfunction
+
+  // earlier deadline, then eligible longer, ties to the left side with the lower ids
+  function automatic logic right_wins(logic left_valid, logic right_valid, order_t order);
+    return right_valid && (!left_valid || order.earlier_deadline ||
+                           (order.same_deadline && order.earlier_since));
   endfunction
 
   function automatic int unsigned stage_level(int unsigned stage);
@@ -52,6 +72,12 @@ module kyl_sched_tree
   // Two tree levels per stage. The second level's four comparisons are made beside the first
   // level's two, from the stage's own registers, so that a stage holds one comparison and one
   // select rather than two of each. The winner is the same as that of the plain tree.
+  //
+  // A select drives the whole candidate, about 70 loads, which would need a tree of buffers in
+  // its path. The comparisons are kept as wires and each select is built once per slice of
+  // SLICE_W candidate bits from them, a few gates a copy, so no select net has more than about
+  // 2 * SLICE_W loads. Without the attributes synthesis joins the copies again and moves the
+  // second-level comparisons behind the first select.
   for (genvar stage = 0; stage <= STAGES; stage++) begin : g_stage
     localparam int unsigned WIDTH = NUM_ENTRIES >> stage_level(stage);
 
@@ -74,63 +100,119 @@ module kyl_sched_tree
       candidate_t merged      [WIDTH];
 
       if (SPAN == 4) begin : g_four
+        // pair comparisons, the later entry against the earlier one: 01, 02, 03, 12, 13, 23
+        (* keep = "true" *)
+        order_t [WIDTH-1:0][PAIRS-1:0] pair_order;
+        (* dont_touch = "true" *)
+        logic [WIDTH-1:0][SLICES-1:0][3:0] pick_copy;
+
         always_comb begin
           for (int i = 0; i < WIDTH; i++) begin
-            logic       valid      [4];
-            candidate_t entry      [4];
-            logic       over       [4] [4];
-            logic       left_pick;
-            logic       right_pick;
-            logic       right_half;
-
-            for (int k = 0; k < 4; k++) begin
-              valid[k] = g_stage[stage-1].node_valid[4*i+k];
-              entry[k] = g_stage[stage-1].node[4*i+k];
-            end
-
-            // every pair, the later entry over the earlier one
+            int pair;
+            pair = 0;
             for (int left = 0; left < 4; left++) begin
-              for (int right = 0; right < 4; right++) begin
-                over[left][right] = (right > left) && right_wins(
-                  valid[left],
-                  entry[left].deadline,
-                  entry[left].since,
-                  valid[right],
-                  entry[right].deadline,
-                  entry[right].since
+              for (int right = left + 1; right < 4; right++) begin
+                pair_order[i][pair] = compare(
+                  g_stage[stage-1].node[4*i+left].deadline,
+                  g_stage[stage-1].node[4*i+left].since,
+                  g_stage[stage-1].node[4*i+right].deadline,
+                  g_stage[stage-1].node[4*i+right].since
                 );
+                pair++;
               end
-            end
-
-            left_pick  = over[0][1];
-            right_pick = over[2][3];
-            if (left_pick) begin
-              right_half = right_pick ? over[1][3] : over[1][2];
-            end else begin
-              right_half = right_pick ? over[0][3] : over[0][2];
-            end
-
-            merged_valid[i] = valid[0] || valid[1] || valid[2] || valid[3];
-            if (right_half) begin
-              merged[i] = right_pick ? entry[3] : entry[2];
-            end else begin
-              merged[i] = left_pick ? entry[1] : entry[0];
             end
           end
         end
-      end else begin : g_two
+
         always_comb begin
           for (int i = 0; i < WIDTH; i++) begin
-            merged_valid[i] = g_stage[stage-1].node_valid[2*i] ||
-                g_stage[stage-1].node_valid[2*i+1];
-            merged[i] = right_wins(
-              g_stage[stage-1].node_valid[2*i],
+            logic valid      [    4];
+            logic wins       [PAIRS];
+            logic right_half;
+
+            for (int k = 0; k < 4; k++) begin
+              valid[k] = g_stage[stage-1].node_valid[4*i+k];
+            end
+            wins[PAIR_01] = right_wins(valid[0], valid[1], pair_order[i][PAIR_01]);
+            wins[PAIR_02] = right_wins(valid[0], valid[2], pair_order[i][PAIR_02]);
+            wins[PAIR_03] = right_wins(valid[0], valid[3], pair_order[i][PAIR_03]);
+            wins[PAIR_12] = right_wins(valid[1], valid[2], pair_order[i][PAIR_12]);
+            wins[PAIR_13] = right_wins(valid[1], valid[3], pair_order[i][PAIR_13]);
+            wins[PAIR_23] = right_wins(valid[2], valid[3], pair_order[i][PAIR_23]);
+
+            if (wins[PAIR_01]) begin
+              right_half = wins[PAIR_23] ? wins[PAIR_13] : wins[PAIR_12];
+            end else begin
+              right_half = wins[PAIR_23] ? wins[PAIR_03] : wins[PAIR_02];
+            end
+
+            for (int slice = 0; slice < SLICES; slice++) begin
+              pick_copy[i][slice][0] = !right_half && !wins[PAIR_01];
+              pick_copy[i][slice][1] = !right_half && wins[PAIR_01];
+              pick_copy[i][slice][2] = right_half && !wins[PAIR_23];
+              pick_copy[i][slice][3] = right_half && wins[PAIR_23];
+            end
+          end
+        end
+
+        always_comb begin
+          for (int i = 0; i < WIDTH; i++) begin
+            logic [CANDIDATE_W-1:0] entry  [4];
+            logic [CANDIDATE_W-1:0] picked;
+
+            for (int k = 0; k < 4; k++) begin
+              entry[k] = g_stage[stage-1].node[4*i+k];
+            end
+
+            for (int bit_index = 0; bit_index < CANDIDATE_W; bit_index++) begin
+              picked[bit_index] = |(pick_copy[i][bit_index/SLICE_W] &
+                                    {entry[3][bit_index], entry[2][bit_index],
+                                     entry[1][bit_index], entry[0][bit_index]});
+            end
+
+            merged_valid[i] = g_stage[stage-1].node_valid[4*i] ||
+                g_stage[stage-1].node_valid[4*i+1] || g_stage[stage-1].node_valid[4*i+2] ||
+                g_stage[stage-1].node_valid[4*i+3];
+            merged[i] = picked;
+          end
+        end
+      end else begin : g_two
+        (* keep = "true" *)
+        order_t [WIDTH-1:0] pair_order;
+        (* dont_touch = "true" *)
+        logic [WIDTH-1:0][SLICES-1:0] right_copy;
+
+        always_comb begin
+          for (int i = 0; i < WIDTH; i++) begin
+            pair_order[i] = compare(
               g_stage[stage-1].node[2*i].deadline,
               g_stage[stage-1].node[2*i].since,
-              g_stage[stage-1].node_valid[2*i+1],
               g_stage[stage-1].node[2*i+1].deadline,
               g_stage[stage-1].node[2*i+1].since
-            ) ? g_stage[stage-1].node[2*i+1] : g_stage[stage-1].node[2*i];
+            );
+            for (int slice = 0; slice < SLICES; slice++) begin
+              right_copy[i][slice] = right_wins(g_stage[stage-1].node_valid[2*i],
+                                                g_stage[stage-1].node_valid[2*i+1], pair_order[i]);
+            end
+          end
+        end
+
+        always_comb begin
+          for (int i = 0; i < WIDTH; i++) begin
+            logic [CANDIDATE_W-1:0] left_entry;
+            logic [CANDIDATE_W-1:0] right_entry;
+            logic [CANDIDATE_W-1:0] picked;
+
+            left_entry  = g_stage[stage-1].node[2*i];
+            right_entry = g_stage[stage-1].node[2*i+1];
+            for (int bit_index = 0; bit_index < CANDIDATE_W; bit_index++) begin
+              picked[bit_index] = right_copy[i][bit_index/SLICE_W] ? right_entry[bit_index] :
+                  left_entry[bit_index];
+            end
+
+            merged_valid[i] = g_stage[stage-1].node_valid[2*i] ||
+                g_stage[stage-1].node_valid[2*i+1];
+            merged[i] = picked;
           end
         end
       end
@@ -175,6 +257,33 @@ module kyl_sched_tree
   else $error("kyl_sched_tree: winner valid disagrees with the entries it was elected from");
   assert property (@(posedge clk) disable iff (!rst_n) winner_valid |-> !$isunknown(winner_index))
   else $error("kyl_sched_tree: valid winner with unknown index");
+
+  // the select copies of a group are equal and pick exactly one entry
+  for (genvar stage = 1; stage <= STAGES; stage++) begin : g_copy_checks
+    if (stage_level(stage) - stage_level(stage - 1) == 2) begin : g_four_checks
+      localparam int unsigned WIDTH = NUM_ENTRIES >> stage_level(stage);
+
+      logic copies_agree;
+
+      always_comb begin
+        copies_agree = 1'b1;
+        for (int i = 0; i < WIDTH; i++) begin
+          for (int slice = 0; slice < SLICES; slice++) begin
+            if ((g_stage[stage].g_merge.g_four.pick_copy[i][slice] !=
+                 g_stage[stage].g_merge.g_four.pick_copy[i][0]) ||
+                !$onehot(
+                    g_stage[stage].g_merge.g_four.pick_copy[i][slice]
+                )) begin
+              copies_agree = 1'b0;
+            end
+          end
+        end
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_n) copies_agree)
+      else $error("kyl_sched_tree: select copies of stage %0d disagree", stage);
+    end
+  end
 `endif
 
 endmodule
