@@ -560,12 +560,13 @@ own tournament tree over the 128 entries, two levels per pipeline stage, so a wi
 tree four cycles after the eligibility it was elected from. A stage compares all six pairs of each
 group of four entries at once and selects once, which gives the same winner as two levels in
 series. Each select is built once for every eight bits of the candidate that it moves, so that no
-select drives more than about 16 loads. The host tree prefers the earlier deadline as a signed 32-bit difference, then the earlier
-``since``, then the lower id. The background trees prefer the earlier ``since``, then the lower id.
-A background winner then gets its key, (``class_weight`` << ``aging_shift``) + (``now`` −
-``since``) saturating at 2^32 − 1, in stage 5, and the three background winners are ordered by key,
-then lower id, in stage 6. The weight term of the key is registered in stage 4, so it comes from the
-scheduling table of the cycle before.
+select drives more than about 16 loads. The host tree prefers the earlier deadline as a signed
+32-bit difference, then the earlier ``since``, then the lower id. The background trees prefer the
+earlier ``since``, then the lower id. A background winner then gets its key, (``class_weight`` <<
+``aging_shift``) + (``now`` − ``since``) saturating at 2^32 − 1, in stage 5, and the three
+background winners are ordered by key, then lower id, in stage 6. The weight term is registered in
+stage 3 and added to ``now`` in stage 4, so it comes from the scheduling table of two cycles before.
+Stage 5 keeps a key above 2^32 − 1 as its low 32 bits and a flag, and stage 6 orders it as 2^32 − 1.
 
 The pick is made from the current eligibility. A winner that is no longer eligible, or whose id now
 holds a job of another class, is dropped. Each pool makes at most one dispatch per cycle, and the

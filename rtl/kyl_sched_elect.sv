@@ -57,9 +57,10 @@ module kyl_sched_elect
   end
 
   // background keys
-  logic [NUM_CLASSES-1:0] key_valid;
-  job_id_t [NUM_CLASSES-1:0] key_job;
-  logic [NUM_CLASSES-1:0][KEY_W-1:0] key;
+  logic    [NUM_CLASSES-1:0]            key_valid;
+  job_id_t [NUM_CLASSES-1:0]            key_job;
+  logic    [NUM_CLASSES-1:0][KEY_W-1:0] key_sum;
+  logic    [NUM_CLASSES-1:0]            key_over;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,30 +71,33 @@ module kyl_sched_elect
     end
   end
 
-  // the weight term is registered beside the last tree stage, so the key stage does not start at
-  // the table bank select; a swap of the scheduling table reaches the keys one cycle later
+  // The weight term is registered beside the third tree stage and added to now beside the last, so
+  // the key stage adds only the age and no stage starts at the table bank select. now counts every
+  // cycle, so the sum takes now + 1 for the cycle of the key stage. A swap of the scheduling table
+  // reaches the keys two cycles later.
   logic [NUM_CLASSES-1:0][KEY_W-1:0] weighted;
+  logic [NUM_CLASSES-1:0][  KEY_W:0] base;
 
   always_ff @(posedge clk) begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       weighted[class_index] <= KEY_W'({{(KEY_W - WEIGHT_W) {1'b0}}, class_weight[class_index]} <<
                                       aging_shift);
+      base[class_index] <= {1'b0, weighted[class_index]} + {1'b0, now} + 1'b1;
     end
   end
 
-  // weight + (now - since) as one three-operand sum, with the wrap of the age found beside it,
-  // so that the stage holds one carry chain rather than two
+  // Weight + now - since, with the wrap of the age found beside it. A key over 2^32 - 1 is kept
+  // as its low bits and a flag, and the order stage takes it as 2^32 - 1, so that no 32-bit
+  // select follows the sum.
   always_ff @(posedge clk) begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       logic [KEY_W+1:0] total;
       logic             age_wraps;
-      logic             saturates;
-      total = {2'b00, weighted[class_index]} + {2'b00, now} + {2'b00, ~tree_since[class_index]} +
-          1'b1;
+      total = {1'b0, base[class_index]} + {2'b00, ~tree_since[class_index]} + 1'b1;
       age_wraps = (now < tree_since[class_index]);
-      saturates = age_wraps ? total[KEY_W] : total[KEY_W+1];
-      key[class_index] <= saturates ? '1 : total[KEY_W-1:0];
-      key_job[class_index] <= tree_job[class_index];
+      key_sum[class_index]  <= total[KEY_W-1:0];
+      key_over[class_index] <= age_wraps ? total[KEY_W] : total[KEY_W+1];
+      key_job[class_index]  <= tree_job[class_index];
     end
   end
 
@@ -124,12 +128,26 @@ module kyl_sched_elect
     end
   end
 
+  // a key at 2^32 - 1, or over it, is the largest and ties with every other such key
+  logic [NUM_CLASSES-1:0] key_at_max;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      key_at_max[class_index] = key_over[class_index] || (&key_sum[class_index]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     order_job <= key_job;
     for (int row = 0; row < NUM_CLASSES; row++) begin
       for (int col = 0; col < NUM_CLASSES; col++) begin
+        logic higher;
+        logic same;
+        higher = !key_at_max[col] && (key_at_max[row] || (key_sum[row] > key_sum[col]));
+        same = (key_at_max[row] && key_at_max[col]) ||
+            (!key_at_max[row] && !key_at_max[col] && (key_sum[row] == key_sum[col]));
         beats[row][col] <= (row != int'(CLASS_HOST)) && (col != int'(CLASS_HOST)) && (row != col) &&
-            ((key[row] > key[col]) || ((key[row] == key[col]) && (key_job[row] < key_job[col])));
+            (higher || (same && (key_job[row] < key_job[col])));
       end
     end
   end
