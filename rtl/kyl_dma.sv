@@ -53,6 +53,8 @@ module kyl_dma
   localparam int unsigned PAGE_BEATS_W = $clog2(PAGE_BEATS + 1);
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int unsigned PAGE_SHIFT = 12;
+  localparam int unsigned PAGE_NUMBER_W = AXI_ADDR_W - PAGE_SHIFT;
+  localparam int unsigned PAGE_LOW_W = PAGE_NUMBER_W / 2;
   localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
   localparam logic [AXI_ID_W-1:0] DATA_ID = AXI_ID_W'(0);
   localparam logic [AXI_ID_W-1:0] RING_ID = AXI_ID_W'(1);
@@ -134,32 +136,52 @@ module kyl_dma
   assign m_axi_wlast   = w_head.last;
 
   // position of the step and burst
-  beat_count_t                    beat_index;
-  burst_len_t                     burst_left;
-  beat_count_t                    step_bursts;
-  logic                           first_beat;
-  page_t                          next_page;
-  logic                           up_from_header;
-  logic                           up_from_page;
-  page_t                          header_page_up;
-  page_t                          next_page_up;
-  offset_t                        next_offset;
-  page_t                          beat_page;
-  offset_t                        beat_offset;
-  logic        [  AXI_ADDR_W-1:0] beat_addr;
-  logic                           burst_start;
-  logic                           skip;
-  beat_count_t                    beats_left;
-  logic        [PAGE_BEATS_W-1:0] page_left;
-  burst_len_t                     burst_len;
+  beat_count_t                              beat_index;
+  burst_len_t                               burst_left;
+  beat_count_t                              step_bursts;
+  logic                                     first_beat;
+  page_t                                    next_page;
+  logic                                     up_from_header;
+  logic                                     up_from_page;
+  page_t                                    header_page_up;
+  page_t                                    next_page_up;
+  offset_t                                  next_offset;
+  page_t                                    beat_page;
+  offset_t                                  beat_offset;
+  logic        [            AXI_ADDR_W-1:0] beat_addr;
+  logic                                     burst_start;
+  logic                                     skip;
+  beat_count_t                              beats_left;
+  logic        [          PAGE_BEATS_W-1:0] page_left;
+  burst_len_t                               burst_len;
 
   // The page number of the beat after a page end is taken from an increment registered in the
   // cycle before, so no beat waits for a 52-bit carry. The header holds for the whole step, so the
   // increment of its page is ready for the second beat, and that of next_page for any later one.
+  // Both increments are registered in two halves with the carry between them, because a 52-bit
+  // carry chain alone fills the stage.
+  logic        [              PAGE_LOW_W:0] next_low_up;
+  logic        [PAGE_NUMBER_W-1:PAGE_LOW_W] next_high_up;
+  logic        [              PAGE_LOW_W:0] header_low_up;
+  logic        [PAGE_NUMBER_W-1:PAGE_LOW_W] header_high;
+  logic        [PAGE_NUMBER_W-1:PAGE_LOW_W] header_high_up;
+
   always_ff @(posedge clk) begin
-    header_page_up <= wr_hdr.buf_addr[AXI_ADDR_W-1:PAGE_SHIFT] + 1'b1;
-    next_page_up   <= next_page + 1'b1;
+    header_low_up  <= {1'b0, wr_hdr.buf_addr[PAGE_SHIFT+:PAGE_LOW_W]} + 1'b1;
+    header_high    <= wr_hdr.buf_addr[AXI_ADDR_W-1:PAGE_SHIFT+PAGE_LOW_W];
+    header_high_up <= wr_hdr.buf_addr[AXI_ADDR_W-1:PAGE_SHIFT+PAGE_LOW_W] + 1'b1;
+    next_low_up    <= {1'b0, next_page[PAGE_SHIFT+:PAGE_LOW_W]} + 1'b1;
+    next_high_up   <= next_page[AXI_ADDR_W-1:PAGE_SHIFT+PAGE_LOW_W] + 1'b1;
   end
+
+  assign next_page_up = {
+    next_low_up[PAGE_LOW_W] ? next_high_up : next_page[AXI_ADDR_W-1:PAGE_SHIFT+PAGE_LOW_W],
+    next_low_up[PAGE_LOW_W-1:0]
+  };
+
+  assign header_page_up = {
+    header_low_up[PAGE_LOW_W] ? header_high_up : header_high, header_low_up[PAGE_LOW_W-1:0]
+  };
 
   always_comb begin
     beat_offset = first_beat ? wr_hdr.buf_addr[PAGE_SHIFT-1:BEAT_SHIFT] : next_offset;
