@@ -148,7 +148,9 @@ Completion queue and ring
 -------------------------
 
 The queue is a ``kyl_fifo`` of ``CFG.cpl_fifo_depth`` records, and ``evt_completion`` pulses when a
-record enters it. The head record is offered on the completion port and, while the ring is enabled
+record enters it. Its ready is a register: it is high in the cycle after the queue held fewer
+records than its depth, counting a record that entered in that cycle but not one that left. A full
+queue therefore takes a new record one cycle after its head leaves. The head record is offered on the completion port and, while the ring is enabled
 and not stopped, to the ring. It leaves when the port has taken it and its ring write has been
 accepted by the write master, in either order. With the ring disabled or stopped, the port alone
 decides.

@@ -35,6 +35,7 @@ module kyl_cpl
   localparam int unsigned IN_FLIGHT = 4;
   localparam int unsigned IN_FLIGHT_W = $clog2(IN_FLIGHT + 1);
   localparam int unsigned RECORD_SHIFT = $clog2(CPL_RECORD_BYTES);
+  localparam int unsigned BASE_HIGH_SHIFT = RECORD_SHIFT + RING_ENTRY_W;
   localparam int unsigned CPL_W = $bits(cpl_t);
 
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
@@ -49,6 +50,22 @@ module kyl_cpl
   logic [$clog2(DEPTH+1)-1:0] queue_level;
   logic                       head_leave;
   cpl_t                       head;
+  logic                       queue_ready;
+  logic                       room;
+
+  // The room for an entry is registered, counting the entry of this cycle but not the one that
+  // leaves, so the job table's release path starts at a register. A full queue takes its next
+  // entry one cycle after a record leaves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room <= 1'b0;
+    end else begin
+      room <= ({1'b0, queue_level} + ($clog2(DEPTH + 1) + 1)'(entry_valid && room)) <
+          ($clog2(DEPTH + 1) + 1)'(DEPTH);
+    end
+  end
+
+  assign entry_ready = room;
 
   kyl_fifo #(
       .T    (cpl_t),
@@ -56,8 +73,8 @@ module kyl_cpl
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(entry_valid),
-      .push_ready(entry_ready),
+      .push_valid(entry_valid && room),
+      .push_ready(queue_ready),
       .push_data (entry_data),
       .pop_valid (head_valid),
       .pop_ready (head_leave),
@@ -119,8 +136,27 @@ module kyl_cpl
 
   assign offer_start = head_valid && !ring_done && !ring_wr_valid && ring_live && !fail &&
       (stale == '0) && !ring_full && (pending < in_flight_t'(IN_FLIGHT));
-  assign entry_index = RING_ENTRY_W'(issue & (ring_size - 1'b1));
+
+  // The ring's base and size refuse writes while the ring is enabled, so the index mask and the
+  // upper part of the base plus one are registered beside them, and an offer adds only the low
+  // bits of the base to the index.
+  logic [              RING_IDX_W-1:0] ring_mask;
+  logic [AXI_ADDR_W-1:BASE_HIGH_SHIFT] base_high_up;
+  logic [              RING_ENTRY_W:0] address_low;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_mask    <= '0;
+      base_high_up <= '0;
+    end else begin
+      ring_mask    <= ring_size - 1'b1;
+      base_high_up <= ring_base[AXI_ADDR_W-1:BASE_HIGH_SHIFT] + 1'b1;
+    end
+  end
+
+  assign entry_index = RING_ENTRY_W'(issue & ring_mask);
   assign phase = ((issue & ring_size) == '0);
+  assign address_low = {1'b0, ring_base[BASE_HIGH_SHIFT-1:RECORD_SHIFT]} + {1'b0, entry_index};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,7 +171,8 @@ module kyl_cpl
   always_ff @(posedge clk) begin
     if (offer_start) begin
       ring_wr_addr <= {
-        ring_base[AXI_ADDR_W-1:RECORD_SHIFT] + (AXI_ADDR_W - RECORD_SHIFT)'(entry_index),
+        address_low[RING_ENTRY_W] ? base_high_up : ring_base[AXI_ADDR_W-1:BASE_HIGH_SHIFT],
+        address_low[RING_ENTRY_W-1:0],
         RECORD_SHIFT'(0)
       };
       ring_wr_data <= {phase, (BEAT_W - 1 - CPL_W)'(0), head};
@@ -198,7 +235,7 @@ module kyl_cpl
   // read only by the assertions
   logic unused_checks;
 
-  assign unused_checks = ^{ring_base[RECORD_SHIFT-1:0], queue_level};
+  assign unused_checks = ^{ring_base[RECORD_SHIFT-1:0], queue_ready};
 
 `ifndef SYNTHESIS
   // queue input
@@ -243,6 +280,16 @@ module kyl_cpl
       {entry_valid, cpl_ready, ring_en, ring_wr_ready, ring_rsp_valid}
   ))
   else $error("kyl_cpl: unknown handshake input");
+
+  // the registered room never admits an entry that the queue cannot take
+  assert property (@(posedge clk) disable iff (!rst_n) room |-> queue_ready)
+  else $error("kyl_cpl: room registered for a full queue");
+
+  // the registered ring geometry is current whenever a record is offered
+  assert property (@(posedge clk) disable iff (!rst_n)
+    offer_start |-> ring_mask == ring_size - 1'b1 &&
+    base_high_up == ring_base[AXI_ADDR_W-1:BASE_HIGH_SHIFT] + 1'b1)
+  else $error("kyl_cpl: ring geometry changed within a cycle of an offer");
 `endif
 
 endmodule
