@@ -335,8 +335,10 @@ fill, because a job waits in at most one of them.
 Stage 1 decides the outcome from the event and the entry. It drives the retry lookup, computes the
 packet length from the profile header of the bound bank, subtracts the timestamp from the event time
 and the event's suspended cycles from that. Stage 2 adds the two parts to the wait and execution
-totals with saturation, writes the entry back, updates the job state and pushes the read request,
-launch, release or completion record.
+totals, writes the entry back, updates the job state and pushes the read request, launch or
+release. A completion record is registered once more in stage 3, where its totals are saturated, and
+enters the completion queue from there. The completion queue counts that record with the events of
+stages 1 and 2 when it decides whether an event may issue.
 
 The read of stage 0 and the write of stage 2 share no port, so the payload RAM serves one event per
 cycle with no stall. A read in the cycle of a write to the same address returns the old word, so an
@@ -453,7 +455,7 @@ its cycle. Its descriptor is checked in the next cycle, in stage 1. For a job th
 pulses instead, and the job holds no references. The absolute deadline is the submission cycle plus
 ``deadline``.
 
-The record is built in stage 2 and waits in the completion queue of the table. In the cycle that
+The record is built in stage 2 and, after stage 3, waits in the completion queue of the table. In the cycle that
 ``kyl_cpl`` takes it, the state returns to free, ``ref_dec`` names the profile and binding unless
 the job was rejected, and ``slot_release`` names the job's slots if it holds any.
 
@@ -508,7 +510,9 @@ leaves the job soft-ready with the offer cycle as its timestamp, so the cycles u
 dispatch count as wait, and a returned job does the same. ``suspended`` is the number of cycles the
 job spent suspended in its soft context, which the core reports with every result, return and
 output, and which is zero for a hard decode and for a return of the LLR generator. The execution
-part is taken as zero if ``suspended`` exceeds it. Both totals saturate at 2^32 − 1.
+part is taken as zero if ``suspended`` exceeds it. Both totals saturate at 2^32 − 1. The entry
+holds each total as a 32-bit sum that wraps and a flag that is set by its first carry, and the
+record reads a total whose flag is set as 2^32 − 1.
 
 The dispatch cycle of a hard or soft dispatch is written to ``job_since`` one cycle after the state
 changes to core or soft, from registers, because both dispatches are decided late in their cycle.

@@ -20,24 +20,24 @@ module kyl_job_commit
   job_entry_t                  entry;
   logic       [      TIME_W:0] wait_sum;
   logic       [      TIME_W:0] exec_sum;
-  stamp_t                      wait_total;
-  stamp_t                      exec_total;
   logic       [AXI_ADDR_W-1:0] buf_addr;
 
   assign entry    = outcome.entry;
   assign buf_addr = {entry.buf_line, LINE_SHIFT'(0)};
 
-  // saturating totals
+  // Totals are kept as a wrapping sum and a sticky flag of its carry, and read as 2^32 - 1 once the
+  // flag is set. The table holds them in that form, so that the write-back follows the sum without
+  // a 32-bit select, and the record is saturated a stage later.
   assign wait_sum = {1'b0, entry.wait_cycles} + {1'b0, outcome.wait_add};
   assign exec_sum = {1'b0, entry.exec_cycles} + {1'b0, outcome.exec_add};
-  assign wait_total = wait_sum[TIME_W] ? '1 : wait_sum[TIME_W-1:0];
-  assign exec_total = exec_sum[TIME_W] ? '1 : exec_sum[TIME_W-1:0];
 
   // write-back, an aborted job keeps its step and slots for the record
   always_comb begin
     write_entry = entry;
-    write_entry.wait_cycles = wait_total;
-    write_entry.exec_cycles = exec_total;
+    write_entry.wait_cycles = wait_sum[TIME_W-1:0];
+    write_entry.exec_cycles = exec_sum[TIME_W-1:0];
+    write_entry.wait_over = entry.wait_over || wait_sum[TIME_W];
+    write_entry.exec_over = entry.exec_over || exec_sum[TIME_W];
     if (outcome.advance && !aborted) begin
       write_entry.step = outcome.next_step;
     end
@@ -60,8 +60,8 @@ module kyl_job_commit
     record.corr_0to1       = entry.corr_0to1;
     record.corr_1to0       = entry.corr_1to0;
     record.miscorrections  = entry.miscorrections;
-    record.wait_cycles     = wait_total;
-    record.exec_cycles     = exec_total;
+    record.wait_cycles     = wait_sum[TIME_W-1:0];
+    record.exec_cycles     = exec_sum[TIME_W-1:0];
   end
 
   // read of the step

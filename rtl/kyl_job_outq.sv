@@ -174,9 +174,10 @@ module kyl_job_outq
   assign s2_may_soft_launch = s2_valid && s2_outcome.soft_launch;
   assign s2_may_release = s2_valid && s2_outcome.release_slot;
 
-  // an event issues only if every queue it may fill has room behind the two stages ahead
+  // an event issues only if every queue it may fill has room behind the two stages ahead, and a
+  // completion also behind the record that waits a stage before its queue
   assign cpl_room = ({1'b0, cpl_level} + (CPL_LEVEL_W + 1)'(s1_may_cpl) +
-      (CPL_LEVEL_W + 1)'(s2_may_cpl)) < (CPL_LEVEL_W + 1)'(CPL_DEPTH);
+      (CPL_LEVEL_W + 1)'(s2_may_cpl) + (CPL_LEVEL_W + 1)'(cpl_push)) < (CPL_LEVEL_W + 1)'(CPL_DEPTH);
   assign read_room = ({1'b0, read_level} + (READ_LEVEL_W + 1)'(s1_may_read) +
       (READ_LEVEL_W + 1)'(s2_may_read)) < (READ_LEVEL_W + 1)'(READ_DEPTH);
   assign launch_room = ({1'b0, launch_level} + (LAUNCH_LEVEL_W + 1)'(s1_may_launch) +
@@ -211,7 +212,7 @@ module kyl_job_outq
   else $error("kyl_job_outq: release queue overrun");
 
   // pushes only come from events that were counted
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> s2_may_cpl)
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> $past(s2_may_cpl))
   else $error("kyl_job_outq: completion pushed by an event that did not reserve it");
   assert property (@(posedge clk) disable iff (!rst_n) read_push |-> s2_may_read)
   else $error("kyl_job_outq: read request pushed by an event that did not reserve it");

@@ -57,6 +57,8 @@ package kyl_job_pkg;
     logic [CORR_W-1:0]       corr_0to1;
     logic [CORR_W-1:0]       corr_1to0;
     logic [MISCORR_W-1:0]    miscorrections;
+    logic                    wait_over;
+    logic                    exec_over;
     stamp_t                  wait_cycles;
     stamp_t                  exec_cycles;
     stamp_t                  stamp;

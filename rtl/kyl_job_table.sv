@@ -369,6 +369,37 @@ module kyl_job_table
   assign update_state = aborted ? JOB_DONE : s2_outcome.next_state;
   assign queue_push   = s2_valid && s2_outcome.enqueue && !aborted;
 
+  // stage 3: the completion record waits a cycle and is saturated there, off the sums of stage 2
+  logic       s3_cpl_valid;
+  cpl_entry_t s3_cpl_data;
+  logic       s3_wait_over;
+  logic       s3_exec_over;
+  cpl_entry_t cpl_staged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_cpl_valid <= 1'b0;
+    end else begin
+      s3_cpl_valid <= complete;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_cpl_data  <= cpl_push_data;
+    s3_wait_over <= write_entry.wait_over;
+    s3_exec_over <= write_entry.exec_over;
+  end
+
+  always_comb begin
+    cpl_staged = s3_cpl_data;
+    if (s3_wait_over) begin
+      cpl_staged.record.wait_cycles = '1;
+    end
+    if (s3_exec_over) begin
+      cpl_staged.record.exec_cycles = '1;
+    end
+  end
+
   always_comb begin
     cpl_push_data            = '0;
     cpl_push_data.record     = record;
@@ -393,8 +424,8 @@ module kyl_job_table
       .launch_room          (launch_room),
       .soft_launch_room     (soft_launch_room),
       .release_room         (release_room),
-      .cpl_push             (complete),
-      .cpl_push_data        (cpl_push_data),
+      .cpl_push             (s3_cpl_valid),
+      .cpl_push_data        (cpl_staged),
       .read_push            (s2_valid && s2_outcome.read && !aborted),
       .read_push_data       (read_push_data),
       .launch_push          (s2_valid && s2_outcome.launch),
