@@ -526,11 +526,12 @@ Abort
 ``abort_ack`` is high in every cycle in which ``abort_valid`` is high. ``abort_refused`` is high
 when the id is not live. A live job is marked, and the mark is exported on ``job_abort_mark``. If
 the job is ready or soft-ready and not dispatched in that cycle, it leaves that state at once and
-its completion goes through the abort queue. Otherwise the mark is read at the next step boundary:
-the read event, the read-done event, or the result, return or out-done event. There the job
-completes with status aborted, unless its status was already decided (rejected, uncorrectable, read
-error, DMA error or ok). The scheduler yields or cancels a soft context that holds a marked job, so
-the job reaches its boundary without finishing its decode.
+its completion goes through the abort queue, which it enters one cycle later from a register.
+Otherwise the mark is read at the next step boundary: the read event, the read-done event, or the
+result, return or out-done event. There the job completes with status aborted, unless its status
+was already decided (rejected, uncorrectable, read error, DMA error or ok). The scheduler yields or
+cancels a soft context that holds a marked job, so the job reaches its boundary without finishing
+its decode.
 
 Meetings
 --------

@@ -130,10 +130,27 @@ module kyl_job_source
       .level     (soft_dispatch_level)
   );
 
-  // aborted eligible jobs, each at most once
+  // Aborted eligible jobs, each at most once. An abort is registered once before its queue,
+  // because whether it wakes depends on the dispatches of its cycle, which are decided late.
   logic    abort_valid;
   logic    abort_ready;
   job_id_t abort_head;
+  logic    staged_wake;
+  job_id_t staged_job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_wake <= 1'b0;
+    end else begin
+      staged_wake <= abort_wake;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (abort_wake) begin
+      staged_job <= abort_job;
+    end
+  end
 
   kyl_fifo #(
       .T    (job_id_t),
@@ -141,9 +158,9 @@ module kyl_job_source
   ) u_abort_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(abort_wake),
+      .push_valid(staged_wake),
       .push_ready(abort_push_ready),
-      .push_data (abort_job),
+      .push_data (staged_job),
       .pop_valid (abort_valid),
       .pop_ready (abort_ready),
       .pop_data  (abort_head),
@@ -367,7 +384,7 @@ module kyl_job_source
   assert property (@(posedge clk) disable iff (!rst_n)
     soft_dispatch_valid |-> soft_dispatch_push_ready)
   else $error("kyl_job_source: soft dispatch queue full");
-  assert property (@(posedge clk) disable iff (!rst_n) abort_wake |-> abort_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) staged_wake |-> abort_push_ready)
   else $error("kyl_job_source: abort queue full");
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_push_ready)
   else $error("kyl_job_source: read queue full");

@@ -93,7 +93,10 @@ module kyl_job_state
     assign dispatch_hit = dispatch_valid && (dispatch_job == job_id_t'(job));
     assign soft_dispatch_hit = soft_dispatch_valid && (soft_dispatch_job == job_id_t'(job));
     assign abort_hit = abort_valid && (abort_job == job_id_t'(job));
-    assign wake_hit = abort_wake && (abort_job == job_id_t'(job));
+    // A waiting job takes the abort from its own state, as its since stamp does, and without the
+    // dispatch term: a dispatch of the same job comes first in the update below, so the late
+    // dispatch ids reach the state only through their own decode.
+    assign wake_hit = abort_stamp_hit;
     assign update_hit = update_valid && (update_job == job_id_t'(job));
     assign deadline_hit = deadline_valid && (deadline_job == job_id_t'(job));
     assign free_hit = free_valid && (free_job == job_id_t'(job));
