@@ -455,12 +455,13 @@ its cycle. Its descriptor is checked in the next cycle, in stage 1. For a job th
 pulses instead, and the job holds no references. The absolute deadline is the submission cycle plus
 ``deadline``.
 
-The record is built in stage 2 and, after stage 3, waits in the completion queue of the table. In the cycle that
-``kyl_cpl`` takes it, the state returns to free, ``ref_dec`` names the profile and binding unless
-the job was rejected, and ``slot_release`` names the job's slots if it holds any.
+The record is built in stage 2 and, after stage 3, waits in the completion queue of the table. In
+the cycle that ``kyl_cpl`` takes it, the state returns to free and ``ref_dec`` names the profile and
+binding unless the job was rejected. In the next cycle ``slot_release`` names the job's slots if it
+holds any, because the release is registered before it leaves the table.
 
 The read event of the soft attempt pushes the job's slot into the release queue before the read
-request leaves, and the queue offers it on ``slot_release`` in a cycle in which no record is taken,
+request leaves, and the queue gives it to ``slot_release`` in a cycle in which no record is taken,
 because a record's release has the port first. The release and the three-sense request can reach
 recovery in either order. Recovery frees the slot without waiting for the request, and the gathering
 request takes it as soon as it is free.

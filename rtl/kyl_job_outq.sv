@@ -195,9 +195,21 @@ module kyl_job_outq
 
   assign cpl_release = cpl_valid && cpl_ready && (cpl_head.slot_count != '0);
   assign release_pop_ready = !cpl_release;
-  assign slot_release_valid = cpl_release || release_pop_valid;
-  assign slot_release_count = cpl_release ? cpl_head.slot_count : SLOT_COUNT_W'(1);
-  assign slot_release_slots = cpl_release ? cpl_head.slots : {slot_t'(0), slot_t'(0), release_head};
+
+  // The release is registered before it leaves, because the choice between the record and the
+  // queue is made late in the cycle and the slot allocator decodes it into 64 slots.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_release_valid <= 1'b0;
+    end else begin
+      slot_release_valid <= cpl_release || release_pop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_release_count <= cpl_release ? cpl_head.slot_count : SLOT_COUNT_W'(1);
+    slot_release_slots <= cpl_release ? cpl_head.slots : {slot_t'(0), slot_t'(0), release_head};
+  end
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> cpl_push_ready)
