@@ -335,8 +335,10 @@ fill, because a job waits in at most one of them.
 Stage 1 decides the outcome from the event and the entry. It drives the retry lookup, computes the
 packet length from the profile header of the bound bank, subtracts the timestamp from the event time
 and the event's suspended cycles from that. Stage 2 adds the two parts to the wait and execution
-totals with saturation, writes the entry back, updates the job state and pushes the read request,
-launch, release or completion record.
+totals, writes the entry back, updates the job state and pushes the read request, launch or
+release. A completion record is registered once more in stage 3, where its totals are saturated, and
+enters the completion queue from there. The completion queue counts that record with the events of
+stages 1 and 2 when it decides whether an event may issue.
 
 The read of stage 0 and the write of stage 2 share no port, so the payload RAM serves one event per
 cycle with no stall. A read in the cycle of a write to the same address returns the old word, so an
@@ -453,12 +455,13 @@ its cycle. Its descriptor is checked in the next cycle, in stage 1. For a job th
 pulses instead, and the job holds no references. The absolute deadline is the submission cycle plus
 ``deadline``.
 
-The record is built in stage 2 and waits in the completion queue of the table. In the cycle that
-``kyl_cpl`` takes it, the state returns to free, ``ref_dec`` names the profile and binding unless
-the job was rejected, and ``slot_release`` names the job's slots if it holds any.
+The record is built in stage 2 and, after stage 3, waits in the completion queue of the table. In
+the cycle that ``kyl_cpl`` takes it, the state returns to free and ``ref_dec`` names the profile and
+binding unless the job was rejected. In the next cycle ``slot_release`` names the job's slots if it
+holds any, because the release is registered before it leaves the table.
 
 The read event of the soft attempt pushes the job's slot into the release queue before the read
-request leaves, and the queue offers it on ``slot_release`` in a cycle in which no record is taken,
+request leaves, and the queue gives it to ``slot_release`` in a cycle in which no record is taken,
 because a record's release has the port first. The release and the three-sense request can reach
 recovery in either order. Recovery frees the slot without waiting for the request, and the gathering
 request takes it as soon as it is free.
@@ -508,7 +511,9 @@ leaves the job soft-ready with the offer cycle as its timestamp, so the cycles u
 dispatch count as wait, and a returned job does the same. ``suspended`` is the number of cycles the
 job spent suspended in its soft context, which the core reports with every result, return and
 output, and which is zero for a hard decode and for a return of the LLR generator. The execution
-part is taken as zero if ``suspended`` exceeds it. Both totals saturate at 2^32 − 1.
+part is taken as zero if ``suspended`` exceeds it. Both totals saturate at 2^32 − 1. The entry
+holds each total as a 32-bit sum that wraps and a flag that is set by its first carry, and the
+record reads a total whose flag is set as 2^32 − 1.
 
 The dispatch cycle of a hard or soft dispatch is written to ``job_since`` one cycle after the state
 changes to core or soft, from registers, because both dispatches are decided late in their cycle.
@@ -522,11 +527,12 @@ Abort
 ``abort_ack`` is high in every cycle in which ``abort_valid`` is high. ``abort_refused`` is high
 when the id is not live. A live job is marked, and the mark is exported on ``job_abort_mark``. If
 the job is ready or soft-ready and not dispatched in that cycle, it leaves that state at once and
-its completion goes through the abort queue. Otherwise the mark is read at the next step boundary:
-the read event, the read-done event, or the result, return or out-done event. There the job
-completes with status aborted, unless its status was already decided (rejected, uncorrectable, read
-error, DMA error or ok). The scheduler yields or cancels a soft context that holds a marked job, so
-the job reaches its boundary without finishing its decode.
+its completion goes through the abort queue, which it enters one cycle later from a register.
+Otherwise the mark is read at the next step boundary: the read event, the read-done event, or the
+result, return or out-done event. There the job completes with status aborted, unless its status
+was already decided (rejected, uncorrectable, read error, DMA error or ok). The scheduler yields or
+cancels a soft context that holds a marked job, so the job reaches its boundary without finishing
+its decode.
 
 Meetings
 --------
@@ -559,12 +565,14 @@ over ``soft_eligible`` for the soft pool, each in its own ``kyl_sched_elect``. E
 own tournament tree over the 128 entries, two levels per pipeline stage, so a winner leaves the
 tree four cycles after the eligibility it was elected from. A stage compares all six pairs of each
 group of four entries at once and selects once, which gives the same winner as two levels in
-series. The host tree prefers the earlier deadline as a signed 32-bit difference, then the earlier
-``since``, then the lower id. The background trees prefer the earlier ``since``, then the lower id.
-A background winner then gets its key, (``class_weight`` << ``aging_shift``) + (``now`` −
-``since``) saturating at 2^32 − 1, in stage 5, and the three background winners are ordered by key,
-then lower id, in stage 6. The weight term of the key is registered in stage 4, so it comes from the
-scheduling table of the cycle before.
+series. Each select is built once for every eight bits of the candidate that it moves, so that no
+select drives more than about 16 loads. The host tree prefers the earlier deadline as a signed
+32-bit difference, then the earlier ``since``, then the lower id. The background trees prefer the
+earlier ``since``, then the lower id. A background winner then gets its key, (``class_weight`` <<
+``aging_shift``) + (``now`` − ``since``) saturating at 2^32 − 1, in stage 5, and the three
+background winners are ordered by key, then lower id, in stage 6. The weight term is registered in
+stage 3 and added to ``now`` in stage 4, so it comes from the scheduling table of two cycles before.
+Stage 5 keeps a key above 2^32 − 1 as its low 32 bits and a flag, and stage 6 orders it as 2^32 − 1.
 
 The pick is made from the current eligibility. A winner that is no longer eligible, or whose id now
 holds a job of another class, is dropped. Each pool makes at most one dispatch per cycle, and the

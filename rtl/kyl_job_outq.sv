@@ -174,9 +174,10 @@ module kyl_job_outq
   assign s2_may_soft_launch = s2_valid && s2_outcome.soft_launch;
   assign s2_may_release = s2_valid && s2_outcome.release_slot;
 
-  // an event issues only if every queue it may fill has room behind the two stages ahead
+  // an event issues only if every queue it may fill has room behind the two stages ahead, and a
+  // completion also behind the record that waits a stage before its queue
   assign cpl_room = ({1'b0, cpl_level} + (CPL_LEVEL_W + 1)'(s1_may_cpl) +
-      (CPL_LEVEL_W + 1)'(s2_may_cpl)) < (CPL_LEVEL_W + 1)'(CPL_DEPTH);
+      (CPL_LEVEL_W + 1)'(s2_may_cpl) + (CPL_LEVEL_W + 1)'(cpl_push)) < (CPL_LEVEL_W + 1)'(CPL_DEPTH);
   assign read_room = ({1'b0, read_level} + (READ_LEVEL_W + 1)'(s1_may_read) +
       (READ_LEVEL_W + 1)'(s2_may_read)) < (READ_LEVEL_W + 1)'(READ_DEPTH);
   assign launch_room = ({1'b0, launch_level} + (LAUNCH_LEVEL_W + 1)'(s1_may_launch) +
@@ -194,9 +195,21 @@ module kyl_job_outq
 
   assign cpl_release = cpl_valid && cpl_ready && (cpl_head.slot_count != '0);
   assign release_pop_ready = !cpl_release;
-  assign slot_release_valid = cpl_release || release_pop_valid;
-  assign slot_release_count = cpl_release ? cpl_head.slot_count : SLOT_COUNT_W'(1);
-  assign slot_release_slots = cpl_release ? cpl_head.slots : {slot_t'(0), slot_t'(0), release_head};
+
+  // The release is registered before it leaves, because the choice between the record and the
+  // queue is made late in the cycle and the slot allocator decodes it into 64 slots.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_release_valid <= 1'b0;
+    end else begin
+      slot_release_valid <= cpl_release || release_pop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_release_count <= cpl_release ? cpl_head.slot_count : SLOT_COUNT_W'(1);
+    slot_release_slots <= cpl_release ? cpl_head.slots : {slot_t'(0), slot_t'(0), release_head};
+  end
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> cpl_push_ready)
@@ -211,7 +224,7 @@ module kyl_job_outq
   else $error("kyl_job_outq: release queue overrun");
 
   // pushes only come from events that were counted
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> s2_may_cpl)
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> $past(s2_may_cpl))
   else $error("kyl_job_outq: completion pushed by an event that did not reserve it");
   assert property (@(posedge clk) disable iff (!rst_n) read_push |-> s2_may_read)
   else $error("kyl_job_outq: read request pushed by an event that did not reserve it");
