@@ -1149,3 +1149,94 @@ def predict_core_status(model, drains, address, cycle):
             return Value(values.pop())
         return Value(choices=values, reason="a drain may have ended")
     return None
+
+
+# soft-pool share
+
+SHARE_ONE = 256
+# shares above this protect the background contexts of both soft cores
+ONE_CORE_SHARE = 128
+
+
+def protected_limit(share):
+    """Soft cores whose background context the positive pool credit protects."""
+    if share == 0:
+        return 0
+    return 1 if share <= ONE_CORE_SHARE else NUM_SOFT
+
+
+def core_target(share, protected):
+    """Share of a protected core's own iterations that its background context is owed."""
+    if protected <= 1:
+        return min(2 * share, SHARE_ONE)
+    return share
+
+
+@dataclass
+class CoreChoice:
+    """What a soft core runs from a preemption point: 'host', 'background' or None for no
+    choice to make, with the rule that decided it."""
+    run: str
+    rule: str
+
+
+class SoftShare:
+    """The pool credit, the alternation credit of each protected core and the choice made at
+    each preemption point, from the soft-pool document, section Share credit."""
+
+    def __init__(self, share=64, window=16):
+        self.share = share
+        self.window = window
+        self.pool = 0
+        self.core = [0] * NUM_SOFT
+
+    def set_table(self, share, window):
+        self.share = share
+        self.window = window
+        self.pool = self.clamp_pool(self.pool)
+
+    def clamp_pool(self, value):
+        limit = SHARE_ONE * self.window
+        return max(-limit, min(limit, value))
+
+    def pool_iteration(self, host, background_waiting):
+        if host:
+            if background_waiting:
+                self.pool += self.share
+        else:
+            self.pool -= SHARE_ONE - self.share
+        self.pool = self.clamp_pool(self.pool)
+        return self.pool
+
+    def core_clamp(self, target):
+        return SHARE_ONE
+
+    def core_iteration(self, core, host, protected):
+        """A completed iteration of a protected core that holds both kinds of work."""
+        target = core_target(self.share, protected)
+        if host:
+            self.core[core] += target
+        else:
+            self.core[core] -= SHARE_ONE - target
+        limit = self.core_clamp(target)
+        self.core[core] = max(-limit, min(limit, self.core[core]))
+        return self.core[core]
+
+    def choose(self, host_ready, background_ready, protected, pool=None, core_credit=None):
+        """Context run from a preemption point of a core. host_ready and background_ready say
+        whether the core holds a runnable context of each kind; protected whether the core's
+        background context is protected; pool and core_credit default to the model's own."""
+        pool = self.pool if pool is None else pool
+        if not host_ready and not background_ready:
+            return CoreChoice(None, "nothing runnable")
+        if not background_ready:
+            return CoreChoice("host", "no runnable background context")
+        if not host_ready:
+            return CoreChoice("background", "no host context")
+        if not protected:
+            return CoreChoice("host", "background context not protected")
+        if pool <= 0:
+            return CoreChoice("host", "pool credit not positive")
+        if core_credit > 0:
+            return CoreChoice("background", "core credit positive")
+        return CoreChoice("host", "core credit not positive")

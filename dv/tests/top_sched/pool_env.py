@@ -29,6 +29,15 @@ CTX_SUSPENDED = 4
 CTX_UNLOADING = 5
 CTX_NAMES = {0: "free", 1: "loading", 2: "loaded", 3: "running", 4: "suspended", 5: "unloading"}
 HOLDING = (CTX_LOADING, CTX_LOADED, CTX_RUNNING, CTX_SUSPENDED)
+RUNNABLE = (CTX_LOADED, CTX_RUNNING, CTX_SUSPENDED)
+# state changes of a context that a choice at a preemption point makes
+SWITCH_STEPS = {(CTX_RUNNING, CTX_SUSPENDED), (CTX_SUSPENDED, CTX_RUNNING),
+                (CTX_LOADED, CTX_RUNNING)}
+
+# samples before an iteration pulse that show the contexts ahead of the switch, and after it by
+# which the core shows what it runs next
+BOUNDARY_BEFORE = 4
+BOUNDARY_SETTLE = 4
 
 # cycles a job may stay soft-eligible while a context already holds it, at a dispatch or a return
 ELIGIBLE_OVERLAP = 3
@@ -156,21 +165,36 @@ class Context:
 
 
 class Credit:
-    """The share credit of the soft-pool document, computed from the probes as an interval
-    [low, high] wherever the testbench cannot tell the order of two events."""
+    """The share credits of the soft-pool document, computed from the probes as intervals
+    [low, high] wherever the testbench cannot tell the order of two events: the pool credit, the
+    protected cores and the alternation credit of each protected core."""
 
     def __init__(self, probes):
         self.probes = probes
         self.low = self.high = 0
         self.history = [(0, 0, 0)]
         self.clamped = 0
-        self.protected = None
-        self.protection_log = [(0, None)]
+        self.protected_cores = {}
+        self.protection_log = [(0, ())]
+        self.core_low = [0] * SOFT_CORES
+        self.core_high = [0] * SOFT_CORES
+        self.core_history = [[(0, 0, 0)] for _ in range(SOFT_CORES)]
 
     def share(self):
         table = self.probes.bench.model.tables[TABLE_SCHED]
         fields = SCHED0.unpack(table.words[table.current][0])
         return fields["soft_share"], fields["credit_window"]
+
+    @property
+    def protected(self):
+        """(core, ctx, job) of the lowest protected core, or None."""
+        if not self.protected_cores:
+            return None
+        return self.protected_cores[min(self.protected_cores)]
+
+    def is_protected(self, core, ctx=None):
+        entry = self.protected_cores.get(core)
+        return entry is not None and (ctx is None or entry[1] == ctx)
 
     def iteration(self, cycle, host):
         share, window = self.share()
@@ -188,32 +212,66 @@ class Credit:
         self.low, self.high = low, high
         self.history.append((cycle, self.low, self.high))
 
+    def core_iteration(self, cycle, core, host):
+        """Alternation credit of a protected core that holds both kinds of work."""
+        if not self.is_protected(core) or not self.probes.holds_both(core):
+            return
+        share, _ = self.share()
+        limit = block.protected_limit(share)
+        model = block.SoftShare(share)
+        for name in ("core_low", "core_high"):
+            values = getattr(self, name)
+            model.core[core] = values[core]
+            values[core] = model.core_iteration(core, host, limit)
+        self.core_history[core].append((cycle, self.core_low[core], self.core_high[core]))
+
     def update_protection(self, cycle):
-        """While the credit is positive and no core is protected, the protection goes to the
-        lowest core that runs a background job with its other context free; it ends when that job
-        stops running or the credit is no longer positive."""
-        if self.protected is not None:
-            core, ctx, job = self.protected
+        """While the pool credit is positive, cores that run a background job with their other
+        context free take the protection, lowest number first, up to the number the share
+        allows; a core keeps it until its background job stops running or the credit is no
+        longer positive."""
+        share, _ = self.share()
+        limit = block.protected_limit(share)
+        changed = False
+        for core, (_, ctx, job) in list(self.protected_cores.items()):
             context = self.probes.contexts[core][ctx]
-            if context.state != CTX_RUNNING or context.job != job or self.high <= 0:
-                self.release(cycle)
-        if self.protected is None and self.low > 0:
+            if context.state != CTX_RUNNING and context.state != CTX_SUSPENDED or \
+                    context.job != job or self.high <= 0:
+                del self.protected_cores[core]
+                changed = True
+        while len(self.protected_cores) > limit:
+            del self.protected_cores[max(self.protected_cores)]
+            changed = True
+        if self.low > 0:
             for core in self.probes.contexts:
+                if len(self.protected_cores) >= limit:
+                    break
+                index = core[0].core
+                if index in self.protected_cores:
+                    continue
                 running = [c for c in core if c.state == CTX_RUNNING and not c.host]
                 if running and all(c is running[0] or c.state == CTX_FREE for c in core):
-                    self.protected = (running[0].core, running[0].ctx, running[0].job)
-                    self.protection_log.append((cycle, self.protected))
-                    break
+                    self.protected_cores[index] = (index, running[0].ctx, running[0].job)
+                    changed = True
+        if changed:
+            self.protection_log.append((cycle, tuple(sorted(self.protected_cores.values()))))
 
     def release(self, cycle):
-        self.protected = None
-        self.protection_log.append((cycle, None))
+        self.protected_cores = {}
+        self.protection_log.append((cycle, ()))
 
     def at(self, cycle):
         index = len(self.history) - 1
         while index > 0 and self.history[index][0] > cycle:
             index -= 1
         return self.history[index][1:]
+
+    def core_at(self, core, cycle):
+        history = self.core_history[core]
+        index = len(history) - 1
+        while index > 0 and history[index][0] > cycle:
+            index -= 1
+        return history[index][1:]
 
     def surely_positive(self, low_cycle, high_cycle):
         return all(self.at(c)[0] > 0 for c in self.changes(low_cycle, high_cycle))
@@ -267,6 +325,10 @@ class SoftProbes:
         self.lengths = []
         self.edges = {}
         self.host_first_checks = collections.deque()
+        self.boundaries = collections.deque()
+        self.choices = collections.Counter()
+        self.choice_log = []
+        self.idle_since = [None] * SOFT_CORES
 
     def admitted(self, sub, kind, job):
         bit = 1 << sub["job"]
@@ -339,6 +401,8 @@ class SoftProbes:
                 self.iteration_done(cycle, core, read_bit(handles["iteration_host"]))
         self.credit.update_protection(cycle)
         self.check(cycle)
+        while self.boundaries and self.boundaries[0]["cycle"] + BOUNDARY_SETTLE <= cycle:
+            self.judge_boundary(self.boundaries.popleft())
         self.snapshots.append((cycle, [[(c.state, c.job, c.host) for c in core]
                                        for core in self.contexts]))
 
@@ -405,9 +469,121 @@ class SoftProbes:
         context.iterations += 1
         context.iteration_cycles.append(cycle)
         self.iterations.append((cycle, core, chosen, context.job, host))
+        self.boundary(cycle, core, context)
         self.credit.iteration(cycle, host)
+        self.credit.core_iteration(cycle, core, host)
         for listener in list(self.listeners):
             listener("iteration", cycle, context)
+
+    # choice at each preemption point
+    def holds_both(self, core):
+        kinds = {c.host for c in self.contexts[core] if c.state in RUNNABLE}
+        return kinds == {0, 1}
+
+    def boundary(self, cycle, core, context):
+        """Note the model's choice for the preemption point that ends this iteration, judged
+        once the core has shown what it runs next."""
+        before = next((snap for c, snap in self.snapshots if c == cycle - BOUNDARY_BEFORE), None)
+        if before is None:
+            return
+        states = before[core]
+        share, _ = self.credit.share()
+        self.boundaries.append(dict(
+            cycle=cycle, core=core, ctx=context.ctx, job=context.job, before=states,
+            pool=(self.credit.low, self.credit.high),
+            core_credit=(self.credit.core_low[core], self.credit.core_high[core]),
+            protected=self.protection_near(core, cycle), share=share))
+
+    def protection_near(self, core, cycle):
+        """True or False when the core's protection holds one value around the boundary, None
+        when it changed there."""
+        values = set()
+        for when, entries in self.credit.protection_log:
+            if when <= cycle + BOUNDARY_SETTLE:
+                present = any(entry[0] == core for entry in entries)
+                if when <= cycle - BOUNDARY_BEFORE:
+                    values = {present}
+                else:
+                    values.add(present)
+        return values.pop() if len(values) == 1 else None
+
+    def judge_boundary(self, point):
+        core, cycle = point["core"], point["cycle"]
+        after = next((snap for c, snap in self.snapshots if c == cycle + BOUNDARY_SETTLE - 1),
+                     None)
+        if after is None:
+            return self.tally(point, "undecided", "no sample after the boundary")
+        before, now = point["before"], after[core]
+        ran = before[point["ctx"]]
+        if now[point["ctx"]][0] not in HOLDING or now[point["ctx"]][1] != ran[1]:
+            return self.tally(point, "ended", "the decode ended or was handed back")
+        for ctx in range(2):
+            if before[ctx][0] != now[ctx][0] and \
+                    (before[ctx][0], now[ctx][0]) not in SWITCH_STEPS:
+                return self.tally(point, "undecided", f"context {ctx} went from "
+                                  f"{CTX_NAMES[before[ctx][0]]} to {CTX_NAMES[now[ctx][0]]}")
+        host_ready = any(state in RUNNABLE and host for state, _, host in before)
+        background_ready = any(state in RUNNABLE and not host for state, _, host in before)
+        host_loading = any(state == CTX_LOADING and host for state, _, host in before)
+        protected = point["protected"]
+        if protected is None:
+            return self.tally(point, "undecided", "the protection changed at the boundary")
+        if host_loading:
+            if protected:
+                return self.tally(point, "undecided", "a host context is loading")
+            host_ready = True
+        pool = sign_of(point["pool"])
+        credit = sign_of(point["core_credit"])
+        model = block.SoftShare(point["share"])
+        needed = host_ready and background_ready and protected
+        if needed and pool is None:
+            return self.tally(point, "undecided", "the pool credit's sign is not known")
+        if needed and pool and credit is None:
+            return self.tally(point, "undecided", "the core credit's sign is not known")
+        choice = model.choose(host_ready, background_ready, protected,
+                              pool=1 if pool else 0, core_credit=1 if credit else 0)
+        if choice.run is None:
+            return self.tally(point, "undecided", "nothing runnable")
+        running = [host for state, _, host in now if state == CTX_RUNNING]
+        if running:
+            seen = "host" if running[0] else "background"
+        elif any(state in (CTX_LOADING, CTX_LOADED) and host for state, _, host in now):
+            seen = "host"
+        else:
+            seen = None
+        kind = "alternating" if needed else "single" if not (host_ready and
+                                                             background_ready) else "yield"
+        if seen == choice.run:
+            return self.tally(point, kind, choice.rule)
+        self.violation("boundary", f"soft core {core} at the preemption point of cycle {cycle} "
+                                   f"ran {seen}, the model chose {choice.run} ({choice.rule}); "
+                                   f"pool credit {point['pool']}, core credit "
+                                   f"{point['core_credit']}, protected {protected}, contexts "
+                                   f"before {before}, after {now}")
+        self.tally(point, "mismatch", choice.rule)
+
+    def tally(self, point, outcome, rule):
+        self.choices[outcome] += 1
+        self.choice_log.append((point["cycle"], point["core"], outcome, rule))
+
+    def choice_summary(self):
+        return ", ".join(f"{name} {count}" for name, count in sorted(self.choices.items()))
+
+    def check_idle(self, cycle):
+        """A core that runs nothing beside a loaded or suspended host context for longer than a
+        host fill idles beside ready host work."""
+        for core in range(SOFT_CORES):
+            states = self.contexts[core]
+            ready = any(c.host and c.state in (CTX_LOADED, CTX_SUSPENDED) for c in states)
+            if ready and not any(c.state == CTX_RUNNING for c in states):
+                if self.idle_since[core] is None:
+                    self.idle_since[core] = cycle
+                elif cycle - self.idle_since[core] == FILL_BOUND + 64:
+                    self.violation("P3", f"soft core {core} runs nothing beside a ready host "
+                                         f"context since cycle {self.idle_since[core]}: "
+                                         f"{states}")
+            else:
+                self.idle_since[core] = None
 
     # rules
     def background_waiting(self, low, high):
@@ -442,6 +618,7 @@ class SoftProbes:
                 self.violation("placement", f"soft core {core} holds two background contexts: "
                                             f"{background}")
         self.check_holding_out(cycle)
+        self.check_idle(cycle)
         while self.host_first_checks and self.host_first_checks[0][0] + HOST_FIRST_AFTER < cycle:
             self.check_host_first(*self.host_first_checks.popleft())
 
@@ -543,12 +720,12 @@ class SoftProbes:
         return next((c for c in self.holding() if c.job == job), None)
 
     def protected_at(self, cycle):
-        """(core, ctx, job) of the protected background context at a cycle, or None."""
-        found = None
+        """(core, ctx, job) of each protected background context at a cycle, or None."""
+        found = ()
         for when, protected in self.credit.protection_log:
             if when <= cycle:
                 found = protected
-        return found
+        return found or None
 
     def host_starts(self):
         return [s for s in self.starts if s["host"]]
@@ -566,6 +743,16 @@ class SoftProbes:
                 else:
                     background += 1
         return host, background
+
+
+def sign_of(interval):
+    """True for a surely positive interval, False for one surely not positive, else None."""
+    low, high = interval
+    if low > 0:
+        return True
+    if high <= 0:
+        return False
+    return None
 
 
 def bits_of(vector):

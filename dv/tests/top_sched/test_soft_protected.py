@@ -1,0 +1,223 @@
+import cocotb
+
+from kyl_model import block
+
+import codes
+from sched_env import Traffic, sched_word0
+from pool_env import CTX_RUNNING, CTX_SUSPENDED, RUNNABLE, START_BOUND, SoftBench, busy_page
+from aging import ELECTION, fill_cycles, load_cycles
+
+BACKGROUND_PROFILE = 0
+HOST_PROFILE = 1
+FILLER_LIVE = 2
+TARGET_SCENES = 2
+TARGET_TRIES = 10
+FILLER_BUDGET = 6
+TARGET_BUDGET = 3
+BACKGROUND_BUDGET = 30
+WINDOW = 8
+NONE = 0x0
+HOST_ONLY = 0x1
+ALL = 0xF
+# an aborted job's completion leaves the job table within this many cycles of its hand-back
+COMPLETION_PATH = 200
+
+
+def soft_masks(core0, core1):
+    return [ALL] * 6 + [core0, core1]
+
+
+def host_progress_bound(profile, iteration, share, budget):
+    """Cycles from the load of a host job beside a protected background context to its
+    completion: its budget of iterations and count pass at the core's host part, a load, a fill
+    and the election."""
+    protected = block.protected_limit(share)
+    target = block.core_target(share, protected)
+    host_part = max(block.SHARE_ONE - target, 1)
+    per_host = -(-block.SHARE_ONE // host_part) + 1
+    passes = (budget + 1) * per_host
+    return ELECTION + load_cycles(profile) + fill_cycles(profile) + passes * iteration + \
+        COMPLETION_PATH
+
+
+def beside_protected(probes, job):
+    """The host context of job when it sits beside the protected background context."""
+    context = probes.context_of(job)
+    if context is None or not context.host:
+        return None
+    other = probes.contexts[context.core][1 - context.ctx]
+    if other.host or other.state not in RUNNABLE:
+        return None
+    return context if probes.credit.is_protected(context.core, other.ctx) else None
+
+
+async def protected_scene(dut, share, seed):
+    bench = SoftBench(dut, seed=seed, max_cycles=400_000, cpl_ready=1.0, sreq_ready=1.0,
+                      latency=(0, 8), axis_pause=0.0, sub_gap=0.0)
+    await bench.start()
+    code = codes.get_profile("mid")
+    await bench.setup({BACKGROUND_PROFILE: code, HOST_PROFILE: code}, epoch=0x51)
+    probes = bench.probes
+    probes.iteration_limit = 300
+    word0 = sched_word0(soft_share=share, credit_window=WINDOW)
+    await bench.set_sched(word0=word0, masks=soft_masks(NONE, HOST_ONLY))
+
+    pages = [busy_page(bench, code, die=die) for die in range(4)]
+    fillers = Traffic(bench, ids=range(0, 40))
+    background = Traffic(bench, ids=range(40, 100))
+    targets = Traffic(bench, ids=range(100, 128))
+    running = [True]
+
+    def submit_filler(*_):
+        if running[0]:
+            fillers.submit(bench.rng.choice(pages), profile=BACKGROUND_PROFILE, job_class=0,
+                           start_step=16, iter_budget=FILLER_BUDGET, deadline=90_000)
+
+    def submit_background(*_):
+        if running[0]:
+            background.submit(bench.rng.choice(pages), profile=BACKGROUND_PROFILE,
+                              job_class=bench.rng.choice([2, 3]), start_step=16,
+                              iter_budget=BACKGROUND_BUDGET)
+    fillers.on_done.append(submit_filler)
+    background.on_done.append(submit_background)
+    for _ in range(4):
+        submit_background()
+    for _ in range(FILLER_LIVE):
+        submit_filler()
+
+    # host work on soft core 1 fills the credit while background work waits
+    limit = 256 * WINDOW
+    await bench.wait_for(lambda: probes.credit.low >= limit, 60_000,
+                         f"the credit to reach its ceiling of {limit}")
+    await bench.set_sched(masks=soft_masks(ALL, HOST_ONLY))
+    await bench.wait_for(lambda: probes.credit.is_protected(0), 20_000,
+                         "the background job on soft core 0 to be protected")
+
+    # a target host job goes beside the protected context when soft core 1 is full
+    iteration = max(probes.iteration_lengths(), default=probes.iteration_limit)
+    bound = host_progress_bound(code, iteration, share, TARGET_BUDGET)
+    completed, aborted, elsewhere = [], [], []
+    for number in range(TARGET_TRIES):
+        if len(completed) >= TARGET_SCENES and len(aborted) >= TARGET_SCENES:
+            break
+        job = targets.submit(bench.rng.choice(pages), profile=HOST_PROFILE, job_class=0,
+                             start_step=16, iter_budget=TARGET_BUDGET, deadline=1_000)
+        await bench.wait_for(lambda: job in bench.model.jobs, 2_000, f"job {job} admitted")
+        # later admissions bind to the new bank, so the target alone holds the old one
+        old_bank = bench.model.tables[HOST_PROFILE].current
+        await bench.load_profile(HOST_PROFILE, code)
+        await bench.wait_for(lambda: probes.context_of(job) is not None, 20_000,
+                             f"target job {job} to be placed")
+        placed = bench.cycle
+        if beside_protected(probes, job) is None:
+            elsewhere.append(job)
+            await bench.wait_job(job, bound, f"target job {job} to complete")
+        elif len(aborted) < len(completed):
+            context = probes.context_of(job)
+            await bench.wait_for(lambda: job not in bench.model.jobs or
+                                 context.state in (CTX_RUNNING, CTX_SUSPENDED) and
+                                 context.iterations >= 1, bound,
+                                 f"target job {job} to run an iteration")
+            await bench.write(block.REG_ABORT, job)
+            abort_at = bench.cycle
+            await bench.wait_job(job, iteration + START_BOUND + COMPLETION_PATH,
+                                 f"aborted target job {job} to complete")
+            aborted.append((job, bench.cycle - abort_at))
+        else:
+            await bench.wait_job(job, bound, f"target job {job} beside the protected context "
+                                              f"to complete within {bound} cycles")
+            completed.append((job, bench.cycle - placed))
+
+        # the old bank of the host profile has lost its last reference and takes a rewrite
+        await bench.wait_bank_free(HOST_PROFILE, old_bank, limit=COMPLETION_PATH)
+        await bench.load_profile(HOST_PROFILE, code, commit=False)
+        await bench.write(block.REG_COMMIT, HOST_PROFILE)
+        await bench.cycles(bench.rng.randint(100, 600))
+
+    if len(completed) < TARGET_SCENES or len(aborted) < TARGET_SCENES:
+        bench.error(f"scene reached {len(completed)} times for a completion and {len(aborted)} "
+                    f"for an abort in {TARGET_TRIES} tries, {TARGET_SCENES} each needed; "
+                    f"placed elsewhere: {elsewhere}")
+    running[0] = False
+    bench.log.info("share %d: target jobs beside the protected context completed in %s cycles "
+                   "(bound %d), aborts completed in %s cycles, %d placed elsewhere; preemption "
+                   "points %s", share, [c for _, c in completed], bound,
+                   [c for _, c in aborted], len(elsewhere), probes.choice_summary())
+    if probes.choices.get("alternating", 0) < 2:
+        bench.error("the protected core never chose between host and background work")
+    probes.dump(f"soft_protected_{share}")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_host_beside_protected_128(dut):
+    """Soft core 1 takes host work only and stays full of it, so host jobs go beside the
+    protected background context of soft core 0 with the credit at its ceiling: each completes
+    within its bound, an abort of one completes, and the bank it holds takes a rewrite."""
+    await protected_scene(dut, 128, seed=651)
+
+
+@cocotb.test()
+async def test_host_beside_protected_120(dut):
+    await protected_scene(dut, 120, seed=652)
+
+
+@cocotb.test()
+async def test_host_beside_cancelled_load(dut):
+    """With the credit positive and soft core 1 closed, a host load on soft core 0 cancels the
+    background load beside it: the core runs the host job and never idles beside it."""
+    bench = SoftBench(dut, seed=653, max_cycles=200_000, cpl_ready=1.0, sreq_ready=1.0,
+                      latency=(0, 0), axis_pause=0.0, sub_gap=0.0)
+    await bench.start()
+    code = codes.get_profile("production")
+    await bench.setup({0: code}, epoch=0x53)
+    probes = bench.probes
+    await bench.set_sched(word0=sched_word0(soft_share=255, credit_window=2),
+                          masks=soft_masks(HOST_ONLY, NONE))
+    traffic = Traffic(bench)
+    offsets = [40, 100, 160, 10, 70, 130, 190, 220]
+    cancelled = None
+    for attempt, offset in enumerate(offsets):
+        # a background job waits while a host job fills the credit
+        background_page = busy_page(bench, code, die=1)
+        host_page = busy_page(bench, code, die=2)
+        bench.hold(host_page)
+        background = traffic.submit(background_page, profile=0, job_class=2, start_step=16,
+                                    iter_budget=2)
+        filler = traffic.submit(busy_page(bench, code, die=3), profile=0, job_class=0,
+                                start_step=16, iter_budget=3)
+        host = traffic.submit(host_page, profile=0, job_class=0, start_step=16, iter_budget=2)
+        await bench.wait_job(filler, 20_000, f"filler host job {filler} to complete")
+        await bench.wait_for(lambda: any(p.request["job"] == host for p in bench.seq_model.held),
+                             10_000, f"host job {host} to request its data")
+
+        # the host data arrive while the background job, let in after offset cycles, loads
+        bench.release_pages([host_page])
+        await bench.cycles(offset)
+        credit_at_release = probes.credit.low
+        await bench.set_sched(masks=soft_masks(ALL, NONE))
+        await bench.wait_job(host, 40_000)
+        await bench.wait_job(background, 40_000)
+        await bench.set_sched(masks=soft_masks(HOST_ONLY, NONE))
+        returned = [cycle for cycle, job in probes.returns if job == background]
+        starts = [s for s in probes.host_starts() if s["job"] == host]
+        bench.log.info("attempt %d, background job let in %d cycles after the host data with "
+                       "the credit at %d: %s, host start %s", attempt, offset, credit_at_release,
+                       f"returned at {returned}" if returned else "not returned",
+                       [s["start"] - s["rise"] for s in starts])
+        if returned and credit_at_release > 0:
+            cancelled = (attempt, background, returned[0], starts)
+            break
+    if cancelled is None:
+        bench.error(f"no background load was cancelled by a host load with the credit positive "
+                    f"over {len(offsets)} release offsets")
+    else:
+        attempt, job, cycle, starts = cancelled
+        for start in starts:
+            if start["start"] - start["rise"] > START_BOUND:
+                bench.error(f"host job {start['job']} beside the cancelled load started "
+                            f"{start['start'] - start['rise']} cycles after its eligibility")
+    if probes.violations.get("P3"):
+        bench.error("a soft core idled beside a ready host context")
+    bench.log.info("preemption points %s", probes.choice_summary())
+    await bench.finish()
