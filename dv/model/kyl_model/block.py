@@ -1156,87 +1156,99 @@ def predict_core_status(model, drains, address, cycle):
 SHARE_ONE = 256
 # shares above this protect the background contexts of both soft cores
 ONE_CORE_SHARE = 128
+# the core credit is held within one iteration's worth either way
+CORE_LIMIT = 256
 
 
 def protected_limit(share):
-    """Soft cores whose background context the positive pool credit protects."""
-    if share == 0:
-        return 0
+    """P, the soft cores whose background context a positive pool credit protects."""
     return 1 if share <= ONE_CORE_SHARE else NUM_SOFT
 
 
-def core_target(share, protected):
-    """Share of a protected core's own iterations that its background context is owed."""
-    if protected <= 1:
-        return min(2 * share, SHARE_ONE)
+def core_target(share):
+    """t, the part of a protected core's own iterations owed to background work; one protected
+    core carries the share of both, held at 255 so that a host context beside it keeps a part."""
+    if share <= ONE_CORE_SHARE:
+        return min(2 * share, SHARE_ONE - 1)
     return share
+
+
+def core_catch_up(share):
+    """m, the background iterations after a host iteration that bring the core credit to 0 or
+    below from its upper limit."""
+    return -(-CORE_LIMIT // (SHARE_ONE - core_target(share)))
+
+
+def core_step(credit, share, host):
+    """The core credit after one iteration of its core; a host iteration counts only while the
+    core holds a runnable background context, which the caller decides."""
+    target = core_target(share)
+    credit += target if host else -(SHARE_ONE - target)
+    return max(-CORE_LIMIT, min(CORE_LIMIT, credit))
+
+
+def pool_step(credit, share, window, host, background_waiting):
+    limit = SHARE_ONE * window
+    if host:
+        credit += share if background_waiting else 0
+    else:
+        credit -= SHARE_ONE - share
+    return max(-limit, min(limit, credit))
+
+
+def protection(protected, candidates, share, pool):
+    """Protected cores after one cycle. protected is the set held before, candidates the cores
+    that may hold the protection (not draining, with a runnable background context). A core
+    keeps it in core order while fewer than P lower cores keep theirs, and free places go to the
+    lowest candidates."""
+    if pool <= 0:
+        return set()
+    limit = protected_limit(share)
+    kept = set()
+    for core in sorted(protected):
+        if core in candidates and len(kept) < limit:
+            kept.add(core)
+    for core in sorted(candidates):
+        if len(kept) >= limit:
+            break
+        kept.add(core)
+    return kept
 
 
 @dataclass
 class CoreChoice:
-    """What a soft core runs from a preemption point: 'host', 'background' or None for no
-    choice to make, with the rule that decided it."""
+    """What a soft core runs from a preemption point ('host', 'background' or None) and the rule
+    that decided it."""
     run: str
     rule: str
 
 
-class SoftShare:
-    """The pool credit, the alternation credit of each protected core and the choice made at
-    each preemption point, from the soft-pool document, section Share credit."""
+def choose(host_ready, background_ready, protected, pool, next_credit):
+    """The context a soft core runs from a preemption point. next_credit is D', the core credit
+    after the step of the pass that ends there; pool is the pool credit."""
+    if not host_ready and not background_ready:
+        return CoreChoice(None, "nothing runnable")
+    if not background_ready:
+        return CoreChoice("host", "no runnable background context")
+    if not host_ready:
+        return CoreChoice("background", "no host context")
+    if not protected:
+        return CoreChoice("host", "background context not protected")
+    if pool <= 0:
+        return CoreChoice("host", "pool credit not positive")
+    if next_credit > 0:
+        return CoreChoice("background", "core credit positive")
+    return CoreChoice("host", "core credit spent")
 
-    def __init__(self, share=64, window=16):
-        self.share = share
-        self.window = window
-        self.pool = 0
-        self.core = [0] * NUM_SOFT
 
-    def set_table(self, share, window):
-        self.share = share
-        self.window = window
-        self.pool = self.clamp_pool(self.pool)
-
-    def clamp_pool(self, value):
-        limit = SHARE_ONE * self.window
-        return max(-limit, min(limit, value))
-
-    def pool_iteration(self, host, background_waiting):
-        if host:
-            if background_waiting:
-                self.pool += self.share
-        else:
-            self.pool -= SHARE_ONE - self.share
-        self.pool = self.clamp_pool(self.pool)
-        return self.pool
-
-    def core_clamp(self, target):
-        return SHARE_ONE
-
-    def core_iteration(self, core, host, protected):
-        """A completed iteration of a protected core that holds both kinds of work."""
-        target = core_target(self.share, protected)
-        if host:
-            self.core[core] += target
-        else:
-            self.core[core] -= SHARE_ONE - target
-        limit = self.core_clamp(target)
-        self.core[core] = max(-limit, min(limit, self.core[core]))
-        return self.core[core]
-
-    def choose(self, host_ready, background_ready, protected, pool=None, core_credit=None):
-        """Context run from a preemption point of a core. host_ready and background_ready say
-        whether the core holds a runnable context of each kind; protected whether the core's
-        background context is protected; pool and core_credit default to the model's own."""
-        pool = self.pool if pool is None else pool
-        if not host_ready and not background_ready:
-            return CoreChoice(None, "nothing runnable")
-        if not background_ready:
-            return CoreChoice("host", "no runnable background context")
-        if not host_ready:
-            return CoreChoice("background", "no host context")
-        if not protected:
-            return CoreChoice("host", "background context not protected")
-        if pool <= 0:
-            return CoreChoice("host", "pool credit not positive")
-        if core_credit > 0:
-            return CoreChoice("background", "core credit positive")
-        return CoreChoice("host", "core credit not positive")
+def host_rank(idle, background, protected, next_credit):
+    """Placement rank of a core with a free context for a host winner: 0 idle, 1 a background
+    context that yields at its next preemption point, 2 host work only, 3 a protected background
+    context whose core credit is still positive."""
+    if idle:
+        return 0
+    if not background:
+        return 2
+    if protected and next_credit > 0:
+        return 3
+    return 1

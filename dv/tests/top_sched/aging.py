@@ -35,8 +35,18 @@ def aging_bound(profile, iteration, share, window, ahead, resident, budget, shor
     per_iteration = iteration + gap / shortest
     slot = (longest + 1) * iteration + gap
     credit = -(-(256 * window + 1) // (2 * share))
-    queue = (ahead + resident) * budget * 128 / min(share, 128)
+    queue = (ahead + resident) * budget * 256 / background_rate(share)
     return math.ceil(ELECTION + per_iteration * (credit + queue) + (ahead + 1) * slot)
+
+
+def background_rate(share):
+    """u, the background iterations per 256 iterations of the protected cores together."""
+    return min(2 * share, 255) if share <= 128 else 2 * share
+
+
+def aging_applies(share, window, longest):
+    """A assumes no credit cut at the upper limit, which needs a window of B s / 128."""
+    return window * 128 >= longest * share
 
 
 def credit_iterations(share, window):

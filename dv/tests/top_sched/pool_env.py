@@ -13,7 +13,7 @@ from kyl_model.block import TABLE_SCHED
 
 import codes
 from bench import BenchError, Page
-from sched_env import SCHED0, SchedBench
+from sched_env import SCHED0, SchedBench, history_values
 
 SOFT_CORES = 2
 # the maps that the bench loads by default, which escalating pages are chosen with
@@ -36,7 +36,7 @@ SWITCH_STEPS = {(CTX_RUNNING, CTX_SUSPENDED), (CTX_SUSPENDED, CTX_RUNNING),
 
 # samples before an iteration pulse that show the contexts ahead of the switch, and after it by
 # which the core shows what it runs next
-BOUNDARY_BEFORE = 4
+BOUNDARY_BEFORE = 3
 BOUNDARY_SETTLE = 4
 
 # cycles a job may stay soft-eligible while a context already holds it, at a dispatch or a return
@@ -165,17 +165,19 @@ class Context:
 
 
 class Credit:
-    """The share credits of the soft-pool document, computed from the probes as intervals
-    [low, high] wherever the testbench cannot tell the order of two events: the pool credit, the
-    protected cores and the alternation credit of each protected core."""
+    """The credits and protected cores of the soft-pool document, computed from the probes as
+    intervals [low, high] wherever the testbench cannot tell the order of two events. The
+    protected cores are followed twice, once with the pool credit's low end and once with its
+    high end, and are known where the two agree."""
 
     def __init__(self, probes):
         self.probes = probes
         self.low = self.high = 0
         self.history = [(0, 0, 0)]
         self.clamped = 0
-        self.protected_cores = {}
-        self.protection_log = [(0, ())]
+        self.protected_low = set()
+        self.protected_high = set()
+        self.protection_log = [(0, frozenset(), frozenset())]
         self.core_low = [0] * SOFT_CORES
         self.core_high = [0] * SOFT_CORES
         self.core_history = [[(0, 0, 0)] for _ in range(SOFT_CORES)]
@@ -186,92 +188,77 @@ class Credit:
         return fields["soft_share"], fields["credit_window"]
 
     @property
+    def protected_cores(self):
+        """Cores surely protected now."""
+        return self.protected_low & self.protected_high
+
+    @property
     def protected(self):
-        """(core, ctx, job) of the lowest protected core, or None."""
-        if not self.protected_cores:
+        """(core, ctx, job) of the lowest surely protected core, or None."""
+        cores = sorted(self.protected_cores)
+        if not cores:
             return None
-        return self.protected_cores[min(self.protected_cores)]
+        context = self.probes.background_of(cores[0])
+        return (cores[0], context.ctx if context else None, context.job if context else None)
 
     def is_protected(self, core, ctx=None):
-        entry = self.protected_cores.get(core)
-        return entry is not None and (ctx is None or entry[1] == ctx)
+        if core not in self.protected_cores:
+            return False
+        context = self.probes.background_of(core)
+        return ctx is None or (context is not None and context.ctx == ctx)
 
     def iteration(self, cycle, host):
         share, window = self.share()
-        limit = 256 * window
+        always, ever = self.probes.background_waiting(cycle - 4, cycle) if host else (1, 1)
+        low = block.pool_step(self.low, share, window, host, always)
+        high = block.pool_step(self.high, share, window, host, ever)
         if host:
-            always, ever = self.probes.background_waiting(cycle - 4, cycle)
-            self.low += share if always else 0
-            self.high += share if ever else 0
+            unclamped = (self.low + (share if always else 0), self.high + (share if ever else 0))
         else:
-            self.low -= 256 - share
-            self.high -= 256 - share
-        low, high = max(-limit, min(limit, self.low)), max(-limit, min(limit, self.high))
-        if (low, high) != (self.low, self.high):
+            unclamped = (self.low - 256 + share, self.high - 256 + share)
+        if (low, high) != unclamped:
             self.clamped += 1
         self.low, self.high = low, high
         self.history.append((cycle, self.low, self.high))
 
     def core_iteration(self, cycle, core, host):
-        """Alternation credit of a protected core that holds both kinds of work."""
-        if not self.is_protected(core) or not self.probes.holds_both(core):
-            return
+        """Core credit of the core that completed an iteration; a host iteration counts only
+        while the core holds a runnable background context, known or not at the pulse."""
         share, _ = self.share()
-        limit = block.protected_limit(share)
-        model = block.SoftShare(share)
-        for name in ("core_low", "core_high"):
-            values = getattr(self, name)
-            model.core[core] = values[core]
-            values[core] = model.core_iteration(core, host, limit)
+        if host:
+            counts = self.probes.background_runnable_near(core, cycle)
+            options = [True, False] if counts is None else [counts]
+            values = [block.core_step(self.core_low[core], share, True) if count
+                      else self.core_low[core] for count in options]
+            values += [block.core_step(self.core_high[core], share, True) if count
+                       else self.core_high[core] for count in options]
+        else:
+            values = [block.core_step(self.core_low[core], share, False),
+                      block.core_step(self.core_high[core], share, False)]
+        self.core_low[core], self.core_high[core] = min(values), max(values)
         self.core_history[core].append((cycle, self.core_low[core], self.core_high[core]))
 
-    def update_protection(self, cycle):
-        """While the pool credit is positive, cores that run a background job with their other
-        context free take the protection, lowest number first, up to the number the share
-        allows; a core keeps it until its background job stops running or the credit is no
-        longer positive."""
+    def next_core_credit(self, core, host):
+        """D', the core credit after the step of a pass of the given kind, as an interval."""
         share, _ = self.share()
-        limit = block.protected_limit(share)
-        changed = False
-        for core, (_, ctx, job) in list(self.protected_cores.items()):
-            context = self.probes.contexts[core][ctx]
-            if context.state != CTX_RUNNING and context.state != CTX_SUSPENDED or \
-                    context.job != job or self.high <= 0:
-                del self.protected_cores[core]
-                changed = True
-        while len(self.protected_cores) > limit:
-            del self.protected_cores[max(self.protected_cores)]
-            changed = True
-        if self.low > 0:
-            for core in self.probes.contexts:
-                if len(self.protected_cores) >= limit:
-                    break
-                index = core[0].core
-                if index in self.protected_cores:
-                    continue
-                running = [c for c in core if c.state == CTX_RUNNING and not c.host]
-                if running and all(c is running[0] or c.state == CTX_FREE for c in core):
-                    self.protected_cores[index] = (index, running[0].ctx, running[0].job)
-                    changed = True
-        if changed:
-            self.protection_log.append((cycle, tuple(sorted(self.protected_cores.values()))))
+        return (block.core_step(self.core_low[core], share, host),
+                block.core_step(self.core_high[core], share, host))
 
-    def release(self, cycle):
-        self.protected_cores = {}
-        self.protection_log.append((cycle, ()))
+    def update_protection(self, cycle):
+        share, _ = self.share()
+        candidates = {core for core in range(SOFT_CORES)
+                      if self.probes.background_of(core, runnable=True) is not None}
+        low = block.protection(self.protected_low, candidates, share, self.low)
+        high = block.protection(self.protected_high, candidates, share, self.high)
+        if (low, high) != (self.protected_low, self.protected_high):
+            self.protected_low, self.protected_high = low, high
+            self.protection_log.append((cycle, frozenset(low), frozenset(high)))
 
     def at(self, cycle):
         index = len(self.history) - 1
         while index > 0 and self.history[index][0] > cycle:
             index -= 1
         return self.history[index][1:]
-
-    def core_at(self, core, cycle):
-        history = self.core_history[core]
-        index = len(history) - 1
-        while index > 0 and history[index][0] > cycle:
-            index -= 1
-        return history[index][1:]
 
     def surely_positive(self, low_cycle, high_cycle):
         return all(self.at(c)[0] > 0 for c in self.changes(low_cycle, high_cycle))
@@ -329,6 +316,7 @@ class SoftProbes:
         self.choices = collections.Counter()
         self.choice_log = []
         self.idle_since = [None] * SOFT_CORES
+        self.cycle_hooks = []
 
     def admitted(self, sub, kind, job):
         bit = 1 << sub["job"]
@@ -403,6 +391,8 @@ class SoftProbes:
         self.check(cycle)
         while self.boundaries and self.boundaries[0]["cycle"] + BOUNDARY_SETTLE <= cycle:
             self.judge_boundary(self.boundaries.popleft())
+        for hook in self.cycle_hooks:
+            hook(cycle)
         self.snapshots.append((cycle, [[(c.state, c.job, c.host) for c in core]
                                        for core in self.contexts]))
 
@@ -476,36 +466,55 @@ class SoftProbes:
             listener("iteration", cycle, context)
 
     # choice at each preemption point
+    def background_of(self, core, runnable=False):
+        """The background context of a soft core, holding or only runnable, or None."""
+        states = RUNNABLE if runnable else HOLDING
+        return next((c for c in self.contexts[core] if not c.host and c.state in states), None)
+
     def holds_both(self, core):
         kinds = {c.host for c in self.contexts[core] if c.state in RUNNABLE}
         return kinds == {0, 1}
 
+    def background_runnable_near(self, core, cycle):
+        """Whether the core held a runnable background context around a cycle, None when that
+        changed within two cycles of it."""
+        values = set()
+        for snap_cycle, snap in self.snapshots:
+            if abs(snap_cycle - cycle) <= 2:
+                values.add(any(state in RUNNABLE and not host for state, _, host in snap[core]))
+        values.add(self.background_of(core, runnable=True) is not None)
+        return values.pop() if len(values) == 1 else None
+
     def boundary(self, cycle, core, context):
-        """Note the model's choice for the preemption point that ends this iteration, judged
+        """Note the preemption point that ends this iteration, to be judged against the model
         once the core has shown what it runs next."""
         before = next((snap for c, snap in self.snapshots if c == cycle - BOUNDARY_BEFORE), None)
         if before is None:
             return
-        states = before[core]
         share, _ = self.credit.share()
+        pools = [self.credit.at(cycle - BOUNDARY_BEFORE - 3), (self.credit.low, self.credit.high)]
         self.boundaries.append(dict(
-            cycle=cycle, core=core, ctx=context.ctx, job=context.job, before=states,
-            pool=(self.credit.low, self.credit.high),
-            core_credit=(self.credit.core_low[core], self.credit.core_high[core]),
-            protected=self.protection_near(core, cycle), share=share))
+            cycle=cycle, core=core, ctx=context.ctx, job=context.job, host=context.host,
+            before=before[core], share=share,
+            pool=(min(p[0] for p in pools), max(p[1] for p in pools)),
+            next_credit=self.credit.next_core_credit(core, bool(context.host)),
+            protected=self.protection_near(core, cycle)))
 
     def protection_near(self, core, cycle):
-        """True or False when the core's protection holds one value around the boundary, None
-        when it changed there."""
+        """Whether the core was protected around the choice, None when that is not known or
+        changed there."""
         values = set()
-        for when, entries in self.credit.protection_log:
-            if when <= cycle + BOUNDARY_SETTLE:
-                present = any(entry[0] == core for entry in entries)
-                if when <= cycle - BOUNDARY_BEFORE:
-                    values = {present}
-                else:
-                    values.add(present)
-        return values.pop() if len(values) == 1 else None
+        for when, low, high in self.credit.protection_log:
+            if when > cycle + BOUNDARY_SETTLE:
+                break
+            value = (core in low) if (core in low) == (core in high) else None
+            if when <= cycle - BOUNDARY_BEFORE - 2:
+                values = {value}
+            else:
+                values.add(value)
+        if len(values) != 1:
+            return None
+        return values.pop()
 
     def judge_boundary(self, point):
         core, cycle = point["core"], point["cycle"]
@@ -522,44 +531,41 @@ class SoftProbes:
                     (before[ctx][0], now[ctx][0]) not in SWITCH_STEPS:
                 return self.tally(point, "undecided", f"context {ctx} went from "
                                   f"{CTX_NAMES[before[ctx][0]]} to {CTX_NAMES[now[ctx][0]]}")
-        host_ready = any(state in RUNNABLE and host for state, _, host in before)
+        host_ready = any(state in HOLDING and host for state, _, host in before)
         background_ready = any(state in RUNNABLE and not host for state, _, host in before)
-        host_loading = any(state == CTX_LOADING and host for state, _, host in before)
-        protected = point["protected"]
-        if protected is None:
-            return self.tally(point, "undecided", "the protection changed at the boundary")
-        if host_loading:
-            if protected:
-                return self.tally(point, "undecided", "a host context is loading")
-            host_ready = True
-        pool = sign_of(point["pool"])
-        credit = sign_of(point["core_credit"])
-        model = block.SoftShare(point["share"])
-        needed = host_ready and background_ready and protected
-        if needed and pool is None:
-            return self.tally(point, "undecided", "the pool credit's sign is not known")
-        if needed and pool and credit is None:
-            return self.tally(point, "undecided", "the core credit's sign is not known")
-        choice = model.choose(host_ready, background_ready, protected,
-                              pool=1 if pool else 0, core_credit=1 if credit else 0)
-        if choice.run is None:
-            return self.tally(point, "undecided", "nothing runnable")
         running = [host for state, _, host in now if state == CTX_RUNNING]
         if running:
             seen = "host" if running[0] else "background"
-        elif any(state in (CTX_LOADING, CTX_LOADED) and host for state, _, host in now):
+        elif any(state in (CTX_LOADING, CTX_LOADED, CTX_SUSPENDED) and host
+                 for state, _, host in now) or \
+                any(state == CTX_SUSPENDED and not host for state, _, host in now):
             seen = "host"
         else:
             seen = None
-        kind = "alternating" if needed else "single" if not (host_ready and
-                                                             background_ready) else "yield"
+        protected = point["protected"]
+        pool = sign_of(point["pool"])
+        credit = sign_of(point["next_credit"])
+        both = host_ready and background_ready
+        if both and protected is None:
+            return self.tally(point, "undecided", "the protection is not known at the boundary")
+        if both and protected and pool is None:
+            return self.tally(point, "undecided", "the pool credit's sign is not known")
+        if both and protected and pool and credit is None:
+            return self.tally(point, "undecided", "the core credit's sign is not known")
+        choice = block.choose(host_ready, background_ready, bool(protected),
+                              1 if pool else 0, 1 if credit else 0)
+        if choice.run is None:
+            return self.tally(point, "undecided", "nothing runnable")
+        if choice.run == "background" and seen == "host" and not host_ready:
+            return self.tally(point, "undecided", "a host job placed before its context showed")
+        kind = "single" if not both else "alternating" if protected and pool else "yield"
         if seen == choice.run:
             return self.tally(point, kind, choice.rule)
         self.violation("boundary", f"soft core {core} at the preemption point of cycle {cycle} "
                                    f"ran {seen}, the model chose {choice.run} ({choice.rule}); "
-                                   f"pool credit {point['pool']}, core credit "
-                                   f"{point['core_credit']}, protected {protected}, contexts "
-                                   f"before {before}, after {now}")
+                                   f"pool credit {point['pool']}, next core credit "
+                                   f"{point['next_credit']}, protected {protected}, share "
+                                   f"{point['share']}, contexts before {before}, after {now}")
         self.tally(point, "mismatch", choice.rule)
 
     def tally(self, point, outcome, rule):
@@ -624,7 +630,7 @@ class SoftProbes:
 
     def check_holding_out(self, cycle):
         """A background context that runs beside a loaded host context past one iteration and
-        a fill has not yielded at its preemption point. At most one core may do so, and only
+        a fill has not yielded at its preemption point. Only a protected core may do so, and only
         while the credit is positive."""
         limit = self.iteration_limit + FILL_BOUND + 64
         late = []
@@ -639,9 +645,10 @@ class SoftProbes:
                     late.append(core)
             else:
                 self.holding_out[core] = None
-        if len(late) > 1:
+        share, _ = self.credit.share()
+        if len(late) > block.protected_limit(share):
             self.violation("R1", f"both soft cores keep a background job running beside a loaded "
-                                 f"host job for over {limit} cycles")
+                                 f"host job for over {limit} cycles at a share of {share}")
         for core in late:
             since = self.holding_out[core]
             if self.credit.surely_not_positive(since, cycle):
@@ -675,6 +682,11 @@ class SoftProbes:
                                      f"from before cycle {low} to after {high}")
                 return
 
+    def core_takes_host(self, core, low, high):
+        """True when the class masks allowed host work on a soft core all through [low, high]."""
+        masks = history_values(self.bench.mask_history, low, high)
+        return all(mask[SOFT_CORE_BASE + core] & 1 for mask in masks)
+
     def soft_masks_allow_host(self):
         table = self.bench.model.tables[TABLE_SCHED]
         word1 = table.words[table.current][1]
@@ -690,7 +702,7 @@ class SoftProbes:
             return
         mine = context.core
         for other in range(SOFT_CORES):
-            if other == mine:
+            if other == mine or not self.core_takes_host(other, since, cycle):
                 continue
             other_idle = all(all(state == CTX_FREE for state, _, _ in snap[other])
                              for snap in window)
@@ -706,7 +718,9 @@ class SoftProbes:
         if not folder:
             return
         record = dict(iterations=self.iterations, transitions=self.transitions,
-                      credit=self.credit.history, protection=self.credit.protection_log,
+                      credit=self.credit.history,
+                      protection=[(c, sorted(low), sorted(high)) for c, low, high in
+                                  self.credit.protection_log],
                       starts=self.starts, returns=self.returns,
                       background=bin(self.background_mask))
         (Path(folder) / f"{name}.json").write_text(json.dumps(record))
@@ -720,12 +734,12 @@ class SoftProbes:
         return next((c for c in self.holding() if c.job == job), None)
 
     def protected_at(self, cycle):
-        """(core, ctx, job) of each protected background context at a cycle, or None."""
-        found = ()
-        for when, protected in self.credit.protection_log:
+        """The cores surely protected at a cycle, or None."""
+        found = frozenset()
+        for when, low, high in self.credit.protection_log:
             if when <= cycle:
-                found = protected
-        return found or None
+                found = low & high
+        return tuple(sorted(found)) or None
 
     def host_starts(self):
         return [s for s in self.starts if s["host"]]

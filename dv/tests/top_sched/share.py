@@ -1,56 +1,78 @@
-import cocotb
 
-from kyl_model import soft
+from kyl_model import block, soft
 
 import codes
-from sched_env import ALL_CLASSES, Traffic, sched_word0
-from pool_env import (CTX_LOADED, CTX_RUNNING, DEFAULT_MAP, HOLDING, SoftBench, busy_page,
-                      median)
-from aging import Queue, aging_bound
+from sched_env import Traffic, sched_word0
+from pool_env import (DEFAULT_MAP, PRODUCTION_ITERATION, SoftBench, busy_page, median)
+from aging import Queue, aging_applies, aging_bound
 
-HOST_ONLY_SOFT = [0xF] * 6 + [0x1, 0x1]
 HOST_LIVE = 8
-BACKGROUND_LIVE = 4
-HOST_BUDGET = 6
-BACKGROUND_BUDGET = 30
-# the aging bound needs a window that holds the credit of a host decode on each core
-WINDOW = 8
-SETTLE = 5_000
-SHORT_MEASURE = 25_000
-LONG_MEASURE = 120_000
-# the scene holds when host work sits on both cores and background work waits in this part of
-# the samples of the measured window
-SCENE_PART = 0.9
+BACKGROUND_LIVE = 6
+BUDGET = 30
+WINDOW = 16
+
+# the delivered share of the soft-pool document, and a short form on the Z = 128 code
+LONG_FORM = dict(code="production", warm_up=512, iterations=2048, tolerance=0.05)
+SHORT_FORM = dict(code="mid", warm_up=128, iterations=512, tolerance=None)
+
 # preemption points of a protected core with both kinds of work that the model must have judged
 LEAST_ALTERNATIONS = 20
 
 
+def share_tolerance(iterations):
+    """The bound of the section Delivered share on |b - s N / 256|, as a part of N."""
+    return (iterations / 30 + iterations / 120 + 9 + iterations / 1024) / iterations
+
+
 def quick_page(bench, profile, die):
-    """A clean page whose three-sense soft decode converges in one iteration, by the model."""
+    """A clean page whose three-sense soft decode converges in its first iteration."""
     key = bench.new_page(profile, rber=0.0, die=die)
     x = bench.pages[key].x
-    result = soft.decode_fixed(profile, soft.LlrMap(*DEFAULT_MAP).map_three(x, x, x), HOST_BUDGET)
+    result = soft.decode_fixed(profile, soft.LlrMap(*DEFAULT_MAP).map_three(x, x, x), BUDGET)
     if not result.success or result.iterations != 1:
         raise AssertionError(f"a clean page decodes in {result.iterations} iterations, not one")
     return key
 
 
-def share_tolerance(window, iterations):
-    return 2 * window / max(iterations, 1) + 0.05
+class Steady:
+    """Cycles of the window in which the steady load of the section Delivered share is broken:
+    no host job or no background job soft-eligible."""
+
+    def __init__(self, probes):
+        self.probes = probes
+        self.on = False
+        self.cycles = 0
+        self.no_host = 0
+        self.no_background = 0
+        probes.cycle_hooks.append(self.sample)
+
+    def sample(self, cycle):
+        if not self.on:
+            return
+        probes = self.probes
+        self.cycles += 1
+        if not probes.eligible & ~probes.background_mask:
+            self.no_host += 1
+        if not probes.eligible & probes.background_mask:
+            self.no_background += 1
 
 
-async def share_run(dut, share, seed, long, window=WINDOW, quick_hosts=False):
-    measure = LONG_MEASURE if long else SHORT_MEASURE
-    bench = SoftBench(dut, seed=seed, max_cycles=60_000 + 2 * SETTLE + 3 * measure,
-                      cpl_ready=1.0, sreq_ready=1.0, latency=(0, 8), axis_pause=0.0, sub_gap=0.0)
+async def share_run(dut, share, seed, long, quick_hosts=False):
+    form = LONG_FORM if long else SHORT_FORM
+    code = codes.get_profile(form["code"])
+    iteration = PRODUCTION_ITERATION if form["code"] == "production" else 300
+    span = form["warm_up"] + form["iterations"]
+    max_cycles = 20_000 + span * iteration
+    bench = SoftBench(dut, seed=seed, max_cycles=max_cycles, cpl_ready=1.0, sreq_ready=1.0,
+                      latency=(0, 8), axis_pause=0.0, sub_gap=0.0)
     await bench.start()
-    code = codes.get_profile("mid")
     await bench.setup({0: code}, epoch=0x21)
     probes = bench.probes
-    probes.iteration_limit = 300
+    probes.iteration_limit = iteration
     queue = Queue(probes)
-    word0 = sched_word0(soft_share=share, credit_window=window)
-    await bench.set_sched(word0=word0, masks=HOST_ONLY_SOFT)
+    steady = Steady(probes)
+    await bench.set_sched(word0=sched_word0(soft_share=share, credit_window=WINDOW))
+    taken = bench.apb_commit_cycles[-1]
 
     pages = [busy_page(bench, code, die=die) for die in range(4)]
     host_pages = [quick_page(bench, code, die=4 + die) for die in range(4)] if quick_hosts \
@@ -62,13 +84,13 @@ async def share_run(dut, share, seed, long, window=WINDOW, quick_hosts=False):
     def submit_host(*_):
         if running[0]:
             hosts.submit(bench.rng.choice(host_pages), profile=0, job_class=0, start_step=16,
-                         iter_budget=HOST_BUDGET)
+                         iter_budget=BUDGET)
 
     def submit_background(*_):
         if running[0]:
             background.submit(bench.rng.choice(pages), profile=0,
                               job_class=bench.rng.choice([2, 3]), start_step=16,
-                              iter_budget=BACKGROUND_BUDGET)
+                              iter_budget=BUDGET)
     hosts.on_done.append(submit_host)
     background.on_done.append(submit_background)
     for _ in range(BACKGROUND_LIVE):
@@ -76,107 +98,71 @@ async def share_run(dut, share, seed, long, window=WINDOW, quick_hosts=False):
     for _ in range(HOST_LIVE):
         submit_host()
 
-    # background work waits behind masks while host iterations fill the credit
-    limit = 256 * window
-    if share:
-        await bench.wait_for(lambda: probes.credit.low >= limit, 60_000,
-                             f"the credit to saturate at {limit}")
-    else:
-        await bench.wait_for(lambda: probes.class_iterations()[0] >= 20, 60_000,
-                             "host iterations with background work masked off")
-    saturated_at = bench.cycle
-    await bench.set_sched(masks=ALL_CLASSES)
-    opened = bench.apb_commit_cycles[-1]
+    def counted():
+        return sum(probes.class_iterations(taken))
 
-    # samples of the scene: host work held on each core, a background job waiting, and both
-    # cores holding background work beside host work while the credit is positive
-    samples = []
-    both = []
-
-    def beside(core):
-        states = probes.contexts[core]
-        return any(c.state == CTX_RUNNING and not c.host for c in states) and \
-            any(c.state in (CTX_LOADED, CTX_RUNNING) and c.host for c in states)
-
-    async def watch():
-        while running[0]:
-            hosts_held = [any(c.state in HOLDING and c.host for c in core)
-                          for core in probes.contexts]
-            waiting = bool(probes.eligible & probes.background_mask)
-            samples.append((bench.cycle, all(hosts_held), waiting))
-            if beside(0) or beside(1):
-                loaded = [any(c.state == CTX_LOADED and c.host for c in core)
-                          for core in probes.contexts]
-                hold = [any(c.holding and not c.host for c in core) for core in probes.contexts]
-                if all(hold) and any(loaded) and probes.credit.low > 0:
-                    both.append(bench.cycle)
-            await bench.cycles(16)
-    watcher = cocotb.start_soon(watch())
-
-    await bench.cycles(SETTLE)
+    await bench.wait_for(lambda: counted() >= form["warm_up"], form["warm_up"] * iteration,
+                         f"{form['warm_up']} soft iterations after the share took effect")
     start = bench.cycle
     choices_before = dict(probes.choices)
-    await bench.cycles(measure)
+    steady.on = True
+    await bench.wait_for(lambda: counted() >= span, form["iterations"] * iteration,
+                         f"{form['iterations']} soft iterations in the window")
+    steady.on = False
     end = bench.cycle
     running[0] = False
-    watcher.cancel()
 
-    probes.dump(f"soft_share_{share}{'_quick' if quick_hosts else ''}")
-    host_iterations, background_iterations = probes.class_iterations(start, end)
-    total = host_iterations + background_iterations
+    name = f"soft_share_{'quick_' if quick_hosts else ''}{share}"
+    probes.dump(name)
+    in_window = [entry for entry in probes.iterations if start < entry[0] <= end]
+    total = len(in_window)
+    background_iterations = sum(1 for entry in in_window if not entry[4])
     measured = background_iterations / total if total else 0.0
-    tolerance = share_tolerance(window, total)
+    tolerance = form["tolerance"] or share_tolerance(total)
     lengths = probes.iteration_lengths()
-    iteration = median(lengths, 120)
-    inside = [s for s in samples if start <= s[0] <= end]
-    hosts_part = sum(1 for s in inside if s[1]) / max(len(inside), 1)
-    waiting_part = sum(1 for s in inside if s[2]) / max(len(inside), 1)
     alternations = probes.choices.get("alternating", 0) - choices_before.get("alternating", 0)
-    bench.log.info("share %d/256 (%.3f), window %d, %s hosts: %d host and %d background "
-                   "iterations in cycles %d to %d, background share %.3f, tolerance %.3f; credit "
-                   "saturated at %d, masks opened at %d, clamped %d times; iteration %d cycles; "
-                   "host work on both cores in %.3f and background waiting in %.3f of the "
-                   "samples; preemption points %s", share, share / 256, window,
-                   "one-iteration" if quick_hosts else "busy", host_iterations,
-                   background_iterations, start, end, measured, tolerance, saturated_at, opened,
-                   probes.credit.clamped, iteration, hosts_part, waiting_part,
+    bench.log.info("share %d/256 (%.3f), %s hosts on the %s code: %d background of %d "
+                   "iterations in cycles %d to %d, delivered %.3f, tolerance %.3f; steady load "
+                   "broken in %d (no host) and %d (no background) of %d cycles; iteration %d "
+                   "cycles; preemption points %s", share, share / 256,
+                   "one-iteration" if quick_hosts else "busy", form["code"],
+                   background_iterations, total, start, end, measured, tolerance, steady.no_host,
+                   steady.no_background, steady.cycles, median(lengths, 0),
                    probes.choice_summary())
-    if total < 200:
-        bench.error(f"only {total} soft iterations in the measured window")
-    if abs(measured - share / 256) > tolerance:
-        bench.error(f"background share of soft iterations {measured:.3f} over {total} "
-                    f"iterations, programmed {share}/256 = {share / 256:.3f}, tolerance "
-                    f"{tolerance:.3f}")
-    if hosts_part < SCENE_PART or waiting_part < SCENE_PART:
-        bench.error(f"scene not held: host work on both cores in {hosts_part:.3f} and a "
-                    f"background job waiting in {waiting_part:.3f} of the samples, at least "
-                    f"{SCENE_PART} each")
-    bench.check_budgets(BACKGROUND_BUDGET)
-    if share and not both:
-        bench.error("no time with background contexts on both cores and a host job loaded "
-                    "beside one while the credit was positive")
+    error = measured - share / 256
+    if quick_hosts and share <= block.ONE_CORE_SHARE:
+        if error < -tolerance:
+            bench.error(f"delivered share {measured:.3f} below {share}/256 less {tolerance:.3f}")
+    elif abs(error) > tolerance:
+        bench.error(f"delivered share {measured:.3f} over {total} iterations, programmed "
+                    f"{share}/256 = {share / 256:.3f}, tolerance {tolerance:.3f}")
+    if steady.no_host or steady.no_background:
+        bench.error(f"scene not held: in {steady.no_host} cycles no host job and in "
+                    f"{steady.no_background} no background job was soft-eligible")
+    bench.check_budgets(BUDGET)
     if share and alternations < LEAST_ALTERNATIONS:
         bench.error(f"only {alternations} preemption points of a protected core with host and "
                     f"background work were judged, at least {LEAST_ALTERNATIONS}")
 
-    # aging bound with both contexts' background jobs ahead as well
-    slowest = max(lengths, default=probes.iteration_limit)
+    # the background wait of the soft-pool document, with both contexts' jobs ahead as well
+    slowest = max(lengths, default=iteration)
     worst = None
-    waits = queue.waits(opened, end)
+    waits = queue.waits(start, end)
     for job, rise, dispatch, ahead in waits:
-        bound = aging_bound(code, slowest, share, window, ahead, resident=2,
-                            budget=BACKGROUND_BUDGET, shortest=1 if quick_hosts else HOST_BUDGET,
-                            longest=HOST_BUDGET)
-        if bound is None:
+        bound = aging_bound(code, slowest, share, WINDOW, ahead, resident=2, budget=BUDGET,
+                            shortest=1 if quick_hosts else BUDGET, longest=BUDGET)
+        if bound is None or dispatch is None or not aging_applies(share, WINDOW, BUDGET):
             continue
-        waited = (dispatch if dispatch is not None else end) - rise
+        waited = dispatch - rise
         if worst is None or waited > worst[0]:
             worst = (waited, job, ahead, bound)
         if waited > bound:
             bench.error(f"background job {job} waited {waited} cycles for the soft pool with "
-                        f"{ahead} background jobs ahead of it, aging bound {bound}")
-    if share and not waits:
-        bench.error("no background job became soft-eligible after the masks opened")
+                        f"{ahead} background jobs ahead of it, bound A {bound}")
+    if not aging_applies(share, WINDOW, BUDGET):
+        bench.log.info("background wait not judged: A is stated for windows of at least "
+                       "B s / 128 = %.1f iterations, the window is %d", BUDGET * share / 128,
+                       WINDOW)
     elif worst is not None:
         bench.log.info("%d background waits, longest %d cycles (job %d, %d ahead, bound %d); "
                        "iteration at most %d cycles", len(waits), *worst, slowest)

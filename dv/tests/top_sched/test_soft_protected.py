@@ -4,7 +4,7 @@ from kyl_model import block
 
 import codes
 from sched_env import Traffic, sched_word0
-from pool_env import CTX_RUNNING, CTX_SUSPENDED, RUNNABLE, START_BOUND, SoftBench, busy_page
+from pool_env import CTX_LOADED, CTX_SUSPENDED, RUNNABLE, START_BOUND, SoftBench, busy_page
 from aging import ELECTION, fill_cycles, load_cycles
 
 BACKGROUND_PROFILE = 0
@@ -27,17 +27,13 @@ def soft_masks(core0, core1):
     return [ALL] * 6 + [core0, core1]
 
 
-def host_progress_bound(profile, iteration, share, budget):
-    """Cycles from the load of a host job beside a protected background context to its
-    completion: its budget of iterations and count pass at the core's host part, a load, a fill
-    and the election."""
-    protected = block.protected_limit(share)
-    target = block.core_target(share, protected)
-    host_part = max(block.SHARE_ONE - target, 1)
-    per_host = -(-block.SHARE_ONE // host_part) + 1
-    passes = (budget + 1) * per_host
-    return ELECTION + load_cycles(profile) + fill_cycles(profile) + passes * iteration + \
-        COMPLETION_PATH
+def host_progress_bound(profile, iteration, share, passes):
+    """H of the soft-pool document, section Host progress on a protected core: cycles from the
+    soft eligibility of a host decode of this many passes beside a protected background context
+    to its end on the core, with the completion path added."""
+    catch_up = block.core_catch_up(share)
+    return ELECTION + load_cycles(profile) + fill_cycles(profile) + \
+        (passes + 1) * (catch_up + 2) * iteration + COMPLETION_PATH
 
 
 def beside_protected(probes, job):
@@ -95,7 +91,8 @@ async def protected_scene(dut, share, seed):
 
     # a target host job goes beside the protected context when soft core 1 is full
     iteration = max(probes.iteration_lengths(), default=probes.iteration_limit)
-    bound = host_progress_bound(code, iteration, share, TARGET_BUDGET)
+    # a target that does not converge runs its budget and the count pass
+    bound = host_progress_bound(code, iteration, share, TARGET_BUDGET + 1)
     completed, aborted, elsewhere = [], [], []
     for number in range(TARGET_TRIES):
         if len(completed) >= TARGET_SCENES and len(aborted) >= TARGET_SCENES:
@@ -115,14 +112,18 @@ async def protected_scene(dut, share, seed):
         elif len(aborted) < len(completed):
             context = probes.context_of(job)
             await bench.wait_for(lambda: job not in bench.model.jobs or
-                                 context.state in (CTX_RUNNING, CTX_SUSPENDED) and
-                                 context.iterations >= 1, bound,
-                                 f"target job {job} to run an iteration")
-            await bench.write(block.REG_ABORT, job)
-            abort_at = bench.cycle
-            await bench.wait_job(job, iteration + START_BOUND + COMPLETION_PATH,
-                                 f"aborted target job {job} to complete")
-            aborted.append((job, bench.cycle - abort_at))
+                                 context.state in (CTX_LOADED, CTX_SUSPENDED), bound,
+                                 f"target job {job} to wait beside the protected context")
+            if job in bench.model.jobs:
+                # a loaded or suspended host context is yielded at once, a running one at its
+                # next preemption point
+                await bench.write(block.REG_ABORT, job)
+                abort_at = bench.cycle
+                await bench.wait_job(job, iteration + ELECTION + COMPLETION_PATH,
+                                     f"aborted target job {job} to complete")
+                aborted.append((job, bench.cycle - abort_at))
+            else:
+                completed.append((job, bench.cycle - placed))
         else:
             await bench.wait_job(job, bound, f"target job {job} beside the protected context "
                                               f"to complete within {bound} cycles")

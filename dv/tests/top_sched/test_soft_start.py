@@ -25,8 +25,11 @@ LATENCY_GUESS = 450
 LOAD_GAP_GUESS = 660
 HOLD_GUESS = 16
 
-FILLERS = [("random", 64), ("cold", 64), ("pair", 64), ("random", 255), ("credit", 255)]
+# the shares alternate below and above 128, so the table swaps cross it both ways
+FILLERS = [("random", 64), ("random", 192), ("cold", 64), ("random", 128), ("random", 255),
+           ("credit", 255), ("pair", 64), ("credit", 128), ("random", 192)]
 PHASES = ("credit", "llr_busy", "count_pass", "cold", "pair")
+SHARES = (64, 128, 192, 255)
 
 
 class Trials:
@@ -46,6 +49,8 @@ class Trials:
         self.pending_llr = False
         self.filler = 0
         self.hits = {phase: 0 for phase in PHASES}
+        self.share_hits = {share: 0 for share in SHARES}
+        self.swaps = []
         bench.probes.listeners.append(self.watch)
         self.count_pass_starts = {}
         self.loads_after_count_pass = {}
@@ -91,35 +96,60 @@ class Trials:
                 self.count_pass_starts.pop(context.core, None)
 
     def background_contexts(self):
-        """Background contexts that a host job can preempt: with a positive credit the
-        protected one is left out, because the host job goes to the other core."""
+        """Background contexts that a host job can preempt: with a positive credit those of
+        protected cores whose core credit is still positive are left out, because the host job
+        goes to another core."""
         probes = self.bench.probes
-        protected = probes.credit.protected if probes.credit.low > 0 else None
         return [c for core in probes.contexts for c in core
-                if c.state in HOLDING and not c.host and
-                (protected is None or protected[:2] != (c.core, c.ctx))]
+                if c.state in HOLDING and not c.host and self.rank(c.core) != 3]
+
+    def rank(self, core):
+        """Placement rank of a soft core for a host job placed now, from the section Placement of
+        the soft-pool document, with rank 3 wherever the core credit may be positive."""
+        probes = self.bench.probes
+        contexts = probes.contexts[core]
+        background = [c for c in contexts if c.state != CTX_FREE and not c.host]
+        running = next((c for c in contexts if c.state == CTX_RUNNING), None)
+        if running is None:
+            next_credit = (probes.credit.core_low[core], probes.credit.core_high[core])
+        else:
+            next_credit = probes.credit.next_core_credit(core, bool(running.host))
+        protected = probes.credit.low > 0 and probes.credit.is_protected(core)
+        return block.host_rank(all(c.state == CTX_FREE for c in contexts), bool(background),
+                               protected, next_credit[1])
 
     def host_core(self):
-        """The soft core that a host job placed now would go to: an idle core, then one beside
-        an unprotected background context, then one with host work only, then the protected one,
-        the lower number on a tie."""
+        """The soft core that a host job placed now would go to, the lower number on a tie."""
         probes = self.bench.probes
-        protected = probes.credit.protected if probes.credit.low > 0 else None
-        ranks = []
+        ranks = [(self.rank(core), core) for core, contexts in enumerate(probes.contexts)
+                 if any(c.state == CTX_FREE for c in contexts)]
+        return min(ranks)[1] if ranks else None
+
+    def bound_places(self):
+        """Soft cores where a host job placed now starts within the bound: idle, beside an
+        unprotected background context, or beside a protected one whose core has run m
+        background iterations since its last host iteration (the start bound's condition on
+        host demand)."""
+        probes = self.bench.probes
+        catch_up = block.core_catch_up(self.share)
+        places = 0
         for core, contexts in enumerate(probes.contexts):
             if not any(c.state == CTX_FREE for c in contexts):
                 continue
-            background = [c for c in contexts if c.state != CTX_FREE and not c.host]
-            if all(c.state == CTX_FREE for c in contexts):
-                rank = 0
-            elif not background:
-                rank = 2
-            elif protected is not None and protected[:2] == (core, background[0].ctx):
-                rank = 3
+            if any(c.state != CTX_FREE and c.host for c in contexts):
+                continue
+            since = 0
+            for _, where, _, _, host in reversed(probes.iterations):
+                if where != core:
+                    continue
+                if host:
+                    break
+                since += 1
             else:
-                rank = 1
-            ranks.append((rank, core))
-        return min(ranks)[1] if ranks else None
+                since = catch_up
+            if since >= catch_up or not probes.credit.is_protected(core):
+                places += 1
+        return places
 
     def last_iteration_lead(self):
         """The running background context beside which the next host job would be placed,
@@ -253,7 +283,7 @@ class Trials:
 
     async def hold_host(self, die=HOST_DIE):
         bench = self.bench
-        page = escalating_page(bench, self.host_code, self.soft_code, 0.0005, 3, die=die)
+        page = escalating_page(bench, self.host_code, self.soft_code, 0.0005, 1, die=die)
         bench.hold(page)
         submitted = bench.cycle
         job = self.hosts.submit(page, profile=HOST_PROFILE, job_class=0, iter_budget=4)
@@ -267,6 +297,7 @@ class Trials:
         phase, share = self.next_phase()
         if share != self.share:
             await bench.set_sched(word0=sched_word0(soft_share=share, credit_window=WINDOW))
+            self.swaps.append((bench.apb_commit_cycles[-1], self.share, share))
             self.share = share
         if phase in ("cold", "pair"):
             # the host jobs bind to a new generation, so no core holds their schedule caches
@@ -282,6 +313,11 @@ class Trials:
             # two host jobs at once meet the bound only while no background job is protected
             await bench.wait_for(lambda: bench.probes.credit.high <= 0, 60 * self.iteration,
                                  "the credit to fall to zero")
+        catch_up = block.core_catch_up(self.share)
+        await bench.wait_for(lambda: self.bound_places() >= len(held),
+                             (catch_up + 2) * 2 * self.iteration,
+                             f"a soft core with m = {catch_up} background iterations since its "
+                             f"last host iteration")
         await self.trigger(phase)
         released = bench.cycle
         bench.release_pages([page for page, _ in held])
@@ -301,8 +337,9 @@ class Trials:
                 found.add("pair")
             for name in found:
                 self.hits[name] = self.hits.get(name, 0) + 1
+            self.share_hits[share] = self.share_hits.get(share, 0) + 1
             figure = start["start"] - start["rise"]
-            self.records.append((number, phase, sorted(found), figure, start["core"]))
+            self.records.append((number, phase, sorted(found), figure, start["core"], share))
             bench.log.info("trial %d (%s, share %d): job %d released at %d, eligible at %d, "
                            "running on soft core %d at %d, %d cycles; conditions %s", number,
                            phase, share, job, released, start["rise"], start["core"],
@@ -352,7 +389,8 @@ async def escalated_start(dut, trials, least_hits, seed, max_cycles):
 
     runner = Trials(bench, host_code, production)
     number = 0
-    while number < trials or (min(runner.hits.values()) < least_hits and number < 2 * trials):
+    while number < trials or (min(list(runner.hits.values()) + list(runner.share_hits.values()))
+                              < least_hits and number < 2 * trials):
         await runner.run_one(number)
         number += 1
     running[0] = False
@@ -370,6 +408,20 @@ async def escalated_start(dut, trials, least_hits, seed, max_cycles):
     if missing:
         bench.error(f"conditions reached fewer than {least_hits} times in {len(figures)} trials: "
                     f"{missing} ({runner.hits})")
+    for share in SHARES:
+        worst_at = [r[3] for r in runner.records if r[5] == share]
+        bench.log.info("share %d: %d starts, worst %s cycles", share, len(worst_at),
+                       max(worst_at, default=None))
+        if len(worst_at) < least_hits:
+            bench.error(f"share {share} reached by {len(worst_at)} starts, at least {least_hits}")
+    up = [swap for swap in runner.swaps if swap[1] <= 128 < swap[2]]
+    down = [swap for swap in runner.swaps if swap[2] <= 128 < swap[1]]
+    bench.log.info("scheduling-table swaps of the share under traffic: %s",
+                   [(cycle, old, new) for cycle, old, new in runner.swaps])
+    if not up or not down:
+        bench.error(f"the share swaps crossed 128 upward {len(up)} and downward {len(down)} "
+                    f"times, at least once each")
+    bench.log.info("preemption points %s", bench.probes.choice_summary())
     cancels = len(bench.probes.cancelled_loads)
     bench.log.info("%d background loads cancelled, %d suspensions, %d soft decodes in the "
                    "model", cancels, bench.probes.suspensions, len(bench.soft_decodes()))
