@@ -2,7 +2,9 @@ Kyllini-LDPC design review
 ==========================
 
 The plan was reviewed before design work with only the requirements and the plan at hand, and a
-second time later by reading the plan and the requirements alone. Each finding below is a case
+second time later by reading the plan and the requirements alone. The change that protects the
+background contexts of both soft cores above a share of 128 was reviewed once more in the same
+way. Each finding below is a case
 that failed on the plan, the fix now in the specification, and the test or run that covers it. A
 covering test named here exists in the testbench; "not built" means the part of the block it needs is
 not in the RTL yet, and the case is in the test plan.
@@ -141,8 +143,9 @@ Second review
      - The count rule applies only between host and background; background classes compete by
        weight plus age; on the soft pool positive credit suspends the count rule.
      - ``test_background_aging_one_core``, ``test_background_aging_six_cores``;
-       ``test_soft_share`` (background share of soft iterations and the aging bound under a
-       steady host queue); ``test_background_wait_from_lower_limit`` (a background job that
+       the share tests ``test_soft_share`` and ``test_soft_share_0`` to ``_255`` (background
+       share of soft iterations under a steady host queue, and the aging bound at the shares of 32
+       and 64, where the window covers it); ``test_background_wait_from_lower_limit`` (a background job that
        becomes eligible with the credit at its lower limit)
    * - S3
      - A host job placed beside the protected background context cannot start until the credit
@@ -173,3 +176,44 @@ Second review
        the start bound.
      - specification; ``test_escalated_host_start`` (two host jobs at once on a newly committed
        bank)
+
+Share over both soft cores
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - At a share of 240 with both cores protected, host jobs that converge in one iteration arrive
+       about once an iteration. If the first iteration of a host context were free of the credit,
+       every host iteration would be free, the credit would stay at its ceiling and background
+       work would get about 128 of 256.
+     - high
+     - A protected core alternates by a credit of its own, and the first iteration of a host
+       context counts against it like any other. The start bound is stated for host demand within
+       the host part.
+     - ``test_soft_share_quick_192``, ``test_soft_share_quick_240``, ``test_soft_share_quick_255``
+       (host jobs that converge in their first iteration on both cores); the model's choice at
+       every preemption point in every soft-pool test
+   * - P2
+     - Share 128, the credit at its ceiling, the background queue full and soft core 1 masked to
+       host work and kept busy by it. A host job loaded beside the protected context of soft core
+       0 waits on a pool credit that the host iterations of soft core 1 keep positive, so it never
+       completes, its abort never takes effect and its bank is never freed.
+     - high
+     - The alternation of a protected core uses that core's own credit, so a host context there
+       gets a bounded part of the core's iterations.
+     - ``test_host_beside_protected_128``, ``test_host_beside_protected_120``
+   * - P3
+     - A protected core with no runnable background context (none, still loading, or cancelled by
+       a host load) and a positive credit idles beside a ready host context.
+     - medium
+     - Such a core runs its host context.
+     - ``test_host_beside_cancelled_load``; the idle check of the soft-pool monitor in every
+       soft-pool test

@@ -368,22 +368,37 @@ Soft pool at the ports
 The soft-pool tests of the ``top_sched`` suite watch the pool through the job table's
 ``soft_eligible`` vector and the context ports of both soft cores (``ctx_state``, ``ctx_job``,
 ``ctx_host``, ``iteration_done``, ``iteration_host``). A job's start bound runs from the rise of its
-``soft_eligible`` bit to the cycle its context enters running. The testbench computes the share
-credit from the iteration pulses as the soft-pool document defines it, as an interval where the
-order of an iteration and an eligibility change is not known. While the credit is positive and no
-core is protected, it gives the protection to the lowest core that runs a background job with its
-other context free. In every soft-pool test a monitor fails the test when:
+``soft_eligible`` bit to the cycle its context enters running. The testbench computes the pool
+credit and the core credit of each soft core from the iteration pulses as the soft-pool document
+defines them, as intervals where the order of an iteration and an eligibility or context change is
+not known. From the pool credit and the runnable background contexts it follows the protected
+cores by the grant and keep rules of the section Protected cores, once with each end of the pool
+credit's interval, and counts a core as protected only where the two agree.
+
+At every iteration pulse the block model predicts what the core runs from that preemption point
+(section Choice at a preemption point), from the contexts three cycles before the pulse, the
+protection, the pool credit and D'. Four cycles after the pulse the monitor compares the
+prediction with the context that runs, or with a host context that the core waits for. A point is
+left undecided when a context changed state around it for another reason than the switch, when the
+protection changed there, or when the sign of a credit that the choice needs is not known; a decode
+that ended at the point is not judged. Every test reports the judged and undecided points.
+
+In every soft-pool test a monitor fails the test when:
 
 * a job is held by two contexts, or is soft-eligible for more than three cycles while a context
   holds it;
 * a suspended job loads into any other context;
 * a core holds two background contexts;
-* a host job is placed on a core that holds work while the other core stays idle from the job's
-  dispatch to its load;
+* a host job is placed on a core that holds work while the other core, allowed host work by its
+  mask, stays idle from the job's dispatch to its load;
 * a background job is placed while the credit is not positive and a host job stays eligible from
   16 cycles before to 64 cycles after that placement;
-* both cores, or one core while the credit is not positive, keep a background job running beside
-  a loaded host job for longer than an iteration, a host fill and 64 cycles.
+* more cores than the share protects, or one core while the credit is not positive, keep a
+  background job running beside a loaded host job for longer than an iteration, a host fill and 64
+  cycles;
+* a core runs something other than the model's choice at a judged preemption point;
+* a core runs nothing beside a loaded or suspended host context for longer than a host fill and
+  64 cycles (P3).
 
 Expected completions come from the block model with the soft steps of the ladder and the
 fixed-point soft decoder. Background pages are read at an error rate of 0.2 on every sensing, so
@@ -399,27 +414,57 @@ every background decode runs its whole budget, which the test checks in the mode
      - R1, R11, R12, R13, S3, S6. Production profile. Ten background soft attempts with a budget
        of 30 are live at all times, so both soft cores run background work and more of it waits.
        Escalated host jobs, one at a time, are read from a held packet released at a chosen phase:
-       random, a positive credit with a protected context (share 255), the LLR generator loading a
-       background job, a background job in its last iteration, cold schedule caches just after a
-       commit of the host's profile, and two cold host jobs at once with the credit not positive.
-       Every start must come within 1,000 cycles of eligibility. The test fails when a phase is not
-       reached, and prints the worst figure. The host profile is the production code with a sweep
-       limit of 1, so that its hard decode fails after one sweep; its soft list and N are those of
-       the production profile. A host job that waits past an iteration and a fill while the other
+       random, a positive credit with a protected context (share 255 and 128), the LLR generator
+       loading a background job, a background job in its last iteration, cold schedule caches just
+       after a commit of the host's profile, and two cold host jobs at once with the credit not
+       positive. The share is swapped between 64, 128, 192 and 255 by scheduling-table commits
+       under the background traffic, and the test fails unless each share has a start and the
+       swaps cross 128 upward and downward. A host job is released only once the start bound's
+       condition on host demand holds (section Start bound): a core with a free context and no host
+       work that is not protected, or has run m background iterations since its last host
+       iteration. Every start must come within 1,000 cycles of eligibility. The test fails when a
+       phase is not reached, and prints the worst figure for each share. The host profile is the
+       production code with a sweep limit of 1, so that its hard decode fails after one sweep;
+       its soft list and N are those of the production profile, and its pages converge in the
+       first soft iteration. A host job that waits past an iteration and a fill while the other
        core has a free context fails the test, because it was placed beside the protected context
        (S3)
-   * - ``test_soft_share``
-     - S2, R1. Small Z = 128 code, eight host soft attempts with a budget of 6 and four background
-       ones with a budget of 30 live, keeping both cores busy and background work waiting. The
-       window is 8, so that the aging bound covers host budgets of 6. The class masks first keep
-       background work off the soft cores until the credit saturates, then open. Over the next
-       25,000 cycles the background share of soft iterations must be within
-       2 W / (iterations) + 0.05 of the programmed share, and a time with background contexts on
-       both cores and a loaded host job must occur. Every background job that becomes eligible
-       after the masks open must be dispatched within the aging bound A of the soft-pool document
-       (section Background wait), with a counted from the eligibility edges and the class
-       weights, r = 2, I = 30, b = B = 6 and T_it the longest iteration that the probes measure
-       on this code
+   * - ``test_soft_share``, ``test_soft_share_0``, ``_32``, ``_64``, ``_129``, ``_160``,
+       ``_192``, ``_240``, ``_255`` (modules ``test_soft_share`` and ``test_soft_share_range``)
+     - S2, R1, delivered share. Eight host and six background soft attempts with a budget of 30
+       that never converge are live, so a host and a background job are soft-eligible in every
+       cycle, and the default scheduling table with only the share changed. After a warm-up the
+       delivered share b / N of the section Delivered share is measured over a window of N
+       iterations of both cores. The short form runs the Z = 128 code with 128 iterations of
+       warm-up and N = 512, within the bound of that section at N = 512 (N / 30 + N / 120 + 9 +
+       N / 1,024, a tolerance of 0.060). With ``KYL_LONG=1`` each runs the section's
+       measurement, the production profile with 512 and N = 2,048 and a tolerance of 0.05. The
+       test fails when the steady load is broken in any cycle of the window, and when fewer than 20
+       preemption points of a protected core with both kinds of work are judged (share above 0).
+       Background waits in the window are held to A of the section Background wait where it is
+       stated (a window of at least B · s / 128 iterations, so shares up to 68 with W = 16)
+   * - ``test_soft_share_quick_192``, ``_240``, ``_255``
+     - P1. As above, with host jobs that converge in their first iteration on both cores, so every
+       host iteration is the first of its context; the delivered share must be within the same
+       tolerance
+   * - ``test_host_beside_protected_128``, ``test_host_beside_protected_120``
+     - P2. Z = 128 code, window 8. Soft core 1 takes host work only and is kept busy by two host
+       jobs with a budget of 6, while soft core 0 is closed and four background jobs wait, until
+       the credit reaches its ceiling; soft core 0 is then opened and its background job is
+       protected. Host jobs with a budget of 3 and the earliest deadline are placed beside the
+       protected context. Each must end within H of the section Host progress on a protected core
+       for four passes, with T_it the longest iteration measured; every second one is aborted
+       while it is loaded or suspended beside the protected context and must complete within an
+       iteration, the election latency and 200 cycles. Each binds to a bank of its own profile,
+       which is committed away after its admission; once the job has completed that bank must
+       take a rewrite. The test fails unless two jobs complete and two are aborted in the scene,
+       and unless the protected core alternates
+   * - ``test_host_beside_cancelled_load``
+     - P3. Production profile, share 255, window 2, soft core 1 closed. A host job fills the
+       credit while a background job waits, the data of a second host job are released and the
+       background job is let onto soft core 0 after an offset, so that the host launch cancels its
+       load with the credit positive. The offset is moved until that happens. The host job must
+       start within 1,000 cycles, and the idle check of the monitor must not fire
    * - ``test_background_wait_from_lower_limit``, ``test_background_wait_default_table``
      - S2. Two background jobs alone take the credit to its lower limit, then ten host soft
        attempts with a budget of 6 keep both cores busy and more host work waiting. A background
@@ -450,13 +495,10 @@ every background decode runs its whole budget, which the test checks in the mode
 
 ``KYL_LONG=1 make test SUITES=top_sched TEST_MODULES=test_soft_start`` runs
 ``test_escalated_host_start`` with at least 54 trials, a trial of two host jobs counting two starts,
-and each phase reached at least three times, in about 7 minutes (63 trials in the last run). With ``KYL_LONG=1``
-``test_soft_share_64`` and ``test_soft_share_192`` repeat the share test at those shares over
-120,000 cycles each, and ``test_background_wait_production_default_table`` and
+and each phase and each share reached at least three times. With ``KYL_LONG=1`` the share tests
+run the long form above, and ``test_background_wait_production_default_table`` and
 ``test_background_wait_production_share_1`` repeat the background wait on the production profile
-with T_it = 760, where A is 40,169 and 136,585 cycles. ``test_soft_share_192`` fails and is listed,
-because under host soft work on both cores background work receives about one core's worth of
-the iterations.
+with T_it = 760, where A is 40,169 and 136,585 cycles.
 
 Drains, swaps and resets with the soft pool
 -------------------------------------------
