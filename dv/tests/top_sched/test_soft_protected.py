@@ -4,7 +4,8 @@ from kyl_model import block
 
 import codes
 from sched_env import Traffic, sched_word0
-from pool_env import CTX_LOADED, CTX_SUSPENDED, RUNNABLE, START_BOUND, SoftBench, busy_page
+from pool_env import (CTX_FREE, CTX_LOADED, CTX_SUSPENDED, HOLDING, RUNNABLE, START_BOUND,
+                      SoftBench, busy_page)
 from aging import ELECTION, fill_cycles, load_cycles
 
 BACKGROUND_PROFILE = 0
@@ -47,8 +48,14 @@ def beside_protected(probes, job):
     return context if probes.credit.is_protected(context.core, other.ctx) else None
 
 
+def scene_open(probes):
+    return probes.credit.is_protected(0) and \
+        any(c.state == CTX_FREE for c in probes.contexts[0]) and \
+        all(c.state in HOLDING and c.host for c in probes.contexts[1])
+
+
 async def protected_scene(dut, share, seed):
-    bench = SoftBench(dut, seed=seed, max_cycles=400_000, cpl_ready=1.0, sreq_ready=1.0,
+    bench = SoftBench(dut, seed=seed, max_cycles=100_000, cpl_ready=1.0, sreq_ready=1.0,
                       latency=(0, 8), axis_pause=0.0, sub_gap=0.0)
     await bench.start()
     code = codes.get_profile("mid")
@@ -93,10 +100,16 @@ async def protected_scene(dut, share, seed):
     iteration = max(probes.iteration_lengths(), default=probes.iteration_limit)
     # a target that does not converge runs its budget and the count pass
     bound = host_progress_bound(code, iteration, share, TARGET_BUDGET + 1)
+    bench.max_cycles = bench.cycle + TARGET_TRIES * (bound + 2_000) + 40_000
     completed, aborted, elsewhere = [], [], []
     for number in range(TARGET_TRIES):
         if len(completed) >= TARGET_SCENES and len(aborted) >= TARGET_SCENES:
             break
+        # submitted while soft core 1 is full, so that the free context of soft core 0 is the
+        # only place for it
+        await bench.wait_for(lambda: scene_open(probes), bound,
+                             "soft core 1 full of host work beside a free context on the "
+                             "protected soft core 0")
         job = targets.submit(bench.rng.choice(pages), profile=HOST_PROFILE, job_class=0,
                              start_step=16, iter_budget=TARGET_BUDGET, deadline=1_000)
         await bench.wait_for(lambda: job in bench.model.jobs, 2_000, f"job {job} admitted")
