@@ -166,4 +166,9 @@ async def share_run(dut, share, seed, long, quick_hosts=False):
     elif worst is not None:
         bench.log.info("%d background waits, longest %d cycles (job %d, %d ahead, bound %d); "
                        "iteration at most %d cycles", len(waits), *worst, slowest)
+
+    # the jobs still live are aborted rather than decoded to the end, to keep the run short
+    for job in sorted(hosts.live | background.live):
+        if job in bench.model.jobs:
+            await bench.write(block.REG_ABORT, job)
     await bench.finish()
