@@ -442,7 +442,9 @@ every background decode runs its whole budget, which the test checks in the mode
        test fails when the steady load is broken in any cycle of the window, and when fewer than 20
        preemption points of a protected core with both kinds of work are judged (share above 0).
        Background waits in the window are held to A of the section Background wait where it is
-       stated (a window of at least B · s / 128 iterations, so shares up to 68 with W = 16)
+       stated (a window of at least B · s / 128 iterations, so shares up to 68 with W = 16). The
+       jobs still live after the window are aborted, and their completions are checked as any
+       abort
    * - ``test_soft_share_quick_192``, ``_240``, ``_255``
      - P1. As above, with host jobs that converge in their first iteration on both cores, so every
        host iteration is the first of its context; the delivered share must be within the same
