@@ -421,8 +421,11 @@ every background decode runs its whole budget, which the test checks in the mode
        under the background traffic, and the test fails unless each share has a start and the
        swaps cross 128 upward and downward. A host job is released only once the start bound's
        condition on host demand holds (section Start bound): a core with a free context and no host
-       work that is not protected, or has run m background iterations since its last host
-       iteration. Every start must come within 1,000 cycles of eligibility. The test fails when a
+       work that is idle, or has no protection because the pool credit cannot be positive, or
+       whose D' for its next background pass is surely at or below 0 at the trial's share. When
+       the core credits hold the condition off for more than four iterations, the share is
+       lowered to 64 until it holds and then set back, because at a share of 255 a core needs 256
+       background iterations after a host iteration. Every start must come within 1,000 cycles of eligibility. The test fails when a
        phase is not reached, and prints the worst figure for each share. The host profile is the
        production code with a sweep limit of 1, so that its hard decode fails after one sweep;
        its soft list and N are those of the production profile, and its pages converge in the

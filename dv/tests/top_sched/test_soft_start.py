@@ -30,6 +30,8 @@ FILLERS = [("random", 64), ("random", 192), ("cold", 64), ("random", 128), ("ran
            ("credit", 255), ("pair", 64), ("credit", 128), ("random", 192)]
 PHASES = ("credit", "llr_busy", "count_pass", "cold", "pair")
 SHARES = (64, 128, 192, 255)
+# a share whose core target of 128 empties a core credit in two background iterations
+DRAIN_SHARE = 64
 
 
 class Trials:
@@ -51,6 +53,7 @@ class Trials:
         self.hits = {phase: 0 for phase in PHASES}
         self.share_hits = {share: 0 for share in SHARES}
         self.swaps = []
+        self.lowered = 0
         bench.probes.listeners.append(self.watch)
         self.count_pass_starts = {}
         self.loads_after_count_pass = {}
@@ -126,30 +129,40 @@ class Trials:
         return min(ranks)[1] if ranks else None
 
     def bound_places(self):
-        """Soft cores where a host job placed now starts within the bound: idle, beside an
-        unprotected background context, or beside a protected one whose core has run m
-        background iterations since its last host iteration (the start bound's condition on
-        host demand)."""
+        """Soft cores where a host job placed now starts within the bound (section Start bound):
+        a free context, no host work, and idle, or no protection while the pool credit cannot be
+        positive, or D' of the next background pass surely at or below 0 at the trial's share,
+        which stays so until a host iteration runs there."""
         probes = self.bench.probes
-        catch_up = block.core_catch_up(self.share)
         places = 0
         for core, contexts in enumerate(probes.contexts):
             if not any(c.state == CTX_FREE for c in contexts):
                 continue
             if any(c.state != CTX_FREE and c.host for c in contexts):
                 continue
-            since = 0
-            for _, where, _, _, host in reversed(probes.iterations):
-                if where != core:
-                    continue
-                if host:
-                    break
-                since += 1
-            else:
-                since = catch_up
-            if since >= catch_up or not probes.credit.is_protected(core):
+            idle = all(c.state == CTX_FREE for c in contexts)
+            spent = block.core_step(probes.credit.core_high[core], self.share, False) <= 0
+            if idle or probes.credit.high <= 0 or spent:
                 places += 1
         return places
+
+    async def wait_places(self, count):
+        """Wait for the start bound's condition on host demand. When the cores' credits hold it
+        off past a few iterations, the share is lowered to DRAIN_SHARE, where each background
+        iteration takes more from the core credit, and set back once the condition holds."""
+        bench = self.bench
+        start = bench.cycle
+        while self.bound_places() < count and bench.cycle - start < 4 * self.iteration:
+            await bench.cycles(8)
+        if self.bound_places() >= count:
+            return
+        await bench.set_sched(word0=sched_word0(soft_share=DRAIN_SHARE, credit_window=WINDOW))
+        self.swaps.append((bench.apb_commit_cycles[-1], self.share, DRAIN_SHARE))
+        self.lowered += 1
+        await bench.wait_for(lambda: self.bound_places() >= count, 40 * self.iteration,
+                             f"{count} soft cores where a host job starts within the bound")
+        await bench.set_sched(word0=sched_word0(soft_share=self.share, credit_window=WINDOW))
+        self.swaps.append((bench.apb_commit_cycles[-1], DRAIN_SHARE, self.share))
 
     def last_iteration_lead(self):
         """The running background context beside which the next host job would be placed,
@@ -313,11 +326,7 @@ class Trials:
             # two host jobs at once meet the bound only while no background job is protected
             await bench.wait_for(lambda: bench.probes.credit.high <= 0, 60 * self.iteration,
                                  "the credit to fall to zero")
-        catch_up = block.core_catch_up(self.share)
-        await bench.wait_for(lambda: self.bound_places() >= len(held),
-                             (catch_up + 2) * 2 * self.iteration,
-                             f"a soft core with m = {catch_up} background iterations since its "
-                             f"last host iteration")
+        await self.wait_places(len(held))
         await self.trigger(phase)
         released = bench.cycle
         bench.release_pages([page for page, _ in held])
@@ -416,8 +425,9 @@ async def escalated_start(dut, trials, least_hits, seed, max_cycles):
             bench.error(f"share {share} reached by {len(worst_at)} starts, at least {least_hits}")
     up = [swap for swap in runner.swaps if swap[1] <= 128 < swap[2]]
     down = [swap for swap in runner.swaps if swap[2] <= 128 < swap[1]]
-    bench.log.info("scheduling-table swaps of the share under traffic: %s",
-                   [(cycle, old, new) for cycle, old, new in runner.swaps])
+    bench.log.info("scheduling-table swaps of the share under traffic: %s; the share was lowered "
+                   "%d times to meet the start bound's condition",
+                   [(cycle, old, new) for cycle, old, new in runner.swaps], runner.lowered)
     if not up or not down:
         bench.error(f"the share swaps crossed 128 upward {len(up)} and downward {len(down)} "
                     f"times, at least once each")
