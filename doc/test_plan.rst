@@ -456,8 +456,9 @@ every background decode runs its whole budget, which the test checks in the mode
      - P2. Z = 128 code, window 8. Soft core 1 takes host work only and is kept busy by two host
        jobs with a budget of 6, while soft core 0 is closed and four background jobs wait, until
        the credit reaches its ceiling; soft core 0 is then opened and its background job is
-       protected. Host jobs with a budget of 3 and the earliest deadline are placed beside the
-       protected context. Each must end within H of the section Host progress on a protected core
+       protected. Host jobs with a budget of 3 and the earliest deadline are submitted while soft
+       core 1 holds host work in both contexts and soft core 0 has a context free beside its
+       protected background job, so they are placed beside the protected context. Each must end within H of the section Host progress on a protected core
        for four passes, with T_it the longest iteration measured; every second one is aborted
        while it is loaded or suspended beside the protected context and must complete within an
        iteration, the election latency and 200 cycles. Each binds to a bank of its own profile,
