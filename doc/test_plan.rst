@@ -439,9 +439,12 @@ every background decode runs its whole budget, which the test checks in the mode
        cycle, and the default scheduling table with only the share changed. After a warm-up the
        delivered share b / N of the section Delivered share is measured over a window of N
        iterations of both cores. The short form runs the Z = 128 code with 128 iterations of
-       warm-up and N = 512, within the bound of that section at N = 512 (N / 30 + N / 120 + 9 +
-       N / 1,024, a tolerance of 0.060). With ``KYL_LONG=1`` each runs the section's
-       measurement, the production profile with 512 and N = 2,048 and a tolerance of 0.05. The
+       warm-up and N = 512. The tolerance is the bound of that section,
+       g · (N / 30 + 4) + N / 120 + 5 + N / 1,024 over N, with g = 1 + floor((E + T_llr) / T_it)
+       from E = 240, the profile's soft-attempt load with a cancel and T_it the longest iteration
+       measured. On the Z = 128 code that is g = 3 (T_llr = 38, T_it = 117) and 0.143. With
+       ``KYL_LONG=1`` each runs the section's measurement, the production profile with 512 and
+       N = 2,048, where g = 1 and the tolerance is 0.047. The
        test fails when the steady load is broken in any cycle of the window, and when fewer than 20
        preemption points of a protected core with both kinds of work are judged (share above 0).
        Background waits in the window are held to A of the section Background wait where it is

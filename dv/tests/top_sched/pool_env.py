@@ -556,8 +556,6 @@ class SoftProbes:
                               1 if pool else 0, 1 if credit else 0)
         if choice.run is None:
             return self.tally(point, "undecided", "nothing runnable")
-        if choice.run == "background" and seen == "host" and not host_ready:
-            return self.tally(point, "undecided", "a host job placed before its context showed")
         kind = "single" if not both else "alternating" if protected and pool else "yield"
         if seen == choice.run:
             return self.tally(point, kind, choice.rule)

@@ -4,7 +4,7 @@ from kyl_model import block, soft
 import codes
 from sched_env import Traffic, sched_word0
 from pool_env import (DEFAULT_MAP, PRODUCTION_ITERATION, SoftBench, busy_page, median)
-from aging import Queue, aging_applies, aging_bound
+from aging import ELECTION, Queue, aging_applies, aging_bound, load_cycles
 
 HOST_LIVE = 8
 BACKGROUND_LIVE = 6
@@ -12,16 +12,19 @@ BUDGET = 30
 WINDOW = 16
 
 # the delivered share of the soft-pool document, and a short form on the Z = 128 code
-LONG_FORM = dict(code="production", warm_up=512, iterations=2048, tolerance=0.05)
-SHORT_FORM = dict(code="mid", warm_up=128, iterations=512, tolerance=None)
+LONG_FORM = dict(code="production", warm_up=512, iterations=2048)
+SHORT_FORM = dict(code="mid", warm_up=128, iterations=512)
 
 # preemption points of a protected core with both kinds of work that the model must have judged
 LEAST_ALTERNATIONS = 20
 
 
-def share_tolerance(iterations):
-    """The bound of the section Delivered share on |b - s N / 256|, as a part of N."""
-    return (iterations / 30 + iterations / 120 + 9 + iterations / 1024) / iterations
+def share_tolerance(iterations, code, iteration):
+    """The bound of the section Delivered share on |b - s N / 256|, as a part of N, with g the
+    passes against the credit that one job end can cost on this profile."""
+    passes = 1 + (ELECTION + load_cycles(code)) // iteration
+    bound = passes * (iterations / 30 + 4) + iterations / 120 + 5 + iterations / 1024
+    return bound / iterations
 
 
 def quick_page(bench, profile, die):
@@ -118,8 +121,8 @@ async def share_run(dut, share, seed, long, quick_hosts=False):
     total = len(in_window)
     background_iterations = sum(1 for entry in in_window if not entry[4])
     measured = background_iterations / total if total else 0.0
-    tolerance = form["tolerance"] or share_tolerance(total)
     lengths = probes.iteration_lengths()
+    tolerance = share_tolerance(total, code, max(lengths, default=iteration))
     alternations = probes.choices.get("alternating", 0) - choices_before.get("alternating", 0)
     bench.log.info("share %d/256 (%.3f), %s hosts on the %s code: %d background of %d "
                    "iterations in cycles %d to %d, delivered %.3f, tolerance %.3f; steady load "
