@@ -421,8 +421,10 @@ every background decode runs its whole budget, which the test checks in the mode
        under the background traffic, and the test fails unless each share has a start and the
        swaps cross 128 upward and downward. A host job is released only once the start bound's
        condition on host demand holds (section Start bound): a core with a free context and no host
-       work that is idle, or has no protection because the pool credit cannot be positive, or
-       whose D' for its next background pass is surely at or below 0 at the trial's share. When
+       work, where either the pool credit cannot be positive, so no core is protected, or the
+       core credit is at or below −t, so that D' is at or below 0 after a pass of either kind at
+       the trial's share. An idle core alone is not enough while the credit can be positive,
+       because a background job takes it first and the core keeps its credit. When
        the core credits hold the condition off for more than four iterations, the share is
        lowered to 64 until it holds and then set back, because at a share of 255 a core needs 256
        background iterations after a host iteration. Every start must come within 1,000 cycles of eligibility. The test fails when a

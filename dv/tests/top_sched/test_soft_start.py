@@ -130,19 +130,19 @@ class Trials:
 
     def bound_places(self):
         """Soft cores where a host job placed now starts within the bound (section Start bound):
-        a free context, no host work, and idle, or no protection while the pool credit cannot be
-        positive, or D' of the next background pass surely at or below 0 at the trial's share,
-        which stays so until a host iteration runs there."""
+        a free context and no host work, and either a pool credit that cannot be positive, so no
+        core is protected, or a core credit low enough that D' is at or below 0 after a pass of
+        either kind at the trial's share. A free core is not enough while the credit can be
+        positive, because a background job takes it first and brings the core's credit along."""
         probes = self.bench.probes
+        target = block.core_target(self.share)
         places = 0
         for core, contexts in enumerate(probes.contexts):
             if not any(c.state == CTX_FREE for c in contexts):
                 continue
             if any(c.state != CTX_FREE and c.host for c in contexts):
                 continue
-            idle = all(c.state == CTX_FREE for c in contexts)
-            spent = block.core_step(probes.credit.core_high[core], self.share, False) <= 0
-            if idle or probes.credit.high <= 0 or spent:
+            if probes.credit.high <= 0 or probes.credit.core_high[core] + target <= 0:
                 places += 1
         return places
 
