@@ -430,8 +430,9 @@ every background decode runs its whole budget, which the test checks in the mode
        background iterations after a host iteration. Every start must come within 1,000 cycles of eligibility. The test fails when a
        phase is not reached, and prints the worst figure for each share. The host profile is the
        production code with a sweep limit of 1, so that its hard decode fails after one sweep;
-       its soft list and N are those of the production profile, and its pages converge in the
-       first soft iteration. A host job that waits past an iteration and a fill while the other
+       its soft list and N are those of the production profile, and its pages are chosen so that the
+       model's soft decode with a budget of 1 succeeds; with the host budget of 4 they take two
+       soft iterations. A host job that waits past an iteration and a fill while the other
        core has a free context fails the test, because it was placed beside the protected context
        (S3)
    * - ``test_soft_share``, ``test_soft_share_0``, ``_32``, ``_64``, ``_129``, ``_160``,
