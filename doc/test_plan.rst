@@ -446,7 +446,7 @@ every background decode runs its whole budget, which the test checks in the mode
        g · (N / 30 + 4) + N / 120 + 5 + N / 1,024 over N, with g = 1 + floor((E + T_llr) / T_it)
        from E = 240, the profile's soft-attempt load with a cancel and T_it the longest iteration
        measured. On the Z = 128 code (T_llr = 38) that is g = 3 and 0.143 when the longest
-       iteration measured is under 139 cycles, and g = 2 and 0.101 above. With
+       iteration measured is at most 139 cycles, and g = 2 and 0.101 from 140 to 278 cycles. With
        ``KYL_LONG=1`` each runs the section's measurement, the production profile with 512 and
        N = 2,048, where g = 1 and the tolerance is 0.047. The
        test fails when the steady load is broken in any cycle of the window, and when fewer than 20
