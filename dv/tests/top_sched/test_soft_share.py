@@ -10,8 +10,8 @@ LONG = os.environ.get("KYL_LONG") == "1"
 @cocotb.test()
 async def test_soft_share(dut):
     """With host and background work both keeping the soft pool busy, the background share of
-    soft iterations follows the programmed share of 128, no background job waits past the aging
-    bound, and every preemption point goes as the model chooses."""
+    soft iterations follows the programmed share of 128 and every preemption point goes as the
+    model chooses."""
     await share_run(dut, 128, seed=633, long=LONG)
 
 
