@@ -14,7 +14,7 @@ from kyl_model.block import TABLE_SCHED
 import codes
 import kyl_cover
 from bench import BenchError, Page
-from sched_env import SCHED0, SchedBench
+from sched_env import SCHED0, SchedBench, history_values
 
 SOFT_CORES = 2
 # the maps that the bench loads by default, which escalating pages are chosen with
@@ -30,6 +30,15 @@ CTX_SUSPENDED = 4
 CTX_UNLOADING = 5
 CTX_NAMES = {0: "free", 1: "loading", 2: "loaded", 3: "running", 4: "suspended", 5: "unloading"}
 HOLDING = (CTX_LOADING, CTX_LOADED, CTX_RUNNING, CTX_SUSPENDED)
+RUNNABLE = (CTX_LOADED, CTX_RUNNING, CTX_SUSPENDED)
+# state changes of a context that a choice at a preemption point makes
+SWITCH_STEPS = {(CTX_RUNNING, CTX_SUSPENDED), (CTX_SUSPENDED, CTX_RUNNING),
+                (CTX_LOADED, CTX_RUNNING)}
+
+# samples before an iteration pulse that show the contexts ahead of the switch, and after it by
+# which the core shows what it runs next
+BOUNDARY_BEFORE = 3
+BOUNDARY_SETTLE = 4
 
 # cycles a job may stay soft-eligible while a context already holds it, at a dispatch or a return
 ELIGIBLE_OVERLAP = 3
@@ -157,58 +166,94 @@ class Context:
 
 
 class Credit:
-    """The share credit of the soft-pool document, computed from the probes as an interval
-    [low, high] wherever the testbench cannot tell the order of two events."""
+    """The credits and protected cores of the soft-pool document, computed from the probes as
+    intervals [low, high] wherever the testbench cannot tell the order of two events. The
+    protected cores are followed twice, once with the pool credit's low end and once with its
+    high end, and are known where the two agree."""
 
     def __init__(self, probes):
         self.probes = probes
         self.low = self.high = 0
         self.history = [(0, 0, 0)]
         self.clamped = 0
-        self.protected = None
-        self.protection_log = [(0, None)]
+        self.protected_low = set()
+        self.protected_high = set()
+        self.protection_log = [(0, frozenset(), frozenset())]
+        self.core_low = [0] * SOFT_CORES
+        self.core_high = [0] * SOFT_CORES
+        self.core_history = [[(0, 0, 0)] for _ in range(SOFT_CORES)]
 
     def share(self):
         table = self.probes.bench.model.tables[TABLE_SCHED]
         fields = SCHED0.unpack(table.words[table.current][0])
         return fields["soft_share"], fields["credit_window"]
 
+    @property
+    def protected_cores(self):
+        """Cores surely protected now."""
+        return self.protected_low & self.protected_high
+
+    @property
+    def protected(self):
+        """(core, ctx, job) of the lowest surely protected core, or None."""
+        cores = sorted(self.protected_cores)
+        if not cores:
+            return None
+        context = self.probes.background_of(cores[0])
+        return (cores[0], context.ctx if context else None, context.job if context else None)
+
+    def is_protected(self, core, ctx=None):
+        if core not in self.protected_cores:
+            return False
+        context = self.probes.background_of(core)
+        return ctx is None or (context is not None and context.ctx == ctx)
+
     def iteration(self, cycle, host):
         share, window = self.share()
-        limit = 256 * window
+        always, ever = self.probes.background_waiting(cycle - 4, cycle) if host else (1, 1)
+        low = block.pool_step(self.low, share, window, host, always)
+        high = block.pool_step(self.high, share, window, host, ever)
         if host:
-            always, ever = self.probes.background_waiting(cycle - 4, cycle)
-            self.low += share if always else 0
-            self.high += share if ever else 0
+            unclamped = (self.low + (share if always else 0), self.high + (share if ever else 0))
         else:
-            self.low -= 256 - share
-            self.high -= 256 - share
-        low, high = max(-limit, min(limit, self.low)), max(-limit, min(limit, self.high))
-        if (low, high) != (self.low, self.high):
+            unclamped = (self.low - 256 + share, self.high - 256 + share)
+        if (low, high) != unclamped:
             self.clamped += 1
         self.low, self.high = low, high
         self.history.append((cycle, self.low, self.high))
 
-    def update_protection(self, cycle):
-        """While the credit is positive and no core is protected, the protection goes to the
-        lowest core that runs a background job with its other context free; it ends when that job
-        stops running or the credit is no longer positive."""
-        if self.protected is not None:
-            core, ctx, job = self.protected
-            context = self.probes.contexts[core][ctx]
-            if context.state != CTX_RUNNING or context.job != job or self.high <= 0:
-                self.release(cycle)
-        if self.protected is None and self.low > 0:
-            for core in self.probes.contexts:
-                running = [c for c in core if c.state == CTX_RUNNING and not c.host]
-                if running and all(c is running[0] or c.state == CTX_FREE for c in core):
-                    self.protected = (running[0].core, running[0].ctx, running[0].job)
-                    self.protection_log.append((cycle, self.protected))
-                    break
+    def core_iteration(self, cycle, core, host):
+        """Core credit of the core that completed an iteration; a host iteration counts only
+        while the core holds a runnable background context, known or not at the pulse."""
+        share, _ = self.share()
+        if host:
+            counts = self.probes.background_runnable_near(core, cycle)
+            options = [True, False] if counts is None else [counts]
+            values = [block.core_step(self.core_low[core], share, True) if count
+                      else self.core_low[core] for count in options]
+            values += [block.core_step(self.core_high[core], share, True) if count
+                       else self.core_high[core] for count in options]
+        else:
+            values = [block.core_step(self.core_low[core], share, False),
+                      block.core_step(self.core_high[core], share, False)]
+        self.core_low[core], self.core_high[core] = min(values), max(values)
+        self.core_history[core].append((cycle, self.core_low[core], self.core_high[core]))
 
-    def release(self, cycle):
-        self.protected = None
-        self.protection_log.append((cycle, None))
+    def next_core_credit(self, core, host):
+        """D', the core credit after the step of a pass of the given kind, as an interval."""
+        share, _ = self.share()
+        return (block.core_step(self.core_low[core], share, host),
+                block.core_step(self.core_high[core], share, host))
+
+    def update_protection(self, cycle):
+        share, _ = self.share()
+        candidates = {core for core in range(SOFT_CORES)
+                      if self.probes.background_of(core, runnable=True) is not None}
+        low = block.protection(self.protected_low, candidates, share, self.low)
+        high = block.protection(self.protected_high, candidates, share, self.high)
+        if (low, high) != (self.protected_low, self.protected_high):
+            self.protected_low, self.protected_high = low, high
+            self.protection_log.append((cycle, frozenset(low), frozenset(high)))
 
     def at(self, cycle):
         index = len(self.history) - 1
@@ -268,6 +313,11 @@ class SoftProbes:
         self.lengths = []
         self.edges = {}
         self.host_first_checks = collections.deque()
+        self.boundaries = collections.deque()
+        self.choices = collections.Counter()
+        self.choice_log = []
+        self.idle_since = [None] * SOFT_CORES
+        self.cycle_hooks = []
 
     def admitted(self, sub, kind, job):
         bit = 1 << sub["job"]
@@ -340,6 +390,10 @@ class SoftProbes:
                 self.iteration_done(cycle, core, read_bit(handles["iteration_host"]))
         self.credit.update_protection(cycle)
         self.check(cycle)
+        while self.boundaries and self.boundaries[0]["cycle"] + BOUNDARY_SETTLE <= cycle:
+            self.judge_boundary(self.boundaries.popleft())
+        for hook in self.cycle_hooks:
+            hook(cycle)
         self.snapshots.append((cycle, [[(c.state, c.job, c.host) for c in core]
                                        for core in self.contexts]))
 
@@ -406,9 +460,135 @@ class SoftProbes:
         context.iterations += 1
         context.iteration_cycles.append(cycle)
         self.iterations.append((cycle, core, chosen, context.job, host))
+        self.boundary(cycle, core, context)
         self.credit.iteration(cycle, host)
+        self.credit.core_iteration(cycle, core, host)
         for listener in list(self.listeners):
             listener("iteration", cycle, context)
+
+    # choice at each preemption point
+    def background_of(self, core, runnable=False):
+        """The background context of a soft core, holding or only runnable, or None."""
+        states = RUNNABLE if runnable else HOLDING
+        return next((c for c in self.contexts[core] if not c.host and c.state in states), None)
+
+    def holds_both(self, core):
+        kinds = {c.host for c in self.contexts[core] if c.state in RUNNABLE}
+        return kinds == {0, 1}
+
+    def background_runnable_near(self, core, cycle):
+        """Whether the core held a runnable background context around a cycle, None when that
+        changed within two cycles of it."""
+        values = set()
+        for snap_cycle, snap in self.snapshots:
+            if abs(snap_cycle - cycle) <= 2:
+                values.add(any(state in RUNNABLE and not host for state, _, host in snap[core]))
+        values.add(self.background_of(core, runnable=True) is not None)
+        return values.pop() if len(values) == 1 else None
+
+    def boundary(self, cycle, core, context):
+        """Note the preemption point that ends this iteration, to be judged against the model
+        once the core has shown what it runs next."""
+        before = next((snap for c, snap in self.snapshots if c == cycle - BOUNDARY_BEFORE), None)
+        if before is None:
+            return
+        share, _ = self.credit.share()
+        pools = [self.credit.at(cycle - BOUNDARY_BEFORE - 3), (self.credit.low, self.credit.high)]
+        self.boundaries.append(dict(
+            cycle=cycle, core=core, ctx=context.ctx, job=context.job, host=context.host,
+            before=before[core], share=share,
+            pool=(min(p[0] for p in pools), max(p[1] for p in pools)),
+            next_credit=self.credit.next_core_credit(core, bool(context.host)),
+            protected=self.protection_near(core, cycle)))
+
+    def protection_near(self, core, cycle):
+        """Whether the core was protected around the choice, None when that is not known or
+        changed there."""
+        values = set()
+        for when, low, high in self.credit.protection_log:
+            if when > cycle + BOUNDARY_SETTLE:
+                break
+            value = (core in low) if (core in low) == (core in high) else None
+            if when <= cycle - BOUNDARY_BEFORE - 2:
+                values = {value}
+            else:
+                values.add(value)
+        if len(values) != 1:
+            return None
+        return values.pop()
+
+    def judge_boundary(self, point):
+        core, cycle = point["core"], point["cycle"]
+        after = next((snap for c, snap in self.snapshots if c == cycle + BOUNDARY_SETTLE - 1),
+                     None)
+        if after is None:
+            return self.tally(point, "undecided", "no sample after the boundary")
+        before, now = point["before"], after[core]
+        ran = before[point["ctx"]]
+        if now[point["ctx"]][0] not in HOLDING or now[point["ctx"]][1] != ran[1]:
+            return self.tally(point, "ended", "the decode ended or was handed back")
+        for ctx in range(2):
+            if before[ctx][0] != now[ctx][0] and \
+                    (before[ctx][0], now[ctx][0]) not in SWITCH_STEPS:
+                return self.tally(point, "undecided", f"context {ctx} went from "
+                                  f"{CTX_NAMES[before[ctx][0]]} to {CTX_NAMES[now[ctx][0]]}")
+        host_ready = any(state in HOLDING and host for state, _, host in before)
+        background_ready = any(state in RUNNABLE and not host for state, _, host in before)
+        running = [host for state, _, host in now if state == CTX_RUNNING]
+        if running:
+            seen = "host" if running[0] else "background"
+        elif any(state in (CTX_LOADING, CTX_LOADED, CTX_SUSPENDED) and host
+                 for state, _, host in now) or \
+                any(state == CTX_SUSPENDED and not host for state, _, host in now):
+            seen = "host"
+        else:
+            seen = None
+        protected = point["protected"]
+        pool = sign_of(point["pool"])
+        credit = sign_of(point["next_credit"])
+        both = host_ready and background_ready
+        if both and protected is None:
+            return self.tally(point, "undecided", "the protection is not known at the boundary")
+        if both and protected and pool is None:
+            return self.tally(point, "undecided", "the pool credit's sign is not known")
+        if both and protected and pool and credit is None:
+            return self.tally(point, "undecided", "the core credit's sign is not known")
+        choice = block.choose(host_ready, background_ready, bool(protected),
+                              1 if pool else 0, 1 if credit else 0)
+        if choice.run is None:
+            return self.tally(point, "undecided", "nothing runnable")
+        kind = "single" if not both else "alternating" if protected and pool else "yield"
+        if seen == choice.run:
+            return self.tally(point, kind, choice.rule)
+        self.violation("boundary", f"soft core {core} at the preemption point of cycle {cycle} "
+                                   f"ran {seen}, the model chose {choice.run} ({choice.rule}); "
+                                   f"pool credit {point['pool']}, next core credit "
+                                   f"{point['next_credit']}, protected {protected}, share "
+                                   f"{point['share']}, contexts before {before}, after {now}")
+        self.tally(point, "mismatch", choice.rule)
+
+    def tally(self, point, outcome, rule):
+        self.choices[outcome] += 1
+        self.choice_log.append((point["cycle"], point["core"], outcome, rule))
+
+    def choice_summary(self):
+        return ", ".join(f"{name} {count}" for name, count in sorted(self.choices.items()))
+
+    def check_idle(self, cycle):
+        """A core that runs nothing beside a loaded or suspended host context for longer than a
+        host fill idles beside ready host work."""
+        for core in range(SOFT_CORES):
+            states = self.contexts[core]
+            ready = any(c.host and c.state in (CTX_LOADED, CTX_SUSPENDED) for c in states)
+            if ready and not any(c.state == CTX_RUNNING for c in states):
+                if self.idle_since[core] is None:
+                    self.idle_since[core] = cycle
+                elif cycle - self.idle_since[core] == FILL_BOUND + 64:
+                    self.violation("P3", f"soft core {core} runs nothing beside a ready host "
+                                         f"context since cycle {self.idle_since[core]}: "
+                                         f"{states}")
+            else:
+                self.idle_since[core] = None
 
     # rules
     def background_waiting(self, low, high):
@@ -443,12 +623,13 @@ class SoftProbes:
                 self.violation("placement", f"soft core {core} holds two background contexts: "
                                             f"{background}")
         self.check_holding_out(cycle)
+        self.check_idle(cycle)
         while self.host_first_checks and self.host_first_checks[0][0] + HOST_FIRST_AFTER < cycle:
             self.check_host_first(*self.host_first_checks.popleft())
 
     def check_holding_out(self, cycle):
         """A background context that runs beside a loaded host context past one iteration and
-        a fill has not yielded at its preemption point. At most one core may do so, and only
+        a fill has not yielded at its preemption point. Only a protected core may do so, and only
         while the credit is positive."""
         limit = self.iteration_limit + FILL_BOUND + 64
         late = []
@@ -463,9 +644,10 @@ class SoftProbes:
                     late.append(core)
             else:
                 self.holding_out[core] = None
-        if len(late) > 1:
+        share, _ = self.credit.share()
+        if len(late) > block.protected_limit(share):
             self.violation("R1", f"both soft cores keep a background job running beside a loaded "
-                                 f"host job for over {limit} cycles")
+                                 f"host job for over {limit} cycles at a share of {share}")
         for core in late:
             since = self.holding_out[core]
             if self.credit.surely_not_positive(since, cycle):
@@ -499,6 +681,11 @@ class SoftProbes:
                                      f"from before cycle {low} to after {high}")
                 return
 
+    def core_takes_host(self, core, low, high):
+        """True when the class masks allowed host work on a soft core all through [low, high]."""
+        masks = history_values(self.bench.mask_history, low, high)
+        return all(mask[SOFT_CORE_BASE + core] & 1 for mask in masks)
+
     def soft_masks_allow_host(self):
         table = self.bench.model.tables[TABLE_SCHED]
         word1 = table.words[table.current][1]
@@ -514,7 +701,7 @@ class SoftProbes:
             return
         mine = context.core
         for other in range(SOFT_CORES):
-            if other == mine:
+            if other == mine or not self.core_takes_host(other, since, cycle):
                 continue
             other_idle = all(all(state == CTX_FREE for state, _, _ in snap[other])
                              for snap in window)
@@ -530,7 +717,9 @@ class SoftProbes:
         if not folder:
             return
         record = dict(iterations=self.iterations, transitions=self.transitions,
-                      credit=self.credit.history, protection=self.credit.protection_log,
+                      credit=self.credit.history,
+                      protection=[(c, sorted(low), sorted(high)) for c, low, high in
+                                  self.credit.protection_log],
                       starts=self.starts, returns=self.returns,
                       background=bin(self.background_mask))
         (Path(folder) / f"{name}.json").write_text(json.dumps(record))
@@ -544,12 +733,12 @@ class SoftProbes:
         return next((c for c in self.holding() if c.job == job), None)
 
     def protected_at(self, cycle):
-        """(core, ctx, job) of the protected background context at a cycle, or None."""
-        found = None
-        for when, protected in self.credit.protection_log:
+        """The cores surely protected at a cycle, or None."""
+        found = frozenset()
+        for when, low, high in self.credit.protection_log:
             if when <= cycle:
-                found = protected
-        return found
+                found = low & high
+        return tuple(sorted(found)) or None
 
     def host_starts(self):
         return [s for s in self.starts if s["host"]]
@@ -567,6 +756,16 @@ class SoftProbes:
                 else:
                     background += 1
         return host, background
+
+
+def sign_of(interval):
+    """True for a surely positive interval, False for one surely not positive, else None."""
+    low, high = interval
+    if low > 0:
+        return True
+    if high <= 0:
+        return False
+    return None
 
 
 def bits_of(vector):
