@@ -322,6 +322,17 @@ module kyl_job_table_formal
 
   assign s2_state = state[s2_job];
 
+  // the completion record of stage 3 and the abort on its way to the abort queue
+  logic    s3_valid;
+  job_id_t s3_job;
+  logic    abort_staged;
+  job_id_t abort_staged_job;
+
+  assign s3_valid         = u_table.s3_cpl_valid;
+  assign s3_job           = u_table.s3_cpl_data.record.job;
+  assign abort_staged     = u_table.u_source.staged_wake;
+  assign abort_staged_job = u_table.u_source.staged_job;
+
   // a live job is in exactly one place unless it waits for a dispatch, and that place fits its
   // state
   logic [NUM_JOBS-1:0][7:0] places;
@@ -334,7 +345,9 @@ module kyl_job_table_formal
           8'(launch_count[job]) + 8'(soft_launch_count[job]) + 8'(record_count[job]) +
           8'(u_env.read_out[job]) + 8'(u_env.hard_held[job]) + 8'(u_env.soft_held[job]) +
           8'(s1_valid && (s1_event.job == job_id_t'(job))) +
-          8'(s2_valid && (s2_job == job_id_t'(job)));
+          8'(s2_valid && (s2_job == job_id_t'(job))) +
+          8'(s3_valid && (s3_job == job_id_t'(job))) +
+          8'(abort_staged && (abort_staged_job == job_id_t'(job)));
       placed[job] = (state[job] != JOB_FREE) && (state[job] != JOB_READY) &&
           (state[job] != JOB_SOFT_READY);
     end
@@ -355,6 +368,9 @@ module kyl_job_table_formal
         assert ((read_request_count[job] == '0) || (state[job] == JOB_READING));
         assert (!u_env.read_out[job] || (state[job] == JOB_READING));
         assert ((record_count[job] == '0) || (state[job] == JOB_DONE));
+        assert (!(s3_valid && (s3_job == job_id_t'(job))) || (state[job] == JOB_DONE));
+        assert (!(abort_staged && (abort_staged_job == job_id_t'(job))) ||
+                (state[job] == JOB_ABORTING));
         assert (state[job] <= JOB_SOFT);
       end
       assert (!s1_valid || (state[s1_event.job] == s1_state));
@@ -391,6 +407,8 @@ module kyl_job_table_formal
         end
       end
       assert (!u_cpl.port_done || u_cpl.head_valid);
+      // the registered room of the completion queue never exceeds its free entries
+      assert (!u_cpl.room || (32'(u_cpl.queue_level) < 32'(CFG.cpl_fifo_depth)));
     end
   end
 
@@ -513,6 +531,8 @@ module kyl_job_table_formal
       assert (!u_table.u_outq.u_cpl_fifo.g_flops.head_valid ||
               fields_match(record_head.record.job, !record_head.counted, record_head.profile,
                            record_head.binding));
+      assert (!s3_valid || fields_match(s3_job, !u_table.s3_cpl_data.counted,
+                                        u_table.s3_cpl_data.profile, u_table.s3_cpl_data.binding));
       for (int entry = 0; entry < RECORD_RING; entry++) begin
         if (2'(entry) < record_ring_level) begin
           assert (fields_match(record_entries[(int'(record_read_ptr) + entry) % RECORD_RING].record.job,
