@@ -127,7 +127,12 @@ shows that the ports behave as the configuration proof assumes.
 The induction needs helper invariants, which are asserted and proved with the properties: a live
 job is in exactly one queue, pipeline stage or unit, or is eligible, and the place fits its state;
 every outcome of stage 2 moves the job to exactly one place; each queue's level agrees with its
-pointers; and the followed fields of every live job match what its admission counted.
+pointers; the registered room of the completion queue is set only while the queue has a free
+entry; and the followed fields of every live job match what its admission counted. The places
+include the completion record in stage 3, which fits the done state, and the abort register in
+front of the abort queue, which fits the aborting state. Without these two places the induction
+step of both job table proofs fails from a state that the design reaches, and a bounded run from
+reset fails the helper itself.
 
 Not covered
 -----------
@@ -154,9 +159,8 @@ no proof covers.
 Run time
 --------
 
-``make formal`` ran its ten tasks, two at a time, in 3 min 20 s of wall time on a machine shared
-with other work. An earlier run under a heavier load, without ``host_progress`` and with the
-scheduler proof at 4 jobs, took 4 min 54 s.
+``make formal`` ran its ten tasks, two at a time, in 4 min 1 s of wall time on a machine shared
+with other work. Every task passed, and both job table proofs ended in a proof by k-induction.
 
 .. list-table::
    :header-rows: 1
@@ -165,17 +169,17 @@ scheduler proof at 4 jobs, took 4 min 54 s.
      - Prove task
      - Cover task
    * - ``job_completion``
-     - 92 s
+     - 102 s
      - 7 s
    * - ``bank_references_table``
-     - 197 s
+     - 202 s
      - 8 s
    * - ``bank_references_config``
-     - 15 s
-     - 3 s
+     - 13 s
+     - 2 s
    * - ``soft_switch``
-     - 25 s
-     - 37 s
+     - 41 s
+     - 52 s
    * - ``host_progress``
-     - 15 s
+     - 17 s
      - 1 s
