@@ -311,42 +311,90 @@ contexts are free.
 Cycle counts
 ------------
 
-An iteration costs its soft count, plus the scoreboard and layer-close stalls, plus the drain of
-the last layer (its degree plus 10 cycles). The count pass costs its soft count plus 8 cycles to the
-result. A load takes nb cycles and a cache fill 2 + ceil(soft_count / 4) words. The registered
-memory controls of the section Memory controls leave every figure of the table unchanged.
+A pass issues its first circulant at the earliest in the cycle after its start. Its last write-back
+comes d + 8 cycles after the last circulant of its last layer issues, where d is the degree of that
+layer, because the layer closes in S5 and W0 reads its circulants in layer order from then on. The
+core sees the pass drained two cycles after that write-back and starts the next pass in that cycle,
+and ``iteration_done`` pulses one cycle later. An iteration thus takes its soft count, plus the
+scoreboard and layer-close stalls, plus d + 10 cycles of drain from one start to the next. The count
+pass has no stalls and costs its soft count plus 8 cycles to the result. A load takes nb cycles and
+a cache fill 2 + ceil(soft_count / 4) words.
+
+Let layer k have degree d_k, and let its last circulant issue in cycle L_k. Its circulant at
+position p is written back in W4 of cycle L_k + 9 + p, so every scoreboard bit that layer k set has
+cleared when cycle L_k + d_k + 9 begins. The write-backs of the layers before it end earlier,
+because the layer-close rule keeps L_k at least d_(k−1) + 1 cycles after L_(k−1). The same rule lets
+the last circulant of layer k + 1 issue from cycle L_k + d_k + 1 on. From cycle L_k + d_k + 9 on no
+rule holds a circulant of layer k + 1, which therefore ends by
+
+   L_(k+1) ≤ L_k + d_k + 8 + d_(k+1).
+
+The first layer meets no pending column and issues without a stall, so L_1 ≤ d_1 cycles after the
+start. For a soft list of C circulants in n layers, with largest degree D, the last circulant issues
+within
+
+   L_n ≤ C + (d_1 + 8) + … + (d_(n−1) + 8) ≤ C + (n − 1) · (D + 8)
+
+cycles of the start, and ``iteration_done`` pulses within
+
+   T_it ≤ C + n · (D + 8) + 3
+
+cycles of the start. The stalls of a pass are thus at most (n − 1) · (D + 8) cycles. The bound is
+reached by a list whose layers all have degree D and each open with the column of the circulant that
+closed the layer before. The issue stage checks the first bound in every simulation, and the formal
+proof ``soft_pass`` proves both (Kyllini-LDPC formal proofs).
 
 .. list-table::
    :header-rows: 1
 
    * - Profile
      - Circulants
+     - Layers
+     - Largest degree
      - Scoreboard stalls
      - Layer-close stalls
      - Drain
      - Iteration
+     - Bound to ``iteration_done``
    * - production (Z = 256, 18 × 152)
      - 573
+     - 18
+     - 33
      - 35
      - 9
      - 42
      - 659
+     - 1,314
    * - z128
      - 573
+     - 18
+     - 32
      - 42
      - 7
      - 41
      - 663
+     - 1,296
    * - z64
      - 573
+     - 18
+     - 32
      - 32
      - 10
      - 42
      - 657
+     - 1,296
 
-The figures are measured in simulation. A suspended context that resumes keeps the same figure, so
-a host job placed beside a background context starts within 661 cycles of the switch request on
-the production profile, when its load and fill are done by then.
+The stalls, drain and iteration are measured in simulation, the iteration from one start to the
+next, so each pass pulses ``iteration_done`` one cycle later (660, 664 and 658 cycles after its
+start). Every measured figure is within its bound, and the measured stalls (44, 49 and 42 cycles)
+are far below the bound of 697 and 680 cycles. The registered memory controls of the section Memory
+controls leave every figure of the table unchanged.
+
+The bound of the production profile, 1,314 cycles, does not stay under the 760 cycles that the
+start bound of the soft pool takes for T_it. That start bound rests on the measured iteration of
+the production list and not on a bound that the design guarantees for it. A suspended context that
+resumes keeps the same figure, so a host job placed beside a background context starts within 661
+cycles of the switch request on the production profile, when its load and fill are done by then.
 
 Implementation
 --------------
