@@ -201,6 +201,41 @@ module kyl_soft_issue
       {entry_column, entry_shift, entry_last}
   ))
   else $error("kyl_soft_issue: unknown list entry");
+
+  // cycle bound of a pass: its last circulant issues within count + (layers before it) *
+  // (largest degree + 8) cycles of the start
+  int pass_cycles;
+  int pass_layers;
+  int pass_largest;
+  int pass_degree;
+  int pass_bound;
+
+  assign pass_degree = int'(position) + 1;
+  assign pass_bound = int'(last_index) + 1 +
+      pass_layers * (((pass_degree > pass_largest) ? pass_degree : pass_largest) + 8);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_cycles  <= 0;
+      pass_layers  <= 0;
+      pass_largest <= 0;
+    end else if (start) begin
+      pass_cycles  <= 1;
+      pass_layers  <= 0;
+      pass_largest <= 0;
+    end else if (active) begin
+      pass_cycles <= pass_cycles + 1;
+      if (issue_valid && entry_last) begin
+        pass_layers  <= pass_layers + 1;
+        pass_largest <= (pass_degree > pass_largest) ? pass_degree : pass_largest;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid && (index == last_index) |-> (pass_cycles <= pass_bound))
+  else $error("kyl_soft_issue: last circulant issued %0d cycles after the start, bound %0d",
+              pass_cycles, pass_bound);
 `endif
 
 endmodule

@@ -10,6 +10,9 @@ shift 3
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$build/formal
 job_count=${KYL_FORMAL_JOB_COUNT:-4}
+circulant_count=${KYL_FORMAL_CIRCULANT_COUNT:-16}
+layer_edges=${KYL_FORMAL_LAYER_EDGES:-4}
+column_bits=${KYL_FORMAL_COLUMN_BITS:-4}
 
 for tool in sby yosys yosys-smtbmc yices-smt2; do
   command -v $tool >/dev/null || { echo "formal: $tool is not installed"; exit 1; }
@@ -20,6 +23,18 @@ done
 sed -E "s/(NUM_JOBS +=) 128;/\1 $job_count;/" "$root/rtl/kyl_pkg.sv" >"$out/kyl_pkg.sv"
 grep -Eq "NUM_JOBS += $job_count;" "$out/kyl_pkg.sv" ||
   { echo "formal: NUM_JOBS not found in rtl/kyl_pkg.sv"; exit 1; }
+
+# the soft pass proof runs with short lists, short layers and few columns, set in copies of
+# both packages
+sed -E -e "s/(MAX_CIRC +=) 1024;/\1 $circulant_count;/" -e "s/(COL_W +=) 8;/\1 $column_bits;/" \
+  "$out/kyl_pkg.sv" >"$out/kyl_pkg_soft.sv"
+sed -E "s/(MAX_LAYER_EDGES +=) 192;/\1 $layer_edges;/" "$root/rtl/kyl_soft_pkg.sv" >"$out/kyl_soft_pkg.sv"
+grep -Eq "MAX_CIRC += $circulant_count;" "$out/kyl_pkg_soft.sv" ||
+  { echo "formal: MAX_CIRC not found in rtl/kyl_pkg.sv"; exit 1; }
+grep -Eq "COL_W += $column_bits;" "$out/kyl_pkg_soft.sv" ||
+  { echo "formal: COL_W not found in rtl/kyl_pkg.sv"; exit 1; }
+grep -Eq "MAX_LAYER_EDGES += $layer_edges;" "$out/kyl_soft_pkg.sv" ||
+  { echo "formal: MAX_LAYER_EDGES not found in rtl/kyl_soft_pkg.sv"; exit 1; }
 
 # every proof runs its prove task, and its cover task to show that the assumptions leave the
 # checked events reachable
