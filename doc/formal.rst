@@ -1,19 +1,21 @@
 Kyllini-LDPC formal proofs
 ==========================
 
-Three properties of the block are proved with SymbiYosys on small harnesses in ``dv/formal``: one
-completion per job, the bank reference counts (in two proofs, one per side of the reference ports)
-and the preemption rules of the soft pool (in two proofs, the switch requests of the scheduler and
-the spending of a protected core's credit). Every proof is complete. It runs k-induction with
-the ``smtbmc`` engine and Yices, and passes only when both the base case and the induction step
-pass. Each proof also has a cover task, which must reach the events that its assertions check, so
-that assumptions which exclude every run cannot pass unnoticed. ``make formal`` runs the prove and
+Four properties of the block are proved with SymbiYosys on small harnesses in ``dv/formal``: one
+completion per job, the bank reference counts (in two proofs, one per side of the reference ports),
+the preemption rules of the soft pool (in two proofs, the switch requests of the scheduler and
+the spending of a protected core's credit) and the cycle bound of a soft core's pass. Every proof
+is complete. It runs k-induction with the ``smtbmc`` engine and Yices, and passes only when both
+the base case and the induction step pass. Each proof also has a cover task, which must reach the
+events that its assertions check, so that assumptions which exclude every run cannot pass
+unnoticed. ``make formal`` runs the prove and
 cover task of every proof, two at a time, and fails unless all of them end in a pass.
 
 The prover takes immediate assertions and clocked assertions of a single expression, but no
 implications or sequences, so the harnesses state each property as immediate assertions. The same
 properties are written again as concurrent assertions at the end of ``kyl_job_table``,
-``kyl_cfg_mgr``, ``kyl_sched_soft`` and ``kyl_sched_credit``, where every simulation checks them.
+``kyl_cfg_mgr``, ``kyl_sched_soft``, ``kyl_sched_credit`` and ``kyl_soft_issue``, where every
+simulation checks them.
 
 .. list-table::
    :header-rows: 1
@@ -57,6 +59,14 @@ properties are written again as concurrent assertions at the end of ``kyl_job_ta
        preemption point picks a waiting host context; with ``soft_switch`` a host context beside a
        protected background context is requested after at most m background iterations
      - 3
+   * - ``soft_pass``
+     - ``kyl_soft_issue``
+     - a pass of C circulants in n layers of largest degree D issues its last circulant within
+       C + (n − 1) · (D + 8) cycles of its start and pulses ``iteration_done`` within
+       C + n · (D + 8) + 3 cycles (Kyllini-LDPC soft core, section Cycle counts), and once the
+       write-backs of the layers before the current one have landed the issue stage issues in
+       every cycle
+     - 2
 
 Sizes
 -----
@@ -76,6 +86,19 @@ is proved at 4 jobs only. The configuration proof with 128 jobs did not finish i
 and was stopped, so it also runs with 4 jobs.
 
 The scheduler proofs run at full size, with 128 jobs.
+
+The pass proof runs with soft lists of at most 16 circulants and layers closed at 4 circulants. The
+package copies of the proof set ``MAX_CIRC`` and ``MAX_LAYER_EDGES`` to these values
+(``KYL_FORMAL_CIRCULANT_COUNT`` and ``KYL_FORMAL_LAYER_EDGES`` change them). The harness keeps the
+columns of every circulant between its issue and its write-back, up to four layers of them, and
+relates each scoreboard bit to these columns, so both limits set the size of the induction. The
+stall rules depend on a layer's degree only through the cycle at which its last write-back lands,
+which the proof follows for every degree up to the limit, the close at the limit included. Lists of
+up to 1,024 circulants and layers of up to 192 are checked only in simulation. Column numbers
+are cut to 4 bits (``KYL_FORMAL_COLUMN_BITS``), so 16 columns, as many as a list of the proof holds
+circulants. The scoreboard uses a column number only to tell it apart from others, so every pattern
+of repeated and distinct columns in such a list is included. With all 256 columns the induction
+step had not finished after 3 minutes and was stopped, against 27 s with 16.
 
 Assumptions
 -----------
@@ -117,6 +140,18 @@ them.
    * - ``host_progress``
      - the share stays the same throughout, and no iteration ends in the first cycle after reset
      - one scheduling table; a pass needs a load before it
+   * - ``soft_pass``
+     - a layer closes in S5, five cycles after its last circulant issues, W0 then reads its
+       circulants one a cycle in layer order, and each clears its column in W4, four cycles after
+       its read
+     - Kyllini-LDPC soft core, section Pipeline
+   * - ``soft_pass``
+     - a pass starts only while none runs or in the cycle in which the core sees the running one
+       drained, two cycles after its last write-back, and ``iteration_done`` pulses one cycle later
+     - Kyllini-LDPC soft core, section Contexts
+   * - ``soft_pass``
+     - the soft count is 1 to ``MAX_CIRC``
+     - Kyllini-LDPC soft core, section Hazards
 
 The payload RAM of the job table is replaced in these proofs by a model whose read data is chosen
 freely at every read, except for the profile, binding and rejected fields, which are stored. Steps,
@@ -129,6 +164,15 @@ job is in exactly one queue, pipeline stage or unit, or is eligible, and the pla
 every outcome of stage 2 moves the job to exactly one place; each queue's level agrees with its
 pointers; and the followed fields of every live job match what its admission counted.
 
+The pass proof takes the issue stage as it is, with its scoreboard and layer-close rule, and
+replaces the check and update stages by a model of their depths that returns the column of every
+issued circulant to the scoreboard in W4. The schedule cache and its memory are left out, so every
+list entry (column, shift and last-in-layer flag) and the pass kind are free at every start and
+every word read. A list that repeats a column within a layer is therefore included. Its helper
+invariants relate each scoreboard bit to a column still in flight, the marks to the columns of the
+open layer, the layer-close counter to the layers in S1 to S5, and the cycle at which the last
+write-back of the closed layers lands to the cycles counted since the start.
+
 Not covered
 -----------
 
@@ -137,11 +181,15 @@ is lost, but that each job reaches its completion is left to simulation. The pro
 the content of the ring writes, the slot releases or the time totals, nor a job count other than
 4 on the job table.
 
-The iteration length of a soft core is not proved. The soft core specification gives the length
-of an iteration as its soft count plus scoreboard and layer-close stalls plus the drain of the last
-layer, with the stalls measured per profile, so no cycle bound in terms of the circulant count is
-stated that a proof could check. The start bound of the soft pool therefore rests on the measured
-iteration length of the production profile.
+The pass proof takes the depths of the check and update stages, the drain seen by the contexts and
+the rule that a pass starts only after the last one drained from the specification, and does not
+prove them against ``kyl_soft_check``, ``kyl_soft_update`` and ``kyl_soft_ctx``. The concurrent form
+in ``kyl_soft_issue`` checks the issue part of the bound against the real stages in every
+simulation. The drain of d + 10 cycles is measured there, and no assertion checks the bound to
+``iteration_done``. The count pass has no stall and raises no ``iteration_done``, so only the issue
+part covers it. The bound of the production profile, 1,314 cycles to ``iteration_done``, holds for
+the design but exceeds the 760 cycles that the start bound of the soft pool takes for the iteration
+length, so that start bound still rests on the measured iteration of the production list.
 
 The scheduler proof reads the scheduler's own records (context taken, host or background) and its
 core credits. The core credit after the running pass is computed in the harness from the share of
@@ -154,9 +202,9 @@ no proof covers.
 Run time
 --------
 
-``make formal`` ran its ten tasks, two at a time, in 3 min 20 s of wall time on a machine shared
-with other work. An earlier run under a heavier load, without ``host_progress`` and with the
-scheduler proof at 4 jobs, took 4 min 54 s.
+``make formal`` ran its twelve tasks, two at a time, in 2 min 19 s of wall time on a machine shared
+with other work. Earlier runs under a heavier load took 3 min 20 s without ``soft_pass`` and
+4 min 54 s also without ``host_progress`` and with the scheduler proof at 4 jobs.
 
 .. list-table::
    :header-rows: 1
@@ -165,17 +213,25 @@ scheduler proof at 4 jobs, took 4 min 54 s.
      - Prove task
      - Cover task
    * - ``job_completion``
-     - 92 s
-     - 7 s
+     - 60 s
+     - 5 s
    * - ``bank_references_table``
-     - 197 s
-     - 8 s
+     - 113 s
+     - 5 s
    * - ``bank_references_config``
-     - 15 s
-     - 3 s
-   * - ``soft_switch``
-     - 25 s
-     - 37 s
-   * - ``host_progress``
-     - 15 s
+     - 10 s
      - 1 s
+   * - ``soft_switch``
+     - 15 s
+     - 19 s
+   * - ``host_progress``
+     - 12 s
+     - 0 s
+   * - ``soft_pass``
+     - 28 s
+     - 3 s
+
+The cover task of ``soft_pass`` reaches an ``iteration_done`` exactly at the bound, 23 cycles after
+the start of a pass of two layers of one circulant each, the second reading the column of the
+first. The proof fails when the issue stage no longer lets a layer read a column that it has read
+already, because a list that repeats a column within a layer then stalls the layer for good.
