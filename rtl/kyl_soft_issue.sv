@@ -235,7 +235,7 @@ module kyl_soft_issue
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_valid && (index == last_index) |-> (pass_cycles <= pass_bound))
   else $error("kyl_soft_issue: last circulant issued %0d cycles after the start, bound %0d",
-              pass_cycles, pass_bound);
+              $sampled(pass_cycles), $sampled(pass_bound));
 `endif
 
 endmodule
