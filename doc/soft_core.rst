@@ -320,17 +320,17 @@ scoreboard and layer-close stalls, plus d + 10 cycles of drain from one start to
 pass has no stalls and costs its soft count plus 8 cycles to the result. A load takes nb cycles and
 a cache fill 2 + ceil(soft_count / 4) words.
 
-Let layer k have degree d_k, and let its last circulant issue in cycle L_k. Its circulant at
-position p is written back in W4 of cycle L_k + 9 + p, so every scoreboard bit that layer k set has
-cleared when cycle L_k + d_k + 9 begins. The write-backs of the layers before it end earlier,
-because the layer-close rule keeps L_k at least d_(k−1) + 1 cycles after L_(k−1). The same rule lets
-the last circulant of layer k + 1 issue from cycle L_k + d_k + 1 on. From cycle L_k + d_k + 9 on no
+Cycles are counted from the start of a pass, which is cycle 0. Let layer k have degree d_k, and
+let its last circulant issue in cycle L_k. Its circulant at position p is written back in W4 of
+cycle L_k + 9 + p, so every scoreboard bit that layer k set has cleared when cycle L_k + d_k + 9
+begins. The write-backs of the layers before it end earlier, because the layer-close rule keeps L_k
+at least d_(k−1) + 1 cycles after L_(k−1). The same rule lets the last circulant of layer k + 1
+issue from cycle L_k + d_k + 1 on. From cycle L_k + d_k + 9 on no
 rule holds a circulant of layer k + 1, which therefore ends by
 
    L_(k+1) ≤ L_k + d_k + 8 + d_(k+1).
 
-The first layer meets no pending column and issues without a stall, so L_1 ≤ d_1 cycles after the
-start. For a soft list of C circulants in n layers, with largest degree D, the last circulant issues
+The first layer meets no pending column and issues without a stall, so L_1 ≤ d_1. For a soft list of C circulants in n layers, with largest degree D, the last circulant issues
 within
 
    L_n ≤ C + (d_1 + 8) + … + (d_(n−1) + 8) ≤ C + (n − 1) · (D + 8)
