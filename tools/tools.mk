@@ -26,3 +26,28 @@ endef
 define synth_command
 tools/synth.sh $(1) $(2) $(3)
 endef
+
+# equivalence of one unit with its RTL, the synthesized netlist unless a routed one is given
+# $(1) unit, $(2) file list, $(3) output folder, $(4) routed netlist, $(5) stages as hints
+define equiv_command
+tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+endef
+
+# netlist of a unit for the simulator: $(1) unit, $(2) file list, $(3) output folder
+define netlist_command
+tools/netlist.sh $(1) $(2) $(3)
+endef
+
+# where the router leaves the netlist of a unit laid out under $(1)
+routed_netlist = $(1)/results/asap7/$(2)/base/6_final.v
+
+# cell models of the platform for a netlist in the simulator; empty.v gives the fill and tap
+# cells of a routed netlist
+GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+# a netlist from unknown values: four states throughout and no cell timing
+define sim_script_netlist
+$(SIM_TOOL) sim --timescale 1ns/1ps -vpi $(COCOTB_VPI_ICARUS) --seed $(SEED) \
+  --stop-after-errors 1 -nospecify -f $(SUITE_FILELIST) --top $(SUITE_TOPLEVEL)
+endef
