@@ -1,5 +1,6 @@
 import collections
 import logging
+import os
 import random
 from dataclasses import dataclass, field
 
@@ -48,7 +49,10 @@ def soft_floor(profile, result):
 
 
 def soft_pool_present(dut):
-    """The build has the soft pool when the job table's soft eligibility is at the top."""
+    """The build has the soft pool when the job table's soft eligibility is at the top. A netlist
+    keeps no inner names, so its run sets KYL_SOFT_POOL instead."""
+    if os.environ.get("KYL_SOFT_POOL") == "1":
+        return True
     try:
         dut.soft_eligible
     except AttributeError:
