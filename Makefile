@@ -272,3 +272,119 @@ hard-sweeps:
 
 soft-vs-bp:
 	$(PYTHON) dv/model/runs/soft_vs_bp.py --codewords 2000
+
+# equivalence of the units of kyl_top and gate-level simulation, outside CI
+
+# the units are the module instances of the top, named u_<unit> or given parameters
+UNIT_INSTANCE := s/^[[:space:]]+(kyl_[a-z0-9_]+)[[:space:]]+(\#[(]|u_[a-z0-9_]+[[:space:]]*[(]).*/\1/p
+EQUIV_UNITS := $(shell sed -nE '$(UNIT_INSTANCE)' rtl/kyl_top.sv)
+EQUIV_FILELIST := rtl/kyl_top.f
+EQUIV_DIR := $(BUILD)/equiv
+EQUIV_JOBS ?= 2
+ROUTED_DIR ?= $(BUILD)/pnr
+ROUTED_UNITS ?= $(or $(PNR_UNITS),$(EQUIV_UNITS))
+
+# a lock file shared with other whole-block jobs, where the machine has one
+TOP_LOCK ?=
+with_top_lock = $(if $(TOP_LOCK),flock $(TOP_LOCK))
+
+GATE_DIR := $(BUILD)/gate
+GATE_TOP_TESTS := test_top_reset_known test_top_basic test_top_soft
+GATE_TOP_FILTER := ^test_top_reset_known\.|^test_top_basic\.|^test_top_soft\.test_soft_decodes_per_profile$$
+GATE_SOFT_FILTER := ^test_soft_core\.test_error_free_every_z$$
+GATE_SOFT_NETLIST ?= $(or $(ROUTED_NETLIST_kyl_soft_core),$(call \
+  routed_netlist,$(ROUTED_DIR)/kyl_soft_core,kyl_soft_core))
+GATE_TIMEOUT ?= 21600
+
+.PHONY: equiv equiv-routed gate-netlist gate-sim gate-sim-top gate-sim-soft gate-sim-soft-run
+
+# $(1) units, $(2) result folder, $(3) target name
+define equiv_table
+	@table=$(2)/summary.txt; failed=; \
+	printf '%-18s %-12s %-22s %9s %10s %10s %9s\n' unit netlist outcome cells synthesis check \
+	  peak_MB >$$table; \
+	for unit in $(1); do \
+	  result=$(2)/$$unit/result.txt; \
+	  if [ -f $$result ]; then \
+	    awk -v unit=$$unit '{ value[$$1] = substr($$0, length($$1) + 2) } END { \
+	      peak = value["check_peak_kb"] == "-" ? "-" : int(value["check_peak_kb"] / 1024); \
+	      printf "%-18s %-12s %-22s %9s %10s %10s %9s\n", unit, value["netlist"], \
+	        value["outcome"], value["cells"], value["synth_wall"], value["check_wall"], peak }' \
+	      $$result >>$$table; \
+	    grep -qx 'outcome equivalent' $$result || failed="$$failed $$unit"; \
+	  else \
+	    printf '%-18s %s\n' $$unit 'did not run' >>$$table; failed="$$failed $$unit"; \
+	  fi; \
+	done; \
+	cat $$table; \
+	if [ -n "$$failed" ]; then echo "$(3) failed:$$failed"; exit 1; fi; \
+	echo "$(3) passed"
+endef
+
+equiv:
+	@mkdir -p $(EQUIV_DIR)
+	-@$(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) \
+	  $(addprefix equiv-unit-,$(if $(UNIT),$(UNIT),$(EQUIV_UNITS)))
+	$(call equiv_table,$(if $(UNIT),$(UNIT),$(EQUIV_UNITS)),$(EQUIV_DIR),equiv)
+
+equiv-unit-%:
+	@$(call equiv_command,$*,$(EQUIV_FILELIST),$(EQUIV_DIR)/$*)
+
+equiv-routed:
+	@mkdir -p $(EQUIV_DIR)-routed
+	-@$(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) \
+	  $(addprefix equiv-routed-unit-,$(if $(UNIT),$(UNIT),$(ROUTED_UNITS)))
+	$(call equiv_table,$(if $(UNIT),$(UNIT),$(ROUTED_UNITS)),$(EQUIV_DIR)-routed,equiv-routed)
+
+# ROUTED_NETLIST_<unit> names a routed netlist kept elsewhere
+equiv-routed-unit-%:
+	@$(call equiv_command,$*,$(EQUIV_FILELIST),$(EQUIV_DIR)-routed/$*,$(or $(ROUTED_NETLIST_$*),$(call \
+	  routed_netlist,$(ROUTED_DIR)/$*,$*)),$(EQUIV_DIR)/$*/in/stages)
+
+# the whole block's netlist, rebuilt when its RTL changes
+gate-netlist: $(GATE_DIR)/kyl_top/kyl_top.v
+
+$(GATE_DIR)/kyl_top/kyl_top.v: $(shell grep -v '^#' rtl/kyl_top.f) rtl/kyl_top.f syn/constraints.sdc
+	$(with_top_lock) $(call netlist_command,kyl_top,rtl/kyl_top.f,$(GATE_DIR)/kyl_top)
+
+# $(1) file list to write, $(2) netlist
+define gate_filelist
+	@mkdir -p $(dir $(1))
+	@printf '%s\n' $(abspath $(MACRO_MODEL_FILES)) $(GATE_CELL_MODELS) $(2) >$(1)
+endef
+
+# A netlist keeps no inner names, so the top bench is told of the soft pool by KYL_SOFT_POOL
+# rather than finding it by the job table's soft_eligible. The modules run one after another,
+# one simulation each, to hold one copy of the netlist in memory.
+gate-sim-top: $(GATE_DIR)/kyl_top/kyl_top.v
+	$(call gate_filelist,$(GATE_DIR)/kyl_top.f,$(GATE_DIR)/kyl_top/kyl_top.v)
+	@rm -rf $(GATE_DIR)/top
+	KYL_SOFT_POOL=1 $(with_top_lock) /usr/bin/time -v -o $(GATE_DIR)/top.time \
+	  $(MAKE) --no-print-directory -j1 run-suite SUITE=top SIM=netlist \
+	  SUITE_FILELIST=$(GATE_DIR)/kyl_top.f SUITE_MODULES='$(GATE_TOP_TESTS)' TEST_DIR=$(GATE_DIR) \
+	  TEST_FILTER='$(GATE_TOP_FILTER)' TEST_TIMEOUT=$(GATE_TIMEOUT)
+	@sed -nE 's/.*(Elapsed \(wall clock\)|Maximum resident).*: /&/p' $(GATE_DIR)/top.time
+
+gate-sim-soft:
+	@rm -rf $(GATE_DIR)/soft_core && mkdir -p $(GATE_DIR)/soft_core
+	@if [ ! -f "$(GATE_SOFT_NETLIST)" ]; then \
+	  echo "gate-sim: no routed netlist of kyl_soft_core at $(GATE_SOFT_NETLIST)" \
+	    | tee $(GATE_DIR)/soft_core/sim.log; \
+	  echo 2 >$(GATE_DIR)/soft_core/exit_status; \
+	else \
+	  $(MAKE) --no-print-directory gate-sim-soft-run; \
+	fi
+
+gate-sim-soft-run:
+	$(call gate_filelist,$(GATE_DIR)/kyl_soft_core.f,$(abspath $(GATE_SOFT_NETLIST)))
+	/usr/bin/time -v -o $(GATE_DIR)/soft_core.time \
+	  $(MAKE) --no-print-directory run-suite SUITE=soft_core SIM=netlist SUITE_SHARDED= \
+	  SUITE_FILELIST=$(GATE_DIR)/kyl_soft_core.f SUITE_MODULES=test_soft_core TEST_DIR=$(GATE_DIR) \
+	  TEST_FILTER='$(GATE_SOFT_FILTER)' TEST_TIMEOUT=$(GATE_TIMEOUT)
+
+gate-sim:
+	-@$(MAKE) --no-print-directory gate-sim-top
+	-@$(MAKE) --no-print-directory gate-sim-soft
+	@$(PYTHON) dv/tests/check_results.py --results $(GATE_DIR) \
+	  $(addprefix --known-failures ,dv/tests/known_failures.txt \
+	    $(wildcard dv/tests/known_failures.netlist.txt)) --filtered top soft_core
