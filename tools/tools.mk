@@ -47,7 +47,9 @@ GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcel
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 # a netlist from unknown values: four states throughout and no cell timing
+GATE_THREADS ?= 1
 define sim_script_netlist
 $(SIM_TOOL) sim --timescale 1ns/1ps -vpi $(COCOTB_VPI_ICARUS) --seed $(SEED) \
-  --stop-after-errors 1 -nospecify -f $(SUITE_FILELIST) --top $(SUITE_TOPLEVEL)
+  --stop-after-errors 1 -nospecify --threads $(GATE_THREADS) --status $(1)/status.txt \
+  -f $(SUITE_FILELIST) --top $(SUITE_TOPLEVEL)
 endef
