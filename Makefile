@@ -301,15 +301,16 @@ GATE_TIMEOUT ?= 21600
 # $(1) units, $(2) result folder, $(3) target name
 define equiv_table
 	@table=$(2)/summary.txt; failed=; \
-	printf '%-18s %-12s %-22s %9s %10s %10s %9s\n' unit netlist outcome cells synthesis check \
-	  peak_MB >$$table; \
+	printf '%-18s %-12s %-22s %9s %10s %10s %9s  %s\n' unit netlist outcome cells synthesis check \
+	  peak_MB rtl_x >$$table; \
 	for unit in $(1); do \
 	  result=$(2)/$$unit/result.txt; \
 	  if [ -f $$result ]; then \
 	    awk -v unit=$$unit '{ value[$$1] = substr($$0, length($$1) + 2) } END { \
 	      peak = value["check_peak_kb"] == "-" ? "-" : int(value["check_peak_kb"] / 1024); \
-	      printf "%-18s %-12s %-22s %9s %10s %10s %9s\n", unit, value["netlist"], \
-	        value["outcome"], value["cells"], value["synth_wall"], value["check_wall"], peak }' \
+	      printf "%-18s %-12s %-22s %9s %10s %10s %9s  %s\n", unit, value["netlist"], \
+	        value["outcome"], value["cells"], value["synth_wall"], value["check_wall"], peak, \
+	        value["golden_x"] }' \
 	      $$result >>$$table; \
 	    grep -qx 'outcome equivalent' $$result || failed="$$failed $$unit"; \
 	  else \

@@ -94,6 +94,10 @@ Tests
    * - ``test_register_reset_values``
      - every register read after reset, read-write patterns, the time base over 100 cycles
      - register table, reset values
+   * - ``test_control_outputs_known``
+     - 200 idle cycles after the first reset and after a second one, checked every cycle
+     - every valid, ready, ``apb_pslverr`` and ``irq`` known after reset, also on the netlist from
+       unknown values (``make gate-sim``)
    * - ``test_smoke``
      - one error-free production codeword
      - data path end to end
