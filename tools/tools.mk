@@ -50,6 +50,6 @@ GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcel
 GATE_THREADS ?= 1
 define sim_script_netlist
 $(SIM_TOOL) sim --timescale 1ns/1ps -vpi $(COCOTB_VPI_ICARUS) --seed $(SEED) \
-  --stop-after-errors 1 -nospecify --threads $(GATE_THREADS) --status $(1)/status.txt \
+  --stop-after-errors 1 -nospecify --threads $(GATE_THREADS) \
   -f $(SUITE_FILELIST) --top $(SUITE_TOPLEVEL)
 endef
