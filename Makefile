@@ -294,7 +294,7 @@ GATE_TOP_FILTER := ^test_top_reset_known\.|^test_top_basic\.|^test_top_soft\.tes
 GATE_SOFT_FILTER := ^test_soft_core\.test_error_free_every_z$$
 GATE_SOFT_NETLIST ?= $(or $(ROUTED_NETLIST_kyl_soft_core),$(call \
   routed_netlist,$(ROUTED_DIR)/kyl_soft_core,kyl_soft_core))
-GATE_TIMEOUT ?= 21600
+GATE_TIMEOUT ?= 172800
 
 .PHONY: equiv equiv-routed gate-netlist gate-sim gate-sim-top gate-sim-soft gate-sim-soft-run
 

@@ -1,0 +1,244 @@
+Kyllini-LDPC netlist checks
+===========================
+
+Every unit of ``kyl_top`` is synthesized alone and its netlist is proved equal to its RTL by the
+equivalence checker. The netlist of a unit that has been laid out is proved the same way after
+routing. The whole block's netlist runs top-level tests in the simulator from unknown values, and
+the soft core's routed netlist runs one of its unit tests. The tools and their options are kept
+in ``tools/``.
+
+Equivalence
+-----------
+
+``make equiv`` takes the units from the module instances of ``kyl_top`` and proves each one in a
+folder of its own under ``build/equiv``, two at a time (``EQUIV_JOBS``). ``make equiv UNIT=<unit>``
+proves one. A unit is synthesized from ``rtl/kyl_top.f`` with the settings and constraints of
+``make synth``, at its default parameters. These are the values that ``kyl_top`` gives every
+instance, except ``CORE_ID``: the proof covers hard core 0 and soft core 6. ``CORE_ID`` only sets
+the core number in headers and results and the fill-bus destination that the core accepts, so the
+other instances differ from the proved one by a constant.
+
+The reference is the RTL as read, with no optimization. The proof claims that each power-up of
+the netlist behaves as some power-up of the RTL, cycle for cycle at the unit's ports. Registers
+need not pair one to one. Where the RTL gives an unknown value (a constant ``'x`` or an index past
+the end of an array), the netlist may give any value there. The RAM macros are black boxes in both
+designs and are compared at their pins, so the proof covers the wrappers that tile them and every
+connection to them, but not the macros' contents or the project's macro models. The block has one
+clock, so no crossing is checked.
+
+Only a proof passes. A difference, a time-out, an undecided result and a run that could not start
+each fail the unit, and the target fails with the list of such units.
+``build/equiv/summary.txt`` has one row per unit with the outcome, the cell count and the wall
+times of synthesis and proof.
+
+.. list-table:: ``make equiv`` on the RTL of commit fec6460, wall times in minutes and seconds
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Unknowns in the RTL
+     - Outcome
+     - Synthesis
+     - Proof
+   * - ``kyl_regs``
+     - 3,486
+     - none
+     - proved
+     - 0:02
+     - 0:08
+   * - ``kyl_cfg_mgr``
+     - 2,933
+     - don't care
+     - proved
+     - 0:02
+     - 0:08
+   * - ``kyl_profile_store``
+     - 14,615
+     - don't care
+     - proved
+     - 0:03
+     - 0:19
+   * - ``kyl_job_table``
+     - 62,516
+     - none
+     - proved
+     - 0:23
+     - 0:53
+   * - ``kyl_sched``
+     - 123,585
+     - none
+     - proved
+     - 0:48
+     - 4:33
+   * - ``kyl_recovery``
+     - 45,869
+     - don't care
+     - proved
+     - 0:22
+     - 0:54
+   * - ``kyl_ingest``
+     - 10,577
+     - none
+     - proved
+     - 0:02
+     - 0:11
+   * - ``kyl_sense_buf``
+     - 17,371
+     - none
+     - proved
+     - 0:13
+     - 0:26
+   * - ``kyl_llr_gen``
+     - 46,119
+     - don't care
+     - proved
+     - 0:33
+     - 1:03
+   * - ``kyl_soft_core``
+     - 207,598
+     - don't care
+     - proved
+     - 1:51
+     - 6:52
+   * - ``kyl_hard_loader``
+     - 12,681
+     - none
+     - proved
+     - 0:05
+     - 0:14
+   * - ``kyl_hard_core``
+     - 142,390
+     - don't care
+     - proved
+     - 1:22
+     - 4:00
+   * - ``kyl_out_arb``
+     - 6,590
+     - don't care
+     - proved
+     - 0:06
+     - 0:19
+   * - ``kyl_post_check``
+     - 31,262
+     - don't care
+     - proved
+     - 0:18
+     - 1:16
+   * - ``kyl_dma``
+     - 7,141
+     - don't care
+     - proved
+     - 0:03
+     - 0:10
+   * - ``kyl_cpl``
+     - 11,077
+     - none
+     - proved
+     - 0:03
+     - 0:09
+
+Every unit was proved. The whole run took 14 minutes of wall time at two units at a time, and the
+largest proof (``kyl_soft_core``, with its 346 register-file macros as boxes) peaked at 5.0 GB.
+A don't care marks a unit whose RTL gives such an unknown value somewhere.
+
+``make equiv-routed`` proves the routed netlists in the same way, with the stages of the unit's
+own synthesis as hints. It reads each unit's routed netlist from the layout's results under
+``build/pnr`` (``ROUTED_DIR``), or from ``ROUTED_NETLIST_<unit>``, and fails a unit that has none
+with a message that names the missing file.
+
+.. list-table:: ``make equiv-routed`` on the RTL of commit fec6460
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Outcome
+     - Proof
+   * - ``kyl_llr_gen``
+     - 66,002
+     - proved
+     - 0:34
+   * - ``kyl_hard_core``
+     - 187,521
+     - proved
+     - 2:52
+
+The cell counts of the routed netlists include the buffers that layout added. The layout of
+``kyl_soft_core`` had no routed netlist when these runs were made, so its routed proof has not
+been run.
+
+Gate-level simulation
+---------------------
+
+``make gate-sim`` synthesizes ``kyl_top`` with the settings of ``make synth`` and runs it with the
+platform's RVT cell models and the project's macro models of ``dv/macros``. Cell timing is off and
+no register is given a start value, so the run starts from unknown values throughout and only the
+reset makes them known. The netlist is rebuilt only when a source of ``rtl/kyl_top.f`` or the
+constraints change. ``TOP_LOCK`` names a lock file that the synthesis and the simulation take, where
+other whole-block jobs share the machine.
+
+The tests are the top-level tests of the RTL, unchanged, and the testbench checks the same ports
+and model. Each module runs in a simulation of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Tests
+   * - ``kyl_top``, synthesized
+     - ``test_top_reset_known`` (every control output known in the 200 cycles after each of two
+       resets), every test of ``test_top_basic``, and ``test_soft_decodes_per_profile`` of
+       ``test_top_soft``
+   * - ``kyl_soft_core``, routed
+     - ``test_error_free_every_z`` of the soft-core suite
+
+The netlist has no inner names. The top testbench finds the soft pool by the job table's
+``soft_eligible`` in the RTL, so the gate-level run sets ``KYL_SOFT_POOL=1`` in its place. The
+other tests of ``test_top_soft`` watch the soft contexts through inner names and are not run on the
+netlist. ``test_soft_decodes_per_profile`` checks ports only. The RTL's assertions are not part of
+the netlist, so the gate-level run checks only what the testbench sees at the ports.
+
+.. list-table:: Gate-level runs on the RTL of commit fec6460
+   :header-rows: 1
+
+   * - Run
+     - Outcome
+     - Cycles
+     - Wall time
+     - Peak memory
+   * - synthesis of ``kyl_top`` (``make gate-netlist``)
+     - 1,636,503 cells
+     -
+     - 11 min 53 s
+     - 5.2 GB
+   * - ``test_control_outputs_known`` on ``kyl_top``
+     - passed
+     - 410
+     - 18 min 55 s in the test
+     - about 14.5 GB
+   * - ``test_register_reset_values`` on ``kyl_top``
+     - passed
+     - 538
+     - 16 min 34 s, 14 min 56 s of it in the test
+     - 15.4 GB
+   * - ``test_error_free_every_z`` on the synthesized ``kyl_soft_core``
+     - passed
+     - 4,848
+     - 16 min 8 s
+     - 3.0 GB
+
+The whole block simulates at 0.36 to 0.60 cycles a second. The other four tests of
+``test_top_basic`` take 10,974 cycles on the RTL and ``test_soft_decodes_per_profile`` takes
+36,960, so at that rate they need about 5 to 9 hours and 17 to 28 hours, and they have not been
+run on the netlist. ``GATE_TIMEOUT`` (172,800 s a module by default) bounds each module's run. The
+single runs above were made with ``GATE_TOP_TESTS`` and ``GATE_TOP_FILTER`` set to the one test.
+
+The layout of ``kyl_soft_core`` had no routed netlist when these runs were made, so its unit test
+was run on the synthesized netlist instead, with ``GATE_SOFT_NETLIST`` naming the netlist that
+``make equiv UNIT=kyl_soft_core`` writes. The run on the routed netlist has not been made.
+
+``test_control_outputs_known`` also runs in the top suite, where the RTL starts from random
+two-state values. Started from unknown values instead (``SUITE_RANDOM_INIT=`` on the command line),
+the RTL stops 16 ns in, at the assertion of ``kyl_fifo`` on its handshake inputs in the job table's
+soft-launch FIFO. The LLR generator's ``launch_ready`` reads the entry state that the launch data
+selects, and that data is unknown while the FIFO is empty, so ``pop_ready`` is unknown while
+``pop_valid`` is low. The netlist keeps no assertion and passes the same test at its ports.
