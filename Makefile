@@ -290,8 +290,8 @@ with_top_lock = $(if $(TOP_LOCK),flock $(TOP_LOCK))
 
 GATE_DIR := $(BUILD)/gate
 GATE_TOP_TESTS := test_top_reset_known test_top_basic test_top_soft
-GATE_TOP_FILTER := ^test_top_reset_known\.|^test_top_basic\.|^test_top_soft\.test_soft_decodes_per_profile$$
-GATE_SOFT_FILTER := ^test_soft_core\.test_error_free_every_z$$
+GATE_TOP_FILTER := ^test_top_reset_known\.|^test_top_basic\.|^test_top_soft\.test_soft_decodes_per_profile
+GATE_SOFT_FILTER := ^test_soft_core\.test_error_free_every_z
 GATE_SOFT_NETLIST ?= $(or $(ROUTED_NETLIST_kyl_soft_core),$(call \
   routed_netlist,$(ROUTED_DIR)/kyl_soft_core,kyl_soft_core))
 GATE_TIMEOUT ?= 172800
