@@ -161,10 +161,14 @@ with a message that names the missing file.
      - 187,521
      - proved
      - 2:52
+   * - ``kyl_soft_core``
+     - 326,477
+     - proved
+     - 2:56
 
-The cell counts of the routed netlists include the buffers that layout added. The layout of
-``kyl_soft_core`` had no routed netlist when these runs were made, so its routed proof has not
-been run.
+The cell counts of the routed netlists include the buffers that layout added. The soft core's
+netlist is that of its first routed layout, whose hold buffers were still being revised, and a
+later layout needs its own proof.
 
 Gate-level simulation
 ---------------------
@@ -220,6 +224,11 @@ the netlist, so the gate-level run checks only what the testbench sees at the po
      - 538
      - 16 min 34 s, 14 min 56 s of it in the test
      - 15.4 GB
+   * - ``test_error_free_every_z`` on the routed ``kyl_soft_core``
+     - passed
+     - 4,848
+     - 10 min 11 s
+     - 3.4 GB
    * - ``test_error_free_every_z`` on the synthesized ``kyl_soft_core``
      - passed
      - 4,848
@@ -232,9 +241,10 @@ The whole block simulates at 0.36 to 0.60 cycles a second. The other four tests 
 run on the netlist. ``GATE_TIMEOUT`` (172,800 s a module by default) bounds each module's run. The
 single runs above were made with ``GATE_TOP_TESTS`` and ``GATE_TOP_FILTER`` set to the one test.
 
-The layout of ``kyl_soft_core`` had no routed netlist when these runs were made, so its unit test
-was run on the synthesized netlist instead, with ``GATE_SOFT_NETLIST`` naming the netlist that
-``make equiv UNIT=kyl_soft_core`` writes. The run on the routed netlist has not been made.
+The soft core's routed netlist is the one proved above. Before it existed, the same test was run
+on the synthesized netlist, with ``GATE_SOFT_NETLIST`` naming the netlist that
+``make equiv UNIT=kyl_soft_core`` writes. The two runs shared the machine with other jobs, so their
+wall times do not compare the netlists.
 
 ``test_control_outputs_known`` also runs in the top suite, where the RTL starts from random
 two-state values. Started from unknown values instead (``SUITE_RANDOM_INIT=`` on the command line),
