@@ -224,6 +224,11 @@ the netlist, so the gate-level run checks only what the testbench sees at the po
      - 538
      - 16 min 34 s, 14 min 56 s of it in the test
      - 15.4 GB
+   * - ``test_all_job_ids`` on ``kyl_top``
+     - passed
+     - 2,025
+     - 27 min 51 s, 26 min 51 s of it in the test
+     - 14.5 GB
    * - ``test_error_free_every_z`` on the routed ``kyl_soft_core``
      - passed
      - 4,848
@@ -235,10 +240,11 @@ the netlist, so the gate-level run checks only what the testbench sees at the po
      - 16 min 8 s
      - 3.0 GB
 
-The whole block simulates at 0.36 to 0.60 cycles a second. The other four tests of
-``test_top_basic`` take 10,974 cycles on the RTL and ``test_soft_decodes_per_profile`` takes
-36,960, so at that rate they need about 5 to 9 hours and 17 to 28 hours, and they have not been
-run on the netlist. ``GATE_TIMEOUT`` (172,800 s a module by default) bounds each module's run. The
+The whole block simulates at 0.36 to 1.26 cycles a second, depending on the load of the machine.
+The three tests of ``test_top_basic`` that have not been run on the netlist (``test_smoke``,
+``test_rejected_and_duplicate`` and ``test_resubmit_on_completion``) take 8,949 cycles on the RTL
+and ``test_soft_decodes_per_profile`` takes 36,960, so at that rate they need about 2 to 7 hours
+and 8 to 28 hours, and no soft decode has run on the whole block's netlist. ``GATE_TIMEOUT`` (172,800 s a module by default) bounds each module's run. The
 single runs above were made with ``GATE_TOP_TESTS`` and ``GATE_TOP_FILTER`` set to the one test.
 
 The soft core's routed netlist is the one proved above. Before it existed, the same test was run
