@@ -244,8 +244,10 @@ The whole block simulates at 0.36 to 1.26 cycles a second, depending on the load
 The three tests of ``test_top_basic`` that have not been run on the netlist (``test_smoke``,
 ``test_rejected_and_duplicate`` and ``test_resubmit_on_completion``) take 8,949 cycles on the RTL
 and ``test_soft_decodes_per_profile`` takes 36,960, so at that rate they need about 2 to 7 hours
-and 8 to 28 hours, and no soft decode has run on the whole block's netlist. ``GATE_TIMEOUT`` (172,800 s a module by default) bounds each module's run. The
-single runs above were made with ``GATE_TOP_TESTS`` and ``GATE_TOP_FILTER`` set to the one test.
+and 8 to 28 hours. They have not been run on the netlist. ``GATE_TIMEOUT`` (172,800 s a module by
+default) bounds each module's run. The single runs above were made with ``GATE_TOP_TESTS`` and
+``GATE_TOP_FILTER`` set to the one test, and the peak memory of the first is read from the process
+table because its run was stopped before the next module.
 
 The soft core's routed netlist is the one proved above. Before it existed, the same test was run
 on the synthesized netlist, with ``GATE_SOFT_NETLIST`` naming the netlist that
