@@ -229,6 +229,11 @@ the netlist, so the gate-level run checks only what the testbench sees at the po
      - 2,025
      - 27 min 51 s, 26 min 51 s of it in the test
      - 14.5 GB
+   * - ``test_rejected_and_duplicate`` on ``kyl_top``
+     - passed
+     - 2,075
+     - 26 min 25 s, 25 min 52 s of it in the test
+     - 17.3 GB
    * - ``test_error_free_every_z`` on the routed ``kyl_soft_core``
      - passed
      - 4,848
@@ -240,11 +245,11 @@ the netlist, so the gate-level run checks only what the testbench sees at the po
      - 16 min 8 s
      - 3.0 GB
 
-The whole block simulates at 0.36 to 1.26 cycles a second, depending on the load of the machine.
-The three tests of ``test_top_basic`` that have not been run on the netlist (``test_smoke``,
-``test_rejected_and_duplicate`` and ``test_resubmit_on_completion``) take 8,949 cycles on the RTL
-and ``test_soft_decodes_per_profile`` takes 36,960, so at that rate they need about 2 to 7 hours
-and 8 to 28 hours. They have not been run on the netlist. ``GATE_TIMEOUT`` (172,800 s a module by
+The whole block simulates at 0.36 to 1.34 cycles a second, depending on the load of the machine.
+The two tests of ``test_top_basic`` that have not been run on the netlist (``test_smoke`` and
+``test_resubmit_on_completion``) take 6,874 cycles on the RTL and
+``test_soft_decodes_per_profile`` takes 36,960, so at that rate they need about 1.5 to 5 hours and
+8 to 28 hours. They have not been run on the netlist. ``GATE_TIMEOUT`` (172,800 s a module by
 default) bounds each module's run. The single runs above were made with ``GATE_TOP_TESTS`` and
 ``GATE_TOP_FILTER`` set to the one test, and the peak memory of the first is read from the process
 table because its run was stopped before the next module.
