@@ -260,8 +260,6 @@ on the synthesized netlist, with ``GATE_SOFT_NETLIST`` naming the netlist that
 wall times do not compare the netlists.
 
 ``test_control_outputs_known`` also runs in the top suite, where the RTL starts from random
-two-state values. Started from unknown values instead (``SUITE_RANDOM_INIT=`` on the command line),
-the RTL stops 16 ns in, at the assertion of ``kyl_fifo`` on its handshake inputs in the job table's
-soft-launch FIFO. The LLR generator's ``launch_ready`` reads the entry state that the launch data
-selects, and that data is unknown while the FIFO is empty, so ``pop_ready`` is unknown while
-``pop_valid`` is low. The netlist keeps no assertion and passes the same test at its ports.
+two-state values. It also passes with the RTL started from unknown values (``SUITE_RANDOM_INIT=``
+on the command line). The LLR generator's ``launch_ready`` is high without a launch, so it never
+reads the entry state that the unknown data of an empty soft-launch FIFO would select.

@@ -74,7 +74,7 @@ module kyl_llr_gen_queue
   entry_t                     return_pick;
 
   assign arrive_entry = {launch.core, launch.ctx};
-  assign launch_ready = rst_n && (state[arrive_entry] == ENTRY_EMPTY);
+  assign launch_ready = rst_n && (!launch_valid || (state[arrive_entry] == ENTRY_EMPTY));
   assign arrive       = launch_valid && launch_ready;
   assign cancel_entry = {cancel_req_core, cancel_req_ctx};
 
