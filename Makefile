@@ -41,6 +41,11 @@ help:
 	@echo "make mutants                   mutants of joined units, from dv/mutants/mutants.tsv"
 	@echo "make mutant-equivalence        equivalence proofs of surviving mutants"
 	@echo "make hard-sweeps, soft-vs-bp   model runs of the hard and soft decoders"
+	@echo "make coverage                  every suite on Verilator with line and branch coverage"
+	@echo "make pnr [UNIT=m]              layout of the laid-out units, or of one"
+	@echo "make equiv, equiv-routed       synthesized and routed netlists against their RTL"
+	@echo "make gate-sim                  top-level and soft-core tests on netlists"
+	@echo "make formal                    proofs of dv/formal"
 
 # lint
 
@@ -280,12 +285,7 @@ FORMAL_PROOFS := $(wildcard dv/formal/*.sby)
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 1800
 
-.PHONY: formal help-formal
-
-help: help-formal
-
-help-formal:
-	@echo "make formal                    SymbiYosys proofs of dv/formal"
+.PHONY: formal
 
 formal:
 	@dv/formal/run_formal.sh $(BUILD) $(FORMAL_JOBS) $(FORMAL_TIMEOUT) $(FORMAL_PROOFS)
