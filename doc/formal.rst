@@ -24,6 +24,7 @@ simulation checks them.
      - Units
      - Properties
      - Induction depth
+   * - ``job_completion``
      - ``kyl_job_table``, ``kyl_cpl``
      - every admitted job leaves one completion record, no record leaves for a job that is not
        live, the completion port sends each queued record once, and a submission is refused
@@ -122,6 +123,7 @@ them.
        soft cores and the LLR generator end each soft launch with one failed result, return or
        ``out_done``
      - Job table and hard-pool scheduler, section Job states
+   * - ``job_completion``
      - the ring answers only writes that it has taken
      - Kyllini-LDPC output path
    * - ``bank_references_config``

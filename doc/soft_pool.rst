@@ -174,8 +174,8 @@ Together this gives
 where the last term is the target held at 255 for a share of 128. With g = 1 and N = 2,048 the
 bound is under 0.05 · N. The same formula gives the bound on another profile and another window
 length, with g taken from that profile. While C stays between its limits the pool credit alone
-gives the tighter |b − s · N / 256| ≤ 2 · W, and C is cut at its upper limit only while the core
-credits hold background work back. With host jobs that converge at once every host iteration ends
+gives the tighter ``|b − s · N / 256| ≤ 2 · W``, and C is cut at its upper limit only while the
+core credits hold background work back. With host jobs that converge at once every host iteration ends
 a job, which leaves the bound unchanged for t above 128 because a background pass is due then
 anyway.
 
