@@ -68,6 +68,7 @@ module kyl_cfg_mgr
   localparam int unsigned RETRY_WORDS = 2 * NUM_RETRY;
   localparam int unsigned SCHED_WORDS = 2;
   localparam int unsigned SETTLE_W = 2;
+  localparam int unsigned TABLE_SLOTS = 2 ** TABLE_ID_W;
   localparam logic [TABLE_ID_W-1:0] TABLE_LLR_ID = TABLE_ID_W'(TABLE_LLR);
   localparam logic [TABLE_ID_W-1:0] TABLE_RETRY_ID = TABLE_ID_W'(TABLE_RETRY);
   localparam logic [TABLE_ID_W-1:0] TABLE_SCHED_ID = TABLE_ID_W'(TABLE_SCHED);
@@ -84,6 +85,7 @@ module kyl_cfg_mgr
   logic             [   NUM_BANKS-1:0][      REF_W-1:0]               llr_refs;
   logic             [   NUM_BANKS-1:0][      REF_W-1:0]               retry_refs;
   logic             [  NUM_TABLES-1:0]                                cur_bank_prev;
+  logic             [ TABLE_SLOTS-1:0]                                cur_bank_slots;
   logic             [    SETTLE_W-1:0]                                settle;
 
   logic             [  TABLE_ID_W-1:0]                                write_table;
@@ -163,12 +165,15 @@ module kyl_cfg_mgr
     end
   end
 
+  // ids past the last table read bank 0
+  assign cur_bank_slots = TABLE_SLOTS'(cur_bank);
+
   // table write check
   assign write_table = TABLE_ID_W'(tbl_req.table_id);
   assign write_is_profile = (write_table < TABLE_ID_W'(NUM_PROFILES));
   assign write_profile = write_table[PROF_W-1:0];
   assign write_current    = (write_table < TABLE_ID_W'(NUM_TABLES)) &&
-      (cur_bank[write_table] == tbl_req.bank);
+      (cur_bank_slots[write_table] == tbl_req.bank);
 
   always_comb begin
     write_refs     = '0;
@@ -216,7 +221,7 @@ module kyl_cfg_mgr
   assign commit_is_profile = (commit_req_table < TABLE_ID_W'(NUM_PROFILES));
   assign commit_prof = commit_req_table[PROF_W-1:0];
   assign commit_target      = (commit_req_table < TABLE_ID_W'(NUM_TABLES)) ?
-      !cur_bank[commit_req_table] : 1'b0;
+      !cur_bank_slots[commit_req_table] : 1'b0;
   assign commit_req_ack = commit_req_valid && (settle == '0);
   assign commit_req_refused = (commit_req_table >= TABLE_ID_W'(NUM_TABLES)) ||
       (commit_is_profile && !header_ok[commit_prof][commit_target]);
@@ -229,8 +234,10 @@ module kyl_cfg_mgr
       cur_bank_prev <= '0;
     end else begin
       cur_bank_prev <= cur_bank;
-      if (commit_accept) begin
-        cur_bank[commit_req_table] <= commit_target;
+      for (int t = 0; t < NUM_TABLES; t++) begin
+        if (commit_accept && (commit_req_table == TABLE_ID_W'(t))) begin
+          cur_bank[t] <= commit_target;
+        end
       end
     end
   end
