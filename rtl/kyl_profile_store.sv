@@ -38,11 +38,13 @@ module kyl_profile_store
   localparam int unsigned LENGTH_LSB = 0;
   localparam int unsigned FIRST_OFFSETS = 8;
   localparam int unsigned LATER_OFFSETS = MAX_REREADS - FIRST_OFFSETS;
+  localparam int unsigned RETRY_ROW_W = (2 ** RETRY_IDX_W) * OFFSET_W;
   localparam logic [PS_INDEX_W-1:0] HEADER_LAST = PS_INDEX_W'(HEADER_WORDS - 1);
 
   logic store_ram;
   logic [NUM_RETRY-1:0][RETRY_LEN_W-1:0] retry_len_bank[NUM_BANKS];
   logic [NUM_RETRY-1:0][MAX_REREADS-1:0][OFFSET_W-1:0] retry_offsets_bank[NUM_BANKS];
+  logic [2**RETRY_IDX_W-1:0][OFFSET_W-1:0] retry_row;
   prof_idx_t store_profile;
   logic [RETRY_W-1:0] store_list;
   kyl_llr_map_t store_map;
@@ -130,9 +132,10 @@ module kyl_profile_store
     end
   end
 
+  // offsets past the last reread read zero
+  assign retry_row    = RETRY_ROW_W'(retry_offsets_bank[retry_bank][retry_list]);
   assign retry_length = retry_len_bank[retry_bank][retry_list];
-  assign retry_offset = (retry_index < RETRY_IDX_W'(MAX_REREADS)) ?
-      retry_offsets_bank[retry_bank][retry_list][retry_index] : '0;
+  assign retry_offset = retry_row[retry_index];
 
   // fill arbitration: host soft fills first, then rotation
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_host_soft
