@@ -35,6 +35,8 @@ finish() {
     echo "check_wall ${check_wall:--}"
     echo "check_peak_kb ${check_peak:--}"
     echo "golden_x ${golden_x:--}"
+    echo "x_defaults ${x_defaults:--}"
+    echo "unknowns ${unknowns:--}"
     echo "verdict ${verdict:--}"
   } >"$result"
   echo "equiv $unit ($kind): $1"
@@ -78,10 +80,24 @@ if ! gatesyn ref --top "$unit" "${lib_args[@]}" -o "$inputs/ref.v" \
   finish "reference refused"
 fi
 
-# an x or a missing case arm of the RTL is a don't-care; the verdict line then says so
+# every x of the reference stays free, so the netlist has to agree whatever it holds. gatesyn ref
+# writes the default of a choice between branches that exclude each other as x, which the proof
+# covers. Any other x, a z, an undriven net or a case without a default fails the unit
 golden_x=free
-if grep -qE '^(x|z|undriven|full_case|parallel_case) ' "$inputs/findings.txt"; then
-  golden_x=dont_care
+found=$(grep -E '^(x|z|undriven|full_case|parallel_case) ' "$inputs/findings.txt" |
+  grep -v '^x Const ' | paste -sd ';' -)
+read -r x_defaults x_other < <(awk '
+  /^ *\\\$[a-z_0-9]+ / { cell = $1 }
+  /^ *assign / { cell = "assign" }
+  /[0-9]+'"'"'b[01xz]*[xz]/ { if (cell == "\\$pmux" && $1 ~ /^\.A\(/) defaults++; else other++ }
+  END { print defaults + 0, other + 0 }' "$inputs/ref.v")
+if ((x_other > 0)); then
+  found+="${found:+;}x constants $x_other"
+fi
+unknowns=${found:-none}
+if [[ -n $found ]]; then
+  echo "equiv: unknown values in the RTL of $unit: $found" >&2
+  finish "unknown in the reference"
 fi
 
 quoted() {
