@@ -401,7 +401,7 @@ GATE_TIMEOUT ?= 172800
 define equiv_table
 	@table=$(2)/summary.txt; failed=; \
 	printf '%-18s %-12s %-22s %9s %10s %10s %9s  %s\n' unit netlist outcome cells synthesis check \
-	  peak_MB rtl_x >$$table; \
+	  peak_MB x_defaults >$$table; \
 	for unit in $(1); do \
 	  result=$(2)/$$unit/result.txt; \
 	  if [ -f $$result ]; then \
@@ -409,7 +409,7 @@ define equiv_table
 	      peak = value["check_peak_kb"] == "-" ? "-" : int(value["check_peak_kb"] / 1024); \
 	      printf "%-18s %-12s %-22s %9s %10s %10s %9s  %s\n", unit, value["netlist"], \
 	        value["outcome"], value["cells"], value["synth_wall"], value["check_wall"], peak, \
-	        value["golden_x"] }' \
+	        value["x_defaults"] }' \
 	      $$result >>$$table; \
 	    grep -qx 'outcome equivalent' $$result || failed="$$failed $$unit"; \
 	  else \
