@@ -18,128 +18,135 @@ instance, except ``CORE_ID``: the proof covers hard core 0 and soft core 6. ``CO
 the core number in headers and results and the fill-bus destination that the core accepts, so the
 other instances differ from the proved one by a constant.
 
-The reference is the RTL as read, with no optimization. The proof claims that each power-up of
-the netlist behaves as some power-up of the RTL, cycle for cycle at the unit's ports. Registers
-need not pair one to one. Where the RTL gives an unknown value (a constant ``'x`` or an index past
-the end of an array), the netlist may give any value there. The RAM macros are black boxes in both
-designs and are compared at their pins, so the proof covers the wrappers that tile them and every
-connection to them, but not the macros' contents or the project's macro models. The block has one
-clock, so no crossing is checked.
+The reference is the RTL as read, with no optimization. The proof claims that each power-up of the
+netlist behaves as some power-up of the RTL, cycle for cycle at the unit's ports. Registers need not
+pair one to one. An unknown value of the reference is left free, so the netlist has to agree
+whatever it holds. An unknown value that the RTL gives (a constant ``'x``, a read that can pass the
+end of an array, a z, an undriven net or a case without a default) fails the unit before the proof.
+The reference also writes an unknown that the RTL lacks. A chain of ``if`` and ``else if`` whose
+conditions exclude each other becomes a choice whose default is x, below a multiplexer that holds
+the register when no branch is taken. These defaults are counted, and the proof holds whatever value
+they take. The RAM macros are black boxes in both designs and are compared at their pins, so the
+proof covers the wrappers that tile them and every connection to them, but not the macros' contents
+or the project's macro models. The block has one clock, so no crossing is checked.
 
-Only a proof passes. A difference, a time-out, an undecided result and a run that could not start
-each fail the unit, and the target fails with the list of such units.
-``build/equiv/summary.txt`` has one row per unit with the outcome, the cell count and the wall
-times of synthesis and proof.
+Only a proof passes. A difference, a time-out, an undecided result, an unknown value of the RTL
+and a run that could not start each fail the unit, and the target fails with the list of such
+units. ``build/equiv/summary.txt`` has one row per unit with the outcome, the cell count, the wall
+times of synthesis and proof, and the count of x defaults.
 
-.. list-table:: ``make equiv`` on the RTL of commit fec6460, wall times in minutes and seconds
+.. list-table:: ``make equiv`` on the RTL of commit 2bc4342, wall times in minutes and seconds
    :header-rows: 1
 
    * - Unit
      - Cells
-     - Unknowns in the RTL
+     - x defaults
      - Outcome
      - Synthesis
      - Proof
    * - ``kyl_regs``
      - 3,486
-     - none
-     - proved
-     - 0:02
-     - 0:08
-   * - ``kyl_cfg_mgr``
-     - 2,933
-     - don't care
-     - proved
-     - 0:02
-     - 0:08
-   * - ``kyl_profile_store``
-     - 14,615
-     - don't care
-     - proved
-     - 0:03
-     - 0:19
-   * - ``kyl_job_table``
-     - 62,516
-     - none
-     - proved
-     - 0:23
-     - 0:53
-   * - ``kyl_sched``
-     - 123,585
-     - none
-     - proved
-     - 0:48
-     - 4:33
-   * - ``kyl_recovery``
-     - 45,869
-     - don't care
-     - proved
-     - 0:22
-     - 0:54
-   * - ``kyl_ingest``
-     - 10,577
-     - none
-     - proved
-     - 0:02
-     - 0:11
-   * - ``kyl_sense_buf``
-     - 17,371
-     - none
-     - proved
-     - 0:13
-     - 0:26
-   * - ``kyl_llr_gen``
-     - 46,119
-     - don't care
-     - proved
-     - 0:33
-     - 1:03
-   * - ``kyl_soft_core``
-     - 207,598
-     - don't care
-     - proved
-     - 1:51
-     - 6:52
-   * - ``kyl_hard_loader``
-     - 12,681
-     - none
-     - proved
-     - 0:05
-     - 0:14
-   * - ``kyl_hard_core``
-     - 142,390
-     - don't care
-     - proved
-     - 1:22
-     - 4:00
-   * - ``kyl_out_arb``
-     - 6,590
-     - don't care
+     - 0
      - proved
      - 0:06
-     - 0:19
+     - 0:18
+   * - ``kyl_cfg_mgr``
+     - 2,930
+     - 0
+     - proved
+     - 0:07
+     - 0:18
+   * - ``kyl_profile_store``
+     - 16,978
+     - 3
+     - proved
+     - 0:22
+     - 0:56
+   * - ``kyl_job_table``
+     - 61,972
+     - 0
+     - proved
+     - 1:33
+     - 3:52
+   * - ``kyl_sched``
+     - 182,890
+     - 0
+     - proved
+     - 8:21
+     - 10:33
+   * - ``kyl_recovery``
+     - 45,869
+     - 1
+     - proved
+     - 1:24
+     - 2:31
+   * - ``kyl_ingest``
+     - 10,577
+     - 0
+     - proved
+     - 0:09
+     - 0:38
+   * - ``kyl_sense_buf``
+     - 17,371
+     - 0
+     - proved
+     - 0:31
+     - 1:09
+   * - ``kyl_llr_gen``
+     - 46,196
+     - 2
+     - proved
+     - 1:06
+     - 2:37
+   * - ``kyl_soft_core``
+     - 207,598
+     - 14
+     - proved
+     - 5:07
+     - 12:14
+   * - ``kyl_hard_loader``
+     - 12,681
+     - 0
+     - proved
+     - 0:08
+     - 0:27
+   * - ``kyl_hard_core``
+     - 142,390
+     - 6
+     - proved
+     - 3:47
+     - 7:23
+   * - ``kyl_out_arb``
+     - 6,590
+     - 1
+     - proved
+     - 0:07
+     - 0:33
    * - ``kyl_post_check``
      - 31,262
-     - don't care
+     - 1
      - proved
-     - 0:18
-     - 1:16
+     - 0:34
+     - 2:01
    * - ``kyl_dma``
-     - 7,141
-     - don't care
+     - 7,560
+     - 4
      - proved
-     - 0:03
-     - 0:10
+     - 0:07
+     - 0:27
    * - ``kyl_cpl``
-     - 11,077
-     - none
+     - 11,173
+     - 0
      - proved
-     - 0:03
-     - 0:09
+     - 0:10
+     - 0:28
 
-Every unit was proved. The whole run took 14 minutes of wall time at two units at a time, and the
-largest proof (``kyl_soft_core``, with its 346 register-file macros as boxes) peaked at 5.0 GB.
-A don't care marks a unit whose RTL gives such an unknown value somewhere.
+Every unit was proved, and no unit's RTL gave an unknown value. The x defaults are those of
+branches that exclude each other, which the proof leaves free. The whole run took 36 minutes of
+wall time at two units at a time, on a machine that other jobs shared (load average 17 to 31 on
+eight cores), and the largest proof (``kyl_soft_core``, with its 346 register-file macros as boxes) peaked
+at 3.3 GB. The RTL of ``kyl_job_table``, ``kyl_sched``, ``kyl_recovery``, ``kyl_out_arb`` and
+``kyl_post_check`` changes after this commit, and their rows do not cover those changes.
 
 ``make equiv-routed`` proves the routed netlists in the same way, with the stages of the unit's
 own synthesis as hints. It reads each unit's routed netlist from the layout's results under
