@@ -50,46 +50,96 @@ effect at once. C is 0 after reset.
 While C is positive, a background winner takes a free soft context ahead of a host winner, so the
 host-count rule of the hard pool does not apply to the soft pool then. While C is zero or negative,
 a host winner takes a free context first, and a core whose mask allows host work takes no
-background job while a host job is soft-eligible. Among the background classes the winner is chosen
-by class weight plus age, as on the hard pool.
+background job while a host job is soft-eligible, unless the background winner has reached the age
+limit. Among the background classes the winner is chosen by class weight plus age, as on the hard
+pool.
+
+Age limit
+---------
+
+A background winner is aged when its election key, (``class_weight`` << ``aging_shift``) +
+(now − since), has reached the age limit L = 2^18 cycles (262,144, or 0.66 ms at 400 MHz). An
+aged winner is placed as if C were positive: it takes a free context of a core that holds no
+background context ahead of a host winner, also on a core whose mask allows host work while host
+jobs are soft-eligible. While C is zero or negative and the winner of some core that can take one
+is aged, the lowest-numbered such core is chosen for the background placement.
+
+The limit is taken on the key rather than on the age, so that every job ahead of a job in the
+background order is aged once that job is. With weights of 0 a job is aged after L cycles of
+eligibility. A weight term brings the limit forward by its size, and a term of L or more (a weight
+of 128 at an aging shift of 11) makes every winner of that class aged at once.
+
+The age limit changes the placement only. It grants no protection and changes neither credit, so a
+job placed by it runs by the rules of the section Choice at a preemption point. An unprotected
+background context yields to host work beside it and runs whenever no host context is runnable
+there.
 
 Protected cores
 ---------------
 
-While C is positive the background contexts of up to P cores are protected, where P is 1 for a
-share of 128 or less and 2 above it. A background context is runnable when it is loaded, running
-or suspended and its job is not being sent away by a drain or an abort. A core with no background
-context, with one that is still loading, or with one whose load was cancelled has no runnable
-background context.
+A soft core is protectable while it is enabled (``core_enabled``), not draining and its class mask
+allows at least one background class. Let Q be the number of protectable cores. While C is
+positive the background contexts of up to P cores are protected, where P is the smaller of Q and
+the count that the share asks for, which is 1 for a share of 128 or less and 2 above it. A
+background context is runnable when it is loaded, running or suspended and its job is not being
+sent away by a drain or an abort. A core with no background context, with one that is still
+loading, or with one whose load was cancelled has no runnable background context.
 
-A core is granted protection when C is positive, the core is not draining, it holds a runnable
+A core is granted protection when C is positive, the core is protectable, it holds a runnable
 background context and fewer than P cores are protected. Grants go to the lowest-numbered such
-core first. A core keeps its protection while C is positive, the core is not draining, it holds a
+core first. A core keeps its protection while C is positive, the core is protectable, it holds a
 runnable background context and fewer than P lower-numbered cores keep theirs. A swap that lowers
 the share to 128 or less therefore removes the protection of core 1 when both cores had it. The
 grant is made ahead of the placement of the same cycle, so the placement sees it. A host context
 beside the background context does not prevent the grant.
 
+A core that stops being protectable loses its protection in the cycle in which the new P takes
+effect, and the other core, if protectable, can be granted protection in that cycle. The background
+context of the core that lost it yields to host work beside it at the next preemption point, like
+any unprotected context. Its job stays in the context, because class masks apply to elections only,
+runs whenever no host context is runnable beside it, and ends on that core.
+
+The scheduler forms Q in every cycle from the class masks of the current scheduling table,
+``core_enabled`` and ``core_draining``. A new share, class mask or core state reaches P, the
+set of protectable cores and the steps of D_k one cycle after it reaches the scheduler, and D'_k
+one cycle later. A scheduling-table swap under traffic therefore takes effect there one cycle after
+the edge that swaps the table, whatever the cores hold at that time. A drain also ends the
+protection of its core at once (section Drains).
+
 Each core k also keeps a signed core credit D_k in units of 1/256 iteration, with a target t of its
-own iterations for background work:
+own iterations for background work. The target is s when P is 2, and min(2 · s, 255) otherwise:
 
 .. list-table::
    :header-rows: 1
 
-   * - Share s
+   * - Protectable cores Q
+     - Share s
      - P
      - Target t
-   * - 0 to 128
+   * - 0
+     - 0 to 255
+     - 0
+     - min(2 · s, 255)
+   * - 1
+     - 0 to 255
      - 1
      - min(2 · s, 255)
-   * - 129 to 255
+   * - 2
+     - 0 to 128
+     - 1
+     - min(2 · s, 255)
+   * - 2
+     - 129 to 255
      - 2
      - s
 
 With one protected core, that core carries the whole share of the pool, which is twice the share
 of its own iterations. The target is held at 255 so that a host context beside the protected
-context always keeps a part of the core. The credit follows the arithmetic of the pool credit over
-the iterations of its own core:
+context always keeps a part of the core. With Q = 1 and a share above 128 the one core that can
+take background work cannot carry the share, and background work receives what that core carries,
+t = 255 of every 256 of its own iterations (section Delivered share).
+
+The core credit follows the arithmetic of the pool credit over the iterations of its own core:
 
 * Every host iteration of core k completed while core k holds a runnable background context adds t.
 * Every background iteration of core k subtracts 256 − t.
@@ -98,8 +148,6 @@ the iterations of its own core:
 The first iteration of a newly loaded host context counts like any other. A host iteration adds t
 when core k held a runnable background context in the cycle of its pulse, and D_k changes two
 cycles after the pulse. Every core keeps its credit, protected or not, and D_k is 0 after reset.
-A new share reaches P and the steps of D_k one cycle after it reaches the pool credit, and D'_k one
-cycle later.
 The count pass is not an iteration and changes neither credit.
 
 Choice at a preemption point
@@ -142,16 +190,23 @@ Delivered share
 The delivered share is measured as b / N over a window, where N is the number of decode
 iterations that both soft cores complete in the window and b the number of them that are background
 iterations (``iteration_done`` with ``iteration_host`` low). Count passes are not counted. The
-share is measured under steady load: both cores enabled, not draining and allowing every class,
-the production profile, the default scheduling table with only the share changed, at least one
+share is measured under steady load: both cores enabled and not draining, the production profile,
+the default scheduling table with only the share and the class masks changed, at least one
 background job soft-eligible and not dispatched in every cycle, every background job with a
-budget of 30 that does not converge, and a host job soft-eligible in every cycle.
+budget of 30 that does not converge, and a host job soft-eligible in every cycle. Either both cores
+allow every class (Q = 2), or one of them allows every class and the other the host class only
+(Q = 1).
+
+The expected share e is s / 256 for Q = 2, and t / 512 = min(2 · s, 255) / 512 for Q = 1, where
+the one protectable core runs background work for t of every 256 of its iterations and the other
+runs none. At a share of 160, 192 or 255 with Q = 1, e is 255 / 512 (0.498).
 
 The window is the 2,048 decode iterations that follow the first 512 decode iterations after the
-share takes effect. With host jobs of budget 30 that do not converge, b / N is within 0.05 of
-s / 256 at every share. With host jobs that converge in their first iteration, b / N is within 0.05
-of s / 256 for shares above 128, and at least s / 256 − 0.05 for shares of 128 or less, because
-each core then runs its background context in the gap between two host jobs.
+share or the mask takes effect. With host jobs of budget 30 that do not converge, b / N is within
+0.05 of e at every share. With host jobs that converge in their first iteration, b / N is within
+0.05 of e for Q = 2 and a share above 128, and for Q = 1 and a share above 64 (t above 128). In
+the other cases b / N is at least e − 0.05, because a core whose background context is unprotected,
+or whose target is 128 or less, runs that context in the gap between two host jobs.
 
 The tolerance is derived as follows. From the rules above, for each core k over the window,
 256 · b_k = t · N_k − t · f_k − ΔD_k − U_k + V_k, where f_k counts host iterations run with no
@@ -169,22 +224,26 @@ Together this gives
 
 .. code-block:: text
 
-   |b − s · N / 256| ≤ g · (N / 30 + 4) + N / 120 + 5 + N / 1,024
+   |b − s · N / 256| ≤ g · (N / 30 + 4) + N / 120 + 5 + N / 1,024     (Q = 2)
+   |b − t · N / 512| ≤ g · (N / 30 + 4) + N / 120 + 5                 (Q = 1)
 
-where the last term is the target held at 255 for a share of 128. With g = 1 and N = 2,048 the
-bound is under 0.05 · N. The same formula gives the bound on another profile and another window
-length, with g taken from that profile. While C stays between its limits the pool credit alone
-gives the tighter ``|b − s · N / 256| ≤ 2 · W``, and C is cut at its upper limit only while the
-core credits hold background work back. With host jobs that converge at once every host iteration ends
-a job, which leaves the bound unchanged for t above 128 because a background pass is due then
-anyway.
+where the last term for Q = 2 is the target held at 255 for a share of 128. For Q = 1 the core
+that allows host work only runs no background iteration, and the pool credit stays positive,
+because it gains N · (s − t / 2) / 256 over N iterations, which is not negative. With g = 1 and
+N = 2,048 both bounds are under 0.05 · N. The same formulas give the bound on another profile and
+another window length, with g taken from that profile. While C stays between its limits the pool
+credit alone gives the tighter ``|b − s · N / 256| ≤ 2 · W`` for Q = 2, and C is cut at its upper
+limit only while the core credits hold background work back. With host jobs that converge at once
+every host iteration ends a job, which leaves the bound unchanged for t above 128 because a
+background pass is due then anyway.
 
 Background wait
 ---------------
 
-The credit bounds the wait of a background job J for the soft pool, from the rise of its
-``soft_eligible`` bit to its dispatch, under a steady stream of host soft work. The stream is
-steady when a host job is soft-eligible in every cycle of the wait and both soft cores are
+The credit and the age limit bound the wait of a background job J for the soft pool, from the rise
+of its ``soft_eligible`` bit to its dispatch, under a steady stream of host soft work. A job whose
+load is cancelled by a host launch goes back to the table, and its next wait is a new one. The
+stream is steady when a host job is soft-eligible in every cycle of the wait and both soft cores are
 enabled, not draining and allow every class.
 
 .. list-table::
@@ -209,8 +268,53 @@ enabled, not draining and allow every class.
      - the count pass, soft count + 8 cycles
    * - T_it, T_llr, T_fill, E
      - as in the start bound below, with T_llr including the 6 cycles of a cancel
+   * - L
+     - the age limit, 262,144 cycles
 
-For s of 1 to 255 and W of 1 to 255, J is dispatched within
+The wait has two bounds. The age bound A_L holds for every share from 0 to 255 and every window
+from 0 to 255. The credit bound A is tighter for most tables and holds for shares of 1 to 255 and
+windows of at least B · s / 128 iterations. J is dispatched within the smaller of the two that
+apply.
+
+Age bound
+~~~~~~~~~
+
+Let core k be a soft core that allows the class of J and is enabled and not draining throughout the
+wait. J is dispatched within
+
+.. code-block:: text
+
+   A_L = L + E + (a + 1) · (T_r + T_d)
+   T_r = (I + 1) · (T_d + T_it) + 4 · (T_llr + T_fill)
+   T_d = (B + 1) · T_it + T_cp + T_llr + T_fill + E
+
+cycles. From L cycles after the rise of J, the background winner of core k is J or a job ahead of
+J, whose key is at least that of J, so it is aged. Core k then takes it in the first cycle in which
+it has a free context and no background context, whatever the credit. T_d bounds the wait for a
+free context on a core without background work, which comes at the latest when its host decode
+ends, and the load and fill that follow. T_r bounds the time for which a background job holds a
+context of core k. Its load and fill wait behind at most one host load and one host fill for each
+of the other three contexts, because on the production profile a host decode lasts longer than
+two loads. Once loaded, the job runs at least one pass for every host decode that ends beside it,
+because at that end the core has no running context and starts its background context, and a new
+host context beside it can take over only at the next preemption point. Without a host context
+beside it the job runs without a break. The job therefore ends within I + 1 host decodes, each
+followed by one of its passes. After the limit, core k holds in turn the background context it
+held at the limit, if any, then jobs ahead of J one at a time, so at most a + 1 jobs hold a context
+there before J, and each is followed by a wait for a free context. E covers the cycles between the
+key reaching L and the placement.
+
+The age bound needs no host soft work to stop and no credit, so it also covers a share of 0 and a
+window of 0, under which C stays at or below zero once any credit left from an earlier table is
+spent. It is far from tight, because it lets every background job advance by one pass per host
+decode. With the production figures below and budgets of 30, T_d is 25,026 cycles, T_r 801,946
+cycles, and A_L is 1,089,356 cycles (2.7 ms at 400 MHz) for a = 0, each job ahead adding 826,972
+cycles.
+
+Credit bound
+~~~~~~~~~~~~
+
+For s of 1 to 255 and W of at least B · s / 128, J is dispatched within
 
 .. code-block:: text
 
@@ -218,28 +322,29 @@ For s of 1 to 255 and W of 1 to 255, J is dispatched within
            + (a + 1) · T_d
    u   = min(2 · s, 255) for s up to 128, and 2 · s above
    T_p = T_it + (T_cp + T_llr + T_fill + E) / b
-   T_d = (B + 1) · T_it + T_cp + T_llr + T_fill + E
 
-cycles. A decode of at least b iterations adds one count pass and at most one wait for a load and
-its fill, and a free context is given new work within E, so each core completes an iteration at
-least every T_p cycles on average. C is at least −256 · W when J becomes eligible and
-every host iteration then adds s, so the first term covers the host iterations that make C
-positive. From then on the protected cores run background iterations for t of every 256 of their
-iterations, which is u / 256 background iterations per T_p over the pool: the target of the one
-protected core for a share of 128 or less, and the targets of both cores above it. A pass that a
-core runs against its credit because its background job has just ended falls in the load wait that
-T_p already covers. At most a + r jobs run background iterations before J is dispatched, each up to
-I of them, which is the second term. The last term adds, for J and for each job dispatched ahead
-of it, the wait for a free context on a core without background work, the count pass of the job
-that leaves and the load that follows. A context on such a core is freed at the latest when its
-host decode ends.
+cycles, with T_d as above. This holds with both cores protectable (Q = 2). With Q = 1, u is
+min(2 · s, 255) at every share, and the wait of a job of a class that only the host-only core
+allows is bounded by A_L alone. A decode of at least b iterations adds one count pass and at
+most one wait for a load and its fill, and a free context is given new work within E, so each
+core completes an iteration at least every T_p cycles on average. C is at least −256 · W when J
+becomes eligible and every host iteration then adds s, so the first term covers the host
+iterations that make C positive. From then on the protected cores run background iterations for t
+of every 256 of their iterations, which is u / 256 background iterations per T_p over the pool: the
+target of the one protected core for a share of 128 or less, and the targets of both cores above
+it. A pass that a core runs against its credit because its background job has just ended falls in
+the load wait that T_p already covers. At most a + r jobs run background iterations before J is
+dispatched, each up to I of them, which is the second term. The last term adds, for J and for each
+job dispatched ahead of it, the wait for a free context on a core without background work, the
+count pass of the job that leaves and the load that follows. A context on such a core is freed at
+the latest when its host decode ends.
 
 A also assumes that no credit is cut at the upper limit. While C is positive and the protected
 cores run their background contexts, the core credits keep the pool credit level, so C grows only
 while no background context can run on either core. That lasts until a host decode ends on one of
-the cores, so A is stated for windows of at least B · s / 128 iterations. The phases are added one
-after the other, so A is not tight. The credit term also gives a lower bound: when C was at
-−256 · W at the rise of J, J is not dispatched before floor(256 · W / s) + 1 host iterations have
+the cores, hence the condition on the window. The phases are added one after the other, so A is
+not tight. The credit term also gives a lower bound: when C was at −256 · W at the rise of J and
+no winner is aged, J is not dispatched before floor(256 · W / s) + 1 host iterations have
 completed.
 
 With the default scheduling table (share 64, window 16, aging shift 4, weights of 0) a counts the
@@ -250,11 +355,6 @@ and r = 2, and 98,724 cycles when no background job holds a context. Each job ah
 cycles. The window of 16 covers host budgets of up to 30 at the default share. For a share of 127
 or less u / 256 equals 2 · s / 256, so A is the same as under the earlier rule of one protected
 core. For a share above 128 the second term is half of what one protected core gave.
-
-A share of 0 gives background work no credit. C then stays at or below zero once any credit left
-from an earlier table is spent, and a background job is dispatched to a core whose mask allows
-host work only in a cycle in which no host job is soft-eligible. Under a steady stream of host soft
-work it waits without bound. A window of 0 holds C at 0 and has the same effect.
 
 Placement
 ---------
@@ -281,9 +381,14 @@ The ranks use the protection and D'_k of the same cycle, grants of that cycle in
 agree with the choice the core will make. A host job of rank 1 starts at the next preemption point
 of the background job, because D'_k only grows by host iterations and none runs before. Beside
 host work it waits for that job to finish, and at rank 3 it waits for the core credit to be spent,
-as stated under Host progress on a protected core. A background winner is placed on a core that has no background context and a free context, lowest
-number first. The job goes to the lower-numbered free context of the core. A core takes no job when
-its ``core_enabled`` is low or it is draining.
+as stated under Host progress on a protected core.
+
+A background winner is placed on a core that has no background context and a free context, lowest
+number first, within the rules of the section Share credit. While C is zero or negative, a core
+whose mask allows host work takes one only when no host job is soft-eligible or its winner is
+aged, and the lowest-numbered core whose winner is aged is chosen first. The job goes to the
+lower-numbered free context of the core. A core takes no job when its ``core_enabled`` is low or
+it is draining.
 
 While a core holds a background context and a host context that is placed, loading, loaded or
 suspended, the scheduler requests a switch in every cycle, naming the context that the choice of
@@ -360,41 +465,66 @@ therefore holds on a protected core that has run at least m background iteration
 host iteration. In the acceptance scene (both soft cores on background jobs of 30 iterations, the
 background queue full and no host soft work before the escalation) both cores meet this at every
 share, because D_k then sits at its lower limit. A host job that escalates within m iterations of a
-host iteration on both cores can wait up to the bound of the next section.
+host iteration on both cores can wait up to the bound of the next section. A core whose mask
+allows no background class holds no background job in that scene, unless one was placed there
+before a mask swap, so an escalated host job is placed on it at rank 0 while it is idle.
+
+The target, and so m, follows P. With Q = 1 a share above 128 gives t = 255 and m = 256.
 
 .. list-table::
    :header-rows: 1
 
    * - Share s
-     - Target t
-     - m
+     - t for Q = 2
+     - m for Q = 2
+     - t for Q = 1
+     - m for Q = 1
    * - 32
+     - 64
+     - 2
      - 64
      - 2
    * - 64
      - 128
      - 2
+     - 128
+     - 2
    * - 120
+     - 240
+     - 16
      - 240
      - 16
    * - 128
      - 255
      - 256
+     - 255
+     - 256
    * - 129
      - 129
      - 3
+     - 255
+     - 256
    * - 160
      - 160
      - 3
+     - 255
+     - 256
    * - 192
      - 192
      - 4
+     - 255
+     - 256
    * - 240
      - 240
      - 16
+     - 255
+     - 256
    * - 255
      - 255
      - 256
+     - 255
+     - 256
+
 While no soft core that may take host work is enabled and not draining, no host job is placed, and
 the bound of a job that is eligible in that time counts from the cycle in which such a core is
 enabled again.
@@ -410,8 +540,9 @@ E counts from the cycle in which the job becomes soft-eligible to the cycle in w
 reaches the generator. The election trees take 4 cycles and the placement is made in the cycle in
 which the winner leaves them. Each host dispatch ahead of the job adds at most 5 cycles, because
 the dispatched job leaves the trees 4 cycles after its eligibility falls, and each background
-dispatch ahead of it adds 1. With positive credit at most one background dispatch per core goes
-ahead. The rest of E is the job table's dispatch queue and launch.
+dispatch ahead of it adds 1. With positive credit or an aged background winner at most one
+background dispatch per core goes ahead, because a core holds at most one background context. The
+rest of E is the job table's dispatch queue and launch.
 
 For the production profile T_it stays under 760 cycles, T_llr under 245 and T_fill under 404, so B
 stays under 1,000 with E up to 240 cycles. A profile whose iteration length exceeds
@@ -424,8 +555,9 @@ Host progress on a protected core
 A host context on a protected core never waits for the pool credit alone. Once it is runnable, the
 core runs background passes only while D'_k is positive, and at most m background iterations and
 one count pass can follow one another before D'_k is at or below 0 or the background job ends.
-Every pass is at most T_it long. A host decode of R passes (its iterations and any count pass)
-placed beside a protected background context therefore ends on the core within
+Every pass is at most T_it long, and m is that of the target in force. A host decode of R passes
+(its iterations and any count pass) placed beside a protected background context therefore ends on
+the core within
 
 .. code-block:: text
 
