@@ -66,6 +66,11 @@ module kyl_sched
   logic    [NUM_CLASSES-1:0]                  winner_in_class;
   logic    [NUM_CLASSES-1:0][NUM_CLASSES-1:0] beats;
 
+  // the age limit is a soft-pool rule
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [NUM_CLASSES-1:0]                  winner_aged;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   kyl_sched_elect u_hard_elect (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -80,7 +85,8 @@ module kyl_sched
       .winner_job     (winner_job),
       .winner_onehot  (winner_onehot),
       .winner_in_class(winner_in_class),
-      .beats          (beats)
+      .beats          (beats),
+      .winner_aged    (winner_aged)
   );
 
   // winners that have not left the ready state since the election

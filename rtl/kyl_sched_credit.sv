@@ -6,7 +6,8 @@ module kyl_sched_credit
     // 256 · W with W up to 255, its sign, and room for one step past the limit
     localparam int unsigned CREDIT_W = SHARE_W + WINDOW_W + 2,
     // ±256 and one step of up to 256 past it
-    localparam int unsigned CORE_CREDIT_W = SHARE_W + 3
+    localparam int unsigned CORE_CREDIT_W = SHARE_W + 3,
+    localparam int unsigned LIMIT_W = $clog2(NUM_SOFT + 1)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -16,9 +17,11 @@ module kyl_sched_credit
     input  logic        [NUM_SOFT-1:0] iteration_host,
     input  logic                       background_waiting,
     input  logic        [NUM_SOFT-1:0] background_runnable,
+    input  logic        [NUM_SOFT-1:0] protectable,
     output logic signed [CREDIT_W-1:0] credit,
     output logic                       credit_positive,
-    output logic                       two_protected,
+    output logic        [NUM_SOFT-1:0] protectable_kept,
+    output logic        [ LIMIT_W-1:0] protect_limit,
     output logic        [NUM_SOFT-1:0] core_positive,
     output logic        [NUM_SOFT-1:0] core_positive_after_host,
     output logic        [NUM_SOFT-1:0] core_positive_after_background
@@ -77,16 +80,32 @@ module kyl_sched_credit
 
   assign credit_positive = (credit > 0);
 
-  // target of a core's own iterations: twice the share while one core carries it, held at 255
+  // protected cores: as many as the share asks for, within the cores that may take background work
+  // The target is twice the share while one core carries it, held at 255, also above half the share
+  // when only one core is protectable.
+  logic         [LIMIT_W-1:0] protectable_count;
+  logic         [LIMIT_W-1:0] limit_next;
   logic         [SHARE_W-1:0] target;
-  logic                       two_protected_next;
   core_credit_t               host_step;
   core_credit_t               background_step;
 
-  assign two_protected_next = (soft_share > SHARE_W'(HALF_SHARE));
+  always_comb begin
+    protectable_count = '0;
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      protectable_count = protectable_count + LIMIT_W'(protectable[core]);
+    end
+  end
 
   always_comb begin
-    if (two_protected_next) begin
+    if ((soft_share > SHARE_W'(HALF_SHARE)) || (protectable_count < LIMIT_W'(1))) begin
+      limit_next = protectable_count;
+    end else begin
+      limit_next = LIMIT_W'(1);
+    end
+  end
+
+  always_comb begin
+    if (limit_next > LIMIT_W'(1)) begin
       target = soft_share;
     end else if (soft_share[SHARE_W-1]) begin
       target = '1;
@@ -97,13 +116,15 @@ module kyl_sched_credit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      two_protected   <= 1'b0;
-      host_step       <= '0;
-      background_step <= '0;
+      protect_limit    <= '0;
+      protectable_kept <= '0;
+      host_step        <= '0;
+      background_step  <= '0;
     end else begin
-      two_protected   <= two_protected_next;
-      host_step       <= core_credit_t'({1'b0, target});
-      background_step <= -core_credit_t'({1'b0, 9'd256 -{1'b0, target}});
+      protect_limit    <= limit_next;
+      protectable_kept <= protectable;
+      host_step        <= core_credit_t'({1'b0, target});
+      background_step  <= -core_credit_t'({1'b0, 9'd256 -{1'b0, target}});
     end
   end
 
@@ -165,6 +186,19 @@ module kyl_sched_credit
   ), 8'd0})))
   else $error("kyl_sched_credit: credit %0d outside the window", credit);
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (protect_limit <= LIMIT_W'(NUM_SOFT)) && ($countones(
+      protectable_kept
+  ) >= int'(protect_limit)))
+  else
+    $error(
+        "kyl_sched_credit: %0d cores to protect of %0d protectable",
+        protect_limit,
+        $countones(
+            protectable_kept
+        )
+    );
+
   for (genvar core = 0; core < NUM_SOFT; core++) begin : g_core_checks
     assert property (@(posedge clk) disable iff (!rst_n)
       (core_credit[core] <= core_credit_t'(CORE_LIMIT)) &&
@@ -178,28 +212,28 @@ module kyl_sched_credit
   end
 
   // a core credit is spent once m = ceil(256 / (256 - t)) background iterations have landed since
-  // the core's last host iteration, which is once their cost reaches 256; a share swap starts the
+  // the core's last host iteration, which is once their cost reaches 256; a new target starts the
   // count again
-  logic [SHARE_W-1:0]             share_1;
-  logic [SHARE_W-1:0]             share_2;
-  logic [NUM_SOFT-1:0]            background_1;
-  logic [NUM_SOFT-1:0]            host_1;
-  logic [NUM_SOFT-1:0][8:0]       background_landed;
+  logic [ SHARE_W-1:0]      target_1;
+  logic [ SHARE_W-1:0]      target_2;
+  logic [NUM_SOFT-1:0]      background_1;
+  logic [NUM_SOFT-1:0]      host_1;
+  logic [NUM_SOFT-1:0][8:0] background_landed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      share_1           <= '0;
-      share_2           <= '0;
+      target_1          <= '0;
+      target_2          <= '0;
       background_1      <= '0;
       host_1            <= '0;
       background_landed <= '0;
     end else begin
-      share_1      <= soft_share;
-      share_2      <= share_1;
+      target_1     <= target;
+      target_2     <= target_1;
       background_1 <= iteration_done & ~iteration_host;
       host_1       <= iteration_done & iteration_host;
       for (int core = 0; core < NUM_SOFT; core++) begin
-        if (host_1[core] || (soft_share != share_1) || (share_1 != share_2)) begin
+        if (host_1[core] || (target != target_1) || (target_1 != target_2)) begin
           background_landed[core] <= '0;
         end else if (background_1[core] && (background_landed[core] != '1)) begin
           background_landed[core] <= background_landed[core] + 1'b1;
@@ -210,11 +244,16 @@ module kyl_sched_credit
 
   for (genvar core = 0; core < NUM_SOFT; core++) begin : g_spend_checks
     assert property (@(posedge clk) disable iff (!rst_n)
-      (soft_share == share_1) && (share_1 == share_2) &&
+      (target == target_1) && (target_1 == target_2) &&
       (18'(background_landed[core]) * 18'(9'd256 - {1'b0, target}) >= 18'd256) |->
       (core_credit[core] <= 0))
-    else $error("kyl_sched_credit: core %0d credit %0d positive after %0d background iterations",
-                core, core_credit[core], background_landed[core]);
+    else
+      $error(
+          "kyl_sched_credit: core %0d credit %0d positive after %0d background iterations",
+          core,
+          core_credit[core],
+          background_landed[core]
+      );
   end
 `endif
 

@@ -16,11 +16,15 @@ module kyl_sched_elect
     output logic       [NUM_CLASSES-1:0][   NUM_JOBS-1:0] winner_onehot,
     output logic       [NUM_CLASSES-1:0]                  winner_in_class,
     // background order by key, then lowest id
-    output logic       [NUM_CLASSES-1:0][NUM_CLASSES-1:0] beats
+    output logic       [NUM_CLASSES-1:0][NUM_CLASSES-1:0] beats,
+    // background winners whose key has reached the age limit
+    output logic       [NUM_CLASSES-1:0]                  winner_aged
 );
 
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned KEY_W = TIME_W;
+  // age limit of 2^18 cycles
+  localparam int unsigned AGE_LIMIT_W = 18;
 
   // class trees
   logic [NUM_CLASSES-1:0] tree_valid;
@@ -137,6 +141,15 @@ module kyl_sched_elect
     end
   end
 
+  logic [NUM_CLASSES-1:0] order_aged;
+
+  always_ff @(posedge clk) begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      order_aged[class_index] <= (class_index != int'(CLASS_HOST)) && (key_at_max[class_index] ||
+          (key_sum[class_index][KEY_W-1:AGE_LIMIT_W] != '0));
+    end
+  end
+
   always_ff @(posedge clk) begin
     order_job <= key_job;
     for (int row = 0; row < NUM_CLASSES; row++) begin
@@ -157,6 +170,7 @@ module kyl_sched_elect
     winner_job = order_job;
     winner_onehot = order_onehot;
     winner_in_class = order_in_class;
+    winner_aged = order_aged;
     winner_valid[CLASS_HOST] = tree_valid[CLASS_HOST];
     winner_job[CLASS_HOST] = tree_job[CLASS_HOST];
     for (int job = 0; job < NUM_JOBS; job++) begin

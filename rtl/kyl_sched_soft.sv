@@ -54,6 +54,7 @@ module kyl_sched_soft
   logic    [NUM_CLASSES-1:0][   NUM_JOBS-1:0] winner_onehot;
   logic    [NUM_CLASSES-1:0]                  winner_in_class;
   logic    [NUM_CLASSES-1:0][NUM_CLASSES-1:0] beats;
+  logic    [NUM_CLASSES-1:0]                  winner_aged;
 
   kyl_sched_elect u_soft_elect (
       .clk            (clk),
@@ -69,7 +70,8 @@ module kyl_sched_soft
       .winner_job     (winner_job),
       .winner_onehot  (winner_onehot),
       .winner_in_class(winner_in_class),
-      .beats          (beats)
+      .beats          (beats),
+      .winner_aged    (winner_aged)
   );
 
   // context records, from dispatch until the generator or the core shows the job
@@ -151,6 +153,20 @@ module kyl_sched_soft
   assign host_waiting       = |host_member;
   assign background_waiting = |background_member;
 
+  // cores that may take background work
+  logic [NUM_SOFT-1:0] protectable;
+
+  always_comb begin
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      protectable[core] = 1'b0;
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if ((class_index != int'(CLASS_HOST)) && class_mask[core][class_index]) begin
+          protectable[core] = core_enabled[core] && !core_draining[core];
+        end
+      end
+    end
+  end
+
   // share credit
   logic background_waiting_q;
   logic credit_positive;
@@ -166,7 +182,8 @@ module kyl_sched_soft
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [17:0] credit;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic two_protected;
+  logic [NUM_SOFT-1:0] protectable_kept;
+  logic [$clog2(NUM_SOFT + 1)-1:0] protect_limit;
   logic [NUM_SOFT-1:0] core_positive;
   logic [NUM_SOFT-1:0] core_positive_after_host;
   logic [NUM_SOFT-1:0] core_positive_after_background;
@@ -181,9 +198,11 @@ module kyl_sched_soft
       .iteration_host                (iteration_host),
       .background_waiting            (background_waiting_q),
       .background_runnable           (background_runnable),
+      .protectable                   (protectable),
       .credit                        (credit),
       .credit_positive               (credit_positive),
-      .two_protected                 (two_protected),
+      .protectable_kept              (protectable_kept),
+      .protect_limit                 (protect_limit),
       .core_positive                 (core_positive),
       .core_positive_after_host      (core_positive_after_host),
       .core_positive_after_background(core_positive_after_background)
@@ -250,7 +269,8 @@ module kyl_sched_soft
     end
   end
 
-  // protection of up to one core, two above half the share, while the credit is positive
+  // protection of up to one core, two above half the share, within the protectable cores, while the
+  // credit is positive
   // The grant is made before the placement of the same cycle, so a context freed beside the
   // candidate is not handed to a host job first, which under steady host load would leave every
   // background job unprotected.
@@ -263,10 +283,11 @@ module kyl_sched_soft
     int unsigned kept_count;
     int unsigned seen_count;
     int unsigned limit;
-    limit = two_protected ? NUM_SOFT : 1;
+    limit = int'(protect_limit);
     kept_count = 0;
     for (int core = 0; core < NUM_SOFT; core++) begin
-      protect_allowed[core] = credit_positive && !core_draining[core] && background_runnable[core];
+      protect_allowed[core] = credit_positive && !core_draining[core] && protectable_kept[core] &&
+          background_runnable[core];
       protect_kept[core] = protect[core] && protect_allowed[core] && (kept_count < limit);
       if (protect_kept[core]) begin
         kept_count++;
@@ -317,6 +338,10 @@ module kyl_sched_soft
   // background placement: a core with no background context, lowest number first
   logic      [   NUM_SOFT-1:0][NUM_CLASSES-1:0] background_pick;
   logic      [   NUM_SOFT-1:0]                  background_fit;
+  logic      [   NUM_SOFT-1:0]                  pick_aged;
+  logic      [   NUM_SOFT-1:0]                  aged_fit;
+  logic      [   NUM_SOFT-1:0]                  background_candidate;
+  logic                                         background_first;
   logic                                         background_core_valid;
   soft_idx_t                                    background_core;
   logic      [NUM_CLASSES-1:0]                  background_class;
@@ -333,17 +358,23 @@ module kyl_sched_soft
           end
         end
       end
+      pick_aged[core] = ((background_pick[core] & winner_aged) != '0);
       background_fit[core] = open[core] && has_free[core] && !has_background[core] &&
-          (credit_positive || !(host_waiting && class_mask[core][CLASS_HOST])) &&
-          (background_pick[core] != '0);
+          (credit_positive || pick_aged[core] ||
+           !(host_waiting && class_mask[core][CLASS_HOST])) && (background_pick[core] != '0);
     end
   end
+
+  // an aged winner goes ahead of host work and takes its core first while the credit is not positive
+  assign aged_fit = background_fit & pick_aged;
+  assign background_first = credit_positive || (aged_fit != '0);
+  assign background_candidate = (credit_positive || (aged_fit == '0)) ? background_fit : aged_fit;
 
   always_comb begin
     background_core_valid = 1'b0;
     background_core       = '0;
     for (int core = NUM_SOFT - 1; core >= 0; core--) begin
-      if (background_fit[core]) begin
+      if (background_candidate[core]) begin
         background_core_valid = 1'b1;
         background_core       = soft_idx_t'(core);
       end
@@ -351,12 +382,12 @@ module kyl_sched_soft
     background_class = background_pick[background_core];
   end
 
-  // one dispatch per cycle; positive credit puts background work first
+  // one dispatch per cycle; positive credit or an aged winner puts background work first
   logic host_go;
   logic background_go;
 
   assign host_go = fresh[CLASS_HOST] && host_core_valid &&
-      !(credit_positive && background_core_valid);
+      !(background_first && background_core_valid);
   assign background_go = background_core_valid && !host_go;
 
   always_comb begin
@@ -492,10 +523,12 @@ module kyl_sched_soft
         soft_dispatch_ctx
     );
 
-  // host work first on every core that may take it while the credit is not positive
+  // host work first on every core that may take it while the credit is not positive, unless the
+  // background winner is aged
   assert property (@(posedge clk) disable iff (!rst_n)
     soft_dispatch_valid && (job_class[soft_dispatch_job] != CLASS_HOST) && !credit_positive &&
-    class_mask[soft_dispatch_core][CLASS_HOST] |-> !host_waiting)
+    class_mask[soft_dispatch_core][CLASS_HOST] |-> !host_waiting ||
+    ((background_class & winner_aged) != '0))
   else
     $error(
         "kyl_sched_soft: background job %0d placed on core %0d while host work waits",
@@ -521,9 +554,27 @@ module kyl_sched_soft
     end
   end
 
-  // one protected core up to half the share, one background context per core
-  assert property (@(posedge clk) disable iff (!rst_n) !two_protected |=> $onehot0(protect))
-  else $error("kyl_sched_soft: more than one core protected at a share of 128 or less");
+  // no more protected cores than the share and the masks allow, one background context per core
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      protect_seen
+  ) <= int'(protect_limit))
+  else
+    $error(
+        "kyl_sched_soft: %0d cores protected with a limit of %0d",
+        $countones(
+            protect_seen
+        ),
+        protect_limit
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) (protect_seen & ~protectable_kept) == '0)
+  else $error("kyl_sched_soft: a core protected that may not take background work");
+
+  // an aged winner that fits a core is placed ahead of host work
+  assert property (@(posedge clk) disable iff (!rst_n) (aged_fit != '0) |->
+    soft_dispatch_valid && (job_class[soft_dispatch_job] != CLASS_HOST) &&
+    (credit_positive ? background_fit[soft_dispatch_core] : aged_fit[soft_dispatch_core]))
+  else $error("kyl_sched_soft: aged background winner not placed");
 
   assert property (@(posedge clk) disable iff (!rst_n) (protect != '0) |-> credit_positive || $past(
       credit_positive
@@ -583,14 +634,17 @@ module kyl_sched_soft
         taken[core][OTHER] && held_host[core][OTHER] &&
         (ctx_state[core][OTHER] != CTX_UNLOADING) |=>
         switch_valid[core] && (switch_ctx[core] == ctx_idx_t'(ctx)))
-      else $error("kyl_sched_soft: core %0d not switched to its chosen background context %0d",
-                  core, ctx);
+      else
+        $error(
+            "kyl_sched_soft: core %0d not switched to its chosen background context %0d", core, ctx
+        );
 
       assert property (@(posedge clk) disable iff (!rst_n)
         taken[core][ctx] && !held_host[core][ctx] &&
         !(background_chosen[core] && ready[core][ctx]) |=>
         !(switch_valid[core] && (switch_ctx[core] == ctx_idx_t'(ctx))))
-      else $error("kyl_sched_soft: core %0d switched to background context %0d not chosen", core, ctx);
+      else
+        $error("kyl_sched_soft: core %0d switched to background context %0d not chosen", core, ctx);
     end
 
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -7,7 +7,8 @@ module kyl_credit_progress_formal
     input logic [NUM_SOFT-1:0] iteration_done,
     input logic [NUM_SOFT-1:0] iteration_host,
     input logic                background_waiting,
-    input logic [NUM_SOFT-1:0] background_runnable
+    input logic [NUM_SOFT-1:0] background_runnable,
+    input logic [NUM_SOFT-1:0] protectable
 );
 
   logic rst_n = 1'b0;
@@ -23,21 +24,27 @@ module kyl_credit_progress_formal
       .iteration_host                (iteration_host),
       .background_waiting            (background_waiting),
       .background_runnable           (background_runnable),
+      .protectable                   (protectable),
       .credit                        (),
       .credit_positive               (),
-      .two_protected                 (),
+      .protectable_kept              (),
+      .protect_limit                 (),
       .core_positive                 (),
       .core_positive_after_host      (),
       .core_positive_after_background()
   );
 
-  // one scheduling table throughout
-  logic [7:0] share_first;
+  // one scheduling table and one set of protectable cores throughout
+  logic [7:0]          share_first;
+  logic [NUM_SOFT-1:0] protectable_first;
 
-  always_ff @(posedge clk) share_first <= soft_share;
+  always_ff @(posedge clk) begin
+    share_first       <= soft_share;
+    protectable_first <= protectable;
+  end
 
   always_comb begin
-    if (rst_n) assume (soft_share == share_first);
+    if (rst_n) assume ((soft_share == share_first) && (protectable == protectable_first));
   end
 
   // target and the background iterations m that spend a full core credit
@@ -45,8 +52,12 @@ module kyl_credit_progress_formal
   int cost;
   int spend;
 
+  int protected_cores;
+
   always_comb begin
-    if (soft_share > 8'd128) target = int'(soft_share);
+    protected_cores = $countones(protectable);
+    if ((soft_share <= 8'd128) && (protected_cores > 1)) protected_cores = 1;
+    if (protected_cores == 2) target = int'(soft_share);
     else target = (2 * int'(soft_share) > 255) ? 255 : 2 * int'(soft_share);
     cost  = 256 - target;
     spend = (256 + cost - 1) / cost;

@@ -76,17 +76,39 @@ module kyl_sched_switch_formal
     end
   end
 
-  // target of a core's own iterations, from the share two cycles back as the credit steps use it
-  logic [7:0] share_1;
-  logic [7:0] share_2;
+  // cores that may take background work: enabled, not draining, and a background class allowed
+  logic [NUM_SOFT-1:0] protectable;
 
-  always_ff @(posedge clk) begin
-    share_1 <= soft_share;
-    share_2 <= share_1;
+  always_comb begin
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      protectable[core] = core_enabled[core] && !core_draining[core] &&
+          (class_mask[core][NUM_CLASSES-1:1] != '0);
+    end
   end
 
-  function automatic int target_of(logic [7:0] share);
-    if (share > 8'd128) return int'(share);
+  // target of a core's own iterations, from the share and the protectable cores two cycles back as
+  // the credit steps use them
+  logic [7:0]          share_1;
+  logic [7:0]          share_2;
+  logic [NUM_SOFT-1:0] protectable_1;
+  logic [NUM_SOFT-1:0] protectable_2;
+
+  always_ff @(posedge clk) begin
+    share_1       <= soft_share;
+    share_2       <= share_1;
+    protectable_1 <= protectable;
+    protectable_2 <= protectable_1;
+  end
+
+  function automatic int limit_of(logic [7:0] share, logic [NUM_SOFT-1:0] cores);
+    int count;
+    count = $countones(cores);
+    if ((share <= 8'd128) && (count > 1)) return 1;
+    return count;
+  endfunction
+
+  function automatic int target_of(logic [7:0] share, logic [NUM_SOFT-1:0] cores);
+    if (limit_of(share, cores) == 2) return int'(share);
     return (2 * int'(share) > 255) ? 255 : 2 * int'(share);
   endfunction
 
@@ -132,14 +154,15 @@ module kyl_sched_switch_formal
             !job_abort_mark[ctx_job[core][ctx]] && !core_draining[core];
       end
       credit_ahead = int'(u_soft.u_credit.core_credit[core]);
-      if (host_running) credit_ahead = clamp_core(credit_ahead + target_of(share_2));
-      else if (background_running) credit_ahead = clamp_core(credit_ahead - (256 - target_of(share_2)));
+      if (host_running) credit_ahead = clamp_core(credit_ahead + target_of(share_2, protectable_2));
+      else if (background_running)
+        credit_ahead = clamp_core(credit_ahead - (256 - target_of(share_2, protectable_2)));
       pool_positive[core]       = (u_soft.u_credit.credit > 0);
       core_positive_ahead[core] = (credit_ahead > 0);
       background_chosen[core]   = u_soft.protect[core] && pool_positive[core] &&
           core_positive_ahead[core];
       protection_allowed[core]  = pool_positive[core] && !core_draining[core] &&
-          (background_runnable[core] != '0);
+          protectable_1[core] && (background_runnable[core] != '0);
       protected_count += int'(u_soft.protect[core]);
     end
   end
@@ -172,7 +195,7 @@ module kyl_sched_switch_formal
         end
       end
       allowed_1     <= protection_allowed;
-      protect_limit <= (share_1 > 8'd128) ? 2 : 1;
+      protect_limit <= limit_of(share_1, protectable_1);
     end
   end
 
@@ -191,14 +214,16 @@ module kyl_sched_switch_formal
           assert (!(switch_valid[core] && (switch_ctx[core] == ctx_idx_t'(ctx)) &&
                     background_target[core][ctx]) || background_named[core][ctx]);
         end
-        // protection only while the pool credit is positive, not draining, and with a runnable
-        // background context
+        // protection only while the pool credit is positive, the core protectable and not
+        // draining, and with a runnable background context
         assert (!u_soft.protect[core] || allowed_1[core]);
       end
-      // at most one protected core, two for a share above 128
+      // at most one protected core, two for a share above 128, and never more than the
+      // protectable cores
       assert (protected_count <= protect_limit);
       cover (switch_valid[0] && (host_due[0] != '0));
       cover (switch_valid[1] && (background_due[1] != '0));
+      cover ((share_2 > 8'd128) && (protect_limit == 1) && (u_soft.protect == 2'b10));
     end
   end
 
