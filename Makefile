@@ -226,7 +226,8 @@ RUMUR_VARIANTS := soft_pool:DROP_ON_EVERY_COMMIT soft_pool:HAND_BACK_BEFORE_CANC
   soft_pipeline:PENDING_AT_FIRST_BEAT soft_pipeline:STALE_WINNER \
   soft_pipeline:DISPATCH_PENDING_ONE_CYCLE soft_pipeline:RETURN_BEFORE_CANCEL \
   soft_pipeline:CHOICE_BY_POOL_CREDIT soft_pipeline:FIRST_HOST_ITERATION_FREE \
-  soft_pipeline:LOADING_BACKGROUND_RUNNABLE soft_pipeline:PROTECT_ONE_ABOVE_HALF
+  soft_pipeline:LOADING_BACKGROUND_RUNNABLE soft_pipeline:PROTECT_ONE_ABOVE_HALF \
+  soft_pipeline:MASK_KEEPS_PROTECTION
 
 model:
 	@command -v rumur >/dev/null || apt-get install -y -q rumur </dev/null || \

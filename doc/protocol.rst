@@ -107,7 +107,8 @@ job table cycle by cycle, with two jobs. One rule is one clock cycle: every unit
 registers as they were at the start of the cycle and writes its own at the end, and the inputs of
 the cycle (firmware, the election's next winner, preemption points, the end of a decode, the load
 handshake, the table's ready for returns, the generator's ready for launches, the sign of the pool
-credit and the protection of the other core) are chosen freely. It has only the stalls and
+credit, the protection of the other core and whether the core's class mask allows background work)
+are chosen freely. It has only the stalls and
 bypasses that the soft-pool sections state:
 
 * The scheduler registers its winner and dispatches it in a later cycle only if the job is still
@@ -164,6 +165,7 @@ progress of jobs and drains, and three properties of the share:
   core credit of the first such cycle and with every host iteration included, stays at or below
   5 (one iteration's worth plus the host pass chosen before the protection took effect),
 * a core with a runnable host context idles for at most one cycle.
+* a core whose class mask allows no background class is neither granted nor keeps protection.
 
 Each constant below takes back one stated stall, bypass or rule and must end in a counterexample.
 
@@ -201,6 +203,10 @@ Each constant below takes back one stated stall, bypass or rule and must end in 
    * - ``PROTECT_ONE_ABOVE_HALF``
      - a core is not protected while the other one is, whatever the share, so above 128 the
        second core gives every pass to host work (the host part fails)
+   * - ``MASK_KEEPS_PROTECTION``
+     - a core keeps and is granted protection while its class mask allows no background class, so
+       a background context that must yield to host work stays protected (the protection check
+       fails)
 
 Results
 -------

@@ -181,8 +181,8 @@ of every 256 of its iterations. From D'_k at or below 0 a host pass is run, and 
 background passes are run until the credit is spent. Once D_k has come within (−(256 − t), t], a
 host iteration is always followed by a background one when t is above 128, and a background
 iteration by a host one when t is 128 or less. The pipeline model of Kyllini-LDPC soft pool
-protocol checks these rules cycle by cycle for one core, with the other core's protection and the
-sign of C as free inputs.
+protocol checks these rules cycle by cycle for one core, with the other core's protection, the
+sign of C and whether the core's class mask allows background work as free inputs.
 
 Delivered share
 ---------------
@@ -228,8 +228,9 @@ Together this gives
    |b − t · N / 512| ≤ g · (N / 30 + 4) + N / 120 + 5                 (Q = 1)
 
 where the last term for Q = 2 is the target held at 255 for a share of 128. For Q = 1 the core
-that allows host work only runs no background iteration, and the pool credit stays positive,
-because it gains N · (s − t / 2) / 256 over N iterations, which is not negative. With g = 1 and
+that allows host work only runs no background iteration. Above a share of 127 the pool credit then
+gains about N · (s − t / 2) / 256 over N iterations, so it settles at its upper limit and the
+protection is kept, and below it C moves as with one protected core of two. With g = 1 and
 N = 2,048 both bounds are under 0.05 · N. The same formulas give the bound on another profile and
 another window length, with g taken from that profile. While C stays between its limits the pool
 credit alone gives the tighter ``|b − s · N / 256| ≤ 2 · W`` for Q = 2, and C is cut at its upper

@@ -8,6 +8,7 @@ const
   FIRST_HOST_ITERATION_FREE: false;
   LOADING_BACKGROUND_RUNNABLE: false;
   PROTECT_ONE_ABOVE_HALF: false;
+  MASK_KEEPS_PROTECTION: false;
 
   -- core credit in thirds of an iteration: a target of two thirds for background work, held
   -- within one iteration's worth
@@ -270,13 +271,14 @@ end;
 -- ready for returns, the table's offer of a launch, whether a column is on offer when a load
 -- is stopped, and the pool credit with the other core's protection (0 credit not positive,
 -- 1 positive and the other core not protected, 2 positive and the other core protected at a
--- share of 128 or less, 3 positive and the other core protected above it). Related inputs share
--- one parameter (point: 1 preemption point, 2 one where the decode ends; feed: 1 beat, 2 last
+-- share of 128 or less, 3 positive and the other core protected above it, 4 positive and this
+-- core's class mask allowing no background class, as the protection rule sees it). Related inputs
+-- share one parameter (point: 1 preemption point, 2 one where the decode ends; feed: 1 beat, 2 last
 -- beat), and an input that has no effect in the cycle is held low, so that no two rules lead to
 -- the same state.
 
 ruleset firmware: 0..4; subject: job_t; elect: boolean; pick: job_t; point: 0..2; feed: 0..2;
-        table_ready: boolean; launch: boolean; offered: boolean; pool: 0..3 do
+        table_ready: boolean; launch: boolean; offered: boolean; pool: 0..4 do
 rule "cycle"
   (firmware < 3 | jobs[subject].state = J_FREE)
   & (firmware != 1 | enabled)
@@ -296,6 +298,7 @@ var
   last: boolean;
   credit: boolean;
   other: 0..2;
+  protectable: boolean;
   next_jobs: array [job_t] of job_r;
   next_queue: array [0..1] of launch_r;
   next_taken: launch_r;
@@ -337,7 +340,8 @@ begin
   beat := feed >= 1;
   last := feed = 2;
   credit := pool >= 1;
-  other := pool >= 1 ? pool - 1 : 0;
+  other := (pool >= 1 & pool <= 3) ? pool - 1 : 0;
+  protectable := pool != 4;
   next_jobs := jobs;
   next_queue := queue;
   next_taken := taken;
@@ -423,10 +427,12 @@ begin
     end;
   end;
   -- protection of this core: granted behind the other core, which is lower-numbered, unless both
-  -- may be protected; kept while the credit is positive and the background context runnable
+  -- may be protected; kept while the credit is positive, the core may take background work and
+  -- the background context is runnable
   runnable := background_runnable();
   room := other = 0 | (other = 2 & !PROTECT_ONE_ABOVE_HALF);
-  next_protect := credit & runnable & room;
+  next_protect := credit & runnable & room & (protectable | MASK_KEEPS_PROTECTION);
+  assert !(next_protect & !protectable) "protection of a core whose mask allows no background work";
 
   -- choice at the next preemption point: the core credit after the running pass decides
   ahead := core_credit;
@@ -708,7 +714,7 @@ begin
   end;
   -- the credit as the specification counts it, from the cycle after the one in which this core
   -- must first be protected: every host iteration adds the target, the first one included
-  if must_protect & credit & background_ready() & other != 1 then
+  if must_protect & credit & background_ready() & other != 1 & protectable then
     if isundefined(shadow) then
       base := next_credit;
     elsif has_running & boundary then
@@ -722,7 +728,7 @@ begin
   else
     undefine shadow;
   end;
-  must_protect := credit & background_ready() & other != 1;
+  must_protect := credit & background_ready() & other != 1 & protectable;
   protect := next_protect;
   core_credit := next_credit;
   fresh := starting;
