@@ -49,8 +49,9 @@ simulation checks them.
        unless the choice at a preemption point picks the background context, a chosen background
        context is named beside a waiting or running host context, a switch names a background
        context only when the choice picks it, protection is held only with positive credit, a
-       runnable background context and no drain, and at most one core is protected for a share of
-       128 or less
+       runnable background context, no drain and a core that is enabled and allows a background
+       class, and no more cores are protected than the protectable ones, and at most one for a
+       share of 128 or less
      - 4
    * - ``host_progress``
      - ``kyl_sched_credit``
@@ -138,7 +139,8 @@ them.
      - each context reports a defined state, and at most one context of a core runs
      - Kyllini-LDPC soft core, section Contexts
    * - ``host_progress``
-     - the share stays the same throughout, and no iteration ends in the first cycle after reset
+     - the share and the protectable cores stay the same throughout, and no iteration ends in the
+       first cycle after reset
      - one scheduling table; a pass needs a load before it
    * - ``soft_pass``
      - a layer closes in S5, five cycles after its last circulant issues, W0 then reads its
@@ -198,9 +200,10 @@ length, so that start bound still rests on the measured iteration of the product
 
 The scheduler proof reads the scheduler's own records (context taken, host or background) and its
 core credits. The core credit after the running pass is computed in the harness from the share of
-the scheduling table, with the targets and limits of the soft-pool specification, and not taken
-from the scheduler. The host progress proof holds one share throughout, and its concurrent form
-in ``kyl_sched_credit`` starts its count again after a share swap. That a core takes the switch it
+the scheduling table and the protectable cores formed from the masks, enables and drains, with the
+targets and limits of the soft-pool specification, and not taken from the scheduler. The host
+progress proof holds one share and one set of protectable cores throughout, and its concurrent
+form in ``kyl_sched_credit`` starts its count again after a change of the target. That a core takes the switch it
 is asked for at its next preemption point is a rule of the soft core, which simulation checks and
 no proof covers.
 
