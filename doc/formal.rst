@@ -153,10 +153,10 @@ them.
      - the soft count is 1 to ``MAX_CIRC``
      - Kyllini-LDPC soft core, section Hazards
 
-The payload RAM of the job table is replaced in these proofs by a model whose read data is chosen
-freely at every read, except for the profile, binding and rejected fields, which are stored. Steps,
-slots, time totals and decoder results are therefore arbitrary, which covers every ladder path
-at once. The reference proof is split at the ``ref_inc`` and ``ref_dec`` ports. The table proof
+The payload and totals RAMs of the job table are replaced in these proofs by a model whose read
+data is chosen freely at every read, except for the profile, binding and rejected fields of the
+payload, which are stored. Steps, slots, time totals and decoder results are therefore arbitrary,
+which covers every ladder path at once. The reference proof is split at the ``ref_inc`` and ``ref_dec`` ports. The table proof
 shows that the ports behave as the configuration proof assumes.
 
 The induction needs helper invariants, which are asserted and proved with the properties: a live
@@ -234,6 +234,14 @@ with other work. Every task passed, and every prove task ended in a proof by k-i
    * - ``soft_pass``
      - 28 s
      - 3 s
+
+That run predates the totals stage of the job table. The two job table proofs were then run again
+on their own, two tasks at a time, on the same machine under a load of about 20 to 30 runnable
+processes on eight cores. Both passed by k-induction, and both cover tasks passed. The prove task
+of ``job_completion`` took 760 s and that of ``bank_references_table`` 994 s, with cover tasks of
+33 s and 28 s. The ``job_completion`` prove task of the code before the totals stage took 598 s in
+the same period, so the load accounts for most of the increase over the table above. The full ``make formal`` has not been run on the
+current code.
 
 The cover task of ``soft_pass`` reaches an ``iteration_done`` exactly at the bound, 23 cycles after
 the start of a pass of two layers of one circulant each, the second reading the column of the

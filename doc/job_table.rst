@@ -3,8 +3,9 @@ Job table and hard-pool scheduler
 
 The job table ``kyl_job_table`` holds the 128 jobs, indexed by job id, and runs the recovery ladder
 of each. The fields that elections read every cycle are kept in flops: the job state, class,
-absolute deadline, the ``since`` time and the abort mark. All other fields are kept in a payload RAM
-(``kyl_ram_2p``, 128 words), which is accessed by a three-stage event pipeline. The table exports
+absolute deadline, the ``since`` time and the abort mark. The wait and execution totals are kept in
+a totals RAM and all other fields in a payload RAM (both ``kyl_ram_2p``, 128 words), which are
+accessed by a four-stage event pipeline. The table exports
 two eligibility vectors, one per pool. The scheduler ``kyl_sched`` reads the election fields,
 elects one job per class for the hard pool and dispatches at most one job per cycle to the lowest
 free hard core that can take it. Soft dispatches come from the scheduler's soft-pool election, and
@@ -274,8 +275,11 @@ Payload
      - the read-done event, and the read event of the soft attempt, which clears them
    * - decoder, iterations, syndrome weight, correction counts, miscorrections
      - the result and out-done events
-   * - wait and execution totals, timestamp
+   * - timestamp
      - the read-done, dispatch, result, return and out-done events
+
+The wait and execution totals are held in the totals RAM, which every event that writes the payload
+also writes, one cycle later.
 
 The retry list length is looked up once at admission, in the bound retry bank. Later steps use the
 stored length, and a re-read looks up its offset in the bound bank. Both are stable because the bank
@@ -284,9 +288,9 @@ keeps a nonzero reference count while the job is live.
 Event pipeline
 --------------
 
-Stage 0 takes one event and reads its payload entry. A submission that is not a duplicate takes the
-stage in its cycle, so ``sub_ready`` is high out of reset. In any other cycle the sources below are
-served in rotation.
+Stage 0 takes one event and reads its payload entry and totals. A submission that is not a
+duplicate takes the stage in its cycle, so ``sub_ready`` is high out of reset. In any other cycle
+the sources below are served in rotation.
 
 .. list-table::
    :header-rows: 1
@@ -333,18 +337,30 @@ scheduler dispatches only to a free context and there are four. The abort and re
 fill, because a job waits in at most one of them.
 
 Stage 1 decides the outcome from the event and the entry. It drives the retry lookup, computes the
-packet length from the profile header of the bound bank, subtracts the timestamp from the event time
-and the event's suspended cycles from that. Stage 2 adds the two parts to the wait and execution
-totals, writes the entry back, updates the job state and pushes the read request, launch or
-release. A completion record is registered once more in stage 3, where its totals are saturated, and
-enters the completion queue from there. The completion queue counts that record with the events of
-stages 1 and 2 when it decides whether an event may issue.
+packet length from the profile header of the bound bank, and forms the low 16 bits of the event time
+less the timestamp and of that difference less the event's suspended cycles, each with its borrow.
+Stage 2 forms the high 16 bits of both differences and adds the low halves of the wait and execution
+parts to the totals. It also writes the entry back to the payload RAM, updates the job state and
+pushes the read request, launch or release. Stage 3 adds the high halves, saturates both totals,
+writes them to the totals RAM and places them in the completion record, which enters the completion
+queue from there. The completion queue counts that record with the events of stages 1 and 2 when it
+decides whether an event may issue. The time arithmetic is split in halves because a 32-bit carry
+chain does not fit the cycle behind a RAM read or in front of a RAM write.
 
-The read of stage 0 and the write of stage 2 share no port, so the payload RAM serves one event per
+The reads of stage 0 and the writes of stages 2 and 3 share no port, so both RAMs serve one event per
 cycle with no stall. A read in the cycle of a write to the same address returns the old word, so an
 event must not issue while an earlier event of the same job is in stage 1 or 2. This cannot happen,
 because each event of a job answers an output of the previous one that has passed through a
 registered queue. An assertion checks it.
+
+An event may issue while the previous event of its job is in stage 3. The read queue does so when a
+job's read follows its admission or a failed soft decode in the next cycle. Its read of the totals
+RAM would meet the write of the same word, which the register files leave undefined, so the event
+skips that read and stage 1 takes the totals from a register that holds the last totals write. This
+forwarding rule needs no stall, so every cycle seen at the ports is the same as with the totals
+written in stage 2. Assertions check that stage 1 sees the totals of the job's last write, and that
+every total written equals the saturated sum of the previous total and the event's part, computed
+in full 32-bit arithmetic.
 
 Soft launch
 -----------
@@ -511,15 +527,14 @@ leaves the job soft-ready with the offer cycle as its timestamp, so the cycles u
 dispatch count as wait, and a returned job does the same. ``suspended`` is the number of cycles the
 job spent suspended in its soft context, which the core reports with every result, return and
 output, and which is zero for a hard decode and for a return of the LLR generator. The execution
-part is taken as zero if ``suspended`` exceeds it. Both totals saturate at 2^32 − 1. The entry
-holds each total as a 32-bit sum that wraps and a flag that is set by its first carry, and the
-record reads a total whose flag is set as 2^32 − 1.
+part is taken as zero if ``suspended`` exceeds it. Both totals saturate at 2^32 − 1 and are stored
+saturated.
 
-The dispatch cycle of a hard or soft dispatch is written to ``job_since`` one cycle after the state
-changes to core or soft, from registers, because both dispatches are decided late in their cycle.
-The job is not eligible in that cycle, and its dispatch event reads the field in stage 1 no earlier
-than the cycle after. An abort of a ready or soft-ready job writes the abort cycle at once, also when
-a dispatch of the same cycle stands, since the two cycles are the same.
+A hard or soft dispatch carries its cycle through the dispatch queue to its event. An abort of a
+ready or soft-ready job writes the abort cycle to ``job_since`` at once, also when a dispatch of the
+same cycle stands, since the two cycles are the same. Nothing else writes the field while the job
+is aborting, so the abort event takes its cycle from ``job_since`` at the head of the abort queue.
+No event looks up ``job_since`` in stage 1, and a dispatch leaves the field as it was.
 
 Abort
 -----

@@ -11,33 +11,69 @@ module kyl_job_commit
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             aborted,
     output job_entry_t       write_entry,
+    output job_sum_t         wait_sum,
+    output job_sum_t         exec_sum,
     output cpl_t             record,
     output kyl_read_req_t    read_data,
     output kyl_hard_launch_t launch_data,
     output kyl_soft_launch_t soft_launch_data
 );
 
-  job_entry_t                  entry;
-  logic       [      TIME_W:0] wait_sum;
-  logic       [      TIME_W:0] exec_sum;
-  logic       [AXI_ADDR_W-1:0] buf_addr;
+  job_entry_t                   entry;
+  job_totals_t                  totals;
+  job_time_t                    parts;
+  logic        [    HALF_W-1:0] elapsed_high;
+  logic        [      HALF_W:0] run_high;
+  logic        [    HALF_W-1:0] wait_add_low;
+  logic        [    HALF_W-1:0] wait_add_high;
+  logic        [      HALF_W:0] wait_low;
+  logic        [      HALF_W:0] exec_low;
+  logic                         exec_counted;
+  logic        [AXI_ADDR_W-1:0] buf_addr;
 
-  assign entry    = outcome.entry;
+  assign entry = outcome.entry;
+  assign totals = outcome.totals;
+  assign parts = outcome.time_parts;
   assign buf_addr = {entry.buf_line, LINE_SHIFT'(0)};
 
-  // Totals are kept as a wrapping sum and a sticky flag of its carry, and read as 2^32 - 1 once the
-  // flag is set. The table holds them in that form, so that the write-back follows the sum without
-  // a 32-bit select, and the record is saturated a stage later.
-  assign wait_sum = {1'b0, entry.wait_cycles} + {1'b0, outcome.wait_add};
-  assign exec_sum = {1'b0, entry.exec_cycles} + {1'b0, outcome.exec_add};
+  // high halves of taken - stamp and of its difference with the suspended cycles
+  assign elapsed_high = parts.taken_high - parts.stamp_high - HALF_W'(parts.elapsed_borrow);
+  assign run_high = {1'b0, elapsed_high} - {1'b0, parts.suspended[TIME_W-1:HALF_W]} -
+      (HALF_W + 1)'(parts.run_borrow);
+
+  // the execution part counts as zero when the suspended cycles exceed it
+  assign exec_counted = parts.exec_run && !run_high[HALF_W];
+
+  always_comb begin
+    wait_add_low  = '0;
+    wait_add_high = '0;
+    if (parts.wait_elapsed) begin
+      wait_add_low  = parts.elapsed_low;
+      wait_add_high = elapsed_high;
+    end else if (parts.wait_suspended) begin
+      wait_add_low  = parts.suspended[HALF_W-1:0];
+      wait_add_high = parts.suspended[TIME_W-1:HALF_W];
+    end
+  end
+
+  // low halves of the totals, the execution sum is formed before it is known to count
+  assign wait_low = {1'b0, totals.wait_cycles[HALF_W-1:0]} + {1'b0, wait_add_low};
+  assign exec_low = {1'b0, totals.exec_cycles[HALF_W-1:0]} + {1'b0, parts.run_low};
+
+  always_comb begin
+    wait_sum.high     = totals.wait_cycles[TIME_W-1:HALF_W];
+    wait_sum.add_high = wait_add_high;
+    wait_sum.carry    = wait_low[HALF_W];
+    wait_sum.low      = wait_low[HALF_W-1:0];
+    exec_sum.high     = totals.exec_cycles[TIME_W-1:HALF_W];
+    exec_sum.add_high = exec_counted ? run_high[HALF_W-1:0] : '0;
+    exec_sum.carry    = exec_counted && exec_low[HALF_W];
+    exec_sum.low      = exec_counted ? exec_low[HALF_W-1:0] : totals.exec_cycles[HALF_W-1:0];
+  end
 
   // write-back, an aborted job keeps its step and slots for the record
   always_comb begin
     write_entry = entry;
-    write_entry.wait_cycles = wait_sum[TIME_W-1:0];
-    write_entry.exec_cycles = exec_sum[TIME_W-1:0];
-    write_entry.wait_over = entry.wait_over || wait_sum[TIME_W];
-    write_entry.exec_over = entry.exec_over || exec_sum[TIME_W];
     if (outcome.advance && !aborted) begin
       write_entry.step = outcome.next_step;
     end
@@ -60,8 +96,6 @@ module kyl_job_commit
     record.corr_0to1       = entry.corr_0to1;
     record.corr_1to0       = entry.corr_1to0;
     record.miscorrections  = entry.miscorrections;
-    record.wait_cycles     = wait_sum[TIME_W-1:0];
-    record.exec_cycles     = exec_sum[TIME_W-1:0];
   end
 
   // read of the step

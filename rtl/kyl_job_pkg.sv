@@ -8,6 +8,7 @@ package kyl_job_pkg;
   localparam int unsigned BUF_LINE_W = AXI_ADDR_W - LINE_SHIFT;
   localparam int unsigned MISCORR_W = 4;
   localparam int unsigned SLOT_COUNT_W = 2;
+  localparam int unsigned HALF_W = TIME_W / 2;
 
   typedef enum logic [3:0] {
     JOB_FREE       = 4'd0,
@@ -57,12 +58,36 @@ package kyl_job_pkg;
     logic [CORR_W-1:0]       corr_0to1;
     logic [CORR_W-1:0]       corr_1to0;
     logic [MISCORR_W-1:0]    miscorrections;
-    logic                    wait_over;
-    logic                    exec_over;
-    stamp_t                  wait_cycles;
-    stamp_t                  exec_cycles;
     stamp_t                  stamp;
   } job_entry_t;
+
+  // time totals ram entry, each total saturated at 2^32 - 1
+  typedef struct packed {
+    stamp_t wait_cycles;
+    stamp_t exec_cycles;
+  } job_totals_t;
+
+  // low halves of the event's time differences, the high halves follow in stage 2
+  typedef struct packed {
+    logic              wait_elapsed;
+    logic              wait_suspended;
+    logic              exec_run;
+    logic [HALF_W-1:0] elapsed_low;
+    logic              elapsed_borrow;
+    logic [HALF_W-1:0] run_low;
+    logic              run_borrow;
+    logic [HALF_W-1:0] taken_high;
+    logic [HALF_W-1:0] stamp_high;
+    stamp_t            suspended;
+  } job_time_t;
+
+  // one total after its low half is added, the high half is added in stage 3
+  typedef struct packed {
+    logic [HALF_W-1:0] high;
+    logic [HALF_W-1:0] add_high;
+    logic              carry;
+    logic [HALF_W-1:0] low;
+  } job_sum_t;
 
   // one event in the payload pipeline, the submission fields travel beside it
   typedef struct packed {
@@ -87,8 +112,8 @@ package kyl_job_pkg;
     logic                set_state;
     job_state_e          next_state;
     logic                abortable;
-    stamp_t              wait_add;
-    stamp_t              exec_add;
+    job_totals_t         totals;
+    job_time_t           time_parts;
     logic                complete;
     cpl_status_e         status;
     logic                read;
@@ -109,5 +134,12 @@ package kyl_job_pkg;
     logic                miscorrection;
     logic                hard_fail;
   } job_outcome_t;
+
+  // high half of a total, saturated at 2^32 - 1
+  function automatic stamp_t saturated_sum(job_sum_t sum);
+    logic [HALF_W:0] high;
+    high = {1'b0, sum.high} + {1'b0, sum.add_high} + (HALF_W + 1)'(sum.carry);
+    return high[HALF_W] ? '1 : {high[HALF_W-1:0], sum.low};
+  endfunction
 
 endpackage

@@ -23,6 +23,7 @@ module kyl_job_source
     // aborted eligible jobs and jobs due to read
     input  logic                            abort_wake,
     input  job_id_t                         abort_job,
+    input  stamp_t           [NUM_JOBS-1:0] job_since,
     input  logic                            queue_push,
     input  job_id_t                         queue_job,
     // unit events
@@ -70,12 +71,14 @@ module kyl_job_source
   typedef struct packed {
     job_id_t   job;
     hcore_id_t core;
+    stamp_t    taken;
   } dispatch_t;
 
   typedef struct packed {
     job_id_t   job;
     soft_idx_t core;
     ctx_idx_t  ctx;
+    stamp_t    taken;
   } soft_dispatch_t;
 
   // levels and push readies of queues sized never to fill feed only the assertions
@@ -103,7 +106,7 @@ module kyl_job_source
       .rst_n     (rst_n),
       .push_valid(hard_dispatch_valid),
       .push_ready(dispatch_push_ready),
-      .push_data ('{job: hard_dispatch_job, core: hard_dispatch_core}),
+      .push_data ('{job: hard_dispatch_job, core: hard_dispatch_core, taken: now}),
       .pop_valid (dispatch_valid),
       .pop_ready (dispatch_ready),
       .pop_data  (dispatch_head),
@@ -111,9 +114,17 @@ module kyl_job_source
   );
 
   // soft dispatch queue, at most one entry per soft context
+  soft_dispatch_t soft_dispatch_push;
   logic           soft_dispatch_pop_valid;
   logic           soft_dispatch_pop_ready;
   soft_dispatch_t soft_dispatch_head;
+
+  assign soft_dispatch_push = '{
+          job: soft_dispatch_job,
+          core: soft_dispatch_core,
+          ctx: soft_dispatch_ctx,
+          taken: now
+      };
 
   kyl_fifo #(
       .T    (soft_dispatch_t),
@@ -123,7 +134,7 @@ module kyl_job_source
       .rst_n     (rst_n),
       .push_valid(soft_dispatch_valid),
       .push_ready(soft_dispatch_push_ready),
-      .push_data ('{job: soft_dispatch_job, core: soft_dispatch_core, ctx: soft_dispatch_ctx}),
+      .push_data (soft_dispatch_push),
       .pop_valid (soft_dispatch_pop_valid),
       .pop_ready (soft_dispatch_pop_ready),
       .pop_data  (soft_dispatch_head),
@@ -325,13 +336,30 @@ module kyl_job_source
     end
   end
 
+  // The abort time waits in the since field of an aborted job, which nothing else writes until the
+  // job completes. It is looked up at the head of the abort queue, so stage 1 needs no lookup.
+  stamp_t abort_since;
+
+  assign abort_since = job_since[abort_head];
+
   // granted event
   always_comb begin
     event_data = '0;
-    // a read counts as in from the end of its last packet, not from its turn here
-    event_data.taken = grant[SRC_READ_DONE] ? read_done.ready_at : offered_at;
+    // a read counts as in from the end of its last packet, not from its turn here, and a dispatch
+    // from its own cycle
+    if (grant[SRC_READ_DONE]) begin
+      event_data.taken = read_done.ready_at;
+    end else if (grant[SRC_DISPATCH]) begin
+      event_data.taken = dispatch_head.taken;
+    end else if (grant[SRC_SOFT_DISPATCH]) begin
+      event_data.taken = soft_dispatch_head.taken;
+    end else if (grant[SRC_ABORT]) begin
+      event_data.taken = abort_since;
+    end else begin
+      event_data.taken = offered_at;
+    end
     event_data.read_done = read_done;
-    event_data.out_done = out_done;
+    event_data.out_done  = out_done;
     for (int source = 0; source < NUM_SOURCES; source++) begin
       if (grant[source]) begin
         event_data.job       = source_job[source];

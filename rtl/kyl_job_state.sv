@@ -52,31 +52,6 @@ module kyl_job_state
       (job_state[abort_job] == JOB_SOFT_READY);
   assign abort_wake = abort_valid && abort_waiting && !abort_dispatched;
 
-  // Dispatch times are written to job_since one cycle after the dispatch, from registers, because
-  // both dispatches are decided late in their cycle. The job is no longer eligible by then, and its
-  // dispatch event reaches stage 1 no earlier than the cycle after the write.
-  logic    stamp_hard_valid;
-  job_id_t stamp_hard_job;
-  logic    stamp_soft_valid;
-  job_id_t stamp_soft_job;
-  stamp_t  dispatch_stamp;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stamp_hard_valid <= 1'b0;
-      stamp_soft_valid <= 1'b0;
-    end else begin
-      stamp_hard_valid <= dispatch_valid;
-      stamp_soft_valid <= soft_dispatch_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    stamp_hard_job <= dispatch_job;
-    stamp_soft_job <= soft_dispatch_job;
-    dispatch_stamp <= now;
-  end
-
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_job
     logic submit_hit;
     logic dispatch_hit;
@@ -87,7 +62,6 @@ module kyl_job_state
     logic deadline_hit;
     logic free_hit;
     logic abort_stamp_hit;
-    logic dispatch_stamp_hit;
 
     assign submit_hit = submit_valid && (submit_job == job_id_t'(job));
     assign dispatch_hit = dispatch_valid && (dispatch_job == job_id_t'(job));
@@ -100,8 +74,6 @@ module kyl_job_state
     assign update_hit = update_valid && (update_job == job_id_t'(job));
     assign deadline_hit = deadline_valid && (deadline_job == job_id_t'(job));
     assign free_hit = free_valid && (free_job == job_id_t'(job));
-    assign dispatch_stamp_hit = (stamp_hard_valid && (stamp_hard_job == job_id_t'(job))) ||
-        (stamp_soft_valid && (stamp_soft_job == job_id_t'(job)));
 
     assign job_live[job] = (job_state[job] != JOB_FREE);
     assign hard_eligible[job] = (job_state[job] == JOB_READY);
@@ -150,9 +122,9 @@ module kyl_job_state
       end
     end
 
-    // since holds the dispatch or abort time once the job leaves an eligible state
+    // since holds the abort time once an abort takes the job out of an eligible state
     // An abort of a waiting job writes now even if the job is dispatched in the same cycle, which
-    // keeps the dispatch decision off these registers. Both times are the same cycle.
+    // keeps the dispatch decision off these registers. That dispatch carries the same cycle.
     assign abort_stamp_hit = abort_hit &&
         ((job_state[job] == JOB_READY) || (job_state[job] == JOB_SOFT_READY));
 
@@ -162,8 +134,6 @@ module kyl_job_state
       end else if (update_hit && ((update_state == JOB_READY) || (update_state == JOB_SOFT_READY)))
       begin
         job_since[job] <= update_since;
-      end else if (dispatch_stamp_hit) begin
-        job_since[job] <= dispatch_stamp;
       end
     end
   end
@@ -185,17 +155,6 @@ module kyl_job_state
   assert property (@(posedge clk) disable iff (!rst_n)
     dispatch_valid && soft_dispatch_valid |-> dispatch_job != soft_dispatch_job)
   else $error("kyl_job_state: job %0d dispatched to both pools", dispatch_job);
-
-  // a dispatch time lands while its job is still held by the pool
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stamp_hard_valid |-> job_state[stamp_hard_job] == JOB_CORE)
-  else
-    $error("kyl_job_state: dispatch time of job %0d lands outside the hard pool", stamp_hard_job);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stamp_soft_valid |-> job_state[stamp_soft_job] == JOB_SOFT)
-  else
-    $error("kyl_job_state: dispatch time of job %0d lands outside the soft pool", stamp_soft_job);
 
   assert property (@(posedge clk) disable iff (!rst_n)
     free_valid |-> job_state[free_job] == JOB_DONE)

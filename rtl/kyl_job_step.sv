@@ -10,7 +10,7 @@ module kyl_job_step
     input  sub_t                                              sub,
     /* verilator lint_on UNUSEDSIGNAL */
     input  job_entry_t                                        stored,
-    input  stamp_t                                            since,
+    input  job_totals_t                                       stored_totals,
     input  kyl_prof_hdr0_t [ NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr0,
     // retry lookup, answered in the same cycle
     output logic                                              retry_bank,
@@ -28,10 +28,9 @@ module kyl_job_step
   logic                      more_steps;
   logic                      soft_attempt;
   step_t                     failed_step;
-  stamp_t                    waited;
-  stamp_t                    elapsed;
-  logic           [TIME_W:0] ran;
-  stamp_t                    run_cycles;
+  logic           [HALF_W:0] elapsed_low;
+  logic           [HALF_W:0] run_low;
+  job_time_t                 time_parts;
   kyl_prof_hdr0_t            header;
 
   // admission checks
@@ -79,17 +78,28 @@ module kyl_job_step
   assign failed_step = more_steps ? stored.step + 1'b1 : STEP_SOFT;
   assign header = prof_hdr0[stored.profile][stored.binding.profile_bank];
 
-  // dispatch and abort times wait in the since field, the other events carry their offer time
-  assign waited = since - stored.stamp;
-  assign elapsed = event_data.taken - stored.stamp;
+  // Only the low halves of taken - stamp and of its difference with the suspended cycles are
+  // formed here, each with its borrow. A 32-bit carry chain after the payload read does not fit
+  // the cycle, so stage 2 forms the high halves.
+  assign elapsed_low = {1'b0, event_data.taken[HALF_W-1:0]} - {1'b0, stored.stamp[HALF_W-1:0]};
+  assign run_low = {1'b0, elapsed_low[HALF_W-1:0]} - {1'b0, event_data.suspended[HALF_W-1:0]};
 
-  // suspended cycles move from execution to wait; the since lookup is kept off this path
-  assign ran = {1'b0, elapsed} - {1'b0, event_data.suspended};
-  assign run_cycles = ran[TIME_W] ? '0 : ran[TIME_W-1:0];
+  always_comb begin
+    time_parts                = '0;
+    time_parts.elapsed_low    = elapsed_low[HALF_W-1:0];
+    time_parts.elapsed_borrow = elapsed_low[HALF_W];
+    time_parts.run_low        = run_low[HALF_W-1:0];
+    time_parts.run_borrow     = run_low[HALF_W];
+    time_parts.taken_high     = event_data.taken[TIME_W-1:HALF_W];
+    time_parts.stamp_high     = stored.stamp[TIME_W-1:HALF_W];
+    time_parts.suspended      = event_data.suspended;
+  end
 
   always_comb begin
     outcome = '0;
     outcome.entry = stored;
+    outcome.totals = stored_totals;
+    outcome.time_parts = time_parts;
     outcome.next_state = JOB_DONE;
     outcome.status = STATUS_OK;
     outcome.offset_idx = ((stored.step == STEP_FIRST) || soft_attempt) ? '0 : retry_offset;
@@ -103,6 +113,7 @@ module kyl_job_step
       EVENT_SUBMIT: begin
         outcome.write = 1'b1;
         outcome.entry = admitted;
+        outcome.totals = '0;
         outcome.enqueue = 1'b1;
         outcome.set_deadline = 1'b1;
         outcome.deadline = event_data.taken + sub.deadline;
@@ -140,46 +151,46 @@ module kyl_job_step
       end
 
       EVENT_DISPATCH: begin
-        outcome.write       = 1'b1;
-        outcome.launch      = 1'b1;
-        outcome.wait_add    = waited;
-        outcome.entry.stamp = since;
+        outcome.write                   = 1'b1;
+        outcome.launch                  = 1'b1;
+        outcome.time_parts.wait_elapsed = 1'b1;
+        outcome.entry.stamp             = event_data.taken;
       end
 
       EVENT_SOFT_DISPATCH: begin
-        outcome.write       = 1'b1;
-        outcome.soft_launch = 1'b1;
-        outcome.wait_add    = waited;
-        outcome.entry.stamp = since;
+        outcome.write                   = 1'b1;
+        outcome.soft_launch             = 1'b1;
+        outcome.time_parts.wait_elapsed = 1'b1;
+        outcome.entry.stamp             = event_data.taken;
       end
 
       EVENT_HARD_RESULT: begin
         // the same data goes on to a one-sense soft decode
-        outcome.write                 = 1'b1;
-        outcome.set_state             = 1'b1;
-        outcome.exec_add              = run_cycles;
-        outcome.wait_add              = event_data.suspended;
-        outcome.hard_fail             = 1'b1;
-        outcome.entry.decoder         = DECODER_HARD;
-        outcome.entry.iterations      = event_data.result.iterations;
-        outcome.entry.syndrome_weight = event_data.result.syndrome_weight;
-        outcome.entry.corr_0to1       = '0;
-        outcome.entry.corr_1to0       = '0;
-        outcome.entry.stamp           = event_data.taken;
-        outcome.next_state            = JOB_SOFT_READY;
-        outcome.abortable             = 1'b1;
+        outcome.write                     = 1'b1;
+        outcome.set_state                 = 1'b1;
+        outcome.time_parts.exec_run       = 1'b1;
+        outcome.time_parts.wait_suspended = 1'b1;
+        outcome.hard_fail                 = 1'b1;
+        outcome.entry.decoder             = DECODER_HARD;
+        outcome.entry.iterations          = event_data.result.iterations;
+        outcome.entry.syndrome_weight     = event_data.result.syndrome_weight;
+        outcome.entry.corr_0to1           = '0;
+        outcome.entry.corr_1to0           = '0;
+        outcome.entry.stamp               = event_data.taken;
+        outcome.next_state                = JOB_SOFT_READY;
+        outcome.abortable                 = 1'b1;
       end
 
       EVENT_SOFT_RESULT: begin
-        outcome.write                 = 1'b1;
-        outcome.set_state             = 1'b1;
-        outcome.exec_add              = run_cycles;
-        outcome.wait_add              = event_data.suspended;
-        outcome.entry.decoder         = DECODER_SOFT;
-        outcome.entry.iterations      = event_data.result.iterations;
-        outcome.entry.syndrome_weight = event_data.result.syndrome_weight;
-        outcome.entry.corr_0to1       = '0;
-        outcome.entry.corr_1to0       = '0;
+        outcome.write                     = 1'b1;
+        outcome.set_state                 = 1'b1;
+        outcome.time_parts.exec_run       = 1'b1;
+        outcome.time_parts.wait_suspended = 1'b1;
+        outcome.entry.decoder             = DECODER_SOFT;
+        outcome.entry.iterations          = event_data.result.iterations;
+        outcome.entry.syndrome_weight     = event_data.result.syndrome_weight;
+        outcome.entry.corr_0to1           = '0;
+        outcome.entry.corr_1to0           = '0;
         if (soft_attempt) begin
           outcome.complete = 1'b1;
           outcome.status   = STATUS_UNCORRECTABLE;
@@ -194,25 +205,25 @@ module kyl_job_step
 
       EVENT_SOFT_RETURN: begin
         // handed back before its decode ended, so it restarts from its channel llrs
-        outcome.write       = 1'b1;
-        outcome.set_state   = 1'b1;
-        outcome.exec_add    = run_cycles;
-        outcome.wait_add    = event_data.suspended;
-        outcome.entry.stamp = event_data.taken;
-        outcome.next_state  = JOB_SOFT_READY;
-        outcome.abortable   = 1'b1;
+        outcome.write                     = 1'b1;
+        outcome.set_state                 = 1'b1;
+        outcome.time_parts.exec_run       = 1'b1;
+        outcome.time_parts.wait_suspended = 1'b1;
+        outcome.entry.stamp               = event_data.taken;
+        outcome.next_state                = JOB_SOFT_READY;
+        outcome.abortable                 = 1'b1;
       end
 
       EVENT_OUT_DONE: begin
-        outcome.write                 = 1'b1;
-        outcome.set_state             = 1'b1;
-        outcome.exec_add              = run_cycles;
-        outcome.wait_add              = event_data.suspended;
-        outcome.entry.decoder         = event_data.out_done.decoder;
-        outcome.entry.iterations      = event_data.out_done.iterations;
-        outcome.entry.syndrome_weight = '0;
-        outcome.entry.corr_0to1       = event_data.out_done.corr_0to1;
-        outcome.entry.corr_1to0       = event_data.out_done.corr_1to0;
+        outcome.write                     = 1'b1;
+        outcome.set_state                 = 1'b1;
+        outcome.time_parts.exec_run       = 1'b1;
+        outcome.time_parts.wait_suspended = 1'b1;
+        outcome.entry.decoder             = event_data.out_done.decoder;
+        outcome.entry.iterations          = event_data.out_done.iterations;
+        outcome.entry.syndrome_weight     = '0;
+        outcome.entry.corr_0to1           = event_data.out_done.corr_0to1;
+        outcome.entry.corr_1to0           = event_data.out_done.corr_1to0;
         if (event_data.out_done.dma_error) begin
           outcome.complete = 1'b1;
           outcome.status   = STATUS_DMA_ERROR;
@@ -243,10 +254,10 @@ module kyl_job_step
       end
 
       EVENT_ABORT: begin
-        outcome.wait_add  = waited;
-        outcome.set_state = 1'b1;
-        outcome.complete  = 1'b1;
-        outcome.status    = STATUS_ABORTED;
+        outcome.time_parts.wait_elapsed = 1'b1;
+        outcome.set_state               = 1'b1;
+        outcome.complete                = 1'b1;
+        outcome.status                  = STATUS_ABORTED;
       end
 
       default: begin

@@ -220,6 +220,7 @@ module kyl_job_table
       .soft_dispatch_ctx  (soft_dispatch_ctx),
       .abort_wake         (abort_wake),
       .abort_job          (abort_job),
+      .job_since          (job_since),
       .queue_push         (queue_push),
       .queue_job          (s2_job),
       .read_done_valid    (read_done_valid),
@@ -287,6 +288,50 @@ module kyl_job_table
       .read_data    (stored)
   );
 
+  // Totals are written a stage after the payload, from stage 3. An event that issues while its
+  // job's previous event is in stage 3 skips the totals read, which would collide with the write,
+  // and stage 1 takes the totals from the register of that write instead.
+  logic        totals_write;
+  job_id_t     totals_job;
+  job_totals_t totals_written;
+  job_totals_t totals_read;
+  logic        totals_collide;
+  logic        totals_forward;
+  job_totals_t totals_last;
+  job_totals_t stored_totals;
+
+  assign totals_collide = totals_write && (totals_job == granted.job);
+
+  kyl_ram_2p #(
+      .WIDTH($bits(job_totals_t)),
+      .DEPTH(NUM_JOBS)
+  ) u_totals (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_enable (totals_write),
+      .write_address(totals_job),
+      .write_data   (totals_written),
+      .read_enable  (issue && !submit_take && !totals_collide),
+      .read_address (s0_event.job),
+      .read_data    (totals_read)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      totals_forward <= 1'b0;
+    end else begin
+      totals_forward <= issue && !submit_take && totals_collide;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (totals_write) begin
+      totals_last <= totals_written;
+    end
+  end
+
+  assign stored_totals = totals_forward ? totals_last : totals_read;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -310,17 +355,17 @@ module kyl_job_table
   kyl_job_step #(
       .sub_t(sub_t)
   ) u_step (
-      .event_data  (s1_event),
-      .sub         (s1_sub),
-      .stored      (stored),
-      .since       (job_since[s1_event.job]),
-      .prof_hdr0   (prof_hdr0),
-      .retry_bank  (retry_bank),
-      .retry_list  (retry_list),
-      .retry_index (retry_index),
-      .retry_offset(retry_offset),
-      .retry_length(retry_length),
-      .outcome     (s1_outcome)
+      .event_data   (s1_event),
+      .sub          (s1_sub),
+      .stored       (stored),
+      .stored_totals(stored_totals),
+      .prof_hdr0    (prof_hdr0),
+      .retry_bank   (retry_bank),
+      .retry_list   (retry_list),
+      .retry_index  (retry_index),
+      .retry_offset (retry_offset),
+      .retry_length (retry_length),
+      .outcome      (s1_outcome)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -352,6 +397,9 @@ module kyl_job_table
       (job_aborted[s2_job] || (abort_take && (abort_job == s2_job)));
   assign complete = s2_valid && (s2_outcome.complete || aborted);
 
+  job_sum_t wait_sum;
+  job_sum_t exec_sum;
+
   kyl_job_commit #(
       .cpl_t(cpl_t)
   ) u_commit (
@@ -359,6 +407,8 @@ module kyl_job_table
       .outcome         (s2_outcome),
       .aborted         (aborted),
       .write_entry     (write_entry),
+      .wait_sum        (wait_sum),
+      .exec_sum        (exec_sum),
       .record          (record),
       .read_data       (read_push_data),
       .launch_data     (launch_push_data),
@@ -369,35 +419,45 @@ module kyl_job_table
   assign update_state = aborted ? JOB_DONE : s2_outcome.next_state;
   assign queue_push   = s2_valid && s2_outcome.enqueue && !aborted;
 
-  // stage 3: the completion record waits a cycle and is saturated there, off the sums of stage 2
+  // stage 3: high halves of the totals, their write and the completion record
+  logic       s3_write;
   logic       s3_cpl_valid;
+  job_id_t    s3_job;
+  job_sum_t   s3_wait_sum;
+  job_sum_t   s3_exec_sum;
   cpl_entry_t s3_cpl_data;
-  logic       s3_wait_over;
-  logic       s3_exec_over;
   cpl_entry_t cpl_staged;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s3_write     <= 1'b0;
       s3_cpl_valid <= 1'b0;
     end else begin
+      s3_write     <= s2_valid && s2_outcome.write;
       s3_cpl_valid <= complete;
     end
   end
 
   always_ff @(posedge clk) begin
-    s3_cpl_data  <= cpl_push_data;
-    s3_wait_over <= write_entry.wait_over;
-    s3_exec_over <= write_entry.exec_over;
+    if (s2_valid) begin
+      s3_job      <= s2_job;
+      s3_wait_sum <= wait_sum;
+      s3_exec_sum <= exec_sum;
+      s3_cpl_data <= cpl_push_data;
+    end
   end
+
+  assign totals_write = s3_write;
+  assign totals_job = s3_job;
+  assign totals_written = '{
+          wait_cycles: saturated_sum(s3_wait_sum),
+          exec_cycles: saturated_sum(s3_exec_sum)
+      };
 
   always_comb begin
     cpl_staged = s3_cpl_data;
-    if (s3_wait_over) begin
-      cpl_staged.record.wait_cycles = '1;
-    end
-    if (s3_exec_over) begin
-      cpl_staged.record.exec_cycles = '1;
-    end
+    cpl_staged.record.wait_cycles = totals_written.wait_cycles;
+    cpl_staged.record.exec_cycles = totals_written.exec_cycles;
   end
 
   always_comb begin
@@ -517,40 +577,21 @@ module kyl_job_table
     llr_return_valid && llr_return_ready |-> job_state[llr_return.job] == JOB_SOFT)
   else $error("kyl_job_table: llr_return of job %0d that is not in the soft pool", llr_return.job);
 
-  // stage 1 never reads a since whose dispatch time is still being written
-  logic    dispatch_last;
-  job_id_t dispatch_last_job;
-  logic    soft_dispatch_last;
-  job_id_t soft_dispatch_last_job;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dispatch_last      <= 1'b0;
-      soft_dispatch_last <= 1'b0;
-    end else begin
-      dispatch_last      <= hard_dispatch_valid;
-      soft_dispatch_last <= soft_dispatch_valid;
-    end
-  end
+  // dispatch and abort events carry the cycle of their dispatch or abort
+  stamp_t [NUM_JOBS-1:0] dispatch_cycle;
 
   always_ff @(posedge clk) begin
-    dispatch_last_job      <= hard_dispatch_job;
-    soft_dispatch_last_job <= soft_dispatch_job;
+    if (hard_dispatch_valid) dispatch_cycle[hard_dispatch_job] <= now;
+    if (soft_dispatch_valid) dispatch_cycle[soft_dispatch_job] <= now;
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && dispatch_last |-> s1_event.job != dispatch_last_job)
-  else
-    $error(
-        "kyl_job_table: stage 1 reads the since of job %0d before its dispatch time", s1_event.job
-    );
-
+    s1_valid && (s1_event.kind == EVENT_DISPATCH || s1_event.kind == EVENT_SOFT_DISPATCH) |->
+    s1_event.taken == dispatch_cycle[s1_event.job])
+  else $error("kyl_job_table: dispatch of job %0d timed from another cycle", s1_event.job);
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && soft_dispatch_last |-> s1_event.job != soft_dispatch_last_job)
-  else
-    $error(
-        "kyl_job_table: stage 1 reads the since of job %0d before its dispatch time", s1_event.job
-    );
+    s1_valid && s1_event.kind == EVENT_ABORT |-> s1_event.taken == job_since[s1_event.job])
+  else $error("kyl_job_table: abort of job %0d timed from another cycle", s1_event.job);
 
   // one payload event per cycle, never two of one job in flight
   assert property (@(posedge clk) disable iff (!rst_n) !(submit_take && issue))
@@ -693,8 +734,85 @@ module kyl_job_table
     free_valid |-> (ref_dec_valid == refs_held[cpl_data.job]) &&
     (!ref_dec_valid || ((ref_dec_profile == refs_profile[cpl_data.job]) &&
                         (ref_dec_binding == refs_binding[cpl_data.job]))))
-  else $error("kyl_job_table: references released by job %0d differ from those it raised",
-              cpl_data.job);
+  else
+    $error(
+        "kyl_job_table: references released by job %0d differ from those it raised", cpl_data.job
+    );
+
+
+  // the totals of every event equal those of an accounting that takes one event at a time
+  job_totals_t [NUM_JOBS-1:0] totals_model;
+  logic                       s1_reference_base;
+  stamp_t                     s1_reference_wait;
+  stamp_t                     s1_reference_exec;
+  stamp_t                     s1_elapsed;
+  logic        [    TIME_W:0] s1_ran;
+  logic                       s2_reference_valid;
+  logic                       s2_reference_base;
+  stamp_t                     s2_reference_wait;
+  stamp_t                     s2_reference_exec;
+  logic                       s3_reference_valid;
+  logic                       s3_reference_base;
+  stamp_t                     s3_reference_wait;
+  stamp_t                     s3_reference_exec;
+
+  function automatic stamp_t saturated_add(stamp_t total, stamp_t add);
+    logic [TIME_W:0] sum;
+    sum = {1'b0, total} + {1'b0, add};
+    return sum[TIME_W] ? '1 : sum[TIME_W-1:0];
+  endfunction
+
+  assign s1_elapsed = s1_event.taken - stored.stamp;
+  assign s1_ran = {1'b0, s1_elapsed} - {1'b0, s1_event.suspended};
+
+  always_comb begin
+    s1_reference_base = (s1_event.kind != EVENT_SUBMIT);
+    s1_reference_wait = '0;
+    s1_reference_exec = '0;
+    case (s1_event.kind)
+      EVENT_DISPATCH, EVENT_SOFT_DISPATCH, EVENT_ABORT: s1_reference_wait = s1_elapsed;
+      EVENT_HARD_RESULT, EVENT_SOFT_RESULT, EVENT_SOFT_RETURN, EVENT_OUT_DONE: begin
+        s1_reference_wait = s1_event.suspended;
+        s1_reference_exec = s1_ran[TIME_W] ? '0 : s1_ran[TIME_W-1:0];
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_reference_valid <= 1'b0;
+      s3_reference_valid <= 1'b0;
+    end else begin
+      s2_reference_valid <= s1_valid;
+      s3_reference_valid <= s2_reference_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_reference_base <= s1_reference_base;
+    s2_reference_wait <= s1_reference_wait;
+    s2_reference_exec <= s1_reference_exec;
+    s3_reference_base <= s2_reference_base;
+    s3_reference_wait <= s2_reference_wait;
+    s3_reference_exec <= s2_reference_exec;
+    if (totals_write) totals_model[totals_job] <= totals_written;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && (s1_event.kind != EVENT_SUBMIT) |-> stored_totals == totals_model[s1_event.job])
+  else
+    $error(
+        "kyl_job_table: stage 1 of job %0d reads totals other than its last written", s1_event.job
+    );
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_reference_valid |-> totals_written.wait_cycles == saturated_add(
+      s3_reference_base ? totals_model[totals_job].wait_cycles : '0, s3_reference_wait
+  ) && totals_written.exec_cycles == saturated_add(
+      s3_reference_base ? totals_model[totals_job].exec_cycles : '0, s3_reference_exec
+  ))
+  else $error("kyl_job_table: totals of job %0d differ from one event at a time", totals_job);
 
 `endif
 

@@ -18,22 +18,29 @@ module kyl_ram_2p
   // Read data is loaded from a free word into a register. With the output left undriven instead,
   // the prover reported an event outcome that no single read value gives.
   (* anyseq *) logic [WIDTH-1:0] any_word;
-  logic       [WIDTH-1:0] memory[DEPTH];
-  job_entry_t             kept;
-  logic                   unused;
-
-  if (WIDTH != $bits(job_entry_t)) begin : g_bad_width
-    $error("kyl_ram_2p: the proof model holds only the job payload");
-  end
+  logic [WIDTH-1:0] memory[DEPTH];
+  logic [WIDTH-1:0] kept;
+  logic             unused;
 
   // fields stored for the reference proof, the rest of a read is free
-  always_comb begin
-    kept = '0;
+  if (WIDTH == $bits(job_entry_t)) begin : g_payload
+    job_entry_t payload_kept;
+
+    always_comb begin
+      payload_kept = '0;
 `ifdef KYL_PROVE_REFERENCES
-    kept.profile  = '1;
-    kept.binding  = '1;
-    kept.rejected = 1'b1;
+      payload_kept.profile  = '1;
+      payload_kept.binding  = '1;
+      payload_kept.rejected = 1'b1;
 `endif
+    end
+
+    assign kept = payload_kept;
+  end else if (WIDTH == $bits(job_totals_t)) begin : g_totals
+    // no proof reads the time totals
+    assign kept = '0;
+  end else begin : g_bad_width
+    $error("kyl_ram_2p: the proof model holds only the job payload and the time totals");
   end
 
   assign unused = rst_n;
