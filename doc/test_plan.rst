@@ -63,7 +63,7 @@ Every test also checks the following, on every transfer.
   the data. A job with status ok has every beat written once and every response in before its
   completion, and the host buffer holds its user data and metadata.
 * Ring records hold the completion record, zero padding and the phase bit at the next entry, in the
-  same order as the completion port.
+  same order as the completion port. At most four ring writes wait for their responses.
 * While ``rst_n`` is low every ready and valid output is low, and the testbench's own inputs never
   change while they wait for ready.
 * After the traffic of a test, every counter, ``SLOT_STATUS``, ``BANK_STATUS`` and the reference
@@ -194,8 +194,14 @@ Tests
      - each id submitted again on the cycle after its ring record is written, the port slow
      - R6
    * - ``test_ring_write_error``
-     - SLVERR on the third ring write, the ring cleared and restarted
-     - R6, ring stop
+     - SLVERR on a ring write with three later ring writes in flight and the next record waiting,
+       made by holding the port and then the write responses; the ring cleared and restarted
+     - R6, ring stop, stale ring writes (at most those in flight and the one offered), no job
+       completed twice, ``RING_STATUS.ENTRY``
+   * - ``test_ring_offered_write_at_error``
+     - SLVERR on the only ring write in flight while the next one waits behind a data burst held
+       by the W channel
+     - ring write error while the next ring write is offered, which goes out once as a stale write
    * - ``test_short_mixed``
      - twelve jobs of the four classes on a small and the production profile, one rejected and
        one that needs a re-read, the ring on, a 15,000-cycle watchdog
@@ -287,7 +293,8 @@ writes in flight and ``RING_STATUS.ENTRY`` after a stop. The model still accepts
   of any decode of its last read, hard or soft, because the testbench cannot see which boundary
   read the mark. The soft-pool abort test still requires status aborted.
 * Ring writes may run ahead of ``RING_TAIL``; each write goes to the entry after the previous
-  write.
+  write. After a failed ring write a stale write may go to the entry after the previous write or
+  to an entry counted again from the failed one.
 
 Long runs
 ---------

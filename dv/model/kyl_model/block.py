@@ -18,6 +18,7 @@ STEP_SOFT = 16
 MAX_ITER = 30
 BEAT_BYTES = 64
 RING_RECORD_BYTES = 64
+RING_IN_FLIGHT = 4
 
 CLASS_HOST = 0
 
@@ -461,6 +462,8 @@ class BlockModel:
         self.irq_cpl_count = 0
         self.ring_tail = 0
         self.ring_issue = 0
+        self.ring_sent = 0
+        self.ring_pending = []
         self.ring_stopped = False
         self.ring_entry = 0
         self.profile_cache = {}
@@ -593,7 +596,7 @@ class BlockModel:
         if address == REG_CTRL and (self.regs[REG_CTRL] & 1) and not (data & 1):
             self.ring_stopped = False
         if address == REG_CTRL and not (self.regs[REG_CTRL] & 1) and data & 1:
-            self.ring_issue = self.ring_tail
+            self.ring_issue = self.ring_sent = self.ring_tail
         self.regs[address] = data & mask
 
     def reg_write(self, address, data, live_ids=None):
@@ -987,17 +990,39 @@ class BlockModel:
         size = self.regs[REG_RING_SIZE]
         return 1 - ((index // size) & 1)
 
-    def ring_issued(self):
-        self.ring_issue = (self.ring_issue + 1) & 0x1FFFF
+    def ring_indexes(self):
+        """Issue indexes that the next ring write may take. While the ring is stopped a write is
+        stale: one accepted behind the failed write goes to the entry after the previous write,
+        and the one offered when the failure arrived may take the issue index, which was set back
+        to the tail. At most four writes are stale."""
+        if self.ring_stopped:
+            return [self.ring_sent] + [(self.ring_tail + k) & 0x1FFFF
+                                       for k in range(RING_IN_FLIGHT + 1)]
+        return [self.ring_issue]
+
+    def ring_issued(self, index=None):
+        index = self.ring_issue if index is None else index
+        self.ring_pending.append(self.ring_stopped)
+        self.ring_sent = (index + 1) & 0x1FFFF
+        if not self.ring_stopped:
+            self.ring_issue = self.ring_sent
 
     def ring_written(self, ok):
+        """A ring response. Returns False for a stale one, which changes nothing."""
+        stale = self.ring_pending.pop(0) if self.ring_pending else False
+        if stale:
+            return False
         size = self.regs[REG_RING_SIZE]
         if ok:
             self.ring_tail = (self.ring_tail + 1) & 0x1FFFF
-        else:
+            return True
+        self.ring_entry = self.ring_tail % size
+        self.set_error(2)
+        if self.regs[REG_CTRL] & 1:
             self.ring_stopped = True
-            self.ring_entry = self.ring_tail % size
-            self.set_error(2)
+            self.ring_pending = [True] * len(self.ring_pending)
+            self.ring_issue = self.ring_tail
+        return True
 
     def ring_full(self):
         size = self.regs[REG_RING_SIZE]

@@ -139,6 +139,7 @@ class Bench:
         self.open_slots = {}
         self.apb_commit_cycles = []
         self.cpl_hold = False
+        self.port_limit = None
         self.cover = kyl_cover.Recorder()
         self.stalled = {}
         self.strict_times = False
@@ -255,6 +256,8 @@ class Bench:
         self.apb_expect.clear()
         self.port_records = []
         self.ring_records = []
+        self.ring_aw_cycles = []
+        self.ring_responses = []
         self.ring_offset = 0
         self.drops_counted = (0, 0)
         await RisingEdge(dut.clk)
@@ -423,7 +426,10 @@ class Bench:
                 dut.sub_valid.value = 1
             else:
                 dut.sub_valid.value = 0
-        self.cpl_ready_now = (not self.cpl_hold) and self.rng.random() < self.cpl_ready_probability
+        # port_limit caps the records that the port takes, counted from reset
+        limited = self.port_limit is not None and len(self.port_records) >= self.port_limit
+        self.cpl_ready_now = not (self.cpl_hold or limited) and \
+            self.rng.random() < self.cpl_ready_probability
         dut.cpl_ready.value = int(self.cpl_ready_now)
         self.seq_model.drive_ready()
         self.seq_model.feed(self.cycle)
@@ -587,6 +593,12 @@ class Bench:
         # the RAM model's response decision for this burst, in AW order
         self.error_bursts.append(self.burst_error_decision(burst))
         self.bursts.append(burst)
+        if burst.awid == RING_ID:
+            self.ring_aw_cycles.append(burst.cycle)
+            in_flight = sum(b.awid == RING_ID for b in self.bursts) + len(self.b_waiting[RING_ID])
+            if in_flight > block.RING_IN_FLIGHT:
+                self.error(f"{in_flight} ring writes wait for their responses, at most "
+                           f"{block.RING_IN_FLIGHT} may")
         while self.w_waiting and burst in self.bursts:
             self.w_seen(*self.w_waiting.popleft())
 
@@ -634,7 +646,7 @@ class Bench:
                     self.cover["write error after the first burst"] += 1
                 self.model.dma_error(job, output)
         else:
-            self.model.ring_written(resp == 0)
+            self.ring_responses.append((cycle, resp, self.model.ring_written(resp == 0)))
 
     def job_of(self, address):
         job_id = (address - BUF_BASE) // BUF_STRIDE
@@ -693,14 +705,17 @@ class Bench:
         if strobe != (1 << 64) - 1:
             self.error(f"ring write strobe {strobe:#x}")
         raw = data.to_bytes(64, "little")
-        want_address = self.model.ring_address()
-        if burst.addr != want_address:
-            self.error(f"ring write at {burst.addr:#x}, expected {want_address:#x}")
+        indexes = self.model.ring_indexes()
+        issue = next((i for i in indexes if self.model.ring_address(i) == burst.addr), None)
+        if issue is None:
+            self.error(f"ring write at {burst.addr:#x}, expected "
+                       f"{self.model.ring_address(indexes[0]):#x}")
+            issue = indexes[0]
         cpl_word = int.from_bytes(raw[:20], "little")
-        phase = self.model.ring_phase()
+        phase = self.model.ring_phase(issue)
         self.cover[f"ring record with phase {phase}"] += 1
         expected_raw = block.ring_record(cpl_word, phase)
-        self.model.ring_issued()
+        self.model.ring_issued(issue)
         if raw != expected_raw:
             self.error(f"ring record at {burst.addr:#x}: padding or phase differs "
                        f"(byte 63 {raw[63]:#x}, expected {expected_raw[63]:#x})")

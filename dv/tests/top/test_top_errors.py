@@ -6,7 +6,7 @@ from kyl_model.block import STATUS_DMA_ERROR, STATUS_REJECTED
 from kyl_model.nand import Fault, Packet
 
 import codes
-from bench import RING_BASE, Bench
+from bench import DATA_ID, RING_BASE, Bench
 from test_top_basic import resubmit_on_sight
 
 UNDEFINED = [0x028, 0x02C, 0x048, 0x04C, 0x058, 0x05C, 0x07C, 0x088, 0x08C, 0x094, 0x098, 0x09C,
@@ -203,37 +203,175 @@ async def test_resubmit_on_ring_record(dut):
     await resubmit_on_sight(dut, 106, ring=True)
 
 
-@cocotb.test()
-async def test_ring_write_error(dut):
-    """A ring write with an error response stops the ring and completes no job twice; clearing
-    RING_EN clears the stop."""
-    bench = Bench(dut, seed=503, max_cycles=200_000)
+FAILED_ENTRY = 1
+
+
+def written(bench, sub):
+    """The job's record is on its way to the completion queue: every write of its output has its
+    response."""
+    job = bench.model.jobs.get(sub["job"])
+    if sub.get("completed") or job is None:
+        return bool(sub.get("completed"))
+    return job.done and job.outputs and all(o.last_b_cycle is not None for o in job.outputs)
+
+
+async def ring_error_in_flight(dut, seed):
+    """A ring write with an error response while three later ring writes wait for their
+    responses and another record waits for its ring write. Returns the bench and the numbers of ring writes behind the
+    failed one that were in flight at its response and that went out in all.
+
+    The completion port is held while the jobs finish, so their records wait in the completion
+    queue with only the head's ring write out. That write (entry 0) completes, then the write
+    responses are held and the port is let go, so that entries 1 to 4 go out and the fifth record
+    waits for a ring write. Entry 1 then fails with the others in flight, whatever the timing of
+    the completions."""
+    bench = Bench(dut, seed=seed, max_cycles=200_000, cpl_ready=1.0)
     await bench.start()
     profile = codes.get_profile("tiny")
-    await bench.setup({0: profile}, ring=True, ring_size=8)
+    await bench.setup({0: profile}, ring=True, ring_size=16)
     await bench.write(block.REG_IRQ_ENABLE, 0x2)
-    bench.error_response(RING_BASE + 2 * 64, RING_BASE + 3 * 64, AxiResp.SLVERR)
-    for job in range(12):
-        bench.submit(job, bench.new_page(profile, rber=0.002))
+    bench.error_response(RING_BASE + FAILED_ENTRY * 64, RING_BASE + (FAILED_ENTRY + 1) * 64,
+                         AxiResp.SLVERR)
+    bench.cpl_hold = True
+    subs = [bench.submit(job, bench.new_page(profile, rber=0.002)) for job in range(12)]
+
+    await bench.wait_for(lambda: all(written(bench, sub) for sub in subs), 50_000,
+                         "every job's output to be written")
+    await bench.wait_for(lambda: len(bench.ring_responses) == 1 and not bench.bursts and
+                         not any(bench.b_waiting.values()), 5_000,
+                         "the head's ring write and every data write to end")
+    await bench.cycles(200)
+
+    responses = bench.ram.b_channel
+    responses.clear_pause_generator()
+    responses.pause = True
+    bench.cpl_hold = False
+    await bench.wait_for(lambda: len(bench.ring_aw_cycles) == 1 + block.RING_IN_FLIGHT and
+                         len(bench.port_records) > block.RING_IN_FLIGHT + 1, 5_000,
+                         "four ring writes in flight and a record waiting behind them")
+    await bench.cycles(20)
+    held = len(bench.port_records) - len(bench.ring_aw_cycles)
+    if held > 0 and len(bench.ring_aw_cycles) == 1 + block.RING_IN_FLIGHT:
+        bench.cover["ring write error with four ring writes in flight and a record waiting"] += 1
+    else:
+        bench.error(f"{len(bench.ring_aw_cycles)} ring writes and {len(bench.port_records)} "
+                    f"records on the port before the failure")
+    bench.set_axi_pause(bench.axi_pause)
     await bench.drain()
-    if len(bench.ring_records) != 3:
-        bench.error(f"{len(bench.ring_records)} ring writes, the ring should stop after the third")
+
+    behind = after = None
+    failures = [k for k, (_, resp, counted) in enumerate(bench.ring_responses)
+                if resp and counted]
+    if failures != [FAILED_ENTRY]:
+        bench.error(f"ring responses {failures} failed, expected only entry {FAILED_ENTRY}")
+    else:
+        stopped = bench.ring_responses[FAILED_ENTRY][0]
+        behind = sum(cycle <= stopped for cycle in bench.ring_aw_cycles[FAILED_ENTRY + 1:])
+        after = len(bench.ring_aw_cycles) - FAILED_ENTRY - 1
+        bench.log.info("ring stopped with %d writes in flight behind the failed one, %d went "
+                       "out after it", behind, after)
+    for sub in subs:
+        seen = [record for record in bench.port_records if record["job"] == sub["job"]]
+        if len(seen) != 1:
+            bench.error(f"job {sub['job']} completed {len(seen)} times on the port")
+    return bench, behind, after
+
+
+@cocotb.test()
+async def test_ring_write_error(dut):
+    """A ring write error with later ring writes in flight stops the ring at the failed entry. No
+    ring write follows but those in flight and the one offered, no job completes twice, and
+    clearing then setting RING_EN resumes writing at the failed entry."""
+    bench, behind, after = await ring_error_in_flight(dut, 503)
+    if after is not None and (after > behind + 1 or after > block.RING_IN_FLIGHT):
+        bench.error(f"{after} ring writes after the failed one, {behind} of them in flight when "
+                    f"it failed")
     await bench.read(block.REG_RING_STATUS)
-    await bench.read(block.REG_RING_TAIL)
+    await bench.read(block.REG_RING_TAIL, expect=FAILED_ENTRY)
     await bench.read(block.REG_ERR_STATUS)
     await bench.check_irq()
 
     await bench.write(block.REG_CTRL, 0)
-    await bench.read(block.REG_RING_STATUS, expect=block.Value(
-        choices={0, 2 << 16}, reason="ENTRY after the stop is cleared"))
+    await bench.read(block.REG_RING_STATUS)
     await bench.write(block.REG_ERR_STATUS, 2)
     await bench.write(block.REG_IRQ_STATUS, 2)
     await bench.check_irq()
     await bench.write(block.REG_CTRL, 1)
     bench.realign_ring()
+    before = len(bench.ring_records)
+    profile = codes.get_profile("tiny")
     for job in range(12, 20):
         bench.submit(job, bench.new_page(profile, rber=0.002))
     await bench.finish()
-    if len(bench.ring_records) != 3 + 8:
-        bench.error(f"{len(bench.ring_records) - 3} ring records after the restart, expected 8")
+    if len(bench.ring_records) != before + 8:
+        bench.error(f"{len(bench.ring_records) - before} ring records after the restart, "
+                    f"expected 8")
     bench.assert_clean()
+
+
+@cocotb.test()
+async def test_ring_offered_write_at_error(dut):
+    """A ring write fails while the next ring write is offered and the write master is held in
+    the middle of a data burst, where no ring write can be placed. The offered write goes out once
+    the burst ends, as a stale write, and no other ring write follows the failed one.
+
+    The completion port and the write responses are held so that the failing ring write (entry 1)
+    is the only one in flight. A long output is then held in its first burst by the W channel, and
+    the port is let go, so that the next record's ring write waits behind the burst when the
+    failure returns."""
+    bench = Bench(dut, seed=507, max_cycles=200_000, cpl_ready=1.0)
+    await bench.start()
+    tiny = codes.get_profile("tiny")
+    production = codes.get_profile("production")
+    await bench.setup({0: tiny, 1: production}, ring=True, ring_size=16)
+    bench.error_response(RING_BASE + FAILED_ENTRY * 64, RING_BASE + (FAILED_ENTRY + 1) * 64,
+                         AxiResp.SLVERR)
+    bench.port_limit = 0
+    subs = [bench.submit(job, bench.new_page(tiny, rber=0.002)) for job in range(6)]
+
+    await bench.wait_for(lambda: all(written(bench, sub) for sub in subs), 50_000,
+                         "every job's output to be written")
+    await bench.wait_for(lambda: len(bench.ring_responses) == 1 and not bench.bursts and
+                         not any(bench.b_waiting.values()), 5_000,
+                         "the head's ring write and every data write to end")
+
+    responses = bench.ram.b_channel
+    responses.clear_pause_generator()
+    responses.pause = True
+    bench.port_limit = 1
+    await bench.wait_for(lambda: len(bench.ring_records) == 2, 2_000,
+                         "the ring write of entry 1")
+    await bench.cycles(20)
+
+    writes = bench.ram.w_channel
+    writes.clear_pause_generator()
+    writes.pause = True
+    subs.append(bench.submit(20, bench.new_page(production), profile=1))
+    await bench.wait_for(lambda: any(burst.awid == DATA_ID for burst in bench.bursts), 20_000,
+                         "the long output's first burst")
+    await bench.cycles(100)
+    bench.port_limit = None
+    await bench.cycles(50)
+    offered = len(bench.port_records) - len(bench.ring_aw_cycles)
+    if offered == 1 and len(bench.ring_aw_cycles) == FAILED_ENTRY + 1:
+        bench.cover["ring write error while the next ring write is offered"] += 1
+    else:
+        bench.error(f"{len(bench.ring_aw_cycles)} ring writes and {len(bench.port_records)} "
+                    f"records on the port before the failure")
+    responses.pause = False
+    await bench.wait_for(lambda: len(bench.ring_responses) == FAILED_ENTRY + 1, 2_000,
+                         "the failing ring response")
+    await bench.cycles(50)
+    bench.set_axi_pause(bench.axi_pause)
+    await bench.drain()
+
+    after = len(bench.ring_aw_cycles) - FAILED_ENTRY - 1
+    if after != 1:
+        bench.error(f"{after} ring writes after the failed one, expected the one offered")
+    for sub in subs:
+        seen = [record for record in bench.port_records if record["job"] == sub["job"]]
+        if len(seen) != 1:
+            bench.error(f"job {sub['job']} completed {len(seen)} times on the port")
+    await bench.read(block.REG_RING_STATUS)
+    await bench.read(block.REG_RING_TAIL, expect=FAILED_ENTRY)
+    await bench.finish()
