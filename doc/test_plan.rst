@@ -81,6 +81,21 @@ must cover, within 16 cycles, the time from the last beat of a read to the last 
 its output. The interface document counts wait time from the end of a read, at most 4 cycles after
 its last beat, so this bound holds under any load; it is applied in the time-accounting test.
 
+Two events of one job that reach the job table in consecutive cycles are tested by sweeping an
+``ABORT`` write, one cycle at a time, across the arrival of the job's read end, failed hard decode
+or soft return, on a testbench with every port ready and a fixed sense time. An abort that comes
+no later than the event's write to the table completes the job at that event, with the event's
+totals. A later one finds the job waiting, and its wait plus execution must equal the cycles from
+the read's end to the abort, within the 4 cycles of the read's end and one cycle of sampling. The
+abort adds only wait, so the execution total must be the same in every trial of a sweep, and the
+read's end must lie the same number of cycles after its last beat in every late trial. A totals
+write that a following event of the same job does not see shows up as a changed execution total
+or a wait counted from an old timestamp. A test fails unless its sweep has early trials at two
+consecutive delays followed by late trials at the next two, because only then has the abort landed
+in the cycle before, the cycle of and the cycle after the event's write. The read end and the soft
+return of one job cannot reach the table in consecutive cycles, because a soft dispatch and its
+launch lie between them.
+
 Tests
 -----
 
@@ -220,6 +235,19 @@ Tests
    * - ``test_reset_between_jobs``
      - three resets with the block idle after a job, each followed by new tables and jobs
      - reset of the post-decode check and CRC pipeline between streams
+   * - ``test_result_then_abort``
+     - a failed hard decode with both soft cores offline, the abort swept across its result
+     - totals after a failed decode and an abort in consecutive cycles
+   * - ``test_read_done_then_abort``
+     - every class mask clear, the abort swept across the end of the job's first read
+     - timestamp of a read end seen by an abort in the next cycle
+   * - ``test_soft_attempt_read_then_abort``
+     - a job at the soft attempt with both soft cores offline, the abort swept across the end of
+       its three sensings
+     - the same for the soft-ready state
+   * - ``test_soft_return_then_abort``
+     - a background soft attempt drained off its soft core, the abort swept across its return
+     - totals after a soft return and an abort in consecutive cycles
 
 The soft-pool findings are covered by the soft-pool sections below: R8 also by
 ``test_soft_host_burst_at_limit``, S1 by ``test_soft_quota_gathering``, and R5 and S5 by the

@@ -1029,6 +1029,24 @@ class BlockModel:
         return (self.ring_tail - self.regs[REG_RING_HEAD]) & 0x1FFFF == size
 
 
+# time accounting
+
+# a read ends at ingest at most this many cycles after the last beat of its last packet
+READ_END_LATENCY = 4
+
+
+def abort_cycle(pready_cycle):
+    """Cycle in which the job table takes an ABORT write. The owner answers in the first access
+    cycle, and the access completes in the cycle after the answer."""
+    return pready_cycle - 1
+
+
+def wait_since_read(last_beat, until, slack=1):
+    """(low, high) of the cycles from the end of a read to a later cycle of the job table, for a
+    job that waited all that time. slack is the one cycle by which two ports may be sampled apart."""
+    return until - last_beat - READ_END_LATENCY - slack, until - last_beat + slack
+
+
 # drains and core status
 
 NUM_CORES = 8

@@ -272,8 +272,9 @@ class Bench:
         if first_apb is not None:
             self.first_apb = cocotb.start_soon(self.raw_apb_write(*first_apb))
 
-    async def raw_apb_write(self, address, data):
-        """An APB write whose setup phase is the cycle that is current when this is called."""
+    async def raw_apb_write(self, address, data, after_reset=True):
+        """An APB write whose setup phase is the cycle that is current when this is called.
+        Returns the completed transfer, which is checked against the model as any other."""
         dut = self.dut
         async with self.apb_lock:
             before = len(self.apb_log)
@@ -296,10 +297,12 @@ class Bench:
             dut.apb_penable.value = 0
             dut.apb_pwrite.value = 0
         if len(self.apb_log) == before:
-            self.error("the APB write in the first cycle after reset never completed")
-        elif self.apb_log[before]["cycle"] - self.reset_cycle > 5:
+            self.error(f"the APB write at {address:#05x} never completed")
+            return None
+        if after_reset and self.apb_log[before]["cycle"] - self.reset_cycle > 5:
             self.error(f"the APB write in the first cycle after reset completed "
                        f"{self.apb_log[before]['cycle'] - self.reset_cycle} cycles after release")
+        return self.apb_log[before]
 
     def realign_ring(self):
         """Call with the completion queue empty before the ring starts again after a stop."""
