@@ -248,6 +248,10 @@ Tests
    * - ``test_soft_return_then_abort``
      - a background soft attempt drained off its soft core, the abort swept across its return
      - totals after a soft return and an abort in consecutive cycles
+   * - ``test_dispatch_then_return``
+     - a background soft attempt, both soft cores drained at a delay swept across its soft
+       dispatch and the job aborted at once
+     - totals of a return a few cycles after its dispatch (wait as an undisturbed job's)
 
 The soft-pool findings are covered by the soft-pool sections below: R8 also by
 ``test_soft_host_burst_at_limit``, S1 by ``test_soft_quota_gathering``, and R5 and S5 by the

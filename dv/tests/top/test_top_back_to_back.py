@@ -315,3 +315,84 @@ async def test_soft_return_then_abort(dut):
         bench.error("the job was not on a soft core at the drain, so nothing was returned")
     check_sweep(bench, trials, "soft return then abort", reference.execute)
     await bench.finish()
+
+
+@cocotb.test()
+async def test_dispatch_then_return(dut):
+    """A soft dispatch and the return of the same job a few cycles apart.
+
+    A background job at the soft attempt is dispatched to a soft core soon after its read ends.
+    Both soft cores are drained at a delay swept one cycle at a time across that dispatch, and
+    the job is aborted as soon as the drain write completes. A job drained before its dispatch
+    waits, and its abort adds the cycles from the read's end to the abort as wait. A job drained
+    just after it is cancelled in the generator or yielded by its core, and completes aborted at
+    that return, with the wait from the read's end to its dispatch and nothing more. That wait is
+    the same as a job's that decodes undisturbed, because the dispatch does not depend on the
+    drain. The sweep runs from before the read's last beat to 12 cycles past the first dispatched
+    trial, so the earliest returns after a dispatch that a drain can make are among its trials."""
+    bench = quiet_bench(dut, 925)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile})
+    page = bench.new_page(profile, rber=0.12)
+    ids = job_ids()
+
+    async def soft_attempt():
+        job_id = next(ids)
+        sub = bench.submit(job_id, page, job_class=2, start_step=STEP_SOFT, iter_budget=30)
+        job = await read_in(bench, job_id, 3)
+        return sub, job
+
+    # undisturbed jobs, which also fill the schedule caches of both soft cores
+    for _ in range(block.NUM_SOFT + 1):
+        sub, job = await soft_attempt()
+        await bench.wait_subs([sub], 10_000)
+    undisturbed = job.completion["wait_cycles"]
+
+    async def run(delay):
+        sub, job = await soft_attempt()
+        asked = job.steps[-1].requests[-1]["cycle"]
+        await bench.cycles(max(0, asked + delay - bench.cycle))
+        drain = await bench.raw_apb_write(block.REG_CORE_ENABLE, HARD_CORES, after_reset=False)
+        abort = await abort_at(bench, job.id, drain["cycle"] + 1)
+        await bench.wait_subs([sub], 5_000)
+        await bench.write(block.REG_CORE_ENABLE, 0xFF)
+        await bench.cycles(50)
+        trial = Trial(delay, job, job.steps[-1].read_in_cycle, abort)
+        trial.late = trial.execute != 0
+        return trial
+
+    trials = []
+    delay = SENSE_LATENCY - 2
+    while len(trials) < MAX_TRIALS:
+        trials.append(await run(delay))
+        first = next((t for t in trials if t.late), None)
+        if first is not None and delay >= first.delay + 12:
+            break
+        delay += 1
+    else:
+        bench.error(f"no dispatched trial in {MAX_TRIALS} delays")
+
+    for trial in trials:
+        record = trial.job.completion
+        if record["status"] != STATUS_ABORTED:
+            bench.error(f"delay {trial.delay}: status {record['status']}, expected aborted")
+        if trial.late and trial.wait != undisturbed:
+            bench.error(f"delay {trial.delay}: wait {trial.wait} of a job returned after its "
+                        f"dispatch, an undisturbed job waits {undisturbed}")
+        if not trial.late:
+            # an abort while the read is out completes the job at its end with nothing counted
+            low, high = block.wait_since_read(trial.last_beat, trial.abort)
+            if trial.wait and not low <= trial.wait <= high:
+                bench.error(f"delay {trial.delay}: wait {trial.wait} of a job drained before its "
+                            f"dispatch, the abort in cycle {trial.abort} after the last beat in "
+                            f"cycle {trial.last_beat} allows {low} to {high}")
+    order = [trial.late for trial in trials]
+    if True in order and False in order[order.index(True):]:
+        bench.error(f"a job drained later was not dispatched, one drained earlier was "
+                    f"({[(t.delay, t.execute) for t in trials]})")
+    if order.count(False) >= 2 and order.count(True) >= 12:
+        bench.cover["soft dispatch then return of the same job, swept"] += 1
+    bench.log.info("dispatch then return: undisturbed wait %d, %s", undisturbed,
+                   [(t.delay, t.abort - t.last_beat, t.wait, t.execute) for t in trials])
+    await bench.finish()
