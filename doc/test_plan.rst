@@ -94,7 +94,9 @@ or a wait counted from an old timestamp. A test fails unless its sweep has early
 consecutive delays followed by late trials at the next two, because only then has the abort landed
 in the cycle before, the cycle of and the cycle after the event's write. The read end and the soft
 return of one job cannot reach the table in consecutive cycles, because a soft dispatch and its
-launch lie between them.
+launch lie between them. A return a few cycles after its dispatch is made by draining both soft
+cores at a delay swept across the dispatch, and the returned job must show the wait of a job that
+decodes undisturbed.
 
 Tests
 -----
