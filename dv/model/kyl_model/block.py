@@ -1043,7 +1043,8 @@ def abort_cycle(pready_cycle):
 
 def wait_since_read(last_beat, until, slack=1):
     """(low, high) of the cycles from the end of a read to a later cycle of the job table, for a
-    job that waited all that time. slack is the one cycle by which two ports may be sampled apart."""
+    job that waited all that time. slack is the one cycle by which two ports may be sampled
+    apart."""
     return until - last_beat - READ_END_LATENCY - slack, until - last_beat + slack
 
 

@@ -217,8 +217,9 @@ def written(bench, sub):
 
 async def ring_error_in_flight(dut, seed):
     """A ring write with an error response while three later ring writes wait for their
-    responses and another record waits for its ring write. Returns the bench and the numbers of ring writes behind the
-    failed one that were in flight at its response and that went out in all.
+    responses and another record waits for its ring write. Returns the bench and the numbers of
+    ring writes behind the failed one that were in flight at its response and that went out in
+    all.
 
     The completion port is held while the jobs finish, so their records wait in the completion
     queue with only the head's ring write out. That write (entry 0) completes, then the write
