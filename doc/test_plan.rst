@@ -63,7 +63,7 @@ Every test also checks the following, on every transfer.
   the data. A job with status ok has every beat written once and every response in before its
   completion, and the host buffer holds its user data and metadata.
 * Ring records hold the completion record, zero padding and the phase bit at the next entry, in the
-  same order as the completion port.
+  same order as the completion port. At most four ring writes wait for their responses.
 * While ``rst_n`` is low every ready and valid output is low, and the testbench's own inputs never
   change while they wait for ready.
 * After the traffic of a test, every counter, ``SLOT_STATUS``, ``BANK_STATUS`` and the reference
@@ -80,6 +80,23 @@ execution must not exceed the time from the last beat of each read to the end of
 must cover, within 16 cycles, the time from the last beat of a read to the last write response of
 its output. The interface document counts wait time from the end of a read, at most 4 cycles after
 its last beat, so this bound holds under any load; it is applied in the time-accounting test.
+
+Two events of one job that reach the job table in consecutive cycles are tested by sweeping an
+``ABORT`` write, one cycle at a time, across the arrival of the job's read end, failed hard decode
+or soft return, on a testbench with every port ready and a fixed sense time. An abort that comes
+no later than the event's write to the table completes the job at that event, with the event's
+totals. A later one finds the job waiting, and its wait plus execution must equal the cycles from
+the read's end to the abort, within the 4 cycles of the read's end and one cycle of sampling. The
+abort adds only wait, so the execution total must be the same in every trial of a sweep, and the
+read's end must lie the same number of cycles after its last beat in every late trial. A totals
+write that a following event of the same job does not see shows up as a changed execution total
+or a wait counted from an old timestamp. A test fails unless its sweep has early trials at two
+consecutive delays followed by late trials at the next two, because only then has the abort landed
+in the cycle before, the cycle of and the cycle after the event's write. The read end and the soft
+return of one job cannot reach the table in consecutive cycles, because a soft dispatch and its
+launch lie between them. A return a few cycles after its dispatch is made by draining both soft
+cores at a delay swept across the dispatch, and the returned job must show the wait of a job that
+decodes undisturbed.
 
 Tests
 -----
@@ -194,8 +211,14 @@ Tests
      - each id submitted again on the cycle after its ring record is written, the port slow
      - R6
    * - ``test_ring_write_error``
-     - SLVERR on the third ring write, the ring cleared and restarted
-     - R6, ring stop
+     - SLVERR on a ring write with three later ring writes in flight and the next record waiting,
+       made by holding the port and then the write responses; the ring cleared and restarted
+     - R6, ring stop, stale ring writes (at most those in flight and the one offered), no job
+       completed twice, ``RING_STATUS.ENTRY``
+   * - ``test_ring_offered_write_at_error``
+     - SLVERR on the only ring write in flight while the next one waits behind a data burst held
+       by the W channel
+     - ring write error while the next ring write is offered, which goes out once as a stale write
    * - ``test_short_mixed``
      - twelve jobs of the four classes on a small and the production profile, one rejected and
        one that needs a re-read, the ring on, a 15,000-cycle watchdog
@@ -214,6 +237,23 @@ Tests
    * - ``test_reset_between_jobs``
      - three resets with the block idle after a job, each followed by new tables and jobs
      - reset of the post-decode check and CRC pipeline between streams
+   * - ``test_result_then_abort``
+     - a failed hard decode with both soft cores offline, the abort swept across its result
+     - totals after a failed decode and an abort in consecutive cycles
+   * - ``test_read_done_then_abort``
+     - every class mask clear, the abort swept across the end of the job's first read
+     - timestamp of a read end seen by an abort in the next cycle
+   * - ``test_soft_attempt_read_then_abort``
+     - a job at the soft attempt with both soft cores offline, the abort swept across the end of
+       its three sensings
+     - the same for the soft-ready state
+   * - ``test_soft_return_then_abort``
+     - a background soft attempt drained off its soft core, the abort swept across its return
+     - totals after a soft return and an abort in consecutive cycles
+   * - ``test_dispatch_then_return``
+     - a background soft attempt, both soft cores drained at a delay swept across its soft
+       dispatch and the job aborted at once
+     - totals of a return a few cycles after its dispatch (wait as an undisturbed job's)
 
 The soft-pool findings are covered by the soft-pool sections below: R8 also by
 ``test_soft_host_burst_at_limit``, S1 by ``test_soft_quota_gathering``, and R5 and S5 by the
@@ -287,7 +327,8 @@ writes in flight and ``RING_STATUS.ENTRY`` after a stop. The model still accepts
   of any decode of its last read, hard or soft, because the testbench cannot see which boundary
   read the mark. The soft-pool abort test still requires status aborted.
 * Ring writes may run ahead of ``RING_TAIL``; each write goes to the entry after the previous
-  write.
+  write. After a failed ring write a stale write may go to the entry after the previous write or
+  to an entry counted again from the failed one.
 
 Long runs
 ---------
