@@ -38,12 +38,8 @@ module kyl_skid #(
 
   // data
   always_ff @(posedge clk) begin
-    if (main_load) begin
-      if (spare_valid) begin
-        out_data <= spare_data;
-      end else if (in_fire) begin
-        out_data <= in_data;
-      end
+    if (main_load && (spare_valid || in_fire)) begin
+      out_data <= spare_valid ? spare_data : in_data;
     end
     if (!main_load && in_fire) begin
       spare_data <= in_data;
