@@ -340,12 +340,16 @@ module kyl_dma
     if (!rst_n) begin
       head_responses <= '0;
       head_error     <= 1'b0;
-    end else if (out_done_valid && out_done_ready) begin
-      head_responses <= '0;
-      head_error     <= 1'b0;
-    end else if (data_b) begin
-      head_responses <= head_responses + 1'b1;
-      head_error     <= head_error || m_axi_bresp[1];
+    end else begin
+      // the later if wins, with no else-if, so the equivalence reference has no unknown default
+      if (data_b) begin
+        head_responses <= head_responses + 1'b1;
+        head_error     <= head_error || m_axi_bresp[1];
+      end
+      if (out_done_valid && out_done_ready) begin
+        head_responses <= '0;
+        head_error     <= 1'b0;
+      end
     end
   end
 
