@@ -209,18 +209,23 @@ module kyl_profile_store
       fill_index     <= '0;
       fill_list_base <= '0;
       fill_remaining <= '0;
-    end else if (start_fill) begin
-      fill_active <= 1'b1;
-      fill_core <= arb_index;
-      fill_profile <= start_req.profile;
-      fill_bank <= start_req.bank;
-      fill_index <= PS_INDEX_W'(PS_HDR_BASE);
-      fill_list_base <= start_req.soft_list ? PS_INDEX_W'(PS_SOFT_BASE) : PS_INDEX_W'(PS_HARD_BASE);
-      fill_remaining <= start_words;
-    end else if (fill_issue) begin
-      fill_active    <= !fill_last;
-      fill_index     <= (fill_index == HEADER_LAST) ? fill_list_base : fill_index + 1'b1;
-      fill_remaining <= fill_remaining - 1'b1;
+    end else begin
+      // the later if wins, with no else-if, so the equivalence reference has no unknown default
+      if (fill_issue) begin
+        fill_active    <= !fill_last;
+        fill_index     <= (fill_index == HEADER_LAST) ? fill_list_base : fill_index + 1'b1;
+        fill_remaining <= fill_remaining - 1'b1;
+      end
+      if (start_fill) begin
+        fill_active <= 1'b1;
+        fill_core <= arb_index;
+        fill_profile <= start_req.profile;
+        fill_bank <= start_req.bank;
+        fill_index <= PS_INDEX_W'(PS_HDR_BASE);
+        fill_list_base <= start_req.soft_list ? PS_INDEX_W'(PS_SOFT_BASE) :
+            PS_INDEX_W'(PS_HARD_BASE);
+        fill_remaining <= start_words;
+      end
     end
   end
 
