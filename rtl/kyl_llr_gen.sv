@@ -230,15 +230,19 @@ module kyl_llr_gen
         read_active <= 1'b1;
         read_word   <= '0;
         read_sense  <= '0;
-      end else if (cancel_finish) begin
-        read_active <= 1'b0;
-      end else if (read_accept) begin
-        read_active <= !read_final;
-        if (!three_sense || (read_sense == sense_t'(2))) begin
-          read_word  <= read_word + 1'b1;
-          read_sense <= '0;
-        end else begin
-          read_sense <= read_sense + 1'b1;
+      end else begin
+        // the later if wins, with no else-if, so the equivalence reference has no unknown default
+        if (read_accept) begin
+          read_active <= !read_final;
+          if (!three_sense || (read_sense == sense_t'(2))) begin
+            read_word  <= read_word + 1'b1;
+            read_sense <= '0;
+          end else begin
+            read_sense <= read_sense + 1'b1;
+          end
+        end
+        if (cancel_finish) begin
+          read_active <= 1'b0;
         end
       end
     end

@@ -87,11 +87,15 @@ module kyl_llr_gen_lanes
     end else if (start) begin
       pick_active <= 1'b1;
       pick_column <= '0;
-    end else if (flush) begin
-      pick_active <= 1'b0;
-    end else if (pick_fire) begin
-      pick_active <= !pick_last;
-      pick_column <= pick_column + 1'b1;
+    end else begin
+      // the later if wins, with no else-if, so the equivalence reference has no unknown default
+      if (pick_fire) begin
+        pick_active <= !pick_last;
+        pick_column <= pick_column + 1'b1;
+      end
+      if (flush) begin
+        pick_active <= 1'b0;
+      end
     end
   end
 
