@@ -65,12 +65,16 @@ module kyl_hard_engine
   } engine_state_e;
 
   engine_state_e state;
+  engine_state_e state_next;
   kyl_prof_hdr_t params;
   logic [BEAT_IDX_W:0] loaded_beats;
   logic [LAND_DELAY_W-1:0] land_delay;
   logic [$bits(params.hdr0.hard_words)-1:0] word_index;
+  logic [$bits(params.hdr0.hard_words)-1:0] word_index_next;
   logic [$bits(params.hdr0.hard_words)-1:0] last_word;
   logic [ITER_W-1:0] sweep;
+  logic [ITER_W-1:0] sweep_next;
+  logic [ROW_W-1:0] count_row_next;
   logic accept;
   logic stop;
   logic pipeline_busy;
@@ -201,6 +205,64 @@ module kyl_hard_engine
   assign busy = (state != ENGINE_IDLE) && (state != ENGINE_DONE);
   assign done = (state == ENGINE_DONE);
 
+  always_comb begin
+    state_next      = state;
+    word_index_next = word_index;
+    sweep_next      = sweep;
+    count_row_next  = count_row;
+    case (state)
+      ENGINE_IDLE, ENGINE_DONE: begin
+        if (accept) begin
+          word_index_next = '0;
+          sweep_next      = '0;
+          count_row_next  = '0;
+          if ((header.hdr0.hard_words == '0) || (header.hdr1.sweep_limit == '0)) begin
+            state_next = ENGINE_DRAIN;
+          end else begin
+            state_next = ENGINE_SWEEP;
+          end
+        end else begin
+          state_next = ENGINE_IDLE;
+        end
+      end
+
+      ENGINE_SWEEP: begin
+        if (stop) begin
+          state_next = ENGINE_DONE;
+        end else if (word_index == last_word) begin
+          word_index_next = '0;
+          if (sweep == params.hdr1.sweep_limit - 1'b1) begin
+            state_next = ENGINE_DRAIN;
+          end else begin
+            sweep_next = sweep + 1'b1;
+          end
+        end else begin
+          word_index_next = word_index + 1'b1;
+        end
+      end
+
+      ENGINE_DRAIN: begin
+        if (stop) begin
+          state_next = ENGINE_DONE;
+        end else if (!pipeline_busy) begin
+          state_next = syndrome_zero ? ENGINE_DONE : ENGINE_COUNT;
+        end
+      end
+
+      ENGINE_COUNT: begin
+        if (count_issue) begin
+          count_row_next = count_row + 1'b1;
+        end else if (!c1_valid && !c2_valid) begin
+          state_next = ENGINE_DONE;
+        end
+      end
+
+      default: begin
+        state_next = ENGINE_IDLE;
+      end
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state      <= ENGINE_IDLE;
@@ -208,57 +270,10 @@ module kyl_hard_engine
       sweep      <= '0;
       count_row  <= '0;
     end else begin
-      case (state)
-        ENGINE_IDLE, ENGINE_DONE: begin
-          if (accept) begin
-            word_index <= '0;
-            sweep      <= '0;
-            count_row  <= '0;
-            if ((header.hdr0.hard_words == '0) || (header.hdr1.sweep_limit == '0)) begin
-              state <= ENGINE_DRAIN;
-            end else begin
-              state <= ENGINE_SWEEP;
-            end
-          end else begin
-            state <= ENGINE_IDLE;
-          end
-        end
-
-        ENGINE_SWEEP: begin
-          if (stop) begin
-            state <= ENGINE_DONE;
-          end else if (word_index == last_word) begin
-            word_index <= '0;
-            if (sweep == params.hdr1.sweep_limit - 1'b1) begin
-              state <= ENGINE_DRAIN;
-            end else begin
-              sweep <= sweep + 1'b1;
-            end
-          end else begin
-            word_index <= word_index + 1'b1;
-          end
-        end
-
-        ENGINE_DRAIN: begin
-          if (stop) begin
-            state <= ENGINE_DONE;
-          end else if (!pipeline_busy) begin
-            state <= syndrome_zero ? ENGINE_DONE : ENGINE_COUNT;
-          end
-        end
-
-        ENGINE_COUNT: begin
-          if (count_issue) begin
-            count_row <= count_row + 1'b1;
-          end else if (!c1_valid && !c2_valid) begin
-            state <= ENGINE_DONE;
-          end
-        end
-
-        default: begin
-          state <= ENGINE_IDLE;
-        end
-      endcase
+      state      <= state_next;
+      word_index <= word_index_next;
+      sweep      <= sweep_next;
+      count_row  <= count_row_next;
     end
   end
 
@@ -267,12 +282,16 @@ module kyl_hard_engine
     if (!rst_n) begin
       done_success <= 1'b0;
       done_sweeps  <= '0;
-    end else if (stop) begin
-      done_success <= 1'b1;
-      done_sweeps  <= s4_step0 ? '0 : s4_sweep + 1'b1;
-    end else if ((state == ENGINE_DRAIN) && !pipeline_busy) begin
-      done_success <= syndrome_zero;
-      done_sweeps  <= params.hdr1.sweep_limit;
+    end else begin
+      // the later if wins, with no else-if, so the equivalence reference has no unknown default
+      if ((state == ENGINE_DRAIN) && !pipeline_busy) begin
+        done_success <= syndrome_zero;
+        done_sweeps  <= params.hdr1.sweep_limit;
+      end
+      if (stop) begin
+        done_success <= 1'b1;
+        done_sweeps  <= s4_step0 ? '0 : s4_sweep + 1'b1;
+      end
     end
   end
 
