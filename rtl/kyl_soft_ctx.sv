@@ -264,6 +264,96 @@ module kyl_soft_ctx
   end
 
   // context states
+  ctx_state_e [CONTEXTS-1:0] ctx_state_next;
+  logic [CONTEXTS-1:0][ITER_W-1:0] ctx_iterations_next;
+  logic [CONTEXTS-1:0][SYN_W-1:0] ctx_weight_next;
+  logic [CONTEXTS-1:0] word_bank_next;
+  finish_e [CONTEXTS-1:0] finish_next;
+  pass_e [CONTEXTS-1:0] next_kind_next;
+  logic [CONTEXTS-1:0] yield_pending_next;
+  logic [CONTEXTS-1:0] out_started_next;
+
+  always_comb begin
+    ctx_state_next = ctx_state;
+    ctx_iterations_next = ctx_iterations;
+    ctx_weight_next = ctx_weight;
+    word_bank_next = word_bank;
+    finish_next = finish;
+    next_kind_next = next_kind;
+    yield_pending_next = yield_pending;
+    out_started_next = out_started;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      case (ctx_state[c])
+        CTX_FREE: begin
+          if (load_first[c]) begin
+            ctx_state_next[c]      = load_last ? CTX_LOADED : CTX_LOADING;
+            ctx_iterations_next[c] = '0;
+            ctx_weight_next[c]     = '0;
+            next_kind_next[c]      = PASS_DECODE;
+            yield_pending_next[c]  = 1'b0;
+            out_started_next[c]    = 1'b0;
+          end
+        end
+        CTX_LOADING: begin
+          if (cancel_now[c]) begin
+            ctx_state_next[c]     = CTX_FREE;
+            yield_pending_next[c] = 1'b0;
+          end else begin
+            if (load_end[c]) begin
+              ctx_state_next[c] = CTX_LOADED;
+            end
+            if (yield_now[c]) begin
+              yield_pending_next[c] = 1'b1;
+            end
+          end
+        end
+        CTX_LOADED, CTX_SUSPENDED: begin
+          if (cancel_now[c]) begin
+            ctx_state_next[c]     = CTX_FREE;
+            yield_pending_next[c] = 1'b0;
+          end else if (yield_now[c] || yield_pending[c]) begin
+            ctx_state_next[c]     = CTX_UNLOADING;
+            finish_next[c]        = FINISH_RETURN;
+            yield_pending_next[c] = 1'b0;
+          end else if (start_here[c]) begin
+            ctx_state_next[c] = CTX_RUNNING;
+          end
+        end
+        CTX_RUNNING: begin
+          if (pass_end && (pass_ctx == CTX_W'(c))) begin
+            if (!decode) begin
+              ctx_weight_next[c] = pass_weight;
+            end else begin
+              ctx_iterations_next[c] = iterations_next;
+              next_kind_next[c]      = end_next_kind;
+            end
+            if (end_finishes) begin
+              ctx_state_next[c]     = CTX_UNLOADING;
+              finish_next[c]        = end_finish;
+              word_bank_next[c]     = pass_bank;
+              yield_pending_next[c] = 1'b0;
+            end else if (end_suspends) begin
+              ctx_state_next[c] = CTX_SUSPENDED;
+            end
+          end else if (yield_now[c]) begin
+            yield_pending_next[c] = 1'b1;
+          end
+        end
+        CTX_UNLOADING: begin
+          if (unload_start && (unload_start_ctx == CTX_W'(c))) begin
+            out_started_next[c] = 1'b1;
+          end
+          if ((unload_done && (unload_ctx == CTX_W'(c))) ||
+              (result_valid && result_ready && (result_ctx == CTX_W'(c))) ||
+              (return_valid && return_ready && (return_ctx == CTX_W'(c)))) begin
+            ctx_state_next[c] = CTX_FREE;
+          end
+        end
+        default: ctx_state_next[c] = CTX_FREE;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_state      <= {CONTEXTS{CTX_FREE}};
@@ -275,76 +365,14 @@ module kyl_soft_ctx
       yield_pending  <= '0;
       out_started    <= '0;
     end else begin
-      for (int c = 0; c < CONTEXTS; c++) begin
-        case (ctx_state[c])
-          CTX_FREE: begin
-            if (load_first[c]) begin
-              ctx_state[c]      <= load_last ? CTX_LOADED : CTX_LOADING;
-              ctx_iterations[c] <= '0;
-              ctx_weight[c]     <= '0;
-              next_kind[c]      <= PASS_DECODE;
-              yield_pending[c]  <= 1'b0;
-              out_started[c]    <= 1'b0;
-            end
-          end
-          CTX_LOADING: begin
-            if (cancel_now[c]) begin
-              ctx_state[c]     <= CTX_FREE;
-              yield_pending[c] <= 1'b0;
-            end else begin
-              if (load_end[c]) begin
-                ctx_state[c] <= CTX_LOADED;
-              end
-              if (yield_now[c]) begin
-                yield_pending[c] <= 1'b1;
-              end
-            end
-          end
-          CTX_LOADED, CTX_SUSPENDED: begin
-            if (cancel_now[c]) begin
-              ctx_state[c]     <= CTX_FREE;
-              yield_pending[c] <= 1'b0;
-            end else if (yield_now[c] || yield_pending[c]) begin
-              ctx_state[c]     <= CTX_UNLOADING;
-              finish[c]        <= FINISH_RETURN;
-              yield_pending[c] <= 1'b0;
-            end else if (start_here[c]) begin
-              ctx_state[c] <= CTX_RUNNING;
-            end
-          end
-          CTX_RUNNING: begin
-            if (pass_end && (pass_ctx == CTX_W'(c))) begin
-              if (!decode) begin
-                ctx_weight[c] <= pass_weight;
-              end else begin
-                ctx_iterations[c] <= iterations_next;
-                next_kind[c]      <= end_next_kind;
-              end
-              if (end_finishes) begin
-                ctx_state[c]     <= CTX_UNLOADING;
-                finish[c]        <= end_finish;
-                word_bank[c]     <= pass_bank;
-                yield_pending[c] <= 1'b0;
-              end else if (end_suspends) begin
-                ctx_state[c] <= CTX_SUSPENDED;
-              end
-            end else if (yield_now[c]) begin
-              yield_pending[c] <= 1'b1;
-            end
-          end
-          CTX_UNLOADING: begin
-            if (unload_start && (unload_start_ctx == CTX_W'(c))) begin
-              out_started[c] <= 1'b1;
-            end
-            if ((unload_done && (unload_ctx == CTX_W'(c))) ||
-                (result_valid && result_ready && (result_ctx == CTX_W'(c))) ||
-                (return_valid && return_ready && (return_ctx == CTX_W'(c)))) begin
-              ctx_state[c] <= CTX_FREE;
-            end
-          end
-          default: ctx_state[c] <= CTX_FREE;
-        endcase
-      end
+      ctx_state      <= ctx_state_next;
+      ctx_iterations <= ctx_iterations_next;
+      ctx_weight     <= ctx_weight_next;
+      word_bank      <= word_bank_next;
+      finish         <= finish_next;
+      next_kind      <= next_kind_next;
+      yield_pending  <= yield_pending_next;
+      out_started    <= out_started_next;
     end
   end
 
@@ -354,10 +382,12 @@ module kyl_soft_ctx
       ctx_suspended <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
+        // the later if wins, with no else-if, so the equivalence reference has no unknown default
+        if ((ctx_state[c] == CTX_SUSPENDED) && (ctx_suspended[c] != SUSPENDED_MAX)) begin
+          ctx_suspended[c] <= ctx_suspended[c] + 1'b1;
+        end
         if (load_first[c]) begin
           ctx_suspended[c] <= '0;
-        end else if ((ctx_state[c] == CTX_SUSPENDED) && (ctx_suspended[c] != SUSPENDED_MAX)) begin
-          ctx_suspended[c] <= ctx_suspended[c] + 1'b1;
         end
       end
     end
