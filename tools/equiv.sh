@@ -80,17 +80,21 @@ if ! gatesyn ref --top "$unit" "${lib_args[@]}" -o "$inputs/ref.v" \
   finish "reference refused"
 fi
 
-# every x of the reference stays free, so the netlist has to agree whatever it holds. gatesyn ref
-# writes the default of a choice between branches that exclude each other as x, which the proof
-# covers. Any other x, a z, an undriven net or a case without a default fails the unit
+# every x of the reference stays free, so the netlist has to agree whatever it holds, and none may
+# come from the RTL. gatesyn ref writes the default of a choice between branches that exclude each
+# other as x, counted apart as x_defaults. Such a default, any other x, a z, an undriven net or a
+# case without a default fails the unit
 golden_x=free
 found=$(grep -E '^(x|z|undriven|full_case|parallel_case) ' "$inputs/findings.txt" |
-  grep -v '^x Const ' | paste -sd ';' -)
+  paste -sd ';' -)
 read -r x_defaults x_other < <(awk '
   /^ *\\\$[a-z_0-9]+ / { cell = $1 }
   /^ *assign / { cell = "assign" }
   /[0-9]+'"'"'b[01xz]*[xz]/ { if (cell == "\\$pmux" && $1 ~ /^\.A\(/) defaults++; else other++ }
   END { print defaults + 0, other + 0 }' "$inputs/ref.v")
+if ((x_defaults > 0)); then
+  found+="${found:+;}x defaults $x_defaults"
+fi
 if ((x_other > 0)); then
   found+="${found:+;}x constants $x_other"
 fi
