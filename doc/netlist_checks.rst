@@ -20,133 +20,159 @@ other instances differ from the proved one by a constant.
 
 The reference is the RTL as read, with no optimization. The proof claims that each power-up of the
 netlist behaves as some power-up of the RTL, cycle for cycle at the unit's ports. Registers need not
-pair one to one. An unknown value of the reference is left free, so the netlist has to agree
-whatever it holds. An unknown value that the RTL gives (a constant ``'x``, a read that can pass the
-end of an array, a z, an undriven net or a case without a default) fails the unit before the proof.
-The reference also writes an unknown that the RTL lacks. A chain of ``if`` and ``else if`` whose
-conditions exclude each other becomes a choice whose default is x, below a multiplexer that holds
-the register when no branch is taken. These defaults are counted, and the proof holds whatever value
-they take. The RAM macros are black boxes in both designs and are compared at their pins, so the
-proof covers the wrappers that tile them and every connection to them, but not the macros' contents
-or the project's macro models. The block has one clock, so no crossing is checked.
+pair one to one. An unknown value of the reference would be left free, so the netlist would have to
+agree whatever it held, but every unknown fails the unit before the proof, so each proof runs with
+none. The RAM macros are black boxes in both designs and are compared at their pins, so the proof
+covers the wrappers that tile them and every connection to them, but not the macros' contents or the
+project's macro models. The block has one clock, so no crossing is checked.
 
-Only a proof passes. A difference, a time-out, an undecided result, an unknown value of the RTL
-and a run that could not start each fail the unit, and the target fails with the list of such
-units. ``build/equiv/summary.txt`` has one row per unit with the outcome, the cell count, the wall
-times of synthesis and proof, and the count of x defaults.
+The unknowns that fail a unit are those of the RTL (a constant ``'x``, a read that can pass the end
+of an array, a z, an undriven net or a case without a default) and the x defaults that the reference
+writes where the RTL has no x. A register that an ``always_ff`` block loads on more than one branch,
+where the branches exclude each other (a chain of ``if`` and ``else if``, or the items of a
+``case``), becomes a choice whose default is x, below a multiplexer that holds the register when no
+branch is taken. A final ``else`` that holds the register does not avoid it. Such a register is
+therefore loaded by separate ``if`` statements with the branch of highest priority last, by one
+select under one enable, or from a next value computed in ``always_comb`` that starts from the
+register's own value.
 
-.. list-table:: ``make equiv`` on the RTL of commit 2bc4342, wall times in minutes and seconds
+Only a proof passes. A difference, a time-out, an undecided result, an unknown value of the
+reference and a run that could not start each fail the unit, and the target fails with the list of
+such units. ``build/equiv/summary.txt`` has one row per unit with the outcome, the cell count, the
+wall times of synthesis and proof, and the count of x defaults.
+
+.. list-table:: ``make equiv``, wall times in minutes and seconds
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Cells
      - x defaults
      - Outcome
      - Synthesis
      - Proof
    * - ``kyl_regs``
+     - 2bc4342
      - 3,486
      - 0
      - proved
      - 0:06
      - 0:18
    * - ``kyl_cfg_mgr``
+     - 2bc4342
      - 2,930
      - 0
      - proved
      - 0:07
      - 0:18
    * - ``kyl_profile_store``
-     - 16,978
-     - 3
+     - 09e40d5
+     - 17,095
+     - 0
      - proved
-     - 0:22
-     - 0:56
+     - 0:29
+     - 0:59
    * - ``kyl_job_table``
+     - 2bc4342
      - 61,972
      - 0
      - proved
      - 1:33
      - 3:52
    * - ``kyl_sched``
+     - 2bc4342
      - 182,890
      - 0
      - proved
      - 8:21
      - 10:33
    * - ``kyl_recovery``
-     - 45,869
-     - 1
+     - 09e40d5
+     - 45,811
+     - 0
      - proved
-     - 1:24
-     - 2:31
+     - 0:58
+     - 1:50
    * - ``kyl_ingest``
+     - 2bc4342
      - 10,577
      - 0
      - proved
      - 0:09
      - 0:38
    * - ``kyl_sense_buf``
+     - 2bc4342
      - 17,371
      - 0
      - proved
      - 0:31
      - 1:09
    * - ``kyl_llr_gen``
-     - 46,196
-     - 2
+     - 09e40d5
+     - 46,129
+     - 0
      - proved
-     - 1:06
-     - 2:37
+     - 0:48
+     - 1:52
    * - ``kyl_soft_core``
-     - 207,598
-     - 14
+     - 09e40d5
+     - 207,126
+     - 0
      - proved
-     - 5:07
-     - 12:14
+     - 4:55
+     - 11:47
    * - ``kyl_hard_loader``
+     - 2bc4342
      - 12,681
      - 0
      - proved
      - 0:08
      - 0:27
    * - ``kyl_hard_core``
-     - 142,390
-     - 6
+     - 09e40d5
+     - 142,295
+     - 0
      - proved
-     - 3:47
-     - 7:23
+     - 3:25
+     - 8:12
    * - ``kyl_out_arb``
-     - 6,590
-     - 1
+     - 09e40d5
+     - 6,576
+     - 0
      - proved
-     - 0:07
+     - 0:12
      - 0:33
    * - ``kyl_post_check``
-     - 31,262
-     - 1
+     - 09e40d5
+     - 31,219
+     - 0
      - proved
-     - 0:34
-     - 2:01
+     - 0:18
+     - 2:29
    * - ``kyl_dma``
-     - 7,560
-     - 4
+     - 09e40d5
+     - 7,612
+     - 0
      - proved
-     - 0:07
-     - 0:27
+     - 0:15
+     - 0:22
    * - ``kyl_cpl``
+     - 2bc4342
      - 11,173
      - 0
      - proved
      - 0:10
      - 0:28
 
-Every unit was proved, and no unit's RTL gave an unknown value. The x defaults are those of
-branches that exclude each other, which the proof leaves free. The whole run took 36 minutes of
-wall time at two units at a time, on a machine that other jobs shared (load average 17 to 31 on
-eight cores), and the largest proof (``kyl_soft_core``, with its 346 register-file macros as boxes) peaked
-at 3.3 GB. The RTL of ``kyl_job_table``, ``kyl_sched``, ``kyl_recovery``, ``kyl_out_arb`` and
-``kyl_post_check`` changes after this commit, and their rows do not cover those changes.
+Every unit was proved. The eight units that had x defaults on the RTL of commit 2bc4342 (32 in all,
+14 of them in ``kyl_soft_core``) were rewritten as above and proved again on the RTL of commit
+09e40d5, where any x default fails the unit. That run took 20 minutes of wall time at two units at a
+time, on a machine that other jobs shared (load average 19 to 25 on eight cores), and the largest
+proof (``kyl_soft_core``, with its 346 register-file macros as boxes) peaked at 3.4 GB. The other
+eight units were proved on the RTL of commit 2bc4342, when x defaults were still let through, and
+had none. On the RTL of commit 09e40d5 the reference of every one of the 16 units was written and
+held no unknown, but those eight were not proved again. The RTL of ``kyl_job_table`` and
+``kyl_sched`` changes after commit 2bc4342, and their rows do not cover those changes.
 
 ``make equiv-routed`` proves the routed netlists in the same way, with the stages of the unit's
 own synthesis as hints. It reads each unit's routed netlist from the layout's results under
@@ -175,7 +201,8 @@ with a message that names the missing file.
 
 The cell counts of the routed netlists include the buffers that layout added. The soft core's
 netlist is that of its first routed layout, whose hold buffers were still being revised, and a
-later layout needs its own proof.
+later layout needs its own proof. The routed netlists have not been proved against the rewritten
+RTL of commit 09e40d5.
 
 Gate-level simulation
 ---------------------
