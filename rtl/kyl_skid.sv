@@ -39,7 +39,7 @@ module kyl_skid #(
   // data
   always_ff @(posedge clk) begin
     if (main_load && (spare_valid || in_fire)) begin
-      out_data <= spare_valid ? spare_data : in_data;
+      out_data <= in_fire ? in_data : spare_data;
     end
     if (!main_load && in_fire) begin
       spare_data <= in_data;
