@@ -87,12 +87,12 @@ wall times of synthesis and proof, and the count of x defaults.
      - 8:21
      - 10:33
    * - ``kyl_recovery``
-     - 09e40d5
-     - 45,811
+     - c63c88a
+     - 45,824
      - 0
      - proved
      - 0:58
-     - 1:50
+     - 2:28
    * - ``kyl_ingest``
      - 2bc4342
      - 10,577
@@ -136,26 +136,26 @@ wall times of synthesis and proof, and the count of x defaults.
      - 3:25
      - 8:12
    * - ``kyl_out_arb``
-     - 09e40d5
-     - 6,576
+     - c63c88a
+     - 6,586
      - 0
      - proved
-     - 0:12
-     - 0:33
+     - 0:08
+     - 0:21
    * - ``kyl_post_check``
-     - 09e40d5
-     - 31,219
+     - c63c88a
+     - 31,311
      - 0
      - proved
-     - 0:18
-     - 2:29
+     - 0:26
+     - 1:59
    * - ``kyl_dma``
-     - 09e40d5
-     - 7,612
+     - c63c88a
+     - 7,415
      - 0
      - proved
-     - 0:15
-     - 0:22
+     - 0:08
+     - 0:17
    * - ``kyl_cpl``
      - 2bc4342
      - 11,173
@@ -165,14 +165,17 @@ wall times of synthesis and proof, and the count of x defaults.
      - 0:28
 
 Every unit was proved. The eight units that had x defaults on the RTL of commit 2bc4342 (32 in all,
-14 of them in ``kyl_soft_core``) were rewritten as above and proved again on the RTL of commit
-09e40d5, where any x default fails the unit. That run took 20 minutes of wall time at two units at a
-time, on a machine that other jobs shared (load average 19 to 25 on eight cores), and the largest
-proof (``kyl_soft_core``, with its 346 register-file macros as boxes) peaked at 3.4 GB. The other
-eight units were proved on the RTL of commit 2bc4342, when x defaults were still let through, and
-had none. On the RTL of commit 09e40d5 the reference of every one of the 16 units was written and
-held no unknown, but those eight were not proved again. The RTL of ``kyl_job_table`` and
-``kyl_sched`` changes after commit 2bc4342, and their rows do not cover those changes.
+14 of them in ``kyl_soft_core``) were rewritten as above and proved again, where any x default fails
+the unit. ``kyl_soft_core``, ``kyl_hard_core``, ``kyl_llr_gen`` and ``kyl_profile_store`` were
+proved on the RTL of commit 09e40d5, which is unchanged for them at commit c63c88a. That run of
+eight units took 20 minutes of wall time at two units at a time, on a machine that other jobs shared
+(load average 19 to 25 on eight cores), and the largest proof (``kyl_soft_core``, with its 346
+register-file macros as boxes) peaked at 3.4 GB. Commit c63c88a then changed the skid buffer, and
+the four units that use it were proved again on that RTL in 4 minutes. The other eight units were
+proved on the RTL of commit 2bc4342, when x defaults were still let through, and had none. On the
+RTL of commit 09e40d5 the reference of every one of the 16 units was written and held no unknown,
+but those eight were not proved again. The RTL of ``kyl_job_table`` and ``kyl_sched`` changes after
+commit 2bc4342, and their rows do not cover those changes.
 
 ``make equiv-routed`` proves the routed netlists in the same way, with the stages of the unit's
 own synthesis as hints. It reads each unit's routed netlist from the layout's results under
@@ -202,7 +205,7 @@ with a message that names the missing file.
 The cell counts of the routed netlists include the buffers that layout added. The soft core's
 netlist is that of its first routed layout, whose hold buffers were still being revised, and a
 later layout needs its own proof. The routed netlists have not been proved against the rewritten
-RTL of commit 09e40d5.
+RTL.
 
 Gate-level simulation
 ---------------------
