@@ -1157,35 +1157,61 @@ def predict_core_status(model, drains, address, cycle):
 # soft-pool share
 
 SHARE_ONE = 256
-# shares above this protect the background contexts of both soft cores
+# shares above this protect both soft cores where both are protectable
 ONE_CORE_SHARE = 128
 # the core credit is held within one iteration's worth either way
 CORE_LIMIT = 256
+# class mask bits of the background classes 1 to 3
+BACKGROUND_CLASSES = 0xE
+# a background winner whose election key has reached this is placed as if the credit were positive
+AGE_LIMIT = 1 << 18
 
 
-def protected_limit(share):
-    """P, the soft cores whose background context a positive pool credit protects."""
-    return 1 if share <= ONE_CORE_SHARE else NUM_SOFT
+def protectable_cores(word1, enable=(1 << (NUM_HARD + NUM_SOFT)) - 1, draining=0):
+    """Soft cores that are enabled, not draining and allowed a background class by their class
+    mask in word 1 of the scheduling table; enable and draining hold a bit per core."""
+    return {core for core in range(NUM_SOFT)
+            if word1 >> (4 * (NUM_HARD + core)) & BACKGROUND_CLASSES and
+            enable >> (NUM_HARD + core) & 1 and not draining >> (NUM_HARD + core) & 1}
 
 
-def core_target(share):
+def protected_limit(share, cores=NUM_SOFT):
+    """P, the soft cores whose background context a positive pool credit protects: the count
+    the share asks for, within the cores Q that are protectable."""
+    return min(cores, NUM_SOFT if share > ONE_CORE_SHARE else 1)
+
+
+def core_target(share, cores=NUM_SOFT):
     """t, the part of a protected core's own iterations owed to background work; one protected
     core carries the share of both, held at 255 so that a host context beside it keeps a part."""
-    if share <= ONE_CORE_SHARE:
-        return min(2 * share, SHARE_ONE - 1)
-    return share
+    if protected_limit(share, cores) == NUM_SOFT:
+        return share
+    return min(2 * share, SHARE_ONE - 1)
 
 
-def core_catch_up(share):
+def expected_share(share, cores=NUM_SOFT):
+    """e, the delivered share b / N under steady load: s / 256 with both cores protectable, and
+    what the one protectable core carries, t / 512, with one."""
+    if cores >= NUM_SOFT:
+        return share / SHARE_ONE
+    return cores * core_target(share, cores) / (NUM_SOFT * SHARE_ONE)
+
+
+def aged(weight_term, age):
+    """Whether a background winner with this weight term, eligible for age cycles, is aged."""
+    return weight_term + age >= AGE_LIMIT
+
+
+def core_catch_up(share, cores=NUM_SOFT):
     """m, the background iterations after a host iteration that bring the core credit to 0 or
     below from its upper limit."""
-    return -(-CORE_LIMIT // (SHARE_ONE - core_target(share)))
+    return -(-CORE_LIMIT // (SHARE_ONE - core_target(share, cores)))
 
 
-def core_step(credit, share, host):
+def core_step(credit, share, host, cores=NUM_SOFT):
     """The core credit after one iteration of its core; a host iteration counts only while the
     core holds a runnable background context, which the caller decides."""
-    target = core_target(share)
+    target = core_target(share, cores)
     credit += target if host else -(SHARE_ONE - target)
     return max(-CORE_LIMIT, min(CORE_LIMIT, credit))
 
@@ -1199,14 +1225,15 @@ def pool_step(credit, share, window, host, background_waiting):
     return max(-limit, min(limit, credit))
 
 
-def protection(protected, candidates, share, pool):
+def protection(protected, candidates, share, pool, cores=NUM_SOFT):
     """Protected cores after one cycle. protected is the set held before, candidates the cores
-    that may hold the protection (not draining, with a runnable background context). A core
+    that may hold the protection (protectable, with a runnable background context), cores the
+    number Q of protectable cores. A core
     keeps it in core order while fewer than P lower cores keep theirs, and free places go to the
     lowest candidates."""
     if pool <= 0:
         return set()
-    limit = protected_limit(share)
+    limit = protected_limit(share, cores)
     kept = set()
     for core in sorted(protected):
         if core in candidates and len(kept) < limit:
