@@ -24,6 +24,10 @@ CREDIT_LATENCY = 2
 # core credits are held within one iteration's worth
 CORE_LIMIT = 256
 HALF_SHARE = 128
+# class mask bits of the background classes
+BACKGROUND_CLASSES = 0xE
+# election key at which a background winner is placed as if the credit were positive
+AGE_LIMIT = 1 << 18
 
 # a context that must leave sees its yield or cancel within these cycles
 YIELD_LIMIT = 2
@@ -330,6 +334,7 @@ class Bench:
         self.core_credit = [0] * NUM_SOFT
         self.core_steps = []
         self.shares = [64, 64]
+        self.protectable = [(True,) * NUM_SOFT] * 2
         self.protected = set()
         self.protected_seen = set()
         self.placed = {}
@@ -458,16 +463,35 @@ class Bench:
         return any(j.state == "eligible" and not j.host for j in self.table.jobs.values())
 
     @staticmethod
-    def target(share):
-        if share > HALF_SHARE:
+    def protected_limit(share, cores):
+        """P: the count the share asks for, within the protectable cores."""
+        return min(cores, NUM_SOFT if share > HALF_SHARE else 1)
+
+    def target(self, share, cores):
+        if self.protected_limit(share, cores) == NUM_SOFT:
             return share
         return min(2 * share, 255)
 
     def share_before(self, cycles):
         return self.shares[-cycles] if len(self.shares) >= cycles else 64
 
-    def two_protected(self):
-        return self.share_before(1) > HALF_SHARE
+    def protectable_now(self):
+        """Soft cores that are enabled, not draining and allowed a background class."""
+        return tuple(self.enabled[i] and not self.draining[i] and
+                     bool(self.masks[NUM_HARD + i] & BACKGROUND_CLASSES) for i in range(NUM_SOFT))
+
+    def protectable_before(self, cycles):
+        history = self.protectable
+        return history[-cycles] if len(history) >= cycles else (True,) * NUM_SOFT
+
+    def cores_before(self, cycles):
+        """Q, the protectable soft cores, as the scheduler saw them that many cycles before."""
+        return sum(self.protectable_before(cycles))
+
+    def aged(self, job):
+        """Whether a background job's election key has reached the age limit."""
+        key = (self.class_weight[job.cls] << self.aging_shift) + (self.cycle - job.since)
+        return key >= AGE_LIMIT
 
     def context_ready(self, view, core, ctx):
         taken, host, job, state = view[core][ctx]
@@ -481,7 +505,7 @@ class Bench:
     def credit_ahead(self, view, core):
         """Sign of the core credit after the pass that runs now."""
         credit = self.core_credit[core]
-        t = self.target(self.share_before(2))
+        t = self.target(self.share_before(2), self.cores_before(2))
         for taken, host, _, state in view[core]:
             if state == RUNNING:
                 step = t if host else t - 256
@@ -528,14 +552,15 @@ class Bench:
         else:
             if any(t and not h for t, h, _, _ in view[core]):
                 self.error(f"background job {job_id} placed on core {core} beside a background job")
-            if not positive and self.host_waiting(core):
+            aged = self.aged(job)
+            if not positive and not aged and self.host_waiting(core):
                 self.error(f"background job {job_id} placed on core {core} while host work waits "
                            f"and the credit is {self.credit}")
             for lower in range(core):
                 if (self.open(lower) and (self.masks[NUM_HARD + lower] >> job.cls) & 1 and
                         not all(t for t, _, _, _ in view[lower]) and
                         not any(t and not h for t, h, _, _ in view[lower]) and
-                        (positive or not self.host_waiting(lower))):
+                        (positive or aged or not self.host_waiting(lower))):
                     self.error(f"background job {job_id} placed on core {core} "
                                f"ahead of core {lower}")
         return job
@@ -576,9 +601,10 @@ class Bench:
 
     def next_protection(self, view):
         """Cores kept protected, lower numbers first, then grants up to the limit."""
-        limit = NUM_SOFT if self.two_protected() else 1
-        allowed = [self.credit > 0 and not self.draining[i] and self.background_runnable(view, i)
-                   for i in range(NUM_SOFT)]
+        limit = self.protected_limit(self.share_before(1), self.cores_before(1))
+        protectable = self.protectable_before(1)
+        allowed = [self.credit > 0 and not self.draining[i] and protectable[i] and
+                   self.background_runnable(view, i) for i in range(NUM_SOFT)]
         kept = set()
         for i in range(NUM_SOFT):
             if i in self.protected and allowed[i] and len(kept) < limit:
@@ -590,7 +616,7 @@ class Bench:
         return seen
 
     def core_credit_step(self, view):
-        t = self.target(self.share_before(1))
+        t = self.target(self.share_before(1), self.cores_before(1))
         steps = []
         for i, core in enumerate(self.cores):
             if core.iteration_done and not core.iteration_host:
@@ -710,6 +736,8 @@ class Bench:
         self.background_waited = background_now
         self.shares.append(self.soft_share)
         del self.shares[:-4]
+        self.protectable.append(self.protectable_now())
+        del self.protectable[:-4]
         del self.core_steps[:-4]
 
         # state of the next cycle

@@ -175,6 +175,50 @@ async def test_two_protected_above_half(dut):
 
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_protection_follows_masks(dut):
+    """Above a share of 128 a mask that keeps one core to host work leaves one protected core
+    with the target min(2 s, 255), and opening the core again protects both."""
+    bench = Bench(dut)
+    bench.soft_share = 192
+    await bench.start()
+
+    first = bench.submit(1, RETRY, iterations=600)
+    second = bench.submit(2, RELOCATE, iterations=600)
+    await bench.run_until(lambda: running_on(bench, first, 0) and running_on(bench, second, 1),
+                          300, "background on both cores")
+    bench.submit(3, SCAN, iterations=300)
+    for job in range(4, 8):
+        bench.submit(job, CLASS_HOST, iterations=400)
+    await bench.run_until(lambda: bench.protected == {0, 1}, 2000, "both cores protected")
+    pattern = await core_iterations(bench, 0, 40, 40 * 60)
+    expect(bench, 6 <= sum(pattern) <= 14,
+           f"{sum(pattern)} host iterations of 40 on core 0 at a target of 192")
+
+    # core 1 keeps its background job, which the mask does not strand
+    set_soft_masks(bench, ALL_CLASSES, HOST_ONLY)
+    await bench.run_until(lambda: bench.protected == {0}, 8, "core 1 released by its mask")
+    await core_iterations(bench, 0, 4, 4 * 60)
+    pattern = await core_iterations(bench, 0, 40, 40 * 60)
+    expect(bench, sum(pattern) <= 2,
+           f"{sum(pattern)} host iterations of 40 on core 0 at a target of 255")
+
+    set_soft_masks(bench, ALL_CLASSES, ALL_CLASSES)
+    await bench.run_until(lambda: bench.protected == {0, 1}, 8, "both cores again")
+
+    # the protection moves to core 1 when core 0 stops being protectable
+    set_soft_masks(bench, HOST_ONLY, ALL_CLASSES)
+    await bench.run_until(lambda: bench.protected == {1}, 8, "core 0 released by its mask")
+    set_soft_masks(bench, ALL_CLASSES, ALL_CLASSES)
+    await bench.run_until(lambda: bench.protected == {0, 1}, 8, "both cores once more")
+
+    bench.soft_share = 0
+    for job in range(1, 4):
+        bench.table.abort(job, bench.cycle)
+    await bench.run_until(lambda: not bench.table.live(), 100000, "all jobs done")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
 async def test_host_beside_aborted_background(dut):
     """A protected core whose background context is sent away runs its host context."""
     bench = Bench(dut)
@@ -195,17 +239,19 @@ async def test_host_beside_aborted_background(dut):
     bench.finish()
 
 
-async def credit_order(dut, share):
+async def credit_order(dut, share, cls=RELOCATE, weight=0, aging_shift=4):
     """Host and background work become placeable together; which one is placed first."""
     bench = Bench(dut)
     bench.soft_share = share
+    bench.class_weight[cls] = weight
+    bench.aging_shift = aging_shift
     bench.enabled[1] = False
     set_soft_masks(bench, HOST_ONLY, ALL_CLASSES)
     await bench.start()
 
     bench.submit(1, CLASS_HOST, iterations=60)
     bench.submit(2, CLASS_HOST, iterations=60)
-    background = bench.submit(3, RELOCATE, iterations=5)
+    background = bench.submit(3, cls, iterations=5)
     await bench.run(100)
     host = bench.submit(4, CLASS_HOST, iterations=5)
     await bench.run(200)
@@ -232,6 +278,21 @@ async def test_host_first_without_credit(dut):
     """With no credit a waiting host job is placed ahead of a waiting background job."""
     background_first = await credit_order(dut, share=0)
     assert not background_first, "the background job was placed first with no credit"
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_background_first_when_aged(dut):
+    """With no credit an aged background winner is placed ahead of a waiting host job; a weight
+    term of 128 << 11 reaches the age limit at once."""
+    background_first = await credit_order(dut, share=0, cls=SCAN, weight=128, aging_shift=11)
+    assert background_first, "the host job was placed first ahead of an aged background job"
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_host_first_below_age_limit(dut):
+    """With a weight term 1,024 cycles short of the age limit the host job still goes first."""
+    background_first = await credit_order(dut, share=0, cls=SCAN, weight=255, aging_shift=10)
+    assert not background_first, "the background job was placed first below the age limit"
 
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
