@@ -1,5 +1,6 @@
 import math
 
+from kyl_model import block
 from kyl_model.block import TABLE_SCHED
 
 from sched_env import SCHED0
@@ -25,7 +26,8 @@ def count_pass(profile):
     return profile.soft_count + 8
 
 
-def aging_bound(profile, iteration, share, window, ahead, resident, budget, shortest, longest):
+def aging_bound(profile, iteration, share, window, ahead, resident, budget, shortest, longest,
+                cores=block.NUM_SOFT):
     """Cycles from a background job becoming soft-eligible to its dispatch under steady host soft
     work: ahead jobs placed before it, resident background jobs in contexts, budget the largest
     of their iteration budgets, shortest and longest the budgets of the decodes in the pool."""
@@ -35,18 +37,44 @@ def aging_bound(profile, iteration, share, window, ahead, resident, budget, shor
     per_iteration = iteration + gap / shortest
     slot = (longest + 1) * iteration + gap
     credit = -(-(256 * window + 1) // (2 * share))
-    queue = (ahead + resident) * budget * 256 / background_rate(share)
+    queue = (ahead + resident) * budget * 256 / background_rate(share, cores)
     return math.ceil(ELECTION + per_iteration * (credit + queue) + (ahead + 1) * slot)
 
 
-def background_rate(share):
-    """u, the background iterations per 256 iterations of the protected cores together."""
-    return min(2 * share, 255) if share <= 128 else 2 * share
+def age_bound(profile, iteration, ahead, budget, longest, residual=block.AGE_LIMIT):
+    """A_L, the age bound of the background wait for every share and window: ahead jobs placed
+    before it, budget the largest iteration budget of those jobs and of the background job held
+    at the limit, longest that of the decodes in the pool, and residual the cycles of eligibility
+    after which the job's key reaches the age limit (the limit less its weight term)."""
+    load = load_cycles(profile)
+    fill = fill_cycles(profile)
+    free = (longest + 1) * iteration + count_pass(profile) + load + fill + ELECTION
+    held = (budget + 1) * (free + iteration) + 4 * (load + fill)
+    return residual + ELECTION + (ahead + 1) * (held + free)
+
+
+def wait_bound(profile, iteration, share, window, ahead, resident, budget, shortest, longest,
+               cores=block.NUM_SOFT, residual=block.AGE_LIMIT):
+    """The smaller of the background-wait bounds that apply, with the name of the one taken: the
+    credit bound A where it is stated, else the age bound A_L."""
+    bounds = [(age_bound(profile, iteration, ahead, budget, longest, residual), "A_L")]
+    if cores and aging_applies(share, window, longest):
+        credit = aging_bound(profile, iteration, share, window, ahead, resident, budget, shortest,
+                             longest, cores)
+        if credit is not None:
+            bounds.append((credit, "A"))
+    return min(bounds)
+
+
+def background_rate(share, cores=block.NUM_SOFT):
+    """u, the background iterations per 256 iterations of the protected cores together, with
+    cores the soft cores that the class masks allow background work."""
+    return block.protected_limit(share, cores) * block.core_target(share, cores)
 
 
 def aging_applies(share, window, longest):
     """A assumes no credit cut at the upper limit, which needs a window of B s / 128."""
-    return window * 128 >= longest * share
+    return share > 0 and window * 128 >= longest * share
 
 
 def credit_iterations(share, window):

@@ -47,11 +47,17 @@ ELIGIBLE_OVERLAP = 3
 HOST_FIRST_BEFORE = 16
 HOST_FIRST_AFTER = 64
 
+# cycles after a scheduling commit in which the scheduler may still use the table before it
+SETTINGS_SETTLE = 4
+
 # longest iteration of the production profile in the soft-core document, with margin
 PRODUCTION_ITERATION = 760
 
 # host schedule-cache fill with a fill of 2 + 256 words ahead of it on the bus
 FILL_BOUND = 404
+
+# cycles by which a job's since time may precede the rise of its soft_eligible bit
+AGE_SLACK = 16
 
 
 # pages
@@ -182,11 +188,24 @@ class Credit:
         self.core_low = [0] * SOFT_CORES
         self.core_high = [0] * SOFT_CORES
         self.core_history = [[(0, 0, 0)] for _ in range(SOFT_CORES)]
+        self.settings = [(0, 64, frozenset(range(SOFT_CORES)))]
 
     def share(self):
         table = self.probes.bench.model.tables[TABLE_SCHED]
         fields = SCHED0.unpack(table.words[table.current][0])
         return fields["soft_share"], fields["credit_window"]
+
+    def protectable(self):
+        """Protectable soft cores: enabled, and allowed a background class by the class masks of
+        the current scheduling table. The tests that follow the protection drain no soft core."""
+        model = self.probes.bench.model
+        table = model.tables[TABLE_SCHED]
+        return frozenset(block.protectable_cores(table.words[table.current][1],
+                                                 model.regs[block.REG_CORE_ENABLE]))
+
+    def cores(self):
+        """Q, which P and t follow."""
+        return len(self.protectable())
 
     @property
     def protected_cores(self):
@@ -224,33 +243,48 @@ class Credit:
 
     def core_iteration(self, cycle, core, host):
         """Core credit of the core that completed an iteration; a host iteration counts only
-        while the core holds a runnable background context, known or not at the pulse."""
-        share, _ = self.share()
+        while the core holds a runnable background context, known or not at the pulse. A pulse
+        near a scheduling commit is stepped with the settings before and after it."""
         if host:
             counts = self.probes.background_runnable_near(core, cycle)
             options = [True, False] if counts is None else [counts]
-            values = [block.core_step(self.core_low[core], share, True) if count
-                      else self.core_low[core] for count in options]
-            values += [block.core_step(self.core_high[core], share, True) if count
-                       else self.core_high[core] for count in options]
         else:
-            values = [block.core_step(self.core_low[core], share, False),
-                      block.core_step(self.core_high[core], share, False)]
+            options = [True]
+        values = []
+        for share, cores in self.settings_near(cycle):
+            for credit in (self.core_low[core], self.core_high[core]):
+                values += [block.core_step(credit, share, host, cores) if count else credit
+                           for count in options]
         self.core_low[core], self.core_high[core] = min(values), max(values)
         self.core_history[core].append((cycle, self.core_low[core], self.core_high[core]))
 
     def next_core_credit(self, core, host):
         """D', the core credit after the step of a pass of the given kind, as an interval."""
-        share, _ = self.share()
-        return (block.core_step(self.core_low[core], share, host),
-                block.core_step(self.core_high[core], share, host))
+        values = [block.core_step(credit, share, host, cores)
+                  for share, cores in self.settings_near(self.probes.bench.cycle)
+                  for credit in (self.core_low[core], self.core_high[core])]
+        return min(values), max(values)
+
+    def settings_near(self, cycle):
+        """(share, background cores) of every scheduling table in force within SETTLE cycles
+        before a cycle, because the scheduler takes a commit a cycle or two after the model."""
+        found = {(self.settings[-1][1], len(self.settings[-1][2]))}
+        for when, share, protectable in reversed(self.settings):
+            found.add((share, len(protectable)))
+            if when < cycle - SETTINGS_SETTLE:
+                break
+        return found
 
     def update_protection(self, cycle):
         share, _ = self.share()
-        candidates = {core for core in range(SOFT_CORES)
+        protectable = self.protectable()
+        cores = len(protectable)
+        if (share, protectable) != self.settings[-1][1:]:
+            self.settings.append((cycle, share, protectable))
+        candidates = {core for core in protectable
                       if self.probes.background_of(core, runnable=True) is not None}
-        low = block.protection(self.protected_low, candidates, share, self.low)
-        high = block.protection(self.protected_high, candidates, share, self.high)
+        low = block.protection(self.protected_low, candidates, share, self.low, cores)
+        high = block.protection(self.protected_high, candidates, share, self.high, cores)
         if (low, high) != (self.protected_low, self.protected_high):
             self.protected_low, self.protected_high = low, high
             self.protection_log.append((cycle, frozenset(low), frozenset(high)))
@@ -645,7 +679,7 @@ class SoftProbes:
             else:
                 self.holding_out[core] = None
         share, _ = self.credit.share()
-        if len(late) > block.protected_limit(share):
+        if len(late) > block.protected_limit(share, self.credit.cores()):
             self.violation("R1", f"both soft cores keep a background job running beside a loaded "
                                  f"host job for over {limit} cycles at a share of {share}")
         for core in late:
@@ -666,8 +700,9 @@ class SoftProbes:
 
     def check_host_first(self, cycle, background):
         """While the credit is not positive a host winner takes a free context first, so no
-        background job is placed while a host job waits before and after it."""
-        if not self.soft_masks_allow_host():
+        background job is placed while a host job waits before and after it, unless the
+        background job's key may have reached the age limit."""
+        if not self.soft_masks_allow_host() or self.may_be_aged(background, cycle):
             return
         low, high = cycle - HOST_FIRST_BEFORE, cycle + HOST_FIRST_AFTER
         if not self.credit.surely_not_positive(low, cycle):
@@ -680,6 +715,18 @@ class SoftProbes:
                                      f"the credit not positive while host job {job} was eligible "
                                      f"from before cycle {low} to after {high}")
                 return
+
+    def may_be_aged(self, job, cycle):
+        """Whether the key of a background job placed in a cycle may have reached the age limit,
+        counting its age from the last rise of its soft_eligible bit less AGE_SLACK cycles."""
+        rises = [when for when, level in self.edges.get(job, []) if level and when <= cycle]
+        entry = self.bench.model.jobs.get(job)
+        if not rises or entry is None:
+            return True
+        table = self.bench.model.tables[TABLE_SCHED]
+        fields = SCHED0.unpack(table.words[table.current][0])
+        term = fields[f"weight{entry.sub['job_class']}"] << fields["aging_shift"]
+        return block.aged(term, cycle - rises[-1] + AGE_SLACK)
 
     def core_takes_host(self, core, low, high):
         """True when the class masks allowed host work on a soft core all through [low, high]."""

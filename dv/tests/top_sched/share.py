@@ -1,10 +1,9 @@
-
 from kyl_model import block, soft
 
 import codes
 from sched_env import Traffic, sched_word0
 from pool_env import (DEFAULT_MAP, PRODUCTION_ITERATION, SoftBench, busy_page, median)
-from aging import ELECTION, Queue, aging_applies, aging_bound, load_cycles
+from aging import ELECTION, Queue, load_cycles, wait_bound
 
 HOST_LIVE = 8
 BACKGROUND_LIVE = 6
@@ -18,13 +17,29 @@ SHORT_FORM = dict(code="mid", warm_up=128, iterations=512)
 # preemption points of a protected core with both kinds of work that the model must have judged
 LEAST_ALTERNATIONS = 20
 
+ALL_CLASS_MASK = 0xF
+HOST_ONLY = 0x1
 
-def share_tolerance(iterations, code, iteration):
-    """The bound of the section Delivered share on |b - s N / 256|, as a part of N, with g the
-    passes against the credit that one job end can cost on this profile."""
+
+def share_tolerance(iterations, code, iteration, cores=block.NUM_SOFT):
+    """The bound of the section Delivered share on |b - e N|, as a part of N, with g the passes
+    against the credit that one job end can cost on this profile; the last term, the target
+    held at 255 for a share of 128, is for two protectable cores only."""
     passes = 1 + (ELECTION + load_cycles(code)) // iteration
-    bound = passes * (iterations / 30 + 4) + iterations / 120 + 5 + iterations / 1024
+    bound = passes * (iterations / 30 + 4) + iterations / 120 + 5
+    if cores >= block.NUM_SOFT:
+        bound += iterations / 1024
     return bound / iterations
+
+
+def two_sided(share, cores, quick_hosts):
+    """Whether b / N is held within the tolerance on both sides. With hosts that converge at
+    once, a core whose background context is unprotected, or whose target is 128 or less, runs
+    it between two host jobs, so only the lower side holds."""
+    if not quick_hosts:
+        return True
+    return block.core_target(share, cores) > 128 and \
+        (cores < block.NUM_SOFT or share > block.ONE_CORE_SHARE)
 
 
 def quick_page(bench, profile, die):
@@ -60,118 +75,208 @@ class Steady:
             self.no_background += 1
 
 
-async def share_run(dut, share, seed, long, quick_hosts=False):
+def soft_masks(host_only):
+    """Class masks of every core, with the soft core host_only (0 or 1) kept to host work."""
+    masks = [ALL_CLASS_MASK] * (block.NUM_HARD + block.NUM_SOFT)
+    if host_only is not None:
+        masks[block.NUM_HARD + host_only] = HOST_ONLY
+    return masks
+
+
+class ShareScene:
+    """Host and background soft attempts that keep both soft cores busy and a job of each kind
+    soft-eligible, for measuring the delivered share over windows of iterations."""
+
+    def __init__(self, bench, code, form, quick_hosts):
+        self.bench = bench
+        self.code = code
+        self.form = form
+        self.quick_hosts = quick_hosts
+        self.probes = bench.probes
+        self.queue = Queue(self.probes)
+        self.steady = Steady(self.probes)
+        self.pages = [busy_page(bench, code, die=die) for die in range(4)]
+        self.host_pages = [quick_page(bench, code, die=4 + die) for die in range(4)] \
+            if quick_hosts else self.pages
+        self.hosts = Traffic(bench, ids=range(0, 40))
+        self.background = Traffic(bench, ids=range(40, 128))
+        self.running = True
+        self.hosts.on_done.append(self.submit_host)
+        self.background.on_done.append(self.submit_background)
+
+    def submit_host(self, *_):
+        if self.running:
+            self.hosts.submit(self.bench.rng.choice(self.host_pages), profile=0, job_class=0,
+                              start_step=16, iter_budget=BUDGET)
+
+    def submit_background(self, *_):
+        if self.running:
+            self.background.submit(self.bench.rng.choice(self.pages), profile=0,
+                                   job_class=self.bench.rng.choice([2, 3]), start_step=16,
+                                   iter_budget=BUDGET)
+
+    def start(self):
+        for _ in range(BACKGROUND_LIVE):
+            self.submit_background()
+        for _ in range(HOST_LIVE):
+            self.submit_host()
+
+    def counted(self, taken):
+        return sum(self.probes.class_iterations(taken))
+
+    async def measure(self, share, cores, taken, name):
+        """Wait out the warm-up after the table committed at cycle taken, measure b / N over the
+        window against e for Q = cores and judge the background waits that began in it."""
+        bench, probes, form = self.bench, self.probes, self.form
+        iteration = probes.iteration_limit
+        span = form["warm_up"] + form["iterations"]
+        await bench.wait_for(lambda: self.counted(taken) >= form["warm_up"],
+                             form["warm_up"] * iteration,
+                             f"{form['warm_up']} soft iterations after the table of {name} took "
+                             f"effect")
+        start = bench.cycle
+        choices_before = dict(probes.choices)
+        self.steady.on = True
+        self.steady.cycles = self.steady.no_host = self.steady.no_background = 0
+        await bench.wait_for(lambda: self.counted(taken) >= span, form["iterations"] * iteration,
+                             f"{form['iterations']} soft iterations in the window of {name}")
+        self.steady.on = False
+        end = bench.cycle
+
+        in_window = [entry for entry in probes.iterations if start < entry[0] <= end]
+        total = len(in_window)
+        background_iterations = sum(1 for entry in in_window if not entry[4])
+        measured = background_iterations / total if total else 0.0
+        expected = block.expected_share(share, cores)
+        lengths = probes.iteration_lengths()
+        tolerance = share_tolerance(total, self.code, max(lengths, default=iteration), cores)
+        judged = {outcome: count - choices_before.get(outcome, 0)
+                  for outcome, count in probes.choices.items()}
+        alternations = judged.get("alternating", 0)
+        bench.log.info("%s: share %d/256, %d soft cores allowed background work, %s hosts on the "
+                       "%s code: %d background of %d iterations in cycles %d to %d, delivered "
+                       "%.3f, expected e = %.3f, tolerance %.3f; steady load broken in %d "
+                       "(no host) and %d (no background) of %d cycles; iteration %d cycles; "
+                       "preemption points in the window %s", name, share, cores,
+                       "one-iteration" if self.quick_hosts else "busy", form["code"],
+                       background_iterations, total, start, end, measured, expected, tolerance,
+                       self.steady.no_host, self.steady.no_background, self.steady.cycles,
+                       median(lengths, 0),
+                       ", ".join(f"{k} {v}" for k, v in sorted(judged.items()) if v))
+        error = measured - expected
+        if not two_sided(share, cores, self.quick_hosts):
+            if error < -tolerance:
+                bench.error(f"{name}: delivered share {measured:.3f} below {expected:.3f} less "
+                            f"{tolerance:.3f}")
+        elif abs(error) > tolerance:
+            bench.error(f"{name}: delivered share {measured:.3f} over {total} iterations, "
+                        f"expected {expected:.3f} at share {share} with {cores} soft cores "
+                        f"allowed background work, tolerance {tolerance:.3f}")
+        if self.steady.no_host or self.steady.no_background:
+            bench.error(f"{name}: scene not held: in {self.steady.no_host} cycles no host job "
+                        f"and in {self.steady.no_background} no background job was soft-eligible")
+        if share and alternations < LEAST_ALTERNATIONS:
+            bench.error(f"{name}: only {alternations} preemption points of a protected core with "
+                        f"host and background work were judged, at least {LEAST_ALTERNATIONS}")
+        self.judge_waits(share, cores, start, end, lengths)
+        return measured
+
+    def judge_waits(self, share, cores, start, end, lengths):
+        """The background wait of the soft-pool document, with both contexts' jobs ahead: the
+        credit bound A where it is stated, else the age bound A_L."""
+        bench = self.bench
+        slowest = max(lengths, default=self.probes.iteration_limit)
+        worst = None
+        judged = still_waiting = 0
+        kinds = set()
+        waits = self.queue.waits(start, end)
+        for job, rise, dispatch, ahead in waits:
+            bound, kind = wait_bound(self.code, slowest, share, WINDOW, ahead, resident=2,
+                                     budget=BUDGET, shortest=1 if self.quick_hosts else BUDGET,
+                                     longest=BUDGET, cores=cores)
+            kinds.add(kind)
+            # a wait that outlasts the window is judged only once it is past the bound
+            waited = (end if dispatch is None else dispatch) - rise
+            if dispatch is None and waited <= bound:
+                still_waiting += 1
+                continue
+            judged += 1
+            if worst is None or waited > worst[0]:
+                worst = (waited, job, ahead, bound)
+            if waited > bound:
+                bench.error(f"background job {job} waited {waited} cycles for the soft pool "
+                            f"with {ahead} background jobs ahead of it, bound {kind} {bound}")
+        if worst is not None:
+            bench.log.info("background waits against %s: %d judged and %d still waiting within "
+                           "their bound at the window's end; longest %d cycles (job %d, %d ahead, "
+                           "bound %d); iteration at most %d cycles", "/".join(sorted(kinds)),
+                           judged, still_waiting, *worst, slowest)
+        else:
+            bench.log.info("background waits against %s: none judged, %d began in the window and "
+                           "were within their bound at its end", "/".join(sorted(kinds)) or "-",
+                           still_waiting)
+
+    async def finish(self):
+        # the jobs still live are aborted rather than decoded to the end, to keep the run short
+        self.running = False
+        self.bench.check_budgets(BUDGET)
+        for job in sorted(self.hosts.live | self.background.live):
+            if job in self.bench.model.jobs:
+                await self.bench.write(block.REG_ABORT, job)
+        await self.bench.finish()
+
+
+async def share_bench(dut, seed, long, phases):
     form = LONG_FORM if long else SHORT_FORM
     code = codes.get_profile(form["code"])
     iteration = PRODUCTION_ITERATION if form["code"] == "production" else 300
     span = form["warm_up"] + form["iterations"]
-    max_cycles = 20_000 + span * iteration
+    max_cycles = 20_000 + phases * span * iteration
     bench = SoftBench(dut, seed=seed, max_cycles=max_cycles, cpl_ready=1.0, sreq_ready=1.0,
                       latency=(0, 8), axis_pause=0.0, sub_gap=0.0)
     await bench.start()
     await bench.setup({0: code}, epoch=0x21)
-    probes = bench.probes
-    probes.iteration_limit = iteration
-    queue = Queue(probes)
-    steady = Steady(probes)
-    await bench.set_sched(word0=sched_word0(soft_share=share, credit_window=WINDOW))
+    bench.probes.iteration_limit = iteration
+    return bench, code, form
+
+
+async def share_run(dut, share, seed, long, quick_hosts=False, host_only=None):
+    """The delivered share at one share, with the soft core host_only kept to host work."""
+    bench, code, form = await share_bench(dut, seed, long, phases=1)
+    scene = ShareScene(bench, code, form, quick_hosts)
+    await bench.set_sched(word0=sched_word0(soft_share=share, credit_window=WINDOW),
+                          masks=soft_masks(host_only))
     taken = bench.apb_commit_cycles[-1]
+    scene.start()
+    cores = block.NUM_SOFT - (host_only is not None)
+    name = f"soft_share_{'quick_' if quick_hosts else ''}{share}" + \
+        (f"_core{host_only}_host" if host_only is not None else "")
+    await scene.measure(share, cores, taken, name)
+    bench.probes.dump(name)
+    await scene.finish()
 
-    pages = [busy_page(bench, code, die=die) for die in range(4)]
-    host_pages = [quick_page(bench, code, die=4 + die) for die in range(4)] if quick_hosts \
-        else pages
-    hosts = Traffic(bench, ids=range(0, 40))
-    background = Traffic(bench, ids=range(40, 128))
-    running = [True]
 
-    def submit_host(*_):
-        if running[0]:
-            hosts.submit(bench.rng.choice(host_pages), profile=0, job_class=0, start_step=16,
-                         iter_budget=BUDGET)
-
-    def submit_background(*_):
-        if running[0]:
-            background.submit(bench.rng.choice(pages), profile=0,
-                              job_class=bench.rng.choice([2, 3]), start_step=16,
-                              iter_budget=BUDGET)
-    hosts.on_done.append(submit_host)
-    background.on_done.append(submit_background)
-    for _ in range(BACKGROUND_LIVE):
-        submit_background()
-    for _ in range(HOST_LIVE):
-        submit_host()
-
-    def counted():
-        return sum(probes.class_iterations(taken))
-
-    await bench.wait_for(lambda: counted() >= form["warm_up"], form["warm_up"] * iteration,
-                         f"{form['warm_up']} soft iterations after the share took effect")
-    start = bench.cycle
-    choices_before = dict(probes.choices)
-    steady.on = True
-    await bench.wait_for(lambda: counted() >= span, form["iterations"] * iteration,
-                         f"{form['iterations']} soft iterations in the window")
-    steady.on = False
-    end = bench.cycle
-    running[0] = False
-
-    name = f"soft_share_{'quick_' if quick_hosts else ''}{share}"
-    probes.dump(name)
-    in_window = [entry for entry in probes.iterations if start < entry[0] <= end]
-    total = len(in_window)
-    background_iterations = sum(1 for entry in in_window if not entry[4])
-    measured = background_iterations / total if total else 0.0
-    lengths = probes.iteration_lengths()
-    tolerance = share_tolerance(total, code, max(lengths, default=iteration))
-    alternations = probes.choices.get("alternating", 0) - choices_before.get("alternating", 0)
-    bench.log.info("share %d/256 (%.3f), %s hosts on the %s code: %d background of %d "
-                   "iterations in cycles %d to %d, delivered %.3f, tolerance %.3f; steady load "
-                   "broken in %d (no host) and %d (no background) of %d cycles; iteration %d "
-                   "cycles; preemption points %s", share, share / 256,
-                   "one-iteration" if quick_hosts else "busy", form["code"],
-                   background_iterations, total, start, end, measured, tolerance, steady.no_host,
-                   steady.no_background, steady.cycles, median(lengths, 0),
-                   probes.choice_summary())
-    error = measured - share / 256
-    if quick_hosts and share <= block.ONE_CORE_SHARE:
-        if error < -tolerance:
-            bench.error(f"delivered share {measured:.3f} below {share}/256 less {tolerance:.3f}")
-    elif abs(error) > tolerance:
-        bench.error(f"delivered share {measured:.3f} over {total} iterations, programmed "
-                    f"{share}/256 = {share / 256:.3f}, tolerance {tolerance:.3f}")
-    if steady.no_host or steady.no_background:
-        bench.error(f"scene not held: in {steady.no_host} cycles no host job and in "
-                    f"{steady.no_background} no background job was soft-eligible")
-    bench.check_budgets(BUDGET)
-    if share and alternations < LEAST_ALTERNATIONS:
-        bench.error(f"only {alternations} preemption points of a protected core with host and "
-                    f"background work were judged, at least {LEAST_ALTERNATIONS}")
-
-    # the background wait of the soft-pool document, with both contexts' jobs ahead as well
-    slowest = max(lengths, default=iteration)
-    worst = None
-    waits = queue.waits(start, end)
-    for job, rise, dispatch, ahead in waits:
-        bound = aging_bound(code, slowest, share, WINDOW, ahead, resident=2, budget=BUDGET,
-                            shortest=1 if quick_hosts else BUDGET, longest=BUDGET)
-        if bound is None or dispatch is None or not aging_applies(share, WINDOW, BUDGET):
-            continue
-        waited = dispatch - rise
-        if worst is None or waited > worst[0]:
-            worst = (waited, job, ahead, bound)
-        if waited > bound:
-            bench.error(f"background job {job} waited {waited} cycles for the soft pool with "
-                        f"{ahead} background jobs ahead of it, bound A {bound}")
-    if not aging_applies(share, WINDOW, BUDGET):
-        bench.log.info("background wait not judged: A is stated for windows of at least "
-                       "B s / 128 = %.1f iterations, the window is %d", BUDGET * share / 128,
-                       WINDOW)
-    elif worst is not None:
-        bench.log.info("%d background waits, longest %d cycles (job %d, %d ahead, bound %d); "
-                       "iteration at most %d cycles", len(waits), *worst, slowest)
-
-    # the jobs still live are aborted rather than decoded to the end, to keep the run short
-    for job in sorted(hosts.live | background.live):
-        if job in bench.model.jobs:
-            await bench.write(block.REG_ABORT, job)
-    await bench.finish()
+async def share_mask_swaps(dut, share, seed, long, phases):
+    """The delivered share of each phase of a run whose scheduling-table commits change the
+    soft cores that may take background work under traffic; phases lists the host-only soft
+    core of each phase, or None."""
+    bench, code, form = await share_bench(dut, seed, long, phases=len(phases))
+    scene = ShareScene(bench, code, form, quick_hosts=False)
+    word0 = sched_word0(soft_share=share, credit_window=WINDOW)
+    results = []
+    for index, host_only in enumerate(phases):
+        await bench.set_sched(word0=word0, masks=soft_masks(host_only))
+        taken = bench.apb_commit_cycles[-1]
+        if index == 0:
+            scene.start()
+        cores = block.NUM_SOFT - (host_only is not None)
+        kept = "no core" if host_only is None else f"core {host_only}"
+        name = f"phase {index} ({kept} kept to host work)"
+        measured = await scene.measure(share, cores, taken, name)
+        results.append((name, cores, measured))
+    bench.log.info("share %d by phase: %s", share,
+                   "; ".join(f"{name} {measured:.3f} of expected "
+                             f"{block.expected_share(share, cores):.3f}"
+                             for name, cores, measured in results))
+    bench.probes.dump(f"soft_share_swaps_{share}")
+    await scene.finish()

@@ -2,14 +2,17 @@ import os
 
 import cocotb
 
+from kyl_model import block
+
 import codes
 from sched_env import Traffic, sched_word0
-from pool_env import CTX_RUNNING, HOLDING, PRODUCTION_ITERATION, SoftBench, busy_page
-from aging import Queue, aging_bound, credit_iterations
+from pool_env import AGE_SLACK, CTX_RUNNING, HOLDING, PRODUCTION_ITERATION, SoftBench, busy_page
+from aging import Queue, credit_iterations, wait_bound
 
 LONG = os.environ.get("KYL_LONG") == "1"
 
 HOST_LIVE = 10
+MAX_BUDGET = 30
 HOST_BUDGET = 6
 BACKGROUND_BUDGET = 30
 
@@ -29,7 +32,8 @@ def host_gap(queue, low, high):
     return covered if covered <= high else None
 
 
-async def aging_worst(dut, name, share, window, seed, max_cycles):
+async def aging_worst(dut, name, share, window, seed, max_cycles, weights=(0, 0, 0, 0),
+                      aging_shift=4):
     bench = SoftBench(dut, seed=seed, max_cycles=max_cycles, cpl_ready=1.0, sreq_ready=1.0,
                       latency=(0, 8), axis_pause=0.0, sub_gap=0.0)
     await bench.start()
@@ -40,19 +44,26 @@ async def aging_worst(dut, name, share, window, seed, max_cycles):
     if not production:
         probes.iteration_limit = 300
     queue = Queue(probes)
-    await bench.set_sched(word0=sched_word0(soft_share=share, credit_window=window))
+    await bench.set_sched(word0=sched_word0(weights=weights, aging_shift=aging_shift,
+                                            soft_share=share, credit_window=window))
+    # cycles of eligibility after which the class 3 job's key reaches the age limit
+    residual = max(0, block.AGE_LIMIT - (weights[3] << aging_shift))
     limit = 256 * window
 
     pages = [busy_page(bench, code, die=die) for die in range(4)]
     hosts = Traffic(bench, ids=range(0, 64))
     background = Traffic(bench, ids=range(100, 128))
 
-    # background work alone takes the credit to its lower limit
+    # background work alone takes the credit to its lower limit, in pairs of jobs within the
+    # largest budget
     debit = -(-(limit + 1) // (256 - share))
-    budget = -(-debit // 2) + 1
-    for die in (0, 1):
-        background.submit(pages[die], profile=0, job_class=2, start_step=16, iter_budget=budget)
-    await bench.wait_for(lambda: probes.credit.high <= -limit, 40 * budget * PRODUCTION_ITERATION,
+    jobs = 2 * -(-debit // (2 * (MAX_BUDGET - 1)))
+    budget = -(-debit // jobs) + 1
+    for index in range(jobs):
+        background.submit(pages[index % 2], profile=0, job_class=2, start_step=16,
+                          iter_budget=budget)
+    await bench.wait_for(lambda: probes.credit.high <= -limit,
+                         20 * jobs * budget * PRODUCTION_ITERATION,
                          f"the credit to reach {-limit}")
     await bench.wait_for(lambda: not background.live, 10 * budget * PRODUCTION_ITERATION,
                          "the background jobs that took the credit down to complete")
@@ -91,9 +102,11 @@ async def aging_worst(dut, name, share, window, seed, max_cycles):
     rise = wait()[0]
 
     def bound():
-        return aging_bound(code, iteration(), share, window, ahead=0, resident=0,
-                           budget=BACKGROUND_BUDGET, shortest=HOST_BUDGET, longest=HOST_BUDGET)
-    needed = credit_iterations(share, window)
+        return wait_bound(code, iteration(), share, window, ahead=0, resident=0,
+                          budget=BACKGROUND_BUDGET, shortest=HOST_BUDGET, longest=HOST_BUDGET,
+                          residual=residual)
+    # the credit's lower bound holds while the job is not aged, and without credit the age
+    needed = credit_iterations(share, window) if share else None
 
     low, high = probes.credit.at(rise)
     if high > -limit:
@@ -104,27 +117,32 @@ async def aging_worst(dut, name, share, window, seed, max_cycles):
     if resident:
         bench.error(f"background contexts held when job {job} became eligible: {resident}")
 
-    await bench.wait_for(lambda: wait()[1] is not None, 2 * bound(), f"job {job} to be dispatched")
+    await bench.wait_for(lambda: wait()[1] is not None, 2 * bound()[0],
+                         f"job {job} to be dispatched")
     dispatch = wait()[1]
     running[0] = False
     waited = dispatch - rise
     host_iterations = sum(1 for cycle, _, _, _, host in probes.iterations
                           if host and rise < cycle < dispatch)
-    limit_cycles = bound()
-    bench.log.info("%s, share %d, window %d: background job %d eligible at %d with the credit at "
-                   "%d, dispatched at %d after %d cycles and %d host iterations; expected at "
-                   "least %d host iterations and at most %d cycles (iteration %d)", name, share,
-                   window, job, rise, high, dispatch, waited, host_iterations, needed,
-                   limit_cycles, iteration())
+    limit_cycles, kind = bound()
+    bench.log.info("%s, share %d, window %d, class 3 aged after %d cycles: background job %d "
+                   "eligible at %d with the credit at %d, dispatched at %d after %d cycles and %d "
+                   "host iterations; expected at least %s host iterations and at most %d cycles "
+                   "(%s, iteration %d)", name, share, window, residual, job, rise, high, dispatch,
+                   waited, host_iterations, needed, limit_cycles, kind, iteration())
     gap = host_gap(queue, rise, dispatch)
     if gap is not None:
         bench.error(f"no host job was soft-eligible at cycle {gap}, so the host stream did not "
                     f"hold job {job} back")
-    if host_iterations < needed:
+    aged_at = residual - AGE_SLACK
+    if needed is not None and host_iterations < needed and waited < aged_at:
         bench.error(f"job {job} was dispatched after {host_iterations} host iterations, but the "
                     f"credit turns positive only after {needed}")
+    if needed is None and waited < aged_at:
+        bench.error(f"job {job} was dispatched {waited} cycles after it became eligible, with no "
+                    f"credit and before its key reached the age limit ({residual} cycles)")
     if waited > limit_cycles:
-        bench.error(f"job {job} waited {waited} cycles for the soft pool, aging bound "
+        bench.error(f"job {job} waited {waited} cycles for the soft pool, bound {kind} "
                     f"{limit_cycles}")
     probes.dump(f"soft_aging_{name}_{share}_{window}")
     # the jobs still in flight are left to the reset of the next test
@@ -145,6 +163,15 @@ async def test_background_wait_default_table(dut):
     await aging_worst(dut, "mid", share=64, window=16, seed=642, max_cycles=100_000)
 
 
+@cocotb.test()
+async def test_background_wait_age_limit(dut):
+    """At a share of 0 the credit never turns positive, so under a steady host stream only the
+    age limit places the background job: not before its key reaches the limit, and within A_L.
+    A class 3 weight term of 248 << 10 brings the limit to 8,192 cycles of eligibility."""
+    await aging_worst(dut, "mid", share=0, window=16, seed=646, max_cycles=100_000,
+                      weights=(0, 0, 0, 248), aging_shift=10)
+
+
 # a bench runs one per test, so each long run is a test of its own
 if LONG:
     @cocotb.test()
@@ -154,3 +181,9 @@ if LONG:
     @cocotb.test()
     async def test_background_wait_production_share_1(dut):
         await aging_worst(dut, "production", share=1, window=1, seed=644, max_cycles=400_000)
+
+    @cocotb.test()
+    async def test_background_wait_production_share_192(dut):
+        """Above a share of 128, where both cores are protected once the credit is positive."""
+        await aging_worst(dut, "production", share=192, window=16, seed=645,
+                          max_cycles=200_000)
