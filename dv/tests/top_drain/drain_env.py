@@ -104,6 +104,8 @@ class DrainBench(SchedBench):
         self.scene_check = None
         self.scene_result = None
         self.credit_high = 0
+        self.core_high = [0] * SOFT_CORES
+        self.settings = [(0, 64, SOFT_CORES)]
         self.background_waits = False
         self.background_seen = None
 
@@ -114,6 +116,8 @@ class DrainBench(SchedBench):
         self.host_kept.clear()
         self.eligible_since.clear()
         self.credit_high = 0
+        self.core_high = [0] * SOFT_CORES
+        self.settings.append((self.cycle, 64, SOFT_CORES))
         self.background_seen = None
 
     # probes
@@ -209,7 +213,12 @@ class DrainBench(SchedBench):
                 if running:
                     self.iterations[index][running[0].job] += 1
                     self.iteration_cycles[index].append((cycle, running[0].job))
-                self.count_credit(cycle, self.high_handle(core["iteration_host"]))
+                host = self.high_handle(core["iteration_host"])
+                self.count_credit(cycle, host)
+                background = any(self.element(core["state"], ctx, 3) != CTX_FREE and
+                                 not self.element(core["host"], ctx, 1) for ctx in range(2))
+                background |= any(view.holds() and not view.host for view in self.contexts[index])
+                self.count_core_credit(cycle, index, host, background)
 
         # most cycles change nothing that the checks below look at
         if raw == self.last_raw and not eligible & self.held_mask:
@@ -344,14 +353,65 @@ class DrainBench(SchedBench):
         free -= sum(1 for job_id, entry in self.eligible_since.items()
                     if not self.eligible >> job_id & 1 and job_id not in held)
 
-        # while the credit can be positive one background context can be protected, and a
-        # host job placed beside it waits for the credit, so one core is kept in hand
-        return free - (1 if self.credit_high > 0 else 0)
+        # while the credit can be positive up to P cores can be protected, and a host job
+        # placed on one whose core credit is still positive waits for it (rank 3)
+        return free - self.rank3_cores(views)
+
+    def rank3_cores(self, views):
+        """The most soft cores, among those counted as places, that can be at rank 3 of the
+        soft-pool placement: a protected core with D' above 0. A core without a background job
+        counts as well, because with positive credit a background job takes it first and the
+        core keeps its credit."""
+        if self.credit_high <= 0:
+            return 0
+        enable = self.model.regs[block.REG_CORE_ENABLE]
+        settings = self.settings_near(self.cycle)
+        limit = max(block.protected_limit(share, cores) for share, cores in settings)
+        target = max(block.core_target(share, cores) for share, cores in settings)
+        protectable = self.protectable()
+        candidates = sum(1 for index, row in enumerate(views)
+                         if enable >> (FIRST_SOFT + index) & 1 and
+                         index not in self.drain_start and index in protectable and
+                         not any(view.holds() and view.host for view in row) and
+                         self.core_high[index] + target > 0)
+        return min(limit, candidates)
+
+    def settings_near(self, cycle):
+        """(share, Q) of every setting in force
+        within CONTROL_SLACK cycles before a cycle."""
+        found = {self.settings[-1][1:]}
+        for when, share, cores in reversed(self.settings):
+            found.add((share, cores))
+            if when < cycle - CONTROL_SLACK:
+                break
+        return found
 
     def sched_fields(self):
         table = self.model.tables[block.TABLE_SCHED]
         fields = block.SCHED0.unpack(table.words[table.current][0])
         return fields["soft_share"], fields["credit_window"]
+
+    def protectable(self):
+        """Soft cores that are enabled, not draining and allowed a background class."""
+        table = self.model.tables[block.TABLE_SCHED]
+        draining = sum(1 << (FIRST_SOFT + index) for index in self.drain_start)
+        return block.protectable_cores(table.words[table.current][1],
+                                       self.model.regs[block.REG_CORE_ENABLE], draining)
+
+    def note_setting(self, cycle):
+        """Keep the share and Q in force from a cycle, for the steps of the core credits."""
+        setting = (self.sched_fields()[0], len(self.protectable()))
+        if setting != self.settings[-1][1:]:
+            self.settings.append((cycle,) + setting)
+
+    def count_core_credit(self, cycle, core, host, background):
+        """Keep an upper bound of the core credit D_k, taking each change at the pulse. A host
+        iteration adds t when the core held a background context in the cycle of the pulse or
+        the one before, and a pulse just after a commit takes the larger step of the two tables."""
+        if host and not background:
+            return
+        self.core_high[core] = max(block.core_step(self.core_high[core], share, host, cores)
+                                   for share, cores in self.settings_near(cycle))
 
     def count_credit(self, cycle, host):
         """Keep an upper bound of the share credit. A host iteration adds the share when a
@@ -441,6 +501,9 @@ class DrainBench(SchedBench):
             restored = [c for c in range(8) if after >> c & 1 and not before >> c & 1]
             self.drain_started(cleared, access["cycle"])
             self.drain_ended(restored)
+        if access["write"] and not access["slverr"] and \
+                access["addr"] in (block.REG_COMMIT, block.REG_CORE_ENABLE):
+            self.note_setting(access["cycle"])
         if access["write"] and not access["slverr"] and access["addr"] == block.REG_COMMIT:
             window = self.sched_fields()[1]
             self.credit_high = max(-256 * window, min(256 * window, self.credit_high))

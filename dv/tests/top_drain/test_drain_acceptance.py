@@ -14,15 +14,16 @@ FAILING = 0.08
 
 
 def mixed_masks(rng):
-    """Class masks that leave every class a hard core and both soft cores open to all."""
+    """Class masks that leave every class a hard core, host work both soft cores and background
+    work at least one, so that one or two soft cores can be protected."""
     while True:
         masks = [rng.choice([0xF, 0xF, 0x1, 0xE, 0x3, 0xC, rng.randrange(16)])
-                 for _ in range(HARD_CORES)] + [0xF] * SOFT_CORES
+                 for _ in range(HARD_CORES)]
         served = 0
-        for mask in masks[:HARD_CORES]:
+        for mask in masks:
             served |= mask
         if served == 0xF:
-            return masks
+            return masks + rng.choice([[0xF, 0xF], [0xF, 0xF], [0xF, 0x1], [0x1, 0xF]])
 
 
 async def drain_cores(bench, cores, cancel):
