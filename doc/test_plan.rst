@@ -414,9 +414,12 @@ The soft-pool tests of the ``top_sched`` suite watch the pool through the job ta
 ``soft_eligible`` bit to the cycle its context enters running. The testbench computes the pool
 credit and the core credit of each soft core from the iteration pulses as the soft-pool document
 defines them, as intervals where the order of an iteration and an eligibility or context change is
-not known. From the pool credit and the runnable background contexts it follows the protected
-cores by the grant and keep rules of the section Protected cores, once with each end of the pool
-credit's interval, and counts a core as protected only where the two agree.
+not known. The protectable cores, and with them P and the target t, follow the class masks of the
+current scheduling table and ``CORE_ENABLE``. A pulse within four cycles of a scheduling commit
+steps the core credit with the settings before and after it. From the pool credit and the runnable
+background contexts of the protectable cores it follows the protected cores by the grant and keep
+rules of the section Protected cores, once with each end of the pool credit's interval, and counts
+a core as protected only where the two agree.
 
 At every iteration pulse the block model predicts what the core runs from that preemption point
 (section Choice at a preemption point), from the contexts three cycles before the pulse, the
@@ -435,7 +438,8 @@ In every soft-pool test a monitor fails the test when:
 * a host job is placed on a core that holds work while the other core, allowed host work by its
   mask, stays idle from the job's dispatch to its load;
 * a background job is placed while the credit is not positive and a host job stays eligible from
-  16 cycles before to 64 cycles after that placement;
+  16 cycles before to 64 cycles after that placement, unless the job's key, counted from the rise
+  of its ``soft_eligible`` bit less 16 cycles, may have reached the age limit;
 * more cores than the share protects, or one core while the credit is not positive, keep a
   background job running beside a loaded host job for longer than an iteration, a host fill and 64
   cycles;
@@ -494,14 +498,32 @@ every background decode runs its whole budget, which the test checks in the mode
        N = 2,048, where g = 1 and the tolerance is 0.047. The
        test fails when the steady load is broken in any cycle of the window, and when fewer than 20
        preemption points of a protected core with both kinds of work are judged (share above 0).
-       Background waits in the window are held to A of the section Background wait where it is
-       stated (a window of at least B · s / 128 iterations, so shares up to 68 with W = 16). The
-       jobs still live after the window are aborted, and their completions are checked as any
-       abort
+       Every background wait that begins in the window is held to the smaller of the bounds of
+       the section Background wait that apply: the credit bound A for a window of at least
+       B · s / 128 iterations (shares up to 68 with W = 16), and the age bound A_L at every share.
+       A wait still open at the window's end is judged only once it is past its bound, and the
+       log gives the waits judged and those left open. At shares of 128 and above only A_L
+       applies, which is over 262,144 cycles and longer than either form of the test, so there it
+       cannot fail. The jobs still live after the window are aborted, and their completions are
+       checked as any abort
    * - ``test_soft_share_quick_192``, ``_240``, ``_255``
      - P1. As above, with host jobs that converge in their first iteration on both cores, so every
        host iteration is the first of its context; the delivered share must be within the same
        tolerance
+   * - ``test_soft_share_160_core1_host``, ``test_soft_share_192_core0_host``,
+       ``test_soft_share_255_core1_host`` (module ``test_soft_share_masks``)
+     - Q = 1. As the share tests, with one soft core kept to host work by its class mask, so one
+       core is protectable and its target is min(2 · s, 255). The delivered share must be within
+       the Q = 1 bound of the section Delivered share of e = min(2 · s, 255) / 512, which is
+       0.498 at all three shares
+   * - ``test_soft_share_mask_swaps`` (module ``test_soft_share_swaps``)
+     - Q = 2 to 1 and back at a share of 192, by scheduling-table commits under the traffic of the
+       share tests: both cores allow every class, then soft core 0 host work only, then both
+       again. Each phase counts its warm-up from its commit and measures its own window, which
+       must deliver e of its Q (0.750, 0.498, 0.750) within the tolerance, with at least 20
+       judged preemption points of a protected core, and every preemption point of the run must
+       go as the model chooses. The swap keeps core 0's background job in its context, which
+       then yields to host work beside it
    * - ``test_host_beside_protected_128``, ``test_host_beside_protected_120``
      - P2. Z = 128 code, window 8. Soft core 1 takes host work only and is kept busy by two host
        jobs with a budget of 6, while soft core 0 is closed and four background jobs wait, until
@@ -532,6 +554,12 @@ every background decode runs its whole budget, which the test checks in the mode
        Z = 128 code with T_it the longest iteration measured, at a share of 1 with a window of 1
        (257 host iterations) and at the default share of 64 with a window of 16 (65 host
        iterations)
+   * - ``test_background_wait_age_limit``
+     - S2, age limit. As above at a share of 0, where the credit never turns positive, with a
+       class 3 weight of 248 at an aging shift of 10, so the job's key reaches the age limit after
+       8,192 cycles of eligibility. The job must not be dispatched before 8,192 − 16 cycles after
+       its rise, and must be dispatched within A_L with the limit less the weight term in place of
+       L
    * - ``test_suspended_job_and_mask_swap``
      - R5. A background job suspended beside a host job, three times; a mask commit that allows
        only host work on both soft cores while it is suspended; it resumes in its own context, no
@@ -552,9 +580,11 @@ every background decode runs its whole budget, which the test checks in the mode
 ``KYL_LONG=1 make test SUITES=top_sched TEST_MODULES=test_soft_start`` runs
 ``test_escalated_host_start`` with at least 54 trials, a trial of two host jobs counting two starts,
 and each phase and each share reached at least three times. With ``KYL_LONG=1`` the share tests
-run the long form above, and ``test_background_wait_production_default_table`` and
-``test_background_wait_production_share_1`` repeat the background wait on the production profile
-with T_it = 760, where A is 40,169 and 136,585 cycles.
+run the long form above, and ``test_background_wait_production_default_table``,
+``test_background_wait_production_share_1`` and ``test_background_wait_production_share_192``
+repeat the background wait on the production profile with T_it = 760, where A is 40,169, 136,585
+and 18,074 cycles. At a share of 192 the credit is taken to its lower limit by four background
+jobs of 18 iterations, because one pair within the largest budget of 30 cannot do it.
 
 Drains, swaps and resets with the soft pool
 -------------------------------------------
@@ -571,7 +601,7 @@ is, never what it decodes, and every test checks on every cycle:
   again only after a new read of a later step;
 * every host job starts within 1,000 cycles of becoming soft-eligible, whenever the host jobs then
   waiting do not outnumber the enabled soft cores that are not draining and hold no host work,
-  less one while the share credit can be positive.
+  less those of them that can be at rank 3 of the soft-pool placement.
 
 ``CORE_STATUS`` and ``IRQ_STATUS.DRAIN`` are predicted by the model from the ``CORE_ENABLE`` writes
 and the work the probes show on each core. A draining core reads online and draining while it holds
@@ -647,8 +677,17 @@ it, itself included. A host job held to the bound fails the test 1,000 cycles af
 when it has not started by then, so a job that never starts is caught as well. The testbench keeps
 an upper bound of the credit from the ``iteration_done`` and ``iteration_host`` pulses, taking each
 change at the pulse and adding the share for every host iteration with a background job
-soft-eligible in the three cycles before it. A host job that has left ``soft_eligible`` but is not
-yet shown by a context counts as host work on one core.
+soft-eligible in the three cycles before it. It keeps an upper bound of each core credit D_k in the
+same way, adding t for a host iteration while the core holds a background context in the cycle of
+the pulse or the one before, and taking the larger step when a scheduling commit or a
+``CORE_ENABLE`` write came within 12 cycles before the pulse. A core can be at rank 3 while the
+credit can be positive, the core is protectable and its D_k bound plus t is above 0, which
+covers D' after a pass of either kind. A core without a background job counts as well, because a
+background job takes it first and the core keeps its credit. The cores counted are at most P of
+the share and the protectable cores. A host job that has left ``soft_eligible`` but is not yet
+shown by a context counts as host work on one core. The acceptance run draws the soft cores'
+class masks at each scheduling swap, both cores allowing every class in half of the swaps and one
+of them host work only in the rest, so that P and t of a share of 192 change under traffic.
 
 An abort that meets a soft attempt gathering its slots completes the job once every sensing it
 requested has ended, at once when none was.
