@@ -783,7 +783,8 @@ class Bench:
             if condition():
                 return
             await self.tick()
-        self.error(f"{what} not reached within {limit} cycles")
+        self.error(f"{what} not reached within {limit} cycles (protected {sorted(self.protected)}, "
+                   f"credit {self.credit}, core credits {self.core_credit})")
 
     def submit(self, job_id, cls, iterations, deadline=None, delay=0):
         job = Job(job_id, cls, self.cycle + 10000 if deadline is None else deadline, iterations)

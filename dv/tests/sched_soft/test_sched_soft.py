@@ -180,16 +180,20 @@ async def test_protection_follows_masks(dut):
     with the target min(2 s, 255), and opening the core again protects both."""
     bench = Bench(dut)
     bench.soft_share = 192
+    set_soft_masks(bench, HOST_ONLY, HOST_ONLY)
     await bench.start()
 
-    first = bench.submit(1, RETRY, iterations=600)
-    second = bench.submit(2, RELOCATE, iterations=600)
-    await bench.run_until(lambda: running_on(bench, first, 0) and running_on(bench, second, 1),
-                          300, "background on both cores")
-    bench.submit(3, SCAN, iterations=300)
-    for job in range(4, 8):
-        bench.submit(job, CLASS_HOST, iterations=400)
-    await bench.run_until(lambda: bench.protected == {0, 1}, 2000, "both cores protected")
+    # host work alone beside waiting background jobs fills the credit, which the core credits
+    # then keep level once both cores alternate
+    jobs = [bench.submit(job, CLASS_HOST, iterations=2000) for job in (4, 5)]
+    jobs += [bench.submit(job, cls, iterations=2000)
+             for job, cls in ((1, RETRY), (2, RELOCATE), (3, SCAN))]
+    for job in jobs:
+        job.budget = job.iterations
+    limit = 256 * bench.credit_window
+    await bench.run_until(lambda: bench.credit >= limit, 4000, "the credit at its upper limit")
+    set_soft_masks(bench, ALL_CLASSES, ALL_CLASSES)
+    await bench.run_until(lambda: bench.protected == {0, 1}, 400, "both cores protected")
     pattern = await core_iterations(bench, 0, 40, 40 * 60)
     expect(bench, 6 <= sum(pattern) <= 14,
            f"{sum(pattern)} host iterations of 40 on core 0 at a target of 192")
@@ -212,7 +216,7 @@ async def test_protection_follows_masks(dut):
     await bench.run_until(lambda: bench.protected == {0, 1}, 8, "both cores once more")
 
     bench.soft_share = 0
-    for job in range(1, 4):
+    for job in range(1, 6):
         bench.table.abort(job, bench.cycle)
     await bench.run_until(lambda: not bench.table.live(), 100000, "all jobs done")
     bench.finish()
