@@ -303,7 +303,7 @@ class DrainBench(SchedBench):
             since = self.eligible_since.pop(new.job, None)
             if since is not None and since[1]:
                 delay = cycle - since[0]
-                self.start_delays.append((delay, new.job))
+                self.start_delays.append((delay, new.job, since[2]))
                 if delay > START_BOUND:
                     self.error(f"host job {new.job} ran {delay} cycles after it became "
                                f"soft-eligible, bound {START_BOUND}")
@@ -331,7 +331,7 @@ class DrainBench(SchedBench):
             applies = len(waiting) <= limit
             if not applies:
                 self.start_excluded += 1
-            self.eligible_since[job_id] = [cycle, applies]
+            self.eligible_since[job_id] = [cycle, applies, self.sched_fields()[0]]
         self.judge_waiting_hosts(views)
 
     def waiting_hosts(self):
@@ -377,8 +377,7 @@ class DrainBench(SchedBench):
         return min(limit, candidates)
 
     def settings_near(self, cycle):
-        """(share, Q) of every setting in force
-        within CONTROL_SLACK cycles before a cycle."""
+        """(share, Q) of every setting in force within CONTROL_SLACK cycles before a cycle."""
         found = {self.settings[-1][1:]}
         for when, share, cores in reversed(self.settings):
             found.add((share, cores))
@@ -565,10 +564,16 @@ class DrainBench(SchedBench):
         return None
 
     def report(self):
-        delays = sorted(d for d, _ in self.start_delays)
-        self.log.info("soft pool: %d soft jobs, %d host starts checked (worst %s), %d excluded "
-                      "at eligibility and %d released while waiting, %d contexts changes",
-                      len(self.soft_jobs), len(delays), delays[-1] if delays else None,
+        delays = sorted(d for d, _, _ in self.start_delays)
+        by_share = collections.defaultdict(list)
+        for delay, _, share in self.start_delays:
+            by_share[share].append(delay)
+        self.log.info("soft pool: %d soft jobs, %d host starts checked (worst %s; by share at "
+                      "eligibility %s), %d excluded at eligibility and %d released while "
+                      "waiting, %d contexts changes", len(self.soft_jobs), len(delays),
+                      delays[-1] if delays else None,
+                      ", ".join(f"{share}: {len(values)} (worst {max(values)})"
+                                for share, values in sorted(by_share.items())) or "none",
                       self.start_excluded, self.start_released, len(self.state_history))
 
 

@@ -125,11 +125,12 @@ async def aging_worst(dut, name, share, window, seed, max_cycles, weights=(0, 0,
     host_iterations = sum(1 for cycle, _, _, _, host in probes.iterations
                           if host and rise < cycle < dispatch)
     limit_cycles, kind = bound()
+    least = f"{needed} host iterations" if needed is not None else f"{residual} cycles"
     bench.log.info("%s, share %d, window %d, class 3 aged after %d cycles: background job %d "
                    "eligible at %d with the credit at %d, dispatched at %d after %d cycles and %d "
-                   "host iterations; expected at least %s host iterations and at most %d cycles "
-                   "(%s, iteration %d)", name, share, window, residual, job, rise, high, dispatch,
-                   waited, host_iterations, needed, limit_cycles, kind, iteration())
+                   "host iterations; expected at least %s and at most %d cycles (%s, iteration "
+                   "%d)", name, share, window, residual, job, rise, high, dispatch, waited,
+                   host_iterations, least, limit_cycles, kind, iteration())
     gap = host_gap(queue, rise, dispatch)
     if gap is not None:
         bench.error(f"no host job was soft-eligible at cycle {gap}, so the host stream did not "
