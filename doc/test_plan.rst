@@ -586,6 +586,11 @@ repeat the background wait on the production profile with T_it = 760, where A is
 and 18,074 cycles. At a share of 192 the credit is taken to its lower limit by four background
 jobs of 18 iterations, because one pair within the largest budget of 30 cannot do it.
 
+In the short form each share test runs about 40,000 cycles, ``test_soft_share_mask_swaps`` about
+116,000 and ``test_background_wait_age_limit`` about 10,600. The long form of
+``test_soft_share_mask_swaps`` measures three windows of the production profile, about three
+times the cycles of one long share test.
+
 Drains, swaps and resets with the soft pool
 -------------------------------------------
 
