@@ -498,13 +498,14 @@ every background decode runs its whole budget, which the test checks in the mode
        N = 2,048, where g = 1 and the tolerance is 0.047. The
        test fails when the steady load is broken in any cycle of the window, and when fewer than 20
        preemption points of a protected core with both kinds of work are judged (share above 0).
-       Every background wait that begins in the window is held to the smaller of the bounds of
-       the section Background wait that apply: the credit bound A for a window of at least
-       B · s / 128 iterations (shares up to 68 with W = 16), and the age bound A_L at every share.
-       A wait still open at the window's end is judged only once it is past its bound, and the
-       log gives the waits judged and those left open. At shares of 128 and above only A_L
-       applies, which is over 262,144 cycles and longer than either form of the test, so there it
-       cannot fail. The jobs still live after the window are aborted, and their completions are
+       Every background wait that begins after the share takes effect and ends by the window's
+       end is held to the smaller of the bounds of the section Background wait that apply: the
+       credit bound A for a credit window of at least B · s / 128 iterations (shares up to 68 with
+       W = 16) when a host job was soft-eligible in every cycle of the wait, and the age bound
+       A_L at every share. A wait still open at the window's end is judged only once it is past
+       its bound, and the log gives the waits judged and those left open. At shares of 128 and
+       above only A_L applies, which is over 262,144 cycles and longer than either form of the
+       test, so there it cannot fail. The jobs still live after the window are aborted, and their completions are
        checked as any abort
    * - ``test_soft_share_quick_192``, ``_240``, ``_255``
      - P1. As above, with host jobs that converge in their first iteration on both cores, so every

@@ -1,9 +1,11 @@
+import bisect
+
 from kyl_model import block, soft
 
 import codes
 from sched_env import Traffic, sched_word0
 from pool_env import (DEFAULT_MAP, PRODUCTION_ITERATION, SoftBench, busy_page, median)
-from aging import ELECTION, Queue, load_cycles, wait_bound
+from aging import ELECTION, Queue, age_bound, load_cycles, wait_bound
 
 HOST_LIVE = 8
 BACKGROUND_LIVE = 6
@@ -53,26 +55,30 @@ def quick_page(bench, profile, die):
 
 
 class Steady:
-    """Cycles of the window in which the steady load of the section Delivered share is broken:
-    no host job or no background job soft-eligible."""
+    """Cycles in which the steady load of the section Delivered share is broken: no host job or
+    no background job soft-eligible."""
 
     def __init__(self, probes):
         self.probes = probes
-        self.on = False
-        self.cycles = 0
-        self.no_host = 0
-        self.no_background = 0
+        self.no_host = []
+        self.no_background = []
         probes.cycle_hooks.append(self.sample)
 
     def sample(self, cycle):
-        if not self.on:
-            return
         probes = self.probes
-        self.cycles += 1
         if not probes.eligible & ~probes.background_mask:
-            self.no_host += 1
+            self.no_host.append(cycle)
         if not probes.eligible & probes.background_mask:
-            self.no_background += 1
+            self.no_background.append(cycle)
+
+    @staticmethod
+    def count(cycles, low, high):
+        return bisect.bisect_right(cycles, high) - bisect.bisect_left(cycles, low)
+
+    def host_gaps(self, low, high):
+        """Cycles of [low, high] with no host job soft-eligible, which the background wait's
+        steady stream of host soft work excludes."""
+        return self.count(self.no_host, low, high)
 
 
 def soft_masks(host_only):
@@ -136,12 +142,11 @@ class ShareScene:
                              f"effect")
         start = bench.cycle
         choices_before = dict(probes.choices)
-        self.steady.on = True
-        self.steady.cycles = self.steady.no_host = self.steady.no_background = 0
         await bench.wait_for(lambda: self.counted(taken) >= span, form["iterations"] * iteration,
                              f"{form['iterations']} soft iterations in the window of {name}")
-        self.steady.on = False
         end = bench.cycle
+        no_host = self.steady.count(self.steady.no_host, start + 1, end)
+        no_background = self.steady.count(self.steady.no_background, start + 1, end)
 
         in_window = [entry for entry in probes.iterations if start < entry[0] <= end]
         total = len(in_window)
@@ -160,7 +165,7 @@ class ShareScene:
                        "preemption points in the window %s", name, share, cores,
                        "one-iteration" if self.quick_hosts else "busy", form["code"],
                        background_iterations, total, start, end, measured, expected, tolerance,
-                       self.steady.no_host, self.steady.no_background, self.steady.cycles,
+                       no_host, no_background, end - start,
                        median(lengths, 0),
                        ", ".join(f"{k} {v}" for k, v in sorted(judged.items()) if v))
         error = measured - expected
@@ -172,49 +177,54 @@ class ShareScene:
             bench.error(f"{name}: delivered share {measured:.3f} over {total} iterations, "
                         f"expected {expected:.3f} at share {share} with {cores} soft cores "
                         f"allowed background work, tolerance {tolerance:.3f}")
-        if self.steady.no_host or self.steady.no_background:
-            bench.error(f"{name}: scene not held: in {self.steady.no_host} cycles no host job "
-                        f"and in {self.steady.no_background} no background job was soft-eligible")
+        if no_host or no_background:
+            bench.error(f"{name}: scene not held: in {no_host} cycles no host job and in "
+                        f"{no_background} no background job was soft-eligible")
         if share and alternations < LEAST_ALTERNATIONS:
             bench.error(f"{name}: only {alternations} preemption points of a protected core with "
                         f"host and background work were judged, at least {LEAST_ALTERNATIONS}")
-        self.judge_waits(share, cores, start, end, lengths)
+        self.judge_waits(share, cores, taken, end, lengths)
         return measured
 
-    def judge_waits(self, share, cores, start, end, lengths):
+    def judge_waits(self, share, cores, taken, end, lengths):
         """The background wait of the soft-pool document, with both contexts' jobs ahead: the
-        credit bound A where it is stated, else the age bound A_L."""
+        credit bound A where it is stated and a host job was soft-eligible in every cycle of the
+        wait, else the age bound A_L. Every wait that began after the table took effect is judged
+        when it ended by the window's end, or is past its bound then."""
         bench = self.bench
         slowest = max(lengths, default=self.probes.iteration_limit)
         worst = None
-        judged = still_waiting = 0
+        judged = still_waiting = unsteady = 0
         kinds = set()
-        waits = self.queue.waits(start, end)
-        for job, rise, dispatch, ahead in waits:
+        for job, rise, dispatch, ahead in self.queue.waits(taken, end):
             bound, kind = wait_bound(self.code, slowest, share, WINDOW, ahead, resident=2,
                                      budget=BUDGET, shortest=1 if self.quick_hosts else BUDGET,
                                      longest=BUDGET, cores=cores)
-            kinds.add(kind)
-            # a wait that outlasts the window is judged only once it is past the bound
+            if dispatch is not None and dispatch > end:
+                dispatch = None
             waited = (end if dispatch is None else dispatch) - rise
+            # the credit bound needs host work in every cycle of the wait, the age bound none
+            if kind == "A" and self.steady.host_gaps(rise, rise + waited):
+                bound, kind = age_bound(self.code, slowest, ahead, BUDGET, BUDGET), "A_L"
+                unsteady += 1
             if dispatch is None and waited <= bound:
                 still_waiting += 1
                 continue
+            kinds.add(kind)
             judged += 1
             if worst is None or waited > worst[0]:
                 worst = (waited, job, ahead, bound)
             if waited > bound:
                 bench.error(f"background job {job} waited {waited} cycles for the soft pool "
                             f"with {ahead} background jobs ahead of it, bound {kind} {bound}")
+        summary = (f"{judged} judged, {still_waiting} still waiting within their bound at the "
+                   f"window's end, {unsteady} held to A_L for a cycle without host work")
         if worst is not None:
-            bench.log.info("background waits against %s: %d judged and %d still waiting within "
-                           "their bound at the window's end; longest %d cycles (job %d, %d ahead, "
-                           "bound %d); iteration at most %d cycles", "/".join(sorted(kinds)),
-                           judged, still_waiting, *worst, slowest)
+            bench.log.info("background waits against %s: %s; longest %d cycles (job %d, %d "
+                           "ahead, bound %d); iteration at most %d cycles",
+                           "/".join(sorted(kinds)), summary, *worst, slowest)
         else:
-            bench.log.info("background waits against %s: none judged, %d began in the window and "
-                           "were within their bound at its end", "/".join(sorted(kinds)) or "-",
-                           still_waiting)
+            bench.log.info("background waits: %s", summary)
 
     async def finish(self):
         # the jobs still live are aborted rather than decoded to the end, to keep the run short
