@@ -122,10 +122,11 @@ class ShareScene:
                                    iter_budget=BUDGET)
 
     def start(self):
-        for _ in range(BACKGROUND_LIVE):
-            self.submit_background()
+        # host work first, so that the first background waits already meet the steady stream
         for _ in range(HOST_LIVE):
             self.submit_host()
+        for _ in range(BACKGROUND_LIVE):
+            self.submit_background()
 
     def counted(self, taken):
         return sum(self.probes.class_iterations(taken))
