@@ -505,8 +505,8 @@ every background decode runs its whole budget, which the test checks in the mode
        A_L at every share. A wait still open at the window's end is judged only once it is past
        its bound, and the log gives the waits judged and those left open. At shares of 128 and
        above only A_L applies, which is over 262,144 cycles and longer than either form of the
-       test, so there it cannot fail. The jobs still live after the window are aborted, and their completions are
-       checked as any abort
+       test, so there it cannot fail. The jobs still live after the window are aborted, and their
+       completions are checked as any abort
    * - ``test_soft_share_quick_192``, ``_240``, ``_255``
      - P1. As above, with host jobs that converge in their first iteration on both cores, so every
        host iteration is the first of its context; the delivered share must be within the same
@@ -689,11 +689,11 @@ the pulse or the one before, and taking the larger step when a scheduling commit
 ``CORE_ENABLE`` write came within 12 cycles before the pulse. A core can be at rank 3 while the
 credit can be positive, the core is protectable and its D_k bound plus t is above 0, which
 covers D' after a pass of either kind. A core without a background job counts as well, because a
-background job takes it first and the core keeps its credit. The cores counted are at most P of
-the share and the protectable cores. A host job that has left ``soft_eligible`` but is not yet
-shown by a context counts as host work on one core. The acceptance run draws the soft cores'
-class masks at each scheduling swap, both cores allowing every class in half of the swaps and one
-of them host work only in the rest, so that P and t of a share of 192 change under traffic.
+background job takes it first and the core keeps its credit. At most P cores are counted. A host
+job that has left ``soft_eligible`` but is not yet shown by a context counts as host work on one
+core. The acceptance run draws the soft cores' class masks at each scheduling swap, both cores
+allowing every class in half of the swaps and one of them host work only in the rest, so that P and
+t of a share of 192 change under traffic.
 
 An abort that meets a soft attempt gathering its slots completes the job once every sensing it
 requested has ended, at once when none was.
