@@ -899,7 +899,9 @@ class BlockModel:
             return
         self.finish(job, STATUS_ABORTED)
         self.widen(job, prefixes + [self.prefix(job)])
-        job.expected["final_step"] = Value(choices={job.step, job.steps[-1].step},
+        # a job whose first read is not requested yet ends at its start step
+        last_step = job.steps[-1].step if job.steps else job.step
+        job.expected["final_step"] = Value(choices={job.step, last_step},
                                            reason="aborted between steps")
 
     def widen(self, job, prefixes):
