@@ -4,8 +4,8 @@ Kyllini-LDPC design review
 The plan was reviewed before design work with only the requirements and the plan at hand, and a
 second time later by reading the plan and the requirements alone. The change that protects the
 background contexts of both soft cores above a share of 128 was reviewed once more in the same
-way. Each finding below is a case
-that failed on the plan, the fix now in the specification, and the test or run that covers it. A
+way. A reading of the code of the landing that followed gave the last four findings. Each finding
+below is a case that failed on the plan or the code, the fix now in the specification, and the test or run that covers it. A
 covering test named here exists in the testbench; "not built" means the part of the block it needs is
 not in the RTL yet, and the case is in the test plan.
 
@@ -218,3 +218,56 @@ Share over both soft cores
      - Such a core runs its host context.
      - ``test_host_beside_cancelled_load``; the idle check of the soft-pool monitor in every
        soft-pool test
+
+Code of the share and timing landing
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Share 192 with soft core 1 masked to host work. Two cores are protected and each has the
+       core target s, but core 1 can take no background work, so background work receives
+       192 / 512 of the pool's iterations instead of the 255 / 512 that core 0 can carry.
+     - medium
+     - The protected-core count P and the core target follow the protectable cores, those that
+       are enabled, not draining and allowed a background class. With one protectable core the
+       target is min(2 · s, 255).
+     - ``test_soft_share_160_core1_host``, ``test_soft_share_192_core0_host``,
+       ``test_soft_share_255_core1_host``, ``test_soft_share_mask_swaps``;
+       ``test_protection_follows_masks`` of the scheduler suite; the soft-pool switch proof
+   * - C2
+     - Share 0, or a window shorter than B · s / 128 iterations, under steady host soft work. No
+       bound on a background job's wait was stated, and at share 0 a background job waited without
+       end, although background work must never starve.
+     - high
+     - An age limit of 2^18 cycles on the background election key. An aged winner is placed
+       ahead of host work on a core without a background context, whatever the credit, which
+       gives a wait bound for every share and window.
+     - ``test_background_wait_age_limit``; ``test_background_first_when_aged`` and
+       ``test_host_first_below_age_limit`` of the scheduler suite; every background wait of the
+       share tests judged against the credit bound or the age bound
+   * - C3
+     - The configuration manager looked up the current bank by a table id past the last table,
+       and the profile store the retry offset by an index past the last re-read. Such a read gives
+       an unknown in simulation and some value in silicon, and the equivalence proofs held only
+       with the unknowns of ten units taken as free.
+     - medium
+     - Every array is sized to its index or padded, every register that an exclusive chain loads
+       is written in a form without an unknown default, and a unit whose equivalence reference
+       holds any unknown fails the check.
+     - ``make equiv``
+   * - C4
+     - A coverage exclusion assumed that the job table releases a slot only after every packet
+       into it has ended, which nothing checked. A release with a packet outstanding would re-arm
+       the slot under the tail of that packet.
+     - low
+     - A concurrent assertion in ``kyl_top`` (``a_no_release_while_packet_outstanding``), and the
+       exclusion's reason names it.
+     - every top-level suite
