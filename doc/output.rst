@@ -20,12 +20,14 @@ check see a combinational path through the other side. The two soft cores are so
 Post-decode check
 -----------------
 
-Each beat is first planned from the header of the job's profile bank and registered in a skid
-buffer with its plan, so the read request leaves from flops. The beat then issues in the cycle in
-which its read of the same word of the slot is accepted on port 3 of the sense buffer. That port
-can lose a cycle to a bank collision, which stalls the stream for that cycle. The read data comes
-back two cycles later and meets the decisions in the count stages. Everything after issue runs
-without stalls.
+Each beat is first planned from the header of the job's profile bank and registered in a skid buffer
+with its plan, so the read request leaves from flops. The plan takes the byte counts of the bank,
+its data beat count and its tail lanes from registers that follow the profile headers one cycle
+late. A bank's header is written only while no job references it, so the lag is never seen. The beat
+then issues in the cycle in which its read of the same word of the slot is accepted on port 3 of the
+sense buffer. That port can lose a cycle to a bank collision, which stalls the stream for that
+cycle. The read data comes back two cycles later and meets the decisions in the count stages.
+Everything after issue runs without stalls.
 
 .. list-table::
    :header-rows: 1
@@ -33,8 +35,8 @@ without stalls.
    * - Stage
      - Work
    * - plan
-     - profile header lookup, byte counts left of the data and of the CRC message, strobes, lane
-       mask
+     - stream layout of the profile bank, byte counts left of the data and of the CRC message,
+       strobes, lane mask
    * - 0
      - read request, held until the sense buffer accepts it
    * - 1

@@ -70,6 +70,13 @@ module kyl_post_check
     logic [LANES-1:0]      lane_mask;
   } planned_beat_t;
 
+  typedef struct packed {
+    byte_count_t         data_total;
+    byte_count_t         crc_total;
+    logic [BEAT_IDX_W:0] beats;
+    logic [2:0]          tail_lanes;
+  } layout_t;
+
   function automatic chunk_count_t count_ones(logic [CHUNK_W-1:0] bits);
     logic [7:0][3:0] per_byte;
     for (int b = 0; b < 4; b++) begin
@@ -104,14 +111,42 @@ module kyl_post_check
     return sum[CORR_W] ? '1 : sum[CORR_W-1:0];
   endfunction
 
-  // profile of the beat
-  kyl_prof_hdr0_t       profile;
-  byte_count_t          data_total;
-  logic           [2:0] tail_lanes;
+  function automatic layout_t stream_layout(logic [12:0] user_bytes, logic [7:0] meta_bytes,
+                                            logic [7:0] nb, z_sel_e z_sel);
+    byte_count_t total;
+    total = byte_count_t'(user_bytes) + byte_count_t'(meta_bytes);
+    stream_layout.data_total = total;
+    stream_layout.crc_total  = total + byte_count_t'(CRC_BYTES);
+    stream_layout.beats      = (BEAT_IDX_W + 1)'((total + byte_count_t'(BEAT_BYTES - 1)) >> 6);
+    stream_layout.tail_lanes = 3'(nb << z_sel);
+  endfunction
 
-  assign profile    = prof_hdr[in_hdr.profile][in_hdr.bank].hdr0;
-  assign data_total = byte_count_t'(profile.user_bytes) + byte_count_t'(profile.meta_bytes);
-  assign tail_lanes = 3'(profile.nb << profile.z_sel);
+  // The stream layout of every profile and bank is registered from the headers, so the adders stay
+  // off the path from the output arbiter. A header changes only in a bank that no job references,
+  // and a job in this unit references its own, so the lag of one cycle is never seen.
+  layout_t [NUM_PROFILES-1:0][NUM_BANKS-1:0] layouts;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layouts <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PROFILES; p++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          layouts[p][b] <= stream_layout(prof_hdr[p][b].hdr0.user_bytes,
+                                         prof_hdr[p][b].hdr0.meta_bytes, prof_hdr[p][b].hdr0.nb,
+                                         prof_hdr[p][b].hdr0.z_sel);
+        end
+      end
+    end
+  end
+
+  layout_t     layout;
+  byte_count_t data_total;
+  logic  [2:0] tail_lanes;
+
+  assign layout     = layouts[in_hdr.profile][in_hdr.bank];
+  assign data_total = layout.data_total;
+  assign tail_lanes = layout.tail_lanes;
 
   // position in the stream
   beat_idx_t   word;
@@ -123,7 +158,7 @@ module kyl_post_check
 
   assign first     = (word == '0);
   assign data_left = first ? data_total : data_rem;
-  assign crc_left  = first ? data_total + byte_count_t'(CRC_BYTES) : crc_rem;
+  assign crc_left  = first ? layout.crc_total : crc_rem;
 
   // what the beat carries
   logic                         emit;
@@ -139,7 +174,7 @@ module kyl_post_check
   assign emit       = (data_left != '0) || (first && data_total == '0);
   assign emit_last  = (data_left <= byte_count_t'(BEAT_BYTES));
   assign emit_bytes = emit_last ? beat_bytes_t'(data_left) : beat_bytes_t'(BEAT_BYTES);
-  assign emit_beats = (BEAT_IDX_W + 1)'((data_total + byte_count_t'(BEAT_BYTES - 1)) >> 6);
+  assign emit_beats = layout.beats;
   assign crc_active = (crc_left != '0);
   assign crc_last   = (crc_left <= byte_count_t'(BEAT_BYTES));
   assign crc_bytes  = crc_last ? beat_bytes_t'(crc_left) : beat_bytes_t'(BEAT_BYTES);
@@ -510,9 +545,7 @@ module kyl_post_check
   // read only by the assertions
   logic unused_checks;
 
-  assign unused_checks = ^{sb_rsp_valid, out_push_ready, check_push_ready, check_level,
-                           profile.reserved, profile.hard_words, profile.soft_count, profile.kb,
-                           profile.mb};
+  assign unused_checks = ^{sb_rsp_valid, out_push_ready, check_push_ready, check_level};
 
 `ifndef SYNTHESIS
   // input stream
@@ -522,6 +555,15 @@ module kyl_post_check
       {in_data, in_last, in_hdr}
   ))
   else $error("kyl_post_check: input beat changed while waiting");
+  kyl_prof_hdr0_t profile;
+
+  assign profile = prof_hdr[in_hdr.profile][in_hdr.bank].hdr0;
+
+  a_layout_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid |-> layout == stream_layout(profile.user_bytes, profile.meta_bytes, profile.nb,
+                                         profile.z_sel))
+  else $error("kyl_post_check: registered stream layout differs from the profile header");
   assert property (@(posedge clk) disable iff (!rst_n)
     in_fire |-> in_last == ({1'b0, word} == beats_of(
       profile
