@@ -122,6 +122,12 @@ named slot whose packet is still outstanding becomes release pending and is free
 its packet ends. The read that the packet belongs to still completes with ``read_done``. The job
 table must name only slots that its job holds, each once.
 
+In ``kyl_top`` the job table names a slot only after the read that armed it is done, so the release
+pending state is never entered there. The assertion ``a_no_release_while_packet_outstanding`` of
+``kyl_top`` checks this in every top-level test. It counts a packet as outstanding from the arm of
+its slot, in the cycle its sense request is queued and so before the request is accepted on the
+port, to the end of the packet.
+
 Ingest
 ------
 

@@ -289,7 +289,34 @@ module kyl_recovery_alloc
   end
 
   // releases take effect at once unless a packet into the slot is still due
-  logic [2:0] release_named;
+  logic [          2:0] release_named;
+  logic [NUM_SLOTS-1:0] release_decoded[3];
+  logic [NUM_SLOTS-1:0] slot_named;
+  logic [NUM_SLOTS-1:0] slot_ended;
+  logic [NUM_SLOTS-1:0] slot_idle;
+  logic [NUM_SLOTS-1:0] slot_freed;
+  logic [NUM_SLOTS-1:0] slot_armed;
+
+  // Every slot decodes the release for itself and the counts reduce the decoded bits. Indexing the
+  // slot state by the released slot puts a 64-way mux and a net of 64 loads behind the job table's
+  // release register, which misses the clock.
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      release_named[k] = release_valid && (release_count > 2'(k));
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        release_decoded[k][s] = release_named[k] && (release_slots[k] == slot_t'(s));
+      end
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_named[s] = release_decoded[0][s] || release_decoded[1][s] || release_decoded[2][s];
+      slot_ended[s] = end_valid && (end_slot == slot_t'(s));
+    end
+    slot_idle  = ~slot_busy | slot_ended;
+    slot_freed = (slot_named & slot_idle) | (slot_ended & slot_release_wait);
+    slot_armed = '0;
+    slot_armed[issue_slot] = issue_valid;
+  end
+
   logic [2:0] release_now;
   logic [2:0] release_now_background;
   logic       end_frees;
@@ -297,33 +324,11 @@ module kyl_recovery_alloc
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
-      release_named[k] = release_valid && (release_count > 2'(k));
-      release_now[k] = release_named[k] && !(slot_busy[release_slots[k]] &&
-          !(end_valid && end_slot == release_slots[k]));
-      release_now_background[k] = release_now[k] && slot_background[release_slots[k]];
+      release_now[k] = |(release_decoded[k] & slot_idle);
+      release_now_background[k] = |(release_decoded[k] & slot_idle & slot_background);
     end
-  end
-
-  assign end_frees = end_valid && slot_release_wait[end_slot];
-  assign end_frees_background = end_frees && slot_background[end_slot];
-
-  logic [NUM_SLOTS-1:0] slot_named;
-  logic [NUM_SLOTS-1:0] slot_freed;
-  logic [NUM_SLOTS-1:0] slot_armed;
-  logic [NUM_SLOTS-1:0] slot_ended;
-
-  always_comb begin
-    slot_named = '0;
-    slot_freed = '0;
-    for (int k = 0; k < 3; k++) begin
-      slot_named[release_slots[k]] |= release_named[k];
-      slot_freed[release_slots[k]] |= release_now[k];
-    end
-    slot_ended = '0;
-    slot_ended[end_slot] = end_valid;
-    slot_freed |= slot_ended & slot_release_wait;
-    slot_armed = '0;
-    slot_armed[issue_slot] = issue_valid;
+    end_frees = |(slot_ended & slot_release_wait);
+    end_frees_background = |(slot_ended & slot_release_wait & slot_background);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -864,6 +864,32 @@ module kyl_top
   else $error("kyl_top: axi valid or ready in reset");
   assert property (@(posedge clk) !rst_n |-> !apb_pready)
   else $error("kyl_top: apb ready in reset");
+
+  // Outstanding runs from the arm of a slot, where its sense request enters the request queue, to
+  // the end of its packet. The arm comes before the request is accepted at the port.
+  logic [NUM_SLOTS-1:0] packet_outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_outstanding <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (arm_valid && arm.slot == slot_t'(s)) packet_outstanding[s] <= 1'b1;
+        else if (slot_done_valid && slot_done.slot == slot_t'(s)) packet_outstanding[s] <= 1'b0;
+      end
+    end
+  end
+
+  // slot release
+  for (genvar k = 0; k < 3; k++) begin : g_release_checks
+    a_no_release_while_packet_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_release_valid && slot_release_count > RELEASE_COUNT_W'(k) |->
+      !packet_outstanding[slot_release_slots[k]] ||
+      (slot_done_valid && slot_done.slot == slot_release_slots[k]))
+    else $error("kyl_top: slot %0d released while a packet into it is outstanding",
+                slot_release_slots[k]);
+  end
 `endif
 
 endmodule
