@@ -38,7 +38,8 @@ into it is outstanding.
 
 Each slot also has a 4-bit sequence number. It increments every time the slot is armed, by a grant
 or by a re-read, and the new value goes into both the arm message to ingest and the sense request.
-It resets to 0, so the first packet after reset carries sequence number 1.
+The first packet after reset carries sequence number 1. The allocator keeps the number that the
+slot's next arm will carry, so no adder follows the choice of the slot.
 
 Allocator
 ---------
@@ -141,7 +142,8 @@ Ingest is a three-stage pipeline with one beat per stage.
    * - input
      - registers ``tdata``, ``tuser`` and ``tlast``
    * - check
-     - reads the slot's state, compares the tag and updates the beat count
+     - compares the tag with the open request of every slot at once and updates the state of the
+       slot that matches
    * - write
      - offers the accepted beat to sense-buffer port 0 and reports a packet end to recovery
 

@@ -58,25 +58,37 @@ module kyl_ingest
     end
   end
 
-  // tag check against the slot's open request
-  slot_state_t slot_state    [NUM_SLOTS];
-  slot_state_t current;
-  logic        match;
-  logic        last_expected;
-  logic        packet_end;
-  logic        packet_error;
-  logic        update;
+  // tag check, every slot against its own open request
+  slot_state_t                 slot_state    [NUM_SLOTS];
+  beat_idx_t                   current_count;
+  logic        [NUM_SLOTS-1:0] slot_match;
+  logic        [NUM_SLOTS-1:0] slot_last;
+  logic        [NUM_SLOTS-1:0] slot_error;
+  logic                        match;
+  logic                        packet_end;
+  logic                        packet_error;
+  logic                        update;
 
-  assign current = slot_state[beat_tag.slot];
+  assign current_count = slot_state[beat_tag.slot].count;
 
-  assign match = beat_valid && current.open && (current.seq == beat_tag.seq) &&
-      (current.sense_idx == beat_tag.sense_idx) && (beat_tag.epoch == current.epoch);
+  // Each slot compares the tag with its own state and the results are or-reduced. Reading the
+  // state through a mux by the beat's slot first puts the mux, the compare and a net of 64 loads
+  // in series on the way back to the state.
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_match[s] = beat_valid && (beat_tag.slot == slot_t'(s)) && slot_state[s].open &&
+          (slot_state[s].seq == beat_tag.seq) && (slot_state[s].sense_idx == beat_tag.sense_idx) &&
+          (beat_tag.epoch == slot_state[s].epoch);
+      slot_last[s] = ({1'b0, slot_state[s].count} + 1'b1) == slot_state[s].beats;
 
-  assign last_expected = ({1'b0, current.count} + 1'b1) == current.beats;
-  assign packet_end = beat_last || last_expected;
+      // short, long or flagged
+      slot_error[s] = (beat_last != slot_last[s]) || slot_state[s].failed || beat_tag.read_fail;
+    end
+  end
 
-  // short, long or flagged
-  assign packet_error = (beat_last != last_expected) || current.failed || beat_tag.read_fail;
+  assign match = |slot_match;
+  assign packet_end = beat_last || |(slot_match & slot_last);
+  assign packet_error = |(slot_match & slot_error);
 
   assign update = advance && match;
 
@@ -93,10 +105,10 @@ module kyl_ingest
           slot_state[s].beats     <= arm.beats;
           slot_state[s].count     <= '0;
           slot_state[s].failed    <= 1'b0;
-        end else if (update && (beat_tag.slot == slot_t'(s))) begin
-          slot_state[s].open   <= !packet_end;
-          slot_state[s].count  <= current.count + 1'b1;
-          slot_state[s].failed <= current.failed || beat_tag.read_fail;
+        end else if (advance && slot_match[s]) begin
+          slot_state[s].open   <= !(beat_last || slot_last[s]);
+          slot_state[s].count  <= slot_state[s].count + 1'b1;
+          slot_state[s].failed <= slot_state[s].failed || beat_tag.read_fail;
         end
       end
     end
@@ -126,7 +138,7 @@ module kyl_ingest
     if (update) begin
       sb_req.write <= 1'b1;
       sb_req.slot  <= beat_tag.slot;
-      sb_req.word  <= current.count;
+      sb_req.word  <= current_count;
       sb_req.wdata <= beat_data;
     end
   end
@@ -155,7 +167,7 @@ module kyl_ingest
   assert property (arm_valid && update |-> arm.slot != beat_tag.slot);
 
   a_count_in_range :
-  assert property (update |-> {1'b0, current.count} < current.beats);
+  assert property (update |-> {1'b0, current_count} < slot_state[beat_tag.slot].beats);
 
   a_write_held :
   assert property (sb_req_valid && !sb_req_ready |=> sb_req_valid && $stable(sb_req));

@@ -177,7 +177,8 @@ module kyl_recovery_alloc
   logic    [NUM_SLOTS-1:0] slot_background;
   logic    [NUM_SLOTS-1:0] slot_busy;
   logic    [NUM_SLOTS-1:0] slot_release_wait;
-  logic    [    SEQ_W-1:0] slot_seq          [NUM_SLOTS];
+  // the sequence number of the slot's next arm, so no adder follows the slot choice
+  logic    [    SEQ_W-1:0] slot_next_seq     [NUM_SLOTS];
   job_id_t                 slot_owner        [NUM_SLOTS];
   logic    [  COUNT_W-1:0] free_total;
   logic    [  COUNT_W-1:0] background_total;
@@ -279,7 +280,7 @@ module kyl_recovery_alloc
       PICK_BACKGROUND: issue_job = background_job;
       default:         issue_job = host_job;
     endcase
-    issue_seq = slot_seq[issue_slot] + 1'b1;
+    issue_seq = slot_next_seq[issue_slot];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -338,8 +339,8 @@ module kyl_recovery_alloc
       slot_busy         <= '0;
       slot_release_wait <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        slot_seq[s]   <= '0;
-        slot_owner[s] <= '0;
+        slot_next_seq[s] <= SEQ_W'(1);
+        slot_owner[s]    <= '0;
       end
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -352,9 +353,9 @@ module kyl_recovery_alloc
         end
 
         if (slot_armed[s]) begin
-          slot_busy[s]  <= 1'b1;
-          slot_seq[s]   <= issue_seq;
-          slot_owner[s] <= issue_job;
+          slot_busy[s]     <= 1'b1;
+          slot_next_seq[s] <= slot_next_seq[s] + 1'b1;
+          slot_owner[s]    <= issue_job;
         end else if (slot_ended[s]) begin
           slot_busy[s] <= 1'b0;
         end
