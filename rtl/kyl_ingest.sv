@@ -1,34 +1,34 @@
 module kyl_ingest
   import kyl_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         s_axis_tvalid,
-    output logic                         s_axis_tready,
-    input  beat_t                        s_axis_tdata,
-    input  kyl_beat_tag_t                s_axis_tuser,
-    input  logic                         s_axis_tlast,
-    input  logic                         arm_valid,
-    input  kyl_slot_arm_t                arm,
-    output logic                         done_valid,
-    output kyl_slot_done_t               done,
-    output logic                         sb_req_valid,
-    input  logic                         sb_req_ready,
-    output kyl_sb_req_t                  sb_req,
-    output logic                         evt_tag_drop,
-    output logic                         evt_read_error
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           s_axis_tvalid,
+    output logic           s_axis_tready,
+    input  beat_t          s_axis_tdata,
+    input  kyl_beat_tag_t  s_axis_tuser,
+    input  logic           s_axis_tlast,
+    input  logic           arm_valid,
+    input  kyl_slot_arm_t  arm,
+    output logic           done_valid,
+    output kyl_slot_done_t done,
+    output logic           sb_req_valid,
+    input  logic           sb_req_ready,
+    output kyl_sb_req_t    sb_req,
+    output logic           evt_tag_drop,
+    output logic           evt_read_error
 );
 
   typedef logic [BEAT_IDX_W:0] beat_count_t;
 
   typedef struct packed {
-    logic             open;
+    logic               open;
     logic [SEQ_W-1:0]   seq;
     logic [EPOCH_W-1:0] epoch;
     logic [1:0]         sense_idx;
-    beat_count_t      beats;
-    beat_idx_t        count;
-    logic             failed;
+    beat_count_t        beats;
+    beat_idx_t          count;
+    logic               failed;
   } slot_state_t;
 
   // the whole pipe stops only when the buffer refuses a write

@@ -114,7 +114,7 @@ module kyl_post_check
   function automatic layout_t stream_layout(logic [12:0] user_bytes, logic [7:0] meta_bytes,
                                             logic [7:0] nb, z_sel_e z_sel);
     byte_count_t total;
-    total = byte_count_t'(user_bytes) + byte_count_t'(meta_bytes);
+    total                    = byte_count_t'(user_bytes) + byte_count_t'(meta_bytes);
     stream_layout.data_total = total;
     stream_layout.crc_total  = total + byte_count_t'(CRC_BYTES);
     stream_layout.beats      = (BEAT_IDX_W + 1)'((total + byte_count_t'(BEAT_BYTES - 1)) >> 6);
@@ -132,17 +132,20 @@ module kyl_post_check
     end else begin
       for (int p = 0; p < NUM_PROFILES; p++) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
-          layouts[p][b] <= stream_layout(prof_hdr[p][b].hdr0.user_bytes,
-                                         prof_hdr[p][b].hdr0.meta_bytes, prof_hdr[p][b].hdr0.nb,
-                                         prof_hdr[p][b].hdr0.z_sel);
+          layouts[p][b] <= stream_layout(
+              prof_hdr[p][b].hdr0.user_bytes,
+              prof_hdr[p][b].hdr0.meta_bytes,
+              prof_hdr[p][b].hdr0.nb,
+              prof_hdr[p][b].hdr0.z_sel
+          );
         end
       end
     end
   end
 
-  layout_t     layout;
-  byte_count_t data_total;
-  logic  [2:0] tail_lanes;
+  layout_t           layout;
+  byte_count_t       data_total;
+  logic        [2:0] tail_lanes;
 
   assign layout     = layouts[in_hdr.profile][in_hdr.bank];
   assign data_total = layout.data_total;
@@ -560,9 +563,9 @@ module kyl_post_check
   assign profile = prof_hdr[in_hdr.profile][in_hdr.bank].hdr0;
 
   a_layout_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> layout == stream_layout(profile.user_bytes, profile.meta_bytes, profile.nb,
-                                         profile.z_sel))
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> layout == stream_layout(
+      profile.user_bytes, profile.meta_bytes, profile.nb, profile.z_sel
+  ))
   else $error("kyl_post_check: registered stream layout differs from the profile header");
   assert property (@(posedge clk) disable iff (!rst_n)
     in_fire |-> in_last == ({1'b0, word} == beats_of(

@@ -312,7 +312,7 @@ module kyl_recovery_alloc
       slot_named[s] = release_decoded[0][s] || release_decoded[1][s] || release_decoded[2][s];
       slot_ended[s] = end_valid && (end_slot == slot_t'(s));
     end
-    slot_idle  = ~slot_busy | slot_ended;
+    slot_idle = ~slot_busy | slot_ended;
     slot_freed = (slot_named & slot_idle) | (slot_ended & slot_release_wait);
     slot_armed = '0;
     slot_armed[issue_slot] = issue_valid;

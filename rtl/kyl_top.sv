@@ -887,8 +887,10 @@ module kyl_top
       slot_release_valid && slot_release_count > RELEASE_COUNT_W'(k) |->
       !packet_outstanding[slot_release_slots[k]] ||
       (slot_done_valid && slot_done.slot == slot_release_slots[k]))
-    else $error("kyl_top: slot %0d released while a packet into it is outstanding",
-                slot_release_slots[k]);
+    else
+      $error(
+          "kyl_top: slot %0d released while a packet into it is outstanding", slot_release_slots[k]
+      );
   end
 `endif
 
