@@ -38,7 +38,8 @@ into it is outstanding.
 
 Each slot also has a 4-bit sequence number. It increments every time the slot is armed, by a grant
 or by a re-read, and the new value goes into both the arm message to ingest and the sense request.
-It resets to 0, so the first packet after reset carries sequence number 1.
+The first packet after reset carries sequence number 1. The allocator keeps the number that the
+slot's next arm will carry, so no adder follows the choice of the slot.
 
 Allocator
 ---------
@@ -122,6 +123,12 @@ named slot whose packet is still outstanding becomes release pending and is free
 its packet ends. The read that the packet belongs to still completes with ``read_done``. The job
 table must name only slots that its job holds, each once.
 
+In ``kyl_top`` the job table names a slot only after the read that armed it is done, so the release
+pending state is never entered there. The assertion ``a_no_release_while_packet_outstanding`` of
+``kyl_top`` checks this in every top-level test. It counts a packet as outstanding from the arm of
+its slot, in the cycle its sense request is queued and so before the request is accepted on the
+port, to the end of the packet.
+
 Ingest
 ------
 
@@ -135,7 +142,8 @@ Ingest is a three-stage pipeline with one beat per stage.
    * - input
      - registers ``tdata``, ``tuser`` and ``tlast``
    * - check
-     - reads the slot's state, compares the tag and updates the beat count
+     - compares the tag with the open request of every slot at once and updates the state of the
+       slot that matches
    * - write
      - offers the accepted beat to sense-buffer port 0 and reports a packet end to recovery
 
