@@ -26,7 +26,7 @@ TEST_MODULES ?=
 KNOWN_FAILURES ?= dv/tests/known_failures.txt $(wildcard dv/tests/known_failures.$(SIM).txt)
 TEST_DIR := $(BUILD)/test$(if $(filter-out $(SIM_DEFAULT),$(SIM)),-$(SIM))
 
-.PHONY: all help lint test elab synth model mutants mutant-equivalence hard-sweeps soft-vs-bp run-suite \
+.PHONY: all help lint test elab synth model mutants mutant-equivalence hard-sweeps soft-vs-bp run-suite run-shard \
   run-suite-clean
 .DELETE_ON_ERROR:
 
@@ -122,12 +122,39 @@ synth:
 
 # cocotb suites
 
-test: $(addprefix suite-,$(SUITES))
+# Every simulation of a suite is one shard: a module of a sharded suite, or the whole of any
+# other suite (named <suite>/all). The top-level make reads every suite.mk to list the shards and
+# runs them all under its own job slots, the shards of TEST_FIRST first and the others in suite
+# order, so that the longest shards never start last.
+define read_suite
+SUITE_MODULES :=
+SUITE_SHARDED :=
+-include $(ROOT)/dv/tests/$(1)/suite.mk
+suite_modules.$(1) := $$(if $$(TEST_MODULES),$$(filter $$(TEST_MODULES),$$(SUITE_MODULES)),$$(SUITE_MODULES))
+suite_shards.$(1) := $$(if $$(SUITE_SHARDED),$$(addprefix $(1)/,$$(suite_modules.$(1))),$(1)/all)
+endef
+
+# shards that start ahead of the others, longest first; make test prints the longest shards
+TEST_FIRST ?= top_sched/test_soft_share soft_core/test_soft_core soft_core/test_soft_contexts \
+  top/test_top_traffic top_sched/test_soft_share_range top_sched/test_soft_share_quick hard_core/all
+
+ifndef SUITE
+$(foreach suite,$(SUITES),$(eval $(call read_suite,$(suite))))
+TEST_SHARDS := $(foreach suite,$(SUITES),$(suite_shards.$(suite)))
+TEST_ORDER := $(filter $(TEST_SHARDS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(TEST_SHARDS))
+$(foreach suite,$(SUITES),$(eval $(addprefix test-shard/,$(suite_shards.$(suite))): test-clean/$(suite)))
+endif
+
+test: $(addprefix test-clean/,$(SUITES)) $(addprefix test-shard/,$(TEST_ORDER))
 	@$(PYTHON) dv/tests/check_results.py --results $(TEST_DIR) \
 	  $(addprefix --known-failures ,$(KNOWN_FAILURES)) $(if $(TEST_FILTER),--filtered) $(SUITES)
 
-suite-%:
-	@$(MAKE) --no-print-directory run-suite SUITE=$* SIM=$(SIM) SEED=$(SEED) \
+test-clean/%:
+	@rm -rf $(TEST_DIR)/$* && mkdir -p $(TEST_DIR)/$*
+
+test-shard/%:
+	+@$(MAKE) --no-print-directory $(if $(filter all,$(notdir $*)),run-suite,run-shard) \
+	  SUITE=$(patsubst %/,%,$(dir $*)) SHARD=$(notdir $*) SIM=$(SIM) SEED=$(SEED) \
 	  TEST_FILTER='$(TEST_FILTER)' TEST_MODULES='$(TEST_MODULES)'
 
 ifdef SUITE
@@ -163,8 +190,18 @@ comma := ,
 endif
 
 # a suite never fails here, because check_results.py judges its results and exit status
-# a suite that sets SUITE_SHARDED runs one simulation per module, side by side under make -j
+# run-suite runs every shard of a suite at once, and run-shard one shard of a sharded suite
 ifdef SUITE
+# $(1) module
+define run_shard
+	@mkdir -p $(SUITE_DIR)/$(1) && touch $(SUITE_DIR)/$(1)/shard
+	@status=0; start=$$(date +%s); \
+	$(call cocotb_env,$(1),$(SUITE_DIR)/$(1)) timeout $(TEST_TIMEOUT) \
+	  $(call sim_script_$(SIM),$(SUITE_DIR)/$(1)) >$(SUITE_DIR)/$(1)/sim.log 2>&1 || status=$$?; \
+	echo $$status >$(SUITE_DIR)/$(1)/exit_status; \
+	echo $$(( $$(date +%s) - start )) >$(SUITE_DIR)/$(1)/wall_s
+endef
+
 ifneq ($(SUITE_SHARDED),)
 run-suite: $(addprefix shard-,$(SUITE_MODULES))
 	@echo "test $(SUITE) on $(SIM), seed $(SEED), $(words $(SUITE_MODULES)) shards"
@@ -173,11 +210,11 @@ run-suite-clean:
 	@rm -rf $(SUITE_DIR) && mkdir -p $(SUITE_DIR)
 
 shard-%: run-suite-clean
-	@mkdir -p $(SUITE_DIR)/$* && touch $(SUITE_DIR)/$*/shard
-	@status=0; \
-	$(call cocotb_env,$*,$(SUITE_DIR)/$*) timeout $(TEST_TIMEOUT) \
-	  $(call sim_script_$(SIM),$(SUITE_DIR)/$*) >$(SUITE_DIR)/$*/sim.log 2>&1 || status=$$?; \
-	echo $$status >$(SUITE_DIR)/$*/exit_status
+	$(call run_shard,$*)
+
+run-shard:
+	@echo "test $(SUITE) $(SHARD) on $(SIM), seed $(SEED)"
+	$(call run_shard,$(SHARD))
 else
 run-suite:
 	@rm -rf $(SUITE_DIR) && mkdir -p $(SUITE_DIR)
@@ -190,11 +227,12 @@ run-suite:
 	  echo 2 >$(SUITE_DIR)/exit_status; \
 	else \
 	  echo "test $(SUITE) on $(SIM), seed $(SEED)"; \
-	  status=0; \
+	  status=0; start=$$(date +%s); \
 	  $(call cocotb_env,$(subst $(space),$(comma),$(strip $(SUITE_MODULES))),$(SUITE_DIR)) \
 	    timeout $(TEST_TIMEOUT) $(call sim_script_$(SIM),$(SUITE_DIR)) >$(SUITE_DIR)/sim.log 2>&1 \
 	    || status=$$?; \
 	  echo $$status >$(SUITE_DIR)/exit_status; \
+	  echo $$(( $$(date +%s) - start )) >$(SUITE_DIR)/wall_s; \
 	fi
 endif
 endif

@@ -72,6 +72,12 @@ def read_suite(suite, folder):
     return cases, problems
 
 
+def read_wall(folder):
+    path = folder / "wall_s"
+    text = path.read_text().strip() if path.exists() else ""
+    return int(text) if text.isdigit() else None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--results", required=True, type=Path, help="folder of suite folders")
@@ -88,6 +94,7 @@ def main():
     passed = failed = known_failed = 0
     unexpected_passes = []
     lines = []
+    walls = []
 
     for suite in args.suites:
         folder = args.results / suite
@@ -96,6 +103,7 @@ def main():
         if shards:
             # a sharded suite runs one simulation per module, each in a folder of its own
             cases, problems = [], []
+            walls += [(read_wall(shard), f"{suite}/{shard.name}") for shard in shards]
             for shard in shards:
                 shard_cases, shard_problems = read_suite(suite, shard)
                 cases += shard_cases
@@ -106,6 +114,7 @@ def main():
                             if not problem.endswith("results.xml holds no test")]
         else:
             cases, problems = read_suite(suite, folder)
+            walls.append((read_wall(folder), f"{suite}/all"))
         for problem in problems:
             failed += 1
             lines.append(f"FAIL   {suite}: {problem}")
@@ -129,6 +138,11 @@ def main():
         print(line)
     for label in unexpected_passes:
         print(f"PASS   {label} is listed as a known failure and passed; take it off the list")
+
+    # the order of TEST_FIRST in the Makefile comes from these
+    timed = sorted((wall, name) for wall, name in walls if wall is not None)[::-1]
+    if timed:
+        print("longest shards: " + ", ".join(f"{name} {wall} s" for wall, name in timed[:8]))
 
     total = passed + failed + known_failed
     if total == 0:
