@@ -286,13 +286,10 @@ model:
 
 MUTANT_JOBS ?= $(shell nproc)
 
-# mutants start once the suites have run when both are asked for, so the two never share the cores
-ifneq ($(filter test,$(MAKECMDGOALS)),)
-mutants: | test
-endif
-
+# The rows take job slots from make's job server, as the proofs do, so that they fill the slots
+# that the last shards of the suites leave free and never run beside them beyond -j.
 mutants:
-	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
+	+@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
 	  --joined dv/mutants/joined.txt --known dv/mutants/known_survivors.txt \
 	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT)
 
@@ -326,7 +323,7 @@ FORMAL_TIMEOUT ?= 1800
 .PHONY: formal
 
 formal:
-	@dv/formal/run_formal.sh $(BUILD) $(FORMAL_JOBS) $(FORMAL_TIMEOUT) $(FORMAL_PROOFS)
+	+@dv/formal/run_formal.sh $(BUILD) $(FORMAL_JOBS) $(FORMAL_TIMEOUT) $(FORMAL_PROOFS)
 
 # layout of each unit from syn/pnr/<unit>, outside CI
 

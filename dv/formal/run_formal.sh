@@ -46,15 +46,37 @@ for proof in "$@"; do
   runs+=("$proof prove" "$proof cover")
 done
 
+# Under a make with a job server, the runs share its -j with its other jobs. The first run to lock
+# own_slot takes the slot of the make recipe, and every other run waits for a token.
+jobserver_reader= jobserver_writer=
+for word in ${MAKEFLAGS:-}; do
+  case $word in
+    --jobserver-auth=fifo:*)
+      jobserver_reader=${word#*=fifo:} jobserver_writer=$jobserver_reader ;;
+    --jobserver-auth=*,*)
+      fds=${word#*=}
+      [ -e "/dev/fd/${fds%,*}" ] && [ -e "/dev/fd/${fds#*,}" ] &&
+        jobserver_reader=/dev/fd/${fds%,*} jobserver_writer=/dev/fd/${fds#*,} ;;
+  esac
+done
+export jobserver_reader jobserver_writer
+
 run_one() {
   proof=$1 task=$2 out=$3 limit=$4
   name=$(basename "$proof" .sby)
   dir=$out/${name}_$task
+  token=
+  exec 9>"$out/own_slot.lock"
+  while [ -n "$jobserver_reader" ] && ! flock -n 9; do
+    IFS= read -r -t 1 -N 1 token <"$jobserver_reader" && { exec 9>&-; break; }
+  done
   start=$(date +%s)
   # the proofs name their files relative to dv/formal
   (cd "$(dirname "$proof")" &&
     TMPDIR=/tmp timeout "$limit" sby -f -d "$dir" "$(basename "$proof")" "$task") >"$dir.log" 2>&1
   rc=$?
+  [ -n "$token" ] && printf '%s' "$token" >"$jobserver_writer"
+  exec 9>&-
   status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
   [ $rc -eq 124 ] && status=TIMEOUT
   echo "formal $name $task: ${status:-ERROR} in $(($(date +%s) - start)) s"

@@ -4,9 +4,12 @@
 import argparse
 import concurrent.futures
 import os
+import select
 import shutil
 import subprocess
 import sys
+import threading
+import time
 from pathlib import Path
 
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "state"]
@@ -101,10 +104,63 @@ def run_test(row, tree, timeout):
     return "killed"
 
 
-def run_row(row, build, timeout):
-    tree = build / row["id"]
-    copy_tree(tree)
-    return apply(row, tree) or run_test(row, tree, timeout)
+class JobSlots:
+    """The job server of a calling make, whose -j then also bounds the rows run at once.
+
+    The caller holds one slot of its own, and every further row takes a token and gives it back.
+    """
+
+    def __init__(self):
+        self.own_free = True
+        self.lock = threading.Lock()
+        self.read_fd = self.write_fd = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth="):
+                auth = word.partition("=")[2]
+                try:
+                    if auth.startswith("fifo:"):
+                        self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR | os.O_NONBLOCK)
+                    else:
+                        read_fd, write_fd = (int(fd) for fd in auth.split(","))
+                        os.fstat(read_fd)
+                        os.fstat(write_fd)
+                        self.read_fd, self.write_fd = read_fd, write_fd
+                except (OSError, ValueError):
+                    self.read_fd = self.write_fd = None
+
+    def take(self):
+        # poll, because the own slot may come free while a token is awaited
+        while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return None
+            if self.read_fd is None:
+                return None
+            if select.select([self.read_fd], [], [], 1.0)[0]:
+                try:
+                    return os.read(self.read_fd, 1)
+                except BlockingIOError:
+                    pass
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        elif self.write_fd is not None:
+            os.write(self.write_fd, token)
+
+
+def run_row(row, build, timeout, slots):
+    token = slots.take()
+    start = time.monotonic()
+    try:
+        tree = build / row["id"]
+        copy_tree(tree)
+        return apply(row, tree) or run_test(row, tree, timeout)
+    finally:
+        row["seconds"] = round(time.monotonic() - start)
+        slots.give(token)
 
 
 def main():
@@ -135,8 +191,9 @@ def main():
 
     counts = {}
     failed = []
+    slots = JobSlots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_row, row, args.build, args.timeout): row for row in chosen}
+        futures = {pool.submit(run_row, row, args.build, args.timeout, slots): row for row in chosen}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             state = future.result()
@@ -150,7 +207,8 @@ def main():
                     failed.append(row["id"])
             elif row["id"] in known:
                 note = " (listed as a known survivor, now killed)"
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {state}{note}", flush=True)
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {state}{note} "
+                  f"in {row['seconds']} s", flush=True)
             write_table(args.table, rows)
 
     print(", ".join(f"{count} {state}" for state, count in sorted(counts.items())))
