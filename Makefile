@@ -135,7 +135,8 @@ suite_shards.$(1) := $$(if $$(SUITE_SHARDED),$$(addprefix $(1)/,$$(suite_modules
 endef
 
 # shards that start ahead of the others, longest first; make test prints the longest shards
-TEST_FIRST ?= top_sched/test_soft_share soft_core/test_soft_core soft_core/test_soft_contexts \
+TEST_FIRST ?= top_sched/test_soft_share top_sched/test_soft_share_swaps top_sched/test_soft_share_masks \
+  soft_core/test_soft_core soft_core/test_soft_contexts \
   top/test_top_traffic top_sched/test_soft_share_range top_sched/test_soft_share_quick hard_core/all
 
 ifndef SUITE
