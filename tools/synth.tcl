@@ -19,7 +19,14 @@ foreach line [split [read $channel] "\n"] {
   lappend sources $line
 }
 close $channel
-read_rtl -top $unit $sources
+# modules named in SYNTH_BLACKBOXES stay instances, with no body and no timing model
+set boxes {}
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach box $::env(SYNTH_BLACKBOXES) {
+    lappend boxes -blackbox $box
+  }
+}
+read_rtl -top $unit {*}$boxes $sources
 
 set_thread_count 2
 set_reset_inputs rst_n

@@ -39,6 +39,9 @@ PNR_RESULTS = $(3)/results/asap7/$(1)/base
 PNR_MACRO_ARGS = RTLMP_ARGS='-halo_width $$(word 1,$$(MACRO_PLACE_HALO)) \
   -halo_height $$(word 2,$$(MACRO_PLACE_HALO)) -use_full_halo'
 
+# estimates that foretell the final extraction, read in place of the platform's setRC.tcl
+PNR_PARASITICS = LAYER_PARASITICS_FILE=$(abspath tools/pnr_parasitics.tcl)
+
 define pnr_command
 tools/synth.sh $(1) $(2) $(4) && \
 rm -rf $(3) && mkdir -p $(PNR_RESULTS) && \
@@ -46,7 +49,7 @@ cp $(4)/$(1).v $(PNR_RESULTS)/1_2_yosys.v && \
 cp $(dir $(5))constraint.sdc $(PNR_RESULTS)/1_2_yosys.sdc && \
 $(MAKE) --no-print-directory -C $(3) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath $(5)) \
   WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) SYNTH_NETLIST_FILES=$(abspath $(4)/$(1).v) \
-  NUM_CORES=$(PNR_CORES) $(PNR_MACRO_ARGS) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v \
+  NUM_CORES=$(PNR_CORES) $(PNR_MACRO_ARGS) $(PNR_PARASITICS) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v \
   -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish
 endef
 
