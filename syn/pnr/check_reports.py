@@ -8,7 +8,9 @@ from pathlib import Path
 
 SLACK_LINE = re.compile(r"\s(-?\d+\.\d+) \((MET|VIOLATED)\)$")
 SECTIONS = ("setup_WC_worst", "setup_WC_violators", "hold_BC_worst", "hold_BC_violators",
-           "setup_BC_worst", "hold_WC_worst", "design_area", "cell_usage", "antennas")
+           "setup_BC_worst", "hold_WC_worst", "port_slacks", "design_area", "cell_usage",
+           "antennas")
+PORT_LINE = re.compile(r"port (\S+) (input|output) (\d+) (-?[\d.]+|none)$")
 
 
 class ReportError(Exception):
@@ -82,6 +84,26 @@ def antenna_violations(lines):
     return int(nets[-1]), int(pins[-1])
 
 
+def port_slacks(lines):
+    ports = [PORT_LINE.match(line) for line in lines if line.strip()]
+    if not ports or not all(ports):
+        raise ReportError("section port_slacks has a line that does not parse, or no port")
+    return len(ports)
+
+
+def run_time(path):
+    """wall time in seconds and peak resident memory in GB from /usr/bin/time -v"""
+    text = read(path)
+    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", text)
+    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not wall or not memory:
+        raise ReportError(f"{path} gives no wall time or peak memory")
+    seconds = 0.0
+    for part in wall.group(1).split(":"):
+        seconds = seconds * 60 + float(part)
+    return seconds, int(memory.group(1)) / 1e6
+
+
 def drc_violations(path):
     return len(re.findall(r"^\s*violation type:", read(path), re.MULTILINE))
 
@@ -90,6 +112,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", required=True)
     parser.add_argument("--flow", required=True, type=Path, help="work folder of the flow run")
+    parser.add_argument("--time", required=True, type=Path, help="/usr/bin/time -v of the run")
     args = parser.parse_args()
 
     reports = args.flow / "reports" / "asap7" / args.unit / "base"
@@ -100,6 +123,8 @@ def main():
         counts = cell_counts(found["cell_usage"])
         design_area, utilisation = area(found["design_area"])
         antenna_nets, antenna_pins = antenna_violations(found["antennas"])
+        ports = port_slacks(found["port_slacks"])
+        wall_seconds, peak_gb = run_time(args.time)
         for name in ("6_final.v", "6_final.def", "6_final.gds"):
             if not (results / name).is_file():
                 raise ReportError(f"{results / name} is missing")
@@ -120,6 +145,9 @@ def main():
             "drc_violations": drc_violations(reports / "5_route_drc.rpt"),
             "antenna_net_violations": antenna_nets,
             "antenna_pin_violations": antenna_pins,
+            "port_buses": ports,
+            "wall_time_s": round(wall_seconds),
+            "peak_memory_gb": round(peak_gb, 1),
         }
     except ReportError as error:
         print(f"pnr {args.unit}: {error}", file=sys.stderr)

@@ -21,6 +21,35 @@ foreach check $checks {
   report_checks -path_delay $delay -scenes $scene -format end {*}$options >> $report
 }
 
+# worst setup slack at WC of each port bus, for the budgets between units
+begin_section $report port_slacks
+set buses {}
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if {$name eq "clk"} {
+    continue
+  }
+  dict lappend buses [regsub {\[[0-9]+\]$} $name {}] $port
+}
+set channel [open $report a]
+dict for {bus bits} $buses {
+  set direction [get_property [lindex $bits 0] direction]
+  if {$direction ni {input output}} {
+    continue
+  }
+  if {$direction eq "input"} {
+    set paths [find_timing_paths -path_delay max -scenes WC -from $bits]
+  } else {
+    set paths [find_timing_paths -path_delay max -scenes WC -to $bits]
+  }
+  if {[llength $paths] == 0} {
+    puts $channel "port $bus $direction [llength $bits] none"
+  } else {
+    puts $channel "port $bus $direction [llength $bits] [get_property [lindex $paths 0] slack]"
+  }
+}
+close $channel
+
 begin_section $report design_area
 tee -file $report -append {report_design_area}
 
