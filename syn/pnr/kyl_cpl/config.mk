@@ -1,0 +1,10 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+export DESIGN_NAME = kyl_cpl
+export SDC_FILE = $(PNR_DIR)/kyl_cpl/constraint.sdc
+UNIT_MACROS =
+
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55

@@ -1,0 +1,11 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+export DESIGN_NAME = kyl_job_table
+export SDC_FILE = $(PNR_DIR)/kyl_job_table/constraint.sdc
+UNIT_MACROS = fakeregfile_128x64
+
+# The 11,570 port bits, not the cells, set the size of the core.
+export CORE_UTILIZATION = 5.5
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.45
