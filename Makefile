@@ -43,6 +43,7 @@ help:
 	@echo "make hard-sweeps, soft-vs-bp   model runs of the hard and soft decoders"
 	@echo "make coverage                  every suite on Verilator with line and branch coverage"
 	@echo "make pnr [UNIT=m]              layout of the laid-out units, or of one"
+	@echo "make pnr-boundaries            signals between laid-out units against one period"
 	@echo "make equiv, equiv-routed       synthesized and routed netlists against their RTL"
 	@echo "make gate-sim                  top-level and soft-core tests on netlists"
 	@echo "make formal                    proofs of dv/formal"
@@ -292,12 +293,16 @@ formal:
 
 # layout of each unit from syn/pnr/<unit>, outside CI
 
-PNR_UNITS := kyl_llr_gen kyl_hard_core kyl_soft_core
+PNR_UNITS := kyl_llr_gen kyl_hard_core kyl_soft_core kyl_sched kyl_job_table kyl_recovery \
+  kyl_sense_buf kyl_ingest kyl_post_check kyl_hard_loader kyl_out_arb kyl_profile_store kyl_dma \
+  kyl_cpl kyl_regs kyl_cfg_mgr
 export PNR_MACRO_LEF_DIR := $(BUILD)/pnr/macro_lef
+# a unit without a file list of its own is synthesized from the top's, as the equivalence check does
+PNR_FILELIST = $(if $(wildcard rtl/$(PNR_UNIT).f),rtl/$(PNR_UNIT).f,rtl/kyl_top.f)
 PNR_MACRO_LEFS = $(PYTHON) syn/pnr/macro_lef.py --out $(PNR_MACRO_LEF_DIR) \
   $$FLOW_HOME/platforms/asap7/lef/fake*.lef >/dev/null
 
-.PHONY: pnr pnr-unit
+.PHONY: pnr pnr-unit pnr-run
 
 pnr:
 	@failed=; for unit in $(if $(UNIT),$(UNIT),$(PNR_UNITS)); do \
@@ -307,12 +312,25 @@ pnr:
 	echo "pnr passed"
 
 pnr-unit:
-	@test -f syn/pnr/$(PNR_UNIT)/config.mk -a -f rtl/$(PNR_UNIT).f || \
-	  { echo "pnr: $(PNR_UNIT) needs syn/pnr/$(PNR_UNIT)/config.mk and rtl/$(PNR_UNIT).f"; exit 1; }
+	@test -f syn/pnr/$(PNR_UNIT)/config.mk || \
+	  { echo "pnr: $(PNR_UNIT) needs syn/pnr/$(PNR_UNIT)/config.mk"; exit 1; }
 	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@$(PNR_MACRO_LEFS)
-	$(call pnr_command,$(PNR_UNIT),rtl/$(PNR_UNIT).f,$(BUILD)/pnr/$(PNR_UNIT),$(BUILD)/synth/$(PNR_UNIT),syn/pnr/$(PNR_UNIT)/config.mk)
-	$(PYTHON) syn/pnr/check_reports.py --unit $(PNR_UNIT) --flow $(BUILD)/pnr/$(PNR_UNIT)
+	@mkdir -p $(BUILD)/pnr
+	/usr/bin/time -v -o $(BUILD)/pnr/$(PNR_UNIT).time $(MAKE) --no-print-directory pnr-run
+	$(PYTHON) syn/pnr/check_reports.py --unit $(PNR_UNIT) --flow $(BUILD)/pnr/$(PNR_UNIT) \
+	  --time $(BUILD)/pnr/$(PNR_UNIT).time
+
+# synthesis and layout of one unit, timed as a whole by pnr-unit
+.PHONY: pnr-run
+pnr-run:
+	$(call pnr_command,$(PNR_UNIT),$(PNR_FILELIST),$(BUILD)/pnr/$(PNR_UNIT),$(BUILD)/synth/$(PNR_UNIT),syn/pnr/$(PNR_UNIT)/config.mk)
+
+# every signal between two laid-out units against one period, from their port figures
+.PHONY: pnr-boundaries
+pnr-boundaries:
+	$(PYTHON) syn/pnr/boundaries.py --top rtl/kyl_top.sv --flow $(BUILD)/pnr --period 2500 \
+	  --uncertainty 50 --budget 500 --out $(BUILD)/pnr/boundaries.txt
 
 # the layout configs and SDCs parse, checked with lint
 lint: pnr-parse
