@@ -9,3 +9,7 @@ export CORE_UTILIZATION = 5.5
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.45
+
+# Hold repair aims 20 ps above zero, because a run ended 9.8 ps short at WC after the final
+# extraction.
+export HOLD_SLACK_MARGIN = 20
