@@ -74,6 +74,8 @@ def main():
     parser.add_argument("--uncertainty", required=True, type=float)
     parser.add_argument("--budget", required=True, type=float,
                         help="port delay outside a unit, in ps")
+    parser.add_argument("--port-budget", action="append", default=[], metavar="UNIT.PORT=PS",
+                        help="a port whose SDC gives it a budget of its own")
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
 
@@ -100,7 +102,14 @@ def main():
 
     # the two internal delays and the top's wire must fit in the period less its uncertainty
     allowed = args.period - args.uncertainty
-    inside = allowed - args.budget
+    budgets = {}
+    for item in args.port_budget:
+        name, value = item.split("=")
+        budgets[tuple(name.split("."))] = float(value)
+
+    def inside(unit, port):
+        return allowed - budgets.get((unit, port), args.budget)
+
     rows = []
     for signal in sorted(receivers):
         for driver in sorted(drivers.get(signal, ())):
@@ -109,7 +118,8 @@ def main():
                 if out_slack is None or in_slack is None:
                     left = None
                 else:
-                    left = allowed - (inside - out_slack) - (inside - in_slack)
+                    left = (allowed - (inside(driver[0], driver[1]) - out_slack)
+                            - (inside(receiver[0], receiver[1]) - in_slack))
                 rows.append((driver[0], driver[1], receiver[0], receiver[1], signal, out_slack,
                              in_slack, left, len(driver) > 3))
 
