@@ -1003,7 +1003,7 @@ tree and its OR gates are not laid out. A top with the cores as hardened blocks 
 attempted, for three reasons. Synthesis of ``kyl_top`` with the hard cores, the soft cores and the
 LLR generator as black boxes (``SYNTH_BLACKBOXES="kyl_hard_core kyl_soft_core kyl_llr_gen" make
 synth UNIT=kyl_top FILELIST=rtl/kyl_top.f``) gives 415,617 cells, 217,222 µm² and 62 macros
-besides the nine boxes, about twice the soft core's layout, which took 5.4 GB on three cores. Each
+besides the nine boxes, twice the soft core, whose layout took 5.4 GB and 68 minutes on two cores here. Each
 hard and soft core is also given its own ``CORE_ID``, which sets constants of its fill bus match
 and of its result and output headers, so the top would need six hard-core and two soft-core
 layouts rather than one of each. Finally, synthesis cannot keep ``kyl_job_table``,
@@ -1014,12 +1014,12 @@ instances differ only in those constants, and their layouts are not made.
 
 The port delays and the boundary check assume that the top's clock tree reaches the reference
 pin of every unit at the same time. The units' own trees have insertion delays of several hundred
-picoseconds at WC (462 to 773 ps in ``kyl_soft_core``), which the top's tree would have to balance.
+picoseconds (403 to 692 ps in ``kyl_soft_core`` when its tree was built), which the top's tree would have to balance.
 
 The time left between the scheduler and its neighbours is not met (see Results), so the block is
 not yet shown to close at 400 MHz across its units. The hard core's figures are from estimates
 with the platform's layer values, unlike those of the other units.
 
-The job table drives 8,864 input bits of the scheduler, and the output arbiter takes 5,131
-input bits. As separate layouts their cores are sized by their pins, at utilisations as low as 2 %,
-and the top would have to route those buses between them.
+The job table drives 8,864 input bits of the scheduler, and the output arbiter takes 5,131 input
+bits. As separate layouts the job table and the arbiter are sized by their pins and end 8 % and
+4 % full, and the top would have to route those buses between the units.
