@@ -366,14 +366,14 @@ layout. Wall time and peak memory cover synthesis and layout together.
      - 0, 0
      - 18 min 26 s, 3.3 GB
    * - ``kyl_hard_core``
-     - +1,017, 0
-     - +5.7
-     - +1,240, +31.7
-     - 187,473
+     - +908, 0
+     - +6.2
+     - +1,235, +34.7
+     - 185,554
      - 48
-     - 37,772 µm², 45 %
+     - 37,681 µm², 45 %
      - 0, 0
-     - 47 min 26 s, 3.3 GB
+     - 14 min 27 s, 3.3 GB
    * - ``kyl_job_table``
      - +185, 0
      - +17.1
@@ -500,18 +500,15 @@ hold at WC by 9.8 ps on one register (``s2_outcome``) until its hold repair also
 zero. Under the common budget alone the scheduler had +202 ps of setup slack at WC and the job
 table +442 ps, and with the split budgets +8.8 ps and +185 ps.
 
-The hard core was laid out before the estimates took the extraction rules, and its figures are the
-same as those of its earlier layout from the RTL of commit ``fec6460``. A second run with the
-rules was stopped at its clock tree for lack of time. The wall times of the hard and soft cores
-include about one and two minutes of an abstract step (``generate_abstract``) that was stopped,
-because no layout here uses the abstracts.
+The wall time of the soft core includes about two minutes of an abstract step
+(``generate_abstract``) that was stopped, because no layout here uses the abstracts.
 
 The soft core now meets hold at WC, which it missed by 8.5 ps and then 5.9 ps in two earlier runs
 whose estimates took the platform's layer values (see Flow). Its clock tree had 289 ps of skew when
 it was built (latency 403 to 692 ps), so the registers ``u_post.load_llr_q`` that take
 ``load_llr`` directly are clocked far later than the reference pin of the port delays, and their
 inputs carry long chains of hold buffers. Hold repair adds most of every layout's
-buffers (68,578 in ``kyl_soft_core`` and 10,300 in ``kyl_sched``), because hold is checked with the
+buffers (68,578 in ``kyl_soft_core`` and 10,261 in ``kyl_sched``), because hold is checked with the
 same 50 ps of clock uncertainty as setup, which is more than the clock-to-output delay and logic of
 short register paths give at the fast corner.
 
@@ -531,7 +528,7 @@ match the two ``constraint.sdc`` files.
 With the split budgets those five signals fit, but two others now overrun the period, so ``make
 pnr-boundaries`` fails. In the second layout of the scheduler the inputs ``core_free`` and
 ``job_since`` lost slack (861.6 to 334.1 ps and 235.5 to 168.7 ps), so the hard core's
-``core_free`` now reaches the scheduler 98.8 ps late and the job table's ``job_since`` 19.0 ps
+``core_free`` now reaches the scheduler 96.5 ps late and the job table's ``job_since`` 19.0 ps
 late. The input ``sb_rsp_valid`` of ``kyl_post_check`` has no timed path inside that unit, so its
 signal is listed without a sum.
 
@@ -548,8 +545,8 @@ signal is listed without a sum.
      - ``kyl_hard_core``
      - ``commit_profile``
      - +1,775
-     - +1,671
-     - +1,995
+     - +1,641
+     - +1,965
    * - ``kyl_cfg_mgr``
      - ``kyl_job_table``
      - ``cur_bank``
@@ -625,39 +622,39 @@ signal is listed without a sum.
    * - ``kyl_hard_core``
      - ``kyl_hard_loader``
      - ``load_ready``
-     - +1,032
+     - +1,041
      - +1,198
-     - +780
+     - +789
    * - ``kyl_hard_core``
      - ``kyl_job_table``
      - ``hard_result_valid``
-     - +1,740
+     - +1,703
      - +352
-     - +642
+     - +605
    * - ``kyl_hard_core``
      - ``kyl_out_arb``
      - ``core_out_valid``
-     - +1,781
+     - +1,754
      - +646
-     - +978
+     - +950
    * - ``kyl_hard_core``
      - ``kyl_profile_store``
      - ``fill_req``
-     - +1,660
+     - +1,659
      - +732
-     - +942
+     - +941
    * - ``kyl_hard_core``
      - ``kyl_sched``
      - ``core_free``
-     - +1,017
+     - +1,019
      - +334
-     - −99
+     - −96
    * - ``kyl_hard_loader``
      - ``kyl_hard_core``
-     - ``load_valid``
-     - +1,664
-     - +1,199
-     - +1,413
+     - ``load_last``
+     - +1,500
+     - +1,229
+     - +1,279
    * - ``kyl_hard_loader``
      - ``kyl_job_table``
      - ``launch_ready``
@@ -716,8 +713,8 @@ signal is listed without a sum.
      - ``kyl_hard_core``
      - ``hard_result_ready``
      - +354
-     - +1,554
-     - +459
+     - +1,474
+     - +378
    * - ``kyl_job_table``
      - ``kyl_hard_loader``
      - ``launch_valid``
@@ -794,8 +791,8 @@ signal is listed without a sum.
      - ``kyl_hard_core``
      - ``core_out_ready``
      - +646
-     - +1,151
-     - +348
+     - +1,128
+     - +324
    * - ``kyl_out_arb``
      - ``kyl_post_check``
      - ``stream_hdr``
@@ -836,8 +833,8 @@ signal is listed without a sum.
      - ``kyl_hard_core``
      - ``fill_req_ready``
      - +732
-     - +1,358
-     - +640
+     - +1,103
+     - +385
    * - ``kyl_profile_store``
      - ``kyl_hard_loader``
      - ``prof_hdr``
@@ -1017,8 +1014,7 @@ pin of every unit at the same time. The units' own trees have insertion delays o
 picoseconds (403 to 692 ps in ``kyl_soft_core`` when its tree was built), which the top's tree would have to balance.
 
 The time left between the scheduler and its neighbours is not met (see Results), so the block is
-not yet shown to close at 400 MHz across its units. The hard core's figures are from estimates
-with the platform's layer values, unlike those of the other units.
+not yet shown to close at 400 MHz across its units.
 
 The job table drives 8,864 input bits of the scheduler, and the output arbiter takes 5,131 input
 bits. As separate layouts the job table and the arbiter are sized by their pins and end 8 % and
