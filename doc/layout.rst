@@ -503,6 +503,55 @@ table +442 ps, and with the split budgets +8.8 ps and +185 ps.
 The wall time of the soft core includes about two minutes of an abstract step
 (``generate_abstract``) that was stopped, because no layout here uses the abstracts.
 
+Three units were laid out again on the RTL of commit ``e636d53``, which changed the scheduler's
+protection rule and added its age limit, gave the job table's totals a stage of their own and
+rewrote register forms of the hard core without changing their behaviour. Slacks are in ps as
+above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup WNS, TNS at WC
+     - Hold WNS at BC
+     - Setup WNS at BC, hold WNS at WC
+     - Cells
+     - Macros
+     - Area, utilisation
+     - DRC, antenna violations
+     - Wall time, peak memory
+   * - ``kyl_hard_core``
+     - +975, 0
+     - +5.7
+     - +1,222, +59.0
+     - 186,055
+     - 48
+     - 37,611 µm², 45 %
+     - 0, 0
+     - 10 min 27 s, 3.4 GB
+   * - ``kyl_job_table``
+     - +293, 0
+     - +13.0
+     - +548, +30.8
+     - 106,512
+     - 5
+     - 14,467 µm², 8 %
+     - 0, 0
+     - 7 min 37 s, 2.0 GB
+   * - ``kyl_sched``
+     - −2.75, −6.08 (not met)
+     - +6.3
+     - +452, +36.0
+     - 189,721
+     - 0
+     - 22,298 µm², 20 %
+     - 0, 0
+     - 17 min 32 s, 3.3 GB
+
+The scheduler misses setup at WC by 2.75 ps on that RTL, where it had +8.8 ps on the RTL of
+commit ``8fa1433``, so ``make pnr UNIT=kyl_sched`` fails. Its margin under the split budgets was
+already thin, and the failing paths have not been analysed.
+
 The soft core now meets hold at WC, which it missed by 8.5 ps and then 5.9 ps in two earlier runs
 whose estimates took the platform's layer values (see Flow). Its clock tree had 289 ps of skew when
 it was built (latency 403 to 692 ps), so the registers ``u_post.load_llr_q`` that take

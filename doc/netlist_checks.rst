@@ -41,171 +41,151 @@ reference and a run that could not start each fail the unit, and the target fail
 such units. ``build/equiv/summary.txt`` has one row per unit with the outcome, the cell count, the
 wall times of synthesis and proof, and the count of x defaults.
 
-.. list-table:: ``make equiv``, wall times in minutes and seconds
+.. list-table:: ``make equiv`` on the RTL of commit e636d53, wall times in minutes and seconds
    :header-rows: 1
 
    * - Unit
-     - RTL
      - Cells
      - x defaults
      - Outcome
      - Synthesis
      - Proof
    * - ``kyl_regs``
-     - 2bc4342
      - 3,486
      - 0
      - proved
-     - 0:06
-     - 0:18
+     - 0:04
+     - 0:13
    * - ``kyl_cfg_mgr``
-     - 2bc4342
      - 2,930
      - 0
      - proved
-     - 0:07
-     - 0:18
+     - 0:03
+     - 0:16
    * - ``kyl_profile_store``
-     - 09e40d5
      - 17,095
      - 0
      - proved
-     - 0:29
-     - 0:59
-   * - ``kyl_job_table``
-     - 2bc4342
-     - 61,972
-     - 0
-     - proved
-     - 1:33
-     - 3:52
-   * - ``kyl_sched``
-     - 2bc4342
-     - 182,890
-     - 0
-     - proved
-     - 8:21
-     - 10:33
-   * - ``kyl_recovery``
-     - c63c88a
-     - 45,824
-     - 0
-     - proved
-     - 0:58
-     - 2:28
-   * - ``kyl_ingest``
-     - 2bc4342
-     - 10,577
-     - 0
-     - proved
-     - 0:09
-     - 0:38
-   * - ``kyl_sense_buf``
-     - 2bc4342
-     - 17,371
-     - 0
-     - proved
-     - 0:31
-     - 1:09
-   * - ``kyl_llr_gen``
-     - 09e40d5
-     - 46,129
-     - 0
-     - proved
-     - 0:48
-     - 1:52
-   * - ``kyl_soft_core``
-     - 09e40d5
-     - 207,126
-     - 0
-     - proved
-     - 4:55
-     - 11:47
-   * - ``kyl_hard_loader``
-     - 2bc4342
-     - 12,681
-     - 0
-     - proved
-     - 0:08
-     - 0:27
-   * - ``kyl_hard_core``
-     - 09e40d5
-     - 142,295
-     - 0
-     - proved
-     - 3:25
-     - 8:12
-   * - ``kyl_out_arb``
-     - c63c88a
-     - 6,586
-     - 0
-     - proved
-     - 0:08
-     - 0:21
-   * - ``kyl_post_check``
-     - c63c88a
-     - 31,311
-     - 0
-     - proved
-     - 0:26
-     - 1:59
-   * - ``kyl_dma``
-     - c63c88a
-     - 7,415
-     - 0
-     - proved
-     - 0:08
      - 0:17
-   * - ``kyl_cpl``
-     - 2bc4342
-     - 11,173
+     - 0:38
+   * - ``kyl_job_table``
+     - 59,278
+     - 0
+     - proved
+     - 1:00
+     - 1:38
+   * - ``kyl_sched``
+     - 183,160
+     - 0
+     - proved
+     - 4:26
+     - 4:14
+   * - ``kyl_recovery``
+     - 44,974
+     - 0
+     - proved
+     - 0:41
+     - 1:39
+   * - ``kyl_ingest``
+     - 12,979
      - 0
      - proved
      - 0:10
+     - 0:22
+   * - ``kyl_sense_buf``
+     - 17,371
+     - 0
+     - proved
+     - 0:15
      - 0:28
+   * - ``kyl_llr_gen``
+     - 46,129
+     - 0
+     - proved
+     - 0:31
+     - 0:56
+   * - ``kyl_soft_core``
+     - 207,126
+     - 0
+     - proved
+     - 2:24
+     - 5:47
+   * - ``kyl_hard_loader``
+     - 12,681
+     - 0
+     - proved
+     - 0:06
+     - 0:15
+   * - ``kyl_hard_core``
+     - 142,295
+     - 0
+     - proved
+     - 2:03
+     - 3:23
+   * - ``kyl_out_arb``
+     - 6,586
+     - 0
+     - proved
+     - 0:04
+     - 0:08
+   * - ``kyl_post_check``
+     - 32,351
+     - 0
+     - proved
+     - 0:15
+     - 0:50
+   * - ``kyl_dma``
+     - 7,415
+     - 0
+     - proved
+     - 0:03
+     - 0:08
+   * - ``kyl_cpl``
+     - 11,173
+     - 0
+     - proved
+     - 0:04
+     - 0:12
 
-Every unit was proved. The eight units that had x defaults on the RTL of commit 2bc4342 (32 in all,
-14 of them in ``kyl_soft_core``) were rewritten as above and proved again, where any x default fails
-the unit. ``kyl_soft_core``, ``kyl_hard_core``, ``kyl_llr_gen`` and ``kyl_profile_store`` were
-proved on the RTL of commit 09e40d5, which is unchanged for them at commit c63c88a. That run of
-eight units took 20 minutes of wall time at two units at a time, on a machine that other jobs shared
-(load average 19 to 25 on eight cores), and the largest proof (``kyl_soft_core``, with its 346
-register-file macros as boxes) peaked at 3.4 GB. Commit c63c88a then changed the skid buffer, and
-the four units that use it were proved again on that RTL in 4 minutes. The other eight units were
-proved on the RTL of commit 2bc4342, when x defaults were still let through, and had none. On the
-RTL of commit 09e40d5 the reference of every one of the 16 units was written and held no unknown,
-but those eight were not proved again. The RTL of ``kyl_job_table`` and ``kyl_sched`` changes after
-commit 2bc4342, and their rows do not cover those changes.
+Every unit was proved, with no unknown in any reference. The whole run took 17 minutes of wall
+time at two units at a time, on a machine that other jobs shared, and the largest proof
+(``kyl_soft_core``, with its 346 register-file macros as boxes) peaked at 3.4 GB. The eight units
+that had x defaults on earlier RTL (32 in all, 14 of them in ``kyl_soft_core``) were rewritten
+in the register forms above.
 
 ``make equiv-routed`` proves the routed netlists in the same way, with the stages of the unit's
 own synthesis as hints. It reads each unit's routed netlist from the layout's results under
 ``build/pnr`` (``ROUTED_DIR``), or from ``ROUTED_NETLIST_<unit>``, and fails a unit that has none
 with a message that names the missing file.
 
-.. list-table:: ``make equiv-routed`` on the RTL of commit fec6460
+.. list-table:: ``make equiv-routed`` against the RTL of commit e636d53
    :header-rows: 1
 
    * - Unit
+     - Layout of the RTL of commit
      - Cells
      - Outcome
      - Proof
    * - ``kyl_llr_gen``
-     - 66,002
+     - 8fa1433
+     - 65,891
      - proved
-     - 0:34
-   * - ``kyl_hard_core``
-     - 187,521
-     - proved
-     - 2:52
+     - 0:42
    * - ``kyl_soft_core``
-     - 326,477
+     - 8fa1433
+     - 337,334
      - proved
-     - 2:56
+     - 11:45
+   * - ``kyl_hard_core``
+     - e636d53
+     - 186,103
+     - proved
+     - 1:59
 
-The cell counts of the routed netlists include the buffers that layout added. The soft core's
-netlist is that of its first routed layout, whose hold buffers were still being revised, and a
-later layout needs its own proof. The routed netlists have not been proved against the rewritten
-RTL.
+The cell counts of the routed netlists include the buffers that layout added. The layouts of the
+LLR generator and the soft core were made from RTL that was later rewritten in form only, so
+their proofs against the RTL of commit e636d53 also show that the rewrite kept every register's
+behaviour. The hard core was laid out again on the RTL of commit e636d53.
 
 Gate-level simulation
 ---------------------
