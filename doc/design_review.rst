@@ -4,10 +4,11 @@ Kyllini-LDPC design review
 The plan was reviewed before design work with only the requirements and the plan at hand, and a
 second time later by reading the plan and the requirements alone. The change that protects the
 background contexts of both soft cores above a share of 128 was reviewed once more in the same
-way. A reading of the code of the landing that followed gave the last four findings. Each finding
-below is a case that failed on the plan or the code, the fix now in the specification, and the test or run that covers it. A
-covering test named here exists in the testbench; "not built" means the part of the block it needs is
-not in the RTL yet, and the case is in the test plan.
+way. A reading of the code of the soft-pool share and timing changes gave the last four findings.
+Each finding below is a case that failed on the plan or the code, the fix now in the specification,
+and the test or run that covers it. Every covering test named here runs in ``make test``. The runs
+named here (the protocol and pipeline models, the hard sweep model, synthesis and the equivalence
+check) are made outside CI by their own make targets.
 
 First review
 ------------
@@ -112,7 +113,7 @@ First review
        boundary scheme meets the bound.
      - medium
      - The bound is stated for the production profile, as a formula of the background job's
-       iteration length (Soft pool, Start bound).
+       iteration length (Kyllini-LDPC soft pool, section Start bound).
      - specification; ``test_escalated_host_start`` on the production profile
 
 Second review
@@ -219,7 +220,7 @@ Share over both soft cores
      - ``test_host_beside_cancelled_load``; the idle check of the soft-pool monitor in every
        soft-pool test
 
-Code of the share and timing landing
+Code of the share and timing changes
 ------------------------------------
 
 .. list-table::
