@@ -3,8 +3,8 @@ Kyllini-LDPC interface
 
 The block decodes the codewords that firmware submits as jobs, writes the corrected user data and
 metadata to host memory and returns exactly one completion for every admitted job. All ports are
-synchronous to ``clk`` (400 MHz). ``rst_n`` is an active-low asynchronous reset, released
-synchronously to ``clk`` by the integrator. Field types are those of the package ``kyl_pkg``.
+synchronous to ``clk`` (400 MHz). ``rst_n`` is an active-low asynchronous reset, which must be
+released synchronously to ``clk`` outside the block. Field types are those of the package ``kyl_pkg``.
 Algorithms referred to here are specified in the algorithms document.
 
 Ports
