@@ -291,8 +291,9 @@ names that hit each one, and fails when a point is not hit.
        successful decodes, Z of consecutive loads on one core (hard-core suite and soft-core
        probes), ``test_soft_host_burst_at_limit``
    * - design review findings
-     - 19, one per row
-     - the scene of the covering test or bench check, as named in the list
+     - 19, one per row of the first and second reviews
+     - the scene of the covering test or bench check, as named in the list. The rows of the later
+       reviews (P1 to P3 and C1 to C4) have no cover point
    * - job class and ladder step
      - 20
      - the model's step records of matched completions: first read and re-read, each with its
