@@ -29,7 +29,8 @@ First review
      - The credit grows only while background work waits and protects one core's background
        context at most; every other one yields at its next iteration boundary.
      - ``test_escalated_host_start``; the soft-pool monitor of the ``top_sched`` soft-pool tests
-       (one core at most keeps background work beside a loaded host job); the soft-pool switch
+       (no more cores than the share protects keep background work beside a loaded host job,
+       which is one core at a share of 128 or less); the soft-pool switch
        proof of Kyllini-LDPC formal proofs covers the switch requests and the protection limit,
        and the iteration length that the bound adds is not proved
    * - R2
