@@ -24,9 +24,9 @@ HOST_ONLY = 0x1
 
 
 def share_tolerance(iterations, code, iteration, cores=block.NUM_SOFT):
-    """The bound of the section Delivered share on |b - e N|, as a part of N, with g the passes
-    against the credit that one job end can cost on this profile; the last term, the target
-    held at 255 for a share of 128, is for two protectable cores only."""
+    """The bound of Kyllini-LDPC soft pool, section Delivered share, on |b - e N|, as a part of
+    N, with g the passes against the credit that one job end can cost on this profile; the last
+    term, the target held at 255 for a share of 128, is for two protectable cores only."""
     passes = 1 + (ELECTION + load_cycles(code)) // iteration
     bound = passes * (iterations / 30 + 4) + iterations / 120 + 5
     if cores >= block.NUM_SOFT:
@@ -55,8 +55,8 @@ def quick_page(bench, profile, die):
 
 
 class Steady:
-    """Cycles in which the steady load of the section Delivered share is broken: no host job or
-    no background job soft-eligible."""
+    """Cycles in which the steady load of Kyllini-LDPC soft pool, section Delivered share, is
+    broken: no host job or no background job soft-eligible."""
 
     def __init__(self, probes):
         self.probes = probes

@@ -29,7 +29,7 @@ def soft_masks(core0, core1):
 
 
 def host_progress_bound(profile, iteration, share, passes):
-    """H of the soft-pool document, section Host progress on a protected core: cycles from the
+    """H of Kyllini-LDPC soft pool, section Host progress on a protected core: cycles from the
     soft eligibility of a host decode of this many passes beside a protected background context
     to its end on the core, with the completion path added."""
     catch_up = block.core_catch_up(share)

@@ -129,7 +129,8 @@ class Trials:
         return min(ranks)[1] if ranks else None
 
     def bound_places(self):
-        """Soft cores where a host job placed now starts within the bound (section Start bound):
+        """Soft cores where a host job placed now starts within the bound (Kyllini-LDPC soft
+        pool, section Start bound):
         a free context and no host work, and either a pool credit that cannot be positive, so no
         core is protected, or a core credit low enough that D' is at or below 0 after a pass of
         either kind at the trial's share. A free core is not enough while the credit can be
