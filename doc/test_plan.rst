@@ -454,7 +454,7 @@ The soft-pool tests of the ``top_sched`` suite watch the pool through the job ta
 ``soft_eligible`` vector and the context ports of both soft cores (``ctx_state``, ``ctx_job``,
 ``ctx_host``, ``iteration_done``, ``iteration_host``). A job's start bound runs from the rise of its
 ``soft_eligible`` bit to the cycle its context enters running. The testbench computes the pool
-credit and the core credit of each soft core from the iteration pulses as the soft-pool document
+credit and the core credit of each soft core from the iteration pulses as Kyllini-LDPC soft pool
 defines them, as intervals where the order of an iteration and an eligibility or context change is
 not known. The protectable cores, and with them P and the target t, follow the class masks of the
 current scheduling table and ``CORE_ENABLE``. A pulse within four cycles of a scheduling commit
