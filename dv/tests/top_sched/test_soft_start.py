@@ -107,8 +107,8 @@ class Trials:
                 if c.state in HOLDING and not c.host and self.rank(c.core) != 3]
 
     def rank(self, core):
-        """Placement rank of a soft core for a host job placed now, from the section Placement of
-        the soft-pool document, with rank 3 wherever the core credit may be positive."""
+        """Placement rank of a soft core for a host job placed now, from Kyllini-LDPC soft pool,
+        section Placement, with rank 3 wherever the core credit may be positive."""
         probes = self.bench.probes
         contexts = probes.contexts[core]
         background = [c for c in contexts if c.state != CTX_FREE and not c.host]
