@@ -500,3 +500,78 @@ async def test_random_traffic(dut):
                   f"{len(bench.switches)} switch cycles")
     expect(bench, hosts > 20 and len(bench.dispatches) - hosts > 20, "too little traffic")
     bench.finish()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_lowest_aged_core_first(dut):
+    """With no credit the lowest core whose winner is aged takes the placement, ahead of a lower
+    core whose winner is not aged and of a waiting host job; the host job then goes first."""
+    bench = Bench(dut)
+    bench.soft_share = 0
+    bench.class_weight[SCAN] = 128
+    bench.aging_shift = 11
+    bench.enabled = [False, False]
+    set_soft_masks(bench, 1 << RETRY, HOST_ONLY | (1 << SCAN))
+    await bench.start()
+
+    retry = bench.submit(1, RETRY, iterations=5)
+    scan = bench.submit(2, SCAN, iterations=5)
+    host = bench.submit(3, CLASS_HOST, iterations=5)
+    await bench.run(100)
+    expect(bench, not (retry.placements or scan.placements or host.placements),
+           "a job was placed with every soft core disabled")
+
+    bench.enabled = [True, True]
+    await bench.run_until(lambda: retry.placements and scan.placements and host.placements, 200,
+                          "all three placements")
+    order = [job.job for job in sorted((retry, scan, host), key=lambda j: j.placements[0][0])]
+    expect(bench, order == [2, 3, 1], f"placement order {order}, expected scan, host, retry")
+    expect(bench, bench.placement_of(scan) == 1, "the aged scan job not on core 1")
+    expect(bench, bench.placement_of(host) == 1, "the host job not on core 1")
+    expect(bench, bench.placement_of(retry) == 0, "the retry job not on core 0")
+
+    await bench.run_until(lambda: not bench.table.live(), 20000, "all jobs done")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_drain_and_mask_in_one_cycle(dut):
+    """A drain of core 0 and a mask that keeps core 1 to host work, in one cycle, leave no
+    protectable core; opening core 1 again protects it alone, with the target min(2 s, 255)."""
+    bench = Bench(dut)
+    bench.soft_share = 192
+    await bench.start()
+
+    jobs = [bench.submit(1, RETRY, iterations=2000), bench.submit(2, RELOCATE, iterations=2000)]
+    await bench.run_until(lambda: running_on(bench, jobs[0], 0) and running_on(bench, jobs[1], 1),
+                          300, "background on both cores")
+    jobs.append(bench.submit(3, SCAN, iterations=300))
+    jobs += [bench.submit(job, CLASS_HOST, iterations=2000) for job in (4, 5)]
+    for job in jobs:
+        job.budget = job.iterations
+    await bench.run_until(lambda: bench.protected == {0, 1}, 4000, "both cores protected")
+
+    bench.enabled[0] = False
+    bench.draining[0] = True
+    set_soft_masks(bench, ALL_CLASSES, HOST_ONLY)
+    # the drain ends the protection of core 0 at once, the mask reaches P a cycle later
+    await bench.run(1)
+    expect(bench, 0 not in bench.protected, "the draining core 0 kept its protection")
+    await bench.run(1)
+    expect(bench, bench.protected == set(),
+           f"cores {sorted(bench.protected)} protected with no protectable core")
+    await bench.run(2)
+    expect(bench, int(dut.u_soft.protect.value) == 0, "a core protected in the design")
+
+    set_soft_masks(bench, ALL_CLASSES, ALL_CLASSES)
+    await bench.run_until(lambda: bench.protected == {1}, 8, "core 1 protected alone")
+    await core_iterations(bench, 1, 4, 4 * 60)
+    pattern = await core_iterations(bench, 1, 40, 40 * 60)
+    expect(bench, sum(pattern) <= 2,
+           f"{sum(pattern)} host iterations of 40 on core 1 at a target of 255")
+
+    bench.soft_share = 0
+    for job in range(1, 6):
+        bench.table.abort(job, bench.cycle)
+    await bench.run_until(lambda: not bench.table.live(), 100000, "all jobs done")
+    bench.finish()
