@@ -288,13 +288,15 @@ model:
 # mutants of the units whose own tests pass, run on copies of the tree
 
 MUTANT_JOBS ?= $(shell nproc)
+MUTANT_ROWS ?=
 
 # The rows take job slots from make's job server, as the proofs do, so that they fill the slots
 # that the last shards of the suites leave free and never run beside them beyond -j.
 mutants:
 	+@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
 	  --joined dv/mutants/joined.txt --known dv/mutants/known_survivors.txt \
-	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT)
+	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT) \
+	  $(if $(MUTANT_ROWS),--only $(MUTANT_ROWS))
 
 # equivalence proofs of surviving mutants, outside CI
 MUTANT_PROOFS := $(wildcard dv/mutants/equivalence/*.eqy)

@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import select
 import shutil
 import subprocess
@@ -57,19 +58,66 @@ def copy_tree(target):
             shutil.copy2(source, destination)
 
 
-def apply(row, tree):
+def table_commit(table):
+    """The last commit of the table, whose line numbers are those of the files in that commit."""
+    result = subprocess.run(["git", "log", "-1", "--format=%H", "--", str(table)],
+                            cwd=ROOT, capture_output=True, text=True)
+    return result.stdout.strip() or None
+
+
+def follow_line(row, commit):
+    """The row's line in the work tree, mapped through the changes of its file since commit.
+
+    None when the line was changed or removed, or when the file of that commit holds other text
+    on the row's line.
+    """
+    if not commit:
+        return None
+    shown = subprocess.run(["git", "show", f"{commit}:{row['file']}"],
+                           cwd=ROOT, capture_output=True, text=True)
+    line = int(row["line"])
+    old_lines = shown.stdout.splitlines()
+    if shown.returncode or line > len(old_lines) or old_lines[line - 1].strip() != row["old"]:
+        return None
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", row["file"]],
+                          cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    offset = 0
+    for hunk in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+\d+(?:,(\d+))? @@", diff, re.M):
+        start = int(hunk.group(1))
+        removed = int(hunk.group(2) or "1")
+        added = int(hunk.group(3) or "1")
+        # a hunk that removes nothing inserts after its start line
+        if removed == 0:
+            if start >= line:
+                break
+        elif start > line:
+            break
+        elif start + removed > line:
+            return None
+        offset += added - removed
+    return line + offset
+
+
+def apply(row, tree, commit=None):
     path = tree / row["file"]
     if not path.exists():
         return "gone"
     lines = path.read_text().splitlines(keepends=True)
+    # Edits above the line move it. The row follows its line through the file's changes since the
+    # table was committed, which holds where its text is on several lines, and otherwise keeps its
+    # line or follows its text while that text is unique.
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # edits above the line move it; the row follows its text while that text is unique
-        matches = [number for number, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return "gone"
+    followed = follow_line(row, commit)
+    matches = [number for number, line in enumerate(lines) if line.strip() == row["old"]]
+    if followed and followed <= len(lines) and lines[followed - 1].strip() == row["old"]:
+        index = followed - 1
+    elif index < len(lines) and lines[index].strip() == row["old"]:
+        pass
+    elif len(matches) == 1:
         index = matches[0]
-        row["line"] = str(index + 1)
+    else:
+        return "gone"
+    row["line"] = str(index + 1)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -86,10 +134,15 @@ def run_test(row, tree, timeout):
     # the copy's own make must not take the variables or job server of a make that called us
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    result = subprocess.run(command, cwd=tree, capture_output=True, text=True, env=environment)
     (tree / "build").mkdir(exist_ok=True)
-    (tree / "build" / "mutant_test.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0:
+    # wait4 gives the CPU time of the run with every process that it waited for
+    with open(tree / "build" / "mutant_test.log", "w") as log:
+        process = subprocess.Popen(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
+                                   env=environment)
+        _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    row["cpu"] = usage.ru_utime + usage.ru_stime
+    if process.returncode == 0:
         return "survived"
     suite_dir = tree / "build" / "test" / suite
     if module and (suite_dir / module / "shard").exists():
@@ -151,16 +204,46 @@ class JobSlots:
             os.write(self.write_fd, token)
 
 
-def run_row(row, build, timeout, slots):
+def run_row(row, build, timeout, slots, commit):
     token = slots.take()
     start = time.monotonic()
+    row["cpu"] = 0.0
     try:
         tree = build / row["id"]
         copy_tree(tree)
-        return apply(row, tree) or run_test(row, tree, timeout)
+        return apply(row, tree, commit) or run_test(row, tree, timeout)
     finally:
         row["seconds"] = round(time.monotonic() - start)
         slots.give(token)
+
+
+def apply_only(rows, build, commit, only):
+    """Apply each row to a fresh copy of its file alone and report where it applied."""
+    failed = []
+    moved = 0
+    for row in rows:
+        if only and row["id"] not in only:
+            continue
+        tree = build / "apply" / row["id"]
+        if tree.exists():
+            shutil.rmtree(tree)
+        source = ROOT / row["file"]
+        if source.is_file():
+            (tree / row["file"]).parent.mkdir(parents=True)
+            shutil.copy2(source, tree / row["file"])
+        line = row["line"]
+        state = apply(row, tree, commit) or "applied"
+        if state == "applied" and row["line"] != line:
+            moved += 1
+            state = f"applied at line {row['line']}, moved from {line}"
+        if state == "gone":
+            failed.append(row["id"])
+        print(f"{row['id']} {row['file']}:{line} {state}")
+    count = len([row for row in rows if not only or row["id"] in only])
+    print(f"rows applied: {count - len(failed)} of {count}, {moved} moved")
+    if failed:
+        print("rows not applied: " + " ".join(failed))
+    return 1 if failed else 0
 
 
 def main():
@@ -173,6 +256,9 @@ def main():
                         help="wall-clock seconds before a run is stopped as a time-out, which fails")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="rows run at once")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids")
+    parser.add_argument("--apply-only", action="store_true",
+                        help="apply every row, proved and waived ones too, to a copy of its file "
+                        "and run no test")
     args = parser.parse_args()
 
     if not args.table.exists():
@@ -182,6 +268,10 @@ def main():
     known = set()
     if args.known and args.known.exists():
         known = {line.split()[0] for line in args.known.read_text().splitlines() if line.strip()}
+    commit = table_commit(args.table)
+    if args.apply_only:
+        return apply_only(rows, args.build, commit, args.only)
+
     # proved equivalent or waived rows, each with its reason in the README, are not run
     chosen = [row for row in rows
               if row["unit"] in joined and row["state"] not in ("equivalent", "waived")
@@ -193,7 +283,7 @@ def main():
     failed = []
     slots = JobSlots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_row, row, args.build, args.timeout, slots): row for row in chosen}
+        futures = {pool.submit(run_row, row, args.build, args.timeout, slots, commit): row for row in chosen}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             state = future.result()
@@ -208,7 +298,7 @@ def main():
             elif row["id"] in known:
                 note = " (listed as a known survivor, now killed)"
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {state}{note} "
-                  f"in {row['seconds']} s", flush=True)
+                  f"in {row['seconds']} s, {row['cpu']:.0f} s of CPU", flush=True)
             write_table(args.table, rows)
 
     print(", ".join(f"{count} {state}" for state, count in sorted(counts.items())))
