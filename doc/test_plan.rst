@@ -789,9 +789,19 @@ checked against the model bit for bit.
    * - ``test_no_request_around_reset``
      - the scheduler in reset and in its first cycles after it, with nothing placed
      - no switch, yield or cancel without a context to act on
+   * - ``test_release_rules``
+     - 6,000 cycles of single-slot host and background requests, packet ends and releases of one
+       to three slots, which name held slots, slots whose packet is outstanding and slots whose
+       packet ends in the same cycle, each case at least 20 times
+     - each released slot is free from the cycle that the slots document gives, and the free and
+       background counts, the granted slot, job and sequence number, and the job named at each
+       packet end agree with a model of the slot states
 
-The first four are in the ``test_soft_corners`` module of the ``soft_core`` suite and the last is
-in the ``test_sched_reset`` module of the ``sched_soft`` suite.
+The first four are in the ``test_soft_corners`` module of the ``soft_core`` suite, the fifth is
+in the ``test_sched_reset`` module of the ``sched_soft`` suite, and the last is the
+``recovery_alloc`` suite, which drives ``kyl_recovery_alloc`` alone. The job table never releases a
+slot whose packet is outstanding, so in ``kyl_top`` the release-pending state is never entered, and
+only ``test_release_rules`` reaches it.
 
 Coverage
 --------
