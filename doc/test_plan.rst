@@ -907,7 +907,9 @@ differences below.
 three jobs at a time on a machine shared with other work (load average 18 to 21). The tests added
 for coverage after that commit were run on Verilator at commits ``0e5461c`` to ``52f7294``, whose
 RTL is the same, and their data was merged into that run. The simulator ran every suite at commit
-``f3bfe13``, three jobs at a time, and ``test_top_corners`` again at ``52f7294``.
+``f3bfe13``, three jobs at a time, and ``test_top_corners`` again at ``52f7294``. The
+``recovery_alloc`` suite was added later and was run alone on both simulators at commit
+``22a6502``.
 
 .. list-table::
    :header-rows: 1
@@ -936,6 +938,10 @@ RTL is the same, and their data was merged into that run. The simulator ran ever
      - 9
      - 9 passed
      - 9 passed
+   * - ``recovery_alloc``
+     - 1
+     - 1 passed
+     - 1 passed
    * - ``top``
      - 42
      - 42 passed
