@@ -283,7 +283,8 @@ def main():
     failed = []
     slots = JobSlots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_row, row, args.build, args.timeout, slots, commit): row for row in chosen}
+        futures = {pool.submit(run_row, row, args.build, args.timeout, slots, commit): row
+                   for row in chosen}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             state = future.result()
