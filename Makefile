@@ -38,7 +38,7 @@ help:
 	@echo "make elab                      structural check of every shipped build"
 	@echo "make synth UNIT=m FILELIST=f   one unit at the slow corner into build/synth/m"
 	@echo "make model                     protocol models of dv/rumur"
-	@echo "make mutants                   mutants of joined units, from dv/mutants/mutants.tsv"
+	@echo "make mutants [MUTANT_ROWS=ids]  mutants of joined units, from dv/mutants/mutants.tsv"
 	@echo "make mutant-equivalence        equivalence proofs of surviving mutants"
 	@echo "make hard-sweeps, soft-vs-bp   model runs of the hard and soft decoders"
 	@echo "make coverage                  every suite on Verilator with line and branch coverage"
