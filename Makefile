@@ -5,7 +5,7 @@ PYTHON ?= python3
 include $(ROOT)/tools/tools.mk
 
 # suites run by make test, each a folder of dv/tests
-TEST_SUITES := cells hard_core soft_core llr_gen sched_soft top top_sched top_drain
+TEST_SUITES := cells hard_core soft_core llr_gen sched_soft recovery_alloc top top_sched top_drain
 
 # builds that are shipped, each rtl/<name>.f with top module <name>
 SHIPPED_BUILDS ?= kyl_top kyl_hard_core kyl_soft_core
@@ -38,7 +38,7 @@ help:
 	@echo "make elab                      structural check of every shipped build"
 	@echo "make synth UNIT=m FILELIST=f   one unit at the slow corner into build/synth/m"
 	@echo "make model                     protocol models of dv/rumur"
-	@echo "make mutants                   mutants of joined units, from dv/mutants/mutants.tsv"
+	@echo "make mutants [MUTANT_ROWS=ids]  mutants of joined units, from dv/mutants/mutants.tsv"
 	@echo "make mutant-equivalence        equivalence proofs of surviving mutants"
 	@echo "make hard-sweeps, soft-vs-bp   model runs of the hard and soft decoders"
 	@echo "make coverage                  every suite on Verilator with line and branch coverage"
@@ -288,13 +288,15 @@ model:
 # mutants of the units whose own tests pass, run on copies of the tree
 
 MUTANT_JOBS ?= $(shell nproc)
+MUTANT_ROWS ?=
 
 # The rows take job slots from make's job server, as the proofs do, so that they fill the slots
 # that the last shards of the suites leave free and never run beside them beyond -j.
 mutants:
 	+@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
 	  --joined dv/mutants/joined.txt --known dv/mutants/known_survivors.txt \
-	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT)
+	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT) \
+	  $(if $(MUTANT_ROWS),--only $(MUTANT_ROWS))
 
 # equivalence proofs of surviving mutants, outside CI
 MUTANT_PROOFS := $(wildcard dv/mutants/equivalence/*.eqy)
