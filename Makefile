@@ -136,9 +136,11 @@ suite_shards.$(1) := $$(if $$(SUITE_SHARDED),$$(addprefix $(1)/,$$(suite_modules
 endef
 
 # shards that start ahead of the others, longest first; make test prints the longest shards
-TEST_FIRST ?= top_sched/test_soft_share top_sched/test_soft_share_swaps top_sched/test_soft_share_masks \
-  soft_core/test_soft_core soft_core/test_soft_contexts \
-  top/test_top_traffic top_sched/test_soft_share_range top_sched/test_soft_share_quick hard_core/all
+TEST_FIRST ?= top/test_top_traffic top_sched/test_soft_share top_sched/test_soft_share_range \
+  top_sched/test_soft_share_swaps soft_core/test_soft_contexts soft_core/test_soft_core \
+  top_sched/test_soft_share_quick top_sched/test_soft_share_masks top/test_top_soft top/test_top_banks \
+  top_sched/test_soft_protected top_drain/test_drain_acceptance top_sched/test_sched_acceptance \
+  top_sched/test_sched_banks top_sched/test_soft_start hard_core/all
 
 ifndef SUITE
 $(foreach suite,$(SUITES),$(eval $(call read_suite,$(suite))))
