@@ -1,7 +1,8 @@
 import cocotb
 
 from kyl_bench import load_profile
-from soft_core_env import codeword, one_sense_llr
+from kyl_model import profile_gen
+from soft_core_env import codeword, gaussian_llr, one_sense_llr
 from soft_core_jobs import bench_for, noisy_llr, run_jobs, TEST_LIMIT_NS
 
 
@@ -121,4 +122,54 @@ async def test_short_noisy(dut):
                              6 + job_id, host=job_id & 1, codeword=x)
         placed.append((job, job_id & 1))
     await run_jobs(bench, placed, margin=1000)
+    bench.report()
+
+
+def widest_profile():
+    """20 x 160 blocks at Z = 64 with 1,024 circulants, the most that a commit accepts."""
+    profile = profile_gen.make_profile(
+        "widest", z=64, mb=20, nb=160, kb=140, user_bytes=1000, meta_bytes=116,
+        weights=[8] * 3 + [7] * 137, seed=21, command="dv/tests/soft_core/test_soft_corners.py",
+        avoid_six=False, ms_offset=1, bf_weight=1, sweep_limit=6,
+        thresholds=[6, 5, 4, 4, 3, 3, 3, 3])
+    assert (profile.mb, profile.nb, profile.z, profile.soft_count) == (20, 160, 64, 1024)
+    return profile
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_largest_soft_list(dut):
+    """A list of 1,024 circulants in 20 layers over 160 block columns: clean, corrected and
+    uncorrectable codewords on both contexts, two of them resident at once."""
+    bench = await bench_for(dut, "largest_soft_list")
+    profile = widest_profile()
+    bench.write_bank(3, 1, profile, gen=255)
+
+    # clean words first, then noisy ones picked so the model both corrects and gives up
+    placed = []
+    for job_id in range(2):
+        x = codeword(bench, profile)
+        job = bench.make_job(job_id, 3, 1, one_sense_llr(bench, profile, x, 0), 4,
+                             host=job_id, codeword=x)
+        assert job.expected.success and job.expected.iterations == 1
+        placed.append((job, job_id))
+    await run_jobs(bench, placed)
+
+    # gaussian channel sigma, or None for a three-sense read, and whether the model corrects it
+    wanted = [(0.42, True), (None, True), (0.6, False), (0.45, True)]
+    placed = []
+    for job_id, (sigma, corrected) in enumerate(wanted, start=2):
+        for _ in range(40):
+            x = codeword(bench, profile)
+            llr = noisy_llr(bench, profile, x, 6e-3, 3) if sigma is None else \
+                gaussian_llr(bench, x, sigma, scale=1.5)
+            job = bench.make_job(job_id, 3, 1, llr, 8, host=job_id & 1, codeword=x)
+            if job.expected.success == corrected and job.expected.iterations > 1:
+                break
+        else:
+            raise AssertionError(f"no stimulus for job {job_id} in 40 tries")
+        placed.append((job, job_id & 1))
+    dut._log.info("model outcomes (success, iterations, weight): " + str(
+        [(j.expected.success, j.expected.iterations, j.expected.syndrome_weight)
+         for j, _ in placed]))
+    await run_jobs(bench, placed)
     bench.report()
