@@ -184,6 +184,11 @@ Tests
        each commit, cores drained and restored. The traffic holds while a swap waits for the bank
        it writes to lose its references
      - binding at admission and in the cycle of a commit, reference counts, drains
+   * - ``test_four_profiles_resident``
+     - four profiles of Z = 64, 128 and 256 loaded at once, two in bank 0 over an older code and
+       two in bank 1; six jobs on each, interleaved: clean, hard-corrected, sent to the soft
+       pool and with a bad CRC
+     - four resident profiles, binding of each job to its own profile and bank
    * - ``test_throughput``
      - 200 production codewords at RBER 1e-3 from the NAND channel, 16 channels
      - 36 user bytes per cycle, R3

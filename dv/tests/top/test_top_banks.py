@@ -2,7 +2,8 @@ import os
 
 import cocotb
 
-from kyl_model import block
+from kyl_model import block, profile_gen
+from kyl_model.block import DECODER_HARD, DECODER_SOFT
 from kyl_model.profile import HDR0_WIDTHS, HDR1_WIDTHS, pack_fields
 
 import codes
@@ -164,4 +165,55 @@ async def test_bank_swaps_under_traffic(dut):
     if not same or not after:
         bench.error("the stimulus put no submission in the cycle of a commit or the one after")
     await bench.read(block.REG_CORE_STATUS)
+    await bench.finish()
+
+
+def quarter_profile():
+    """A small code of Z = 256, so the four resident profiles cover every Z."""
+    return profile_gen.make_profile(
+        "quarter", z=256, mb=4, nb=12, kb=8, user_bytes=200, meta_bytes=40, weights=[3] * 8,
+        seed=31, command="dv/tests/top/test_top_banks.py", **codes.SMALL_DECODER)
+
+
+@cocotb.test()
+async def test_four_profiles_resident(dut):
+    """Four profiles of Z = 64, 128 and 256 resident at once, two of them in bank 0 and two in
+    bank 1 beside an older code, with jobs on every profile interleaved: clean, corrected by a
+    hard core, sent to the soft pool, and with a bad CRC."""
+    bench = Bench(dut, seed=604, max_cycles=300_000)
+    await bench.start()
+    resident = {0: codes.get_profile("mid"), 1: codes.get_profile("tiny"),
+                2: quarter_profile(), 3: codes.get_profile("heavy")}
+
+    # profiles 1 and 3 are loaded twice, so the code a job must use sits in bank 0
+    await bench.setup({1: codes.get_profile("tiny_b"), 3: codes.get_profile("tiny_c")})
+    for index, profile in resident.items():
+        await bench.load_profile(index, profile)
+    banks = [bench.model.tables[index].current for index in range(4)]
+    if banks != [1, 0, 1, 0]:
+        bench.error(f"current profile banks {banks} after the loads, expected [1, 0, 1, 0]")
+    await bench.read(block.REG_BANK_STATUS)
+
+    # rates per job of each profile, rounds interleaved across the profiles
+    rates = [0.0, 0.002, 0.02, 0.004, 0.03, 0.0]
+    job = 0
+    for round_index, rber in enumerate(rates):
+        order = list(resident)
+        bench.rng.shuffle(order)
+        for index in order:
+            profile = resident[index]
+            page = bench.new_page(profile, rber=rber,
+                                  payload_crc=0x0BADC0DE if round_index == 5 else None)
+            bench.submit(job, page, profile=index, job_class=bench.rng.randrange(4))
+            job += 1
+    await bench.drain()
+
+    # every profile must have reached a hard and a soft decoder
+    decoders = {index: set() for index in resident}
+    for _, record in bench.completions:
+        decoders[record.sub["profile"]].add(record.completion["decoder"])
+    for index, seen in decoders.items():
+        if not {DECODER_HARD, DECODER_SOFT} <= seen:
+            bench.error(f"profile {index}: jobs ended on decoders {sorted(seen)}, the stimulus "
+                        f"must reach both the hard and the soft cores")
     await bench.finish()
