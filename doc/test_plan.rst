@@ -796,11 +796,15 @@ checked against the model bit for bit.
      - a profile of 20 by 160 blocks at Z = 64 with 1,024 circulants: two clean codewords, three
        that the model corrects in more than one iteration and one it cannot, on both contexts
      - soft list, layer records and posteriors at the size limits
+   * - ``test_longest_soft_list``
+     - a profile of N = 38,912 at Z = 256 with 1,024 circulants on 20 rows: a clean, a corrected
+       and an uncorrectable codeword on both contexts
+     - every lane of the edge signs, layer records and posteriors in use at the size limits
    * - ``test_no_request_around_reset``
      - the scheduler in reset and in its first cycles after it, with nothing placed
      - no switch, yield or cancel without a context to act on
 
-The first five are in the ``test_soft_corners`` module of the ``soft_core`` suite and the last is
+The first six are in the ``test_soft_corners`` module of the ``soft_core`` suite and the last is
 in the ``test_sched_reset`` module of the ``sched_soft`` suite.
 
 Coverage

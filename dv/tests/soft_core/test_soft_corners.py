@@ -1,7 +1,9 @@
 import cocotb
+import numpy as np
 
 from kyl_bench import load_profile
 from kyl_model import profile_gen
+from kyl_model.profile import Profile
 from soft_core_env import codeword, gaussian_llr, one_sense_llr
 from soft_core_jobs import bench_for, noisy_llr, run_jobs, TEST_LIMIT_NS
 
@@ -167,6 +169,56 @@ async def test_largest_soft_list(dut):
                 break
         else:
             raise AssertionError(f"no stimulus for job {job_id} in 40 tries")
+        placed.append((job, job_id & 1))
+    dut._log.info("model outcomes (success, iterations, weight): " + str(
+        [(j.expected.success, j.expected.iterations, j.expected.syndrome_weight)
+         for j, _ in placed]))
+    await run_jobs(bench, placed)
+    bench.report()
+
+
+def longest_profile(rng):
+    """N = 38,912 at Z = 256 with 1,024 circulants on 20 rows, every lane of every edge in use.
+
+    Shifts are drawn without a girth target, because the planner takes about a minute at this
+    size and the test needs only a valid list.
+    """
+    mb, kb, z = 20, 132, 256
+    base = profile_gen.dual_diagonal(kb, mb)
+    degree = np.zeros(mb, dtype=int)
+    for row, _, _ in base:
+        degree[row] += 1
+    for column, weight in enumerate([8] * 59 + [7] * 73):
+        for row in profile_gen.pick_rows(degree, weight, rng):
+            degree[row] += 1
+            base.append((row, column, int(rng.integers(z))))
+    profile = Profile(z=z, mb=mb, nb=kb + mb, kb=kb, user_bytes=4000, meta_bytes=220, base=base,
+                      ms_offset=1, sweep_limit=6, name="longest")
+    profile.soft_list = profile_gen.order_layers(profile)
+    profile.check()
+    assert (profile.n, profile.soft_count) == (38912, 1024)
+    return profile
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_longest_soft_list(dut):
+    """The longest codeword with the longest list: a clean, a corrected and an uncorrectable
+    codeword of N = 38,912 with 1,024 circulants, on both contexts."""
+    bench = await bench_for(dut, "longest_soft_list")
+    profile = longest_profile(bench.np_rng)
+    bench.write_bank(0, 0, profile, gen=1)
+    placed = []
+    for job_id, (sigma, corrected) in enumerate([(None, True), (0.42, True), (0.6, False)]):
+        for _ in range(20):
+            x = codeword(bench, profile)
+            llr = one_sense_llr(bench, profile, x, 0) if sigma is None else \
+                gaussian_llr(bench, x, sigma, scale=1.5)
+            job = bench.make_job(job_id, 0, 0, llr, 6, host=job_id & 1, codeword=x)
+            clean = job.expected.iterations == 1
+            if job.expected.success == corrected and clean == (sigma is None):
+                break
+        else:
+            raise AssertionError(f"no stimulus for job {job_id} in 20 tries")
         placed.append((job, job_id & 1))
     dut._log.info("model outcomes (success, iterations, weight): " + str(
         [(j.expected.success, j.expected.iterations, j.expected.syndrome_weight)
