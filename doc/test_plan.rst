@@ -184,6 +184,11 @@ Tests
        each commit, cores drained and restored. The traffic holds while a swap waits for the bank
        it writes to lose its references
      - binding at admission and in the cycle of a commit, reference counts, drains
+   * - ``test_four_profiles_resident``
+     - four profiles of Z = 64, 128 and 256 loaded at once, two in bank 0 over an older code and
+       two in bank 1; six jobs on each, interleaved: clean, hard-corrected, sent to the soft
+       pool and with a bad CRC
+     - four resident profiles, binding of each job to its own profile and bank
    * - ``test_throughput``
      - 200 production codewords at RBER 1e-3 from the NAND channel, 16 channels
      - 36 user bytes per cycle, R3
@@ -787,6 +792,14 @@ checked against the model bit for bit.
    * - ``test_short_noisy``
      - four noisy codewords of Z = 64 and Z = 128, one-sense and three-sense, budgets 6 to 9
      - soft decode, quickly, for the mutant table
+   * - ``test_largest_soft_list``
+     - a profile of 20 by 160 blocks at Z = 64 with 1,024 circulants: two clean codewords, three
+       that the model corrects in more than one iteration and one it cannot, on both contexts
+     - soft list, layer records and posteriors at the size limits
+   * - ``test_longest_soft_list``
+     - a profile of N = 38,912 at Z = 256 with 1,024 circulants on 20 rows: a clean, a corrected
+       and an uncorrectable codeword on both contexts
+     - every lane of the edge signs, layer records and posteriors in use at the size limits
    * - ``test_no_request_around_reset``
      - the scheduler in reset and in its first cycles after it, with nothing placed
      - no switch, yield or cancel without a context to act on
@@ -798,7 +811,7 @@ checked against the model bit for bit.
        background counts, the granted slot, job and sequence number, and the job named at each
        packet end agree with a model of the slot states
 
-The first four are in the ``test_soft_corners`` module of the ``soft_core`` suite, the fifth is
+The first six are in the ``test_soft_corners`` module of the ``soft_core`` suite, the seventh is
 in the ``test_sched_reset`` module of the ``sched_soft`` suite, and the last is the
 ``recovery_alloc`` suite, which drives ``kyl_recovery_alloc`` alone. The job table never releases a
 slot whose packet is outstanding, so in ``kyl_top`` the release-pending state is never entered, and
