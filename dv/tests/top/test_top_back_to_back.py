@@ -3,7 +3,7 @@ from dataclasses import dataclass
 import cocotb
 
 from kyl_model import block
-from kyl_model.block import DECODER_HARD, STATUS_ABORTED, STEP_SOFT
+from kyl_model.block import DECODER_HARD, STATUS_ABORTED, STATUS_OK, STEP_SOFT
 
 import codes
 from bench import Bench
@@ -395,4 +395,68 @@ async def test_dispatch_then_return(dut):
         bench.cover["soft dispatch then return of the same job, swept"] += 1
     bench.log.info("dispatch then return: undisturbed wait %d, %s", undisturbed,
                    [(t.delay, t.abort - t.last_beat, t.wait, t.execute) for t in trials])
+    await bench.finish()
+
+
+
+# a part that carries into the high halves of the totals
+LONG_PART = (1 << 16) + 300
+HOST_ONLY = 0x1
+
+
+@cocotb.test()
+async def test_totals_past_sixteen_bits(dut):
+    """Wait and execution parts of more than 2^16 cycles, which the totals add in two halves.
+
+    Every class mask allows host work only. A background job waits and is aborted LONG_PART
+    cycles after its read's last beat, so its wait is the cycles from the read's end to the
+    abort. A host job decodes beside it with the write responses held for LONG_PART cycles after
+    its first data write, so its execution covers that hold."""
+    bench = quiet_bench(dut, 926)
+    bench.max_cycles = 2 * LONG_PART
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile})
+    await bench.load_sched(block.SCHED_WORD0_RESET, block.sched_word1([HOST_ONLY] * 8))
+    responses = bench.ram.b_channel
+    responses.clear_pause_generator()
+    responses.pause = True
+
+    waiting = bench.submit(1, bench.new_page(profile), job_class=2)
+    decoding = bench.submit(2, bench.new_page(profile, rber=0.002))
+    background = await read_in(bench, 1)
+    await bench.wait_for(lambda: background.steps[-1].read_in_cycle is not None, 5_000,
+                         "the read of job 1")
+    await bench.wait_for(lambda: 2 in bench.model.jobs and bench.model.jobs[2].outputs and
+                         bench.model.jobs[2].outputs[-1].first_aw_cycle is not None, 20_000,
+                         "the first data write of job 2")
+    host = bench.model.jobs[2]
+
+    last_beat = background.steps[-1].read_in_cycle
+    abort = await abort_at(bench, 1, last_beat + LONG_PART)
+    await bench.wait_subs([waiting], 5_000)
+    # no core took job 1, so the model's decode at the read's arrival never ran
+    if background.steps[-1].decode is not None:
+        bench.model.counters["hard_decodes"][0] -= 1
+    record = background.completion
+    low, high = block.wait_since_read(last_beat, abort)
+    if record["status"] != STATUS_ABORTED or record["exec_cycles"] or \
+            not low <= record["wait_cycles"] <= high:
+        bench.error(f"job 1 aborted {abort - last_beat} cycles after its read's last beat: status "
+                    f"{record['status']}, wait {record['wait_cycles']}, exec "
+                    f"{record['exec_cycles']}, expected aborted with a wait of {low} to {high} "
+                    f"and no execution")
+
+    await bench.cycles(max(0, host.outputs[-1].first_aw_cycle + LONG_PART - bench.cycle))
+    responses.pause = False
+    bench.set_axi_pause(bench.axi_pause)
+    await bench.wait_subs([decoding], 5_000)
+    held = host.outputs[-1].last_b_cycle - host.outputs[-1].first_aw_cycle
+    if host.completion["status"] != STATUS_OK or host.completion["exec_cycles"] < held:
+        bench.error(f"job 2 with its write responses held for {held} cycles: status "
+                    f"{host.completion['status']}, exec {host.completion['exec_cycles']}, "
+                    f"expected ok with an execution of at least {held}")
+    bench.log.info("job 1 wait %d for an abort %d cycles after its read's last beat; job 2 exec "
+                   "%d with its write responses held %d cycles", record["wait_cycles"],
+                   abort - last_beat, host.completion["exec_cycles"], held)
     await bench.finish()
