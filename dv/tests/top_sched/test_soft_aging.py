@@ -15,6 +15,18 @@ HOST_LIVE = 10
 MAX_BUDGET = 30
 HOST_BUDGET = 6
 BACKGROUND_BUDGET = 30
+# the election trees' 4 cycles between an aged key and its placement, with margin
+AGED_PLACEMENT = 8
+
+
+def host_dispatches(queue, low, high):
+    """Cycles in the open span (low, high) at which a host job left soft_eligible."""
+    found = []
+    for job, klass in queue.classes.items():
+        if klass == 0:
+            found += [fall for _, fall in queue.intervals(job)
+                      if fall is not None and low < fall < high]
+    return sorted(found)
 
 
 def host_gap(queue, low, high):
@@ -145,6 +157,13 @@ async def aging_worst(dut, name, share, window, seed, max_cycles, weights=(0, 0,
     if waited > limit_cycles:
         bench.error(f"job {job} waited {waited} cycles for the soft pool, bound {kind} "
                     f"{limit_cycles}")
+
+    # once aged, the job takes the next free context ahead of every host winner, because no
+    # core holds a background context
+    overtaken = host_dispatches(queue, rise + residual + AGED_PLACEMENT, dispatch)
+    if overtaken:
+        bench.error(f"job {job}, aged by cycle {rise + residual}, was dispatched at {dispatch} "
+                    f"after host jobs dispatched at {overtaken[:6]}")
     probes.dump(f"soft_aging_{name}_{share}_{window}")
     # the jobs still in flight are left to the reset of the next test
     bench.assert_clean()
