@@ -996,10 +996,9 @@ class BlockModel:
         """Issue indexes that the next ring write may take. While the ring is stopped a write is
         stale: one accepted behind the failed write goes to the entry after the previous write,
         and the one offered when the failure arrived may take the issue index, which was set back
-        to the tail. At most four writes are stale."""
+        to the tail."""
         if self.ring_stopped:
-            return [self.ring_sent] + [(self.ring_tail + k) & 0x1FFFF
-                                       for k in range(RING_IN_FLIGHT + 1)]
+            return [self.ring_sent, self.ring_tail]
         return [self.ring_issue]
 
     def ring_issued(self, index=None):
