@@ -530,6 +530,10 @@ class Bench:
         if slot in self.open_slots:
             other = self.open_slots[slot]
             self.error(f"job {job.id}: slot {slot} armed while job {other} has a packet open in it")
+        holder = self.slot_holder(slot, job)
+        if holder is not None:
+            self.error(f"job {job.id}: slot {slot} granted while job {holder.id} (step "
+                       f"{holder.step}, {len(holder.steps)} reads) still holds it")
         if slot in self.seq_by_slot and request["seq"] != (self.seq_by_slot[slot] + 1) & 0xF:
             self.error(f"slot {slot}: sequence {request['seq']} follows {self.seq_by_slot[slot]}")
         self.seq_by_slot[slot] = request["seq"]
@@ -542,6 +546,19 @@ class Bench:
         request["bits"] = bits
         for hook in self.on_request:
             hook(request, job)
+
+    def slot_holder(self, slot, requester):
+        """Another live job that holds the slot. A job keeps its slots until its completion is
+        decided, except that the read event of the soft attempt releases the slot of the earlier
+        steps before the first of the three sensings is requested."""
+        for other in self.model.jobs.values():
+            if other is requester or other.done or slot not in other.slots:
+                continue
+            gathering = other.steps and other.steps[-1].step == block.STEP_SOFT
+            if other.step == block.STEP_SOFT and not gathering:
+                continue
+            return other
+        return None
 
     def packet_end(self, packet, cycle):
         request = packet.request
