@@ -7,6 +7,7 @@ from kyl_model import block, soft
 from kyl_model.block import CoreStatusModel, STEP_SOFT, predict_core_status
 
 import kyl_cover
+from aging import ELECTION, fill_cycles, load_cycles
 from sched_env import HARD_CORES, SchedBench, sched_word0
 
 SOFT_CORES = 2
@@ -20,7 +21,7 @@ CTX_SUSPENDED = 4
 CTX_UNLOADING = 5
 CTX_NAMES = {0: "free", 1: "loading", 2: "loaded", 3: "running", 4: "suspended", 5: "unloading"}
 
-# the escalated host start bound of the soft pool
+# the escalated host start bound of the soft pool, as stated for the production profile
 START_BOUND = 1000
 
 # admission is seen by the testbench a cycle or two away from the job table's own time
@@ -31,6 +32,19 @@ SOFT_DRAIN_LATENCY = 600
 
 # a switch or yield already requested when the drain began
 CONTROL_SLACK = 12
+
+
+def pass_cycles(profile):
+    """Bound of the soft-core document on the cycles from the start of a pass to its
+    iteration_done, for a soft list of C circulants in n layers of largest degree D."""
+    layers = degree = run = 0
+    for last in profile.soft_last_flags():
+        run += 1
+        if last:
+            layers += 1
+            degree = max(degree, run)
+            run = 0
+    return profile.soft_count + layers * (degree + 8) + 3
 
 
 class DrainModel:
@@ -108,6 +122,8 @@ class DrainBench(SchedBench):
         self.settings = [(0, 64, SOFT_CORES)]
         self.background_waits = False
         self.background_seen = None
+        self.longest_pass = 0
+        self.on_submit.append(self.note_profile)
 
     async def reset(self, *args, **kwargs):
         await super().reset(*args, **kwargs)
@@ -119,6 +135,20 @@ class DrainBench(SchedBench):
         self.core_high = [0] * SOFT_CORES
         self.settings.append((self.cycle, 64, SOFT_CORES))
         self.background_seen = None
+
+    def note_profile(self, sub, kind, job):
+        if kind == "admitted" and job is not None and job.profile is not None:
+            self.longest_pass = max(self.longest_pass, pass_cycles(job.profile))
+
+    def start_bound(self, job_id):
+        """B of the start bound for a host job: E plus the longest of a pass of any profile
+        admitted so far, the job's load and its schedule-cache fill. The small profiles of these
+        tests give far less than the 1,000 cycles stated for the production profile."""
+        job = self.model.jobs.get(job_id)
+        if job is None or job.profile is None or not self.longest_pass:
+            return START_BOUND
+        return min(START_BOUND, ELECTION + max(self.longest_pass, load_cycles(job.profile),
+                                                fill_cycles(job.profile)))
 
     # probes
 
@@ -304,9 +334,10 @@ class DrainBench(SchedBench):
             if since is not None and since[1]:
                 delay = cycle - since[0]
                 self.start_delays.append((delay, new.job, since[2]))
-                if delay > START_BOUND:
+                bound = self.start_bound(new.job)
+                if delay > bound:
                     self.error(f"host job {new.job} ran {delay} cycles after it became "
-                               f"soft-eligible, bound {START_BOUND}")
+                               f"soft-eligible, bound {bound}")
         if drain is not None and new.host and new.state != CTX_FREE:
             self.keep_host(new.job, core)
 
@@ -453,10 +484,10 @@ class DrainBench(SchedBench):
 
     def check_waiting_hosts(self, cycle):
         for job_id, entry in self.eligible_since.items():
-            if entry[1] and cycle - entry[0] > START_BOUND:
+            if entry[1] and cycle - entry[0] > self.start_bound(job_id):
                 entry[1] = False
-                self.error(f"host job {job_id} has not started {START_BOUND} cycles after it "
-                           f"became soft-eligible")
+                self.error(f"host job {job_id} has not started {self.start_bound(job_id)} cycles "
+                           f"after it became soft-eligible")
 
     def keep_host(self, job_id, core):
         """A host job that a draining core holds must finish its decode there; after that decode
