@@ -56,7 +56,10 @@ Every test also checks the following, on every transfer.
   ``transfer_only`` on the first read only, the packet length of the bound profile and the current
   epoch. The soft attempt asks for sense indices 0, 1 and 2 at offset 0, in any order, into three
   different slots. A job's re-reads use its slot, a slot is never armed while a packet into it is
-  open, and the sequence number of a slot grows by one per request.
+  open or while another live job whose completion the model has not decided holds it, and the
+  sequence number of a slot grows by one per request. A job at the soft attempt holds no slot of
+  its earlier steps once its step has moved on, because its read event releases that slot before
+  the first of the three sensings is requested.
 * Every AXI burst has size 6, INCR, cache 0011, protection 000, a 64-byte aligned address, at most
   16 beats for data, no 4 KB crossing and ``wlast`` on its last beat. Data beats lie in the buffer
   of a live job and match the model's decision, with the strobes of the last beat cut at the end of
@@ -254,6 +257,10 @@ Tests
      - a background soft attempt, both soft cores drained at a delay swept across its soft
        dispatch and the job aborted at once
      - totals of a return a few cycles after its dispatch (wait as an undisturbed job's)
+   * - ``test_totals_past_sixteen_bits``
+     - every class mask host only, a background job aborted 65,836 cycles after its read's last
+       beat, and a host job whose write responses are held as long
+     - wait and execution parts that carry into the high halves of the totals
 
 The soft-pool findings are covered by the soft-pool sections below: R8 also by
 ``test_soft_host_burst_at_limit``, S1 by ``test_soft_quota_gathering``, and R5 and S5 by the
@@ -327,8 +334,8 @@ writes in flight and ``RING_STATUS.ENTRY`` after a stop. The model still accepts
   of any decode of its last read, hard or soft, because the testbench cannot see which boundary
   read the mark. The soft-pool abort test still requires status aborted.
 * Ring writes may run ahead of ``RING_TAIL``; each write goes to the entry after the previous
-  write. After a failed ring write a stale write may go to the entry after the previous write or
-  to an entry counted again from the failed one.
+  write. After a failed ring write a stale write may go to the entry after the previous write or,
+  for the write offered when the failure arrived, to the failed entry.
 
 Long runs
 ---------
@@ -601,7 +608,8 @@ every background decode runs its whole budget, which the test checks in the mode
        class 3 weight of 248 at an aging shift of 10, so the job's key reaches the age limit after
        8,192 cycles of eligibility. The job must not be dispatched before 8,192 − 16 cycles after
        its rise, and must be dispatched within A_L with the limit less the weight term in place of
-       L
+       L. No core holds a background context, so no host job may be dispatched from 8 cycles after
+       the key reaches the limit until the job is
    * - ``test_suspended_job_and_mask_swap``
      - R5. A background job suspended beside a host job, three times; a mask commit that allows
        only host work on both soft cores while it is suspended; it resumes in its own context, no
@@ -646,9 +654,13 @@ is, never what it decodes, and every test checks on every cycle:
 * a draining soft core starts no background context after 12 cycles and begins no load after 600,
   an offline one takes no work, and a host job that a draining core holds becomes soft-eligible
   again only after a new read of a later step;
-* every host job starts within 1,000 cycles of becoming soft-eligible, whenever the host jobs then
+* every host job starts within B of becoming soft-eligible, whenever the host jobs then
   waiting do not outnumber the enabled soft cores that are not draining and hold no host work,
-  less those of them that can be at rank 3 of the soft-pool placement.
+  less those of them that can be at rank 3 of the soft-pool placement. B is taken from the
+  section Start bound of the soft-pool document with E = 240, T_it the pass bound of the
+  soft-core document for the longest soft list admitted so far, and T_llr and T_fill of the host
+  job's own profile, and never above 1,000 cycles. On the small codes of the suite B is 509
+  cycles (tiny) to 517 (Z = 128).
 
 ``CORE_STATUS`` and ``IRQ_STATUS.DRAIN`` are predicted by the model from the ``CORE_ENABLE`` writes
 and the work the probes show on each core. A draining core reads online and draining while it holds
@@ -720,7 +732,7 @@ cores are already waiting or decoding waits for a whole host decode, which no pl
 shortens, and is counted but not held to the bound. A waiting host job is also released from the
 bound when a drain, a scheduling commit, the credit turning positive or a later host job with an
 earlier deadline leaves fewer free soft cores than the waiting host jobs that can be placed ahead of
-it, itself included. A host job held to the bound fails the test 1,000 cycles after its eligibility
+it, itself included. A host job held to the bound fails the test B cycles after its eligibility
 when it has not started by then, so a job that never starts is caught as well. The testbench keeps
 an upper bound of the credit from the ``iteration_done`` and ``iteration_host`` pulses, taking each
 change at the pulse and adding the share for every host iteration with a background job
