@@ -564,11 +564,14 @@ every background decode runs its whole budget, which the test checks in the mode
      - Q = 1. As the share tests, with one soft core kept to host work by its class mask, so one
        core is protectable and its target is min(2 · s, 255). The delivered share must be within
        the Q = 1 bound of the section Delivered share of e = min(2 · s, 255) / 512, which is
-       0.498 at all three shares
+       0.498 at all three shares. No background job dispatched more than 8 cycles after the commit
+       may load into the host-only core
    * - ``test_soft_share_mask_swaps`` (module ``test_soft_share_swaps``)
      - Q = 2 to 1 and back at a share of 192, by scheduling-table commits under the traffic of the
        share tests: both cores allow every class, then soft core 0 host work only, then both
-       again. Each phase counts its warm-up from its commit and measures its own window, which
+       again. As in the Q = 1 tests, no background job dispatched after the commit of the second
+       phase may load into soft core 0. Each phase counts its warm-up from its commit and measures
+       its own window, which
        must deliver e of its Q (0.750, 0.498, 0.750) within the tolerance, with at least 20
        judged preemption points of a protected core, and every preemption point of the run must
        go as the model chooses. The swap keeps core 0's background job in its context, which

@@ -4,7 +4,8 @@ from kyl_model import block, soft
 
 import codes
 from sched_env import Traffic, sched_word0
-from pool_env import (DEFAULT_MAP, PRODUCTION_ITERATION, SoftBench, busy_page, median)
+from pool_env import (CTX_LOADED, CTX_LOADING, DEFAULT_MAP, PRODUCTION_ITERATION, SETTINGS_SETTLE,
+                      SoftBench, busy_page, median)
 from aging import ELECTION, Queue, age_bound, load_cycles, wait_bound
 
 HOST_LIVE = 8
@@ -21,6 +22,10 @@ LEAST_ALTERNATIONS = 20
 
 ALL_CLASS_MASK = 0xF
 HOST_ONLY = 0x1
+
+# a commit reaches the scheduler within SETTINGS_SETTLE cycles, and a winner that entered the
+# election trees before it leaves them 4 cycles later
+MASK_SETTLE = SETTINGS_SETTLE + 4
 
 
 def share_tolerance(iterations, code, iteration, cores=block.NUM_SOFT):
@@ -131,9 +136,10 @@ class ShareScene:
     def counted(self, taken):
         return sum(self.probes.class_iterations(taken))
 
-    async def measure(self, share, cores, taken, name):
+    async def measure(self, share, cores, taken, name, host_only=None):
         """Wait out the warm-up after the table committed at cycle taken, measure b / N over the
-        window against e for Q = cores and judge the background waits that began in it."""
+        window against e for Q = cores and judge the background waits that began in it, and the
+        placements on the soft core host_only since the commit."""
         bench, probes, form = self.bench, self.probes, self.form
         iteration = probes.iteration_limit
         span = form["warm_up"] + form["iterations"]
@@ -185,7 +191,29 @@ class ShareScene:
             bench.error(f"{name}: only {alternations} preemption points of a protected core with "
                         f"host and background work were judged, at least {LEAST_ALTERNATIONS}")
         self.judge_waits(share, cores, taken, end, lengths)
+        if host_only is not None:
+            self.judge_mask(host_only, taken, end, name)
         return measured
+
+    def judge_mask(self, core, taken, end, name):
+        """No background job dispatched after the commit loads into a soft core whose class mask
+        allows host work only. A job placed there before the commit may stay and end there."""
+        probes = self.probes
+        loads = [(cycle, job) for cycle, where, _, old, state, job, host in probes.transitions
+                 if where == core and old == CTX_LOADING and state == CTX_LOADED and not host and
+                 taken < cycle <= end]
+        wrong = []
+        for cycle, job in loads:
+            falls = [when for when, level in probes.edges.get(job, []) if not level and
+                     when <= cycle]
+            if not falls or falls[-1] > taken + MASK_SETTLE:
+                wrong.append((job, falls[-1] if falls else None, cycle))
+        self.bench.log.info("%s: %d background loads on soft core %d after the commit, %d of "
+                            "them dispatched after it", name, len(loads), core, len(wrong))
+        if wrong:
+            self.bench.error(f"{name}: background jobs (job, dispatch, loaded) {wrong[:4]} on "
+                             f"soft core {core}, whose class mask allows host work only since "
+                             f"cycle {taken}")
 
     def judge_waits(self, share, cores, taken, end, lengths):
         """The background wait of the soft-pool document, with both contexts' jobs ahead: the
@@ -262,7 +290,7 @@ async def share_run(dut, share, seed, long, quick_hosts=False, host_only=None):
     cores = block.NUM_SOFT - (host_only is not None)
     name = f"soft_share_{'quick_' if quick_hosts else ''}{share}" + \
         (f"_core{host_only}_host" if host_only is not None else "")
-    await scene.measure(share, cores, taken, name)
+    await scene.measure(share, cores, taken, name, host_only)
     bench.probes.dump(name)
     await scene.finish()
 
@@ -283,7 +311,7 @@ async def share_mask_swaps(dut, share, seed, long, phases):
         cores = block.NUM_SOFT - (host_only is not None)
         kept = "no core" if host_only is None else f"core {host_only}"
         name = f"phase {index} ({kept} kept to host work)"
-        measured = await scene.measure(share, cores, taken, name)
+        measured = await scene.measure(share, cores, taken, name, host_only)
         results.append((name, cores, measured))
     bench.log.info("share %d by phase: %s", share,
                    "; ".join(f"{name} {measured:.3f} of expected "
