@@ -135,6 +135,7 @@ class Bench:
         self.on_completion = []
         self.on_submit = []
         self.on_request = []
+        self.on_cycle = []
         self.seq_by_slot = {}
         self.open_slots = {}
         self.apb_commit_cycles = []
@@ -418,6 +419,9 @@ class Bench:
                         self.high("m_axi_wlast"), cycle)
         if self.high("m_axi_bvalid") and self.high("m_axi_bready"):
             self.b_seen(self.word("m_axi_bid"), self.word("m_axi_bresp"), cycle)
+
+        for hook in self.on_cycle:
+            hook(cycle)
 
     def drive(self):
         dut = self.dut

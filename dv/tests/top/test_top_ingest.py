@@ -5,6 +5,7 @@ from kyl_model.block import STATUS_ABORTED, STATUS_OK, STATUS_READ_ERROR
 from kyl_model.nand import Fault, Packet
 
 import codes
+import core_watch
 from bench import Bench
 
 
@@ -123,3 +124,42 @@ async def test_long_packet_then_reread(dut):
     bench.seq_model.fault_for = lambda request: []
     bench.seq_model.release()
     await bench.finish()
+
+
+@cocotb.test()
+async def test_ingest_rate(dut):
+    """64 packets of 16 channels offered back to back with tvalid held high, each into the slot
+    its request reserved; every beat must be taken in the cycle it is offered, which is the 25.6
+    GB/s of 16 channels at 1.6 GB/s at 400 MHz."""
+    bench = Bench(dut, seed=304, max_cycles=100_000, axis_pause=0.0, sreq_ready=1.0, latency=(0, 0))
+    await bench.start()
+    stream = core_watch.StreamWatch(bench)
+    profile = codes.get_profile("mid")
+    await bench.setup({0: profile})
+
+    bench.seq_model.fault_for = lambda request: [Fault("hold")]
+    for job in range(block.NUM_SLOTS):
+        bench.submit(job, bench.new_page(profile, die=job % 16))
+    await bench.wait_for(lambda: len(bench.seq_model.held) == block.NUM_SLOTS, 20_000,
+                         "a held packet in every slot")
+    bench.seq_model.fault_for = lambda request: []
+    stream.open()
+    bench.seq_model.release()
+    await bench.wait_for(lambda: bench.seq_model.idle(), 20_000, "every packet to be taken")
+    cycles, offered, accepted, longest = stream.close()
+
+    beats = block.NUM_SLOTS * block.beats_of(profile.n)
+    rate = accepted / cycles if cycles else 0.0
+    bench.log.info("ingest rate: %d beats of %d packets in %d cycles, tvalid high in %d (longest "
+                   "run %d), %d accepted: %.3f beats per cycle, %.1f GB/s at %d MHz", beats,
+                   block.NUM_SLOTS, cycles, offered, longest, accepted, rate,
+                   rate * core_watch.BEAT_BYTES * core_watch.CLOCK_MHZ / 1000,
+                   core_watch.CLOCK_MHZ)
+    if longest < beats:
+        bench.error(f"the stimulus held tvalid high for {longest} cycles, not for all {beats} beats")
+    if accepted != offered or accepted != beats:
+        bench.error(f"{accepted} of {offered} offered beats accepted, {beats} sent: the stream "
+                    f"must take one beat every cycle")
+    await bench.finish()
+    stream.report()
+    bench.assert_clean()

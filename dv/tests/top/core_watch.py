@@ -1,0 +1,284 @@
+import collections
+
+from bench import BenchError
+
+NUM_HARD = 6
+CLOCK_MHZ = 400
+BEAT_BYTES = 64
+
+# a host winner leaves the trees 4 cycles after the eligibility it was elected from, and a
+# background winner 6, after its key and order stages
+ELECTION_CYCLES = 6
+# after a dispatch the trees may offer the dispatched job for up to six more cycles
+STALE_CYCLES = 6
+# reset and the first elections after it are left out
+SETTLE_CYCLES = 8
+
+CTX_FREE = 0
+
+
+def probe(bench, name):
+    try:
+        return getattr(bench.dut, name)
+    except AttributeError as exc:
+        raise BenchError(f"probe {name} is not in kyl_top: {exc!r}") from exc
+
+
+def bits(value):
+    index = 0
+    while value:
+        if value & 1:
+            yield index
+        value >>= 1
+        index += 1
+
+
+class StreamWatch:
+    """s_axis_tready against the ingest rule: low in reset and otherwise only while the write
+    stage holds a beat that sense-buffer port 0 refuses, which the shipped build never does."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.offered = 0
+        self.accepted = 0
+        self.low_cycles = []
+        self.window = None
+        bench.on_cycle.append(self.sample)
+
+    def sample(self, cycle):
+        bench = self.bench
+        valid = bench.high("s_axis_tvalid")
+        ready = bench.high("s_axis_tready")
+        if not ready:
+            self.low_cycles.append(cycle - bench.reset_cycle)
+            if len(self.low_cycles) <= 5:
+                bench.error(f"s_axis_tready low {cycle - bench.reset_cycle} cycles after reset"
+                            f"{' with a beat offered' if valid else ''}")
+        if valid:
+            self.offered += 1
+            self.accepted += int(ready)
+        if self.window is not None:
+            self.window.append((valid, ready))
+
+    def open(self):
+        self.window = []
+
+    def close(self):
+        """Offered and accepted cycles of the window, from its first offered beat to its last, and
+        the longest run of cycles with tvalid high."""
+        window, self.window = self.window or [], None
+        while window and not window[-1][0]:
+            window.pop()
+        first = next((k for k, (valid, _) in enumerate(window) if valid), len(window))
+        window = window[first:]
+        run = longest = 0
+        for valid, _ in window:
+            run = run + 1 if valid else 0
+            longest = max(longest, run)
+        offered = sum(valid for valid, _ in window)
+        accepted = sum(valid and ready for valid, ready in window)
+        return len(window), offered, accepted, longest
+
+    def report(self):
+        self.bench.log.info("ingest: %d beats offered out of reset, %d accepted, s_axis_tready low "
+                            "in %d cycles", self.offered, self.accepted, len(self.low_cycles))
+
+
+class ElectionWatch:
+    """Hard dispatches against the election timing of the job table and hard-pool scheduler.
+
+    A core is free for an election while core_free and its CORE_ENABLE bit are high, no dispatch
+    of its own is pending, and core_free was seen low since its last dispatch. Whenever such a core
+    exists, a job has been hard-eligible for ELECTION_CYCLES and no hard dispatch was made in the
+    last STALE_CYCLES cycles, the cycle must carry a dispatch. Every class mask must allow every
+    core, which holds while the scheduling table keeps its reset value."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.eligible = probe(bench, "hard_eligible")
+        self.valid = probe(bench, "hard_dispatch_valid")
+        self.job = probe(bench, "hard_dispatch_job")
+        self.core = probe(bench, "hard_dispatch_core")
+        self.free = probe(bench, "core_free")
+        self.pending = probe(bench, "dispatch_pending")
+        self.enabled = probe(bench, "core_enabled")
+        self.previous = 0
+        self.since = {}
+        self.blocked = [False] * NUM_HARD
+        self.open_since = [None] * NUM_HARD
+        self.last_dispatch = None
+        self.dispatches = 0
+        self.latencies = collections.Counter()
+        self.late = 0
+        self.worst_late = (0, None)
+        self.stretch = 0
+        bench.on_cycle.append(self.sample)
+
+    def word(self, handle, name):
+        value = handle.value
+        if not value.is_resolvable:
+            self.bench.error(f"{name} is {value}")
+            return 0
+        return value.to_unsigned()
+
+    def sample(self, cycle):
+        bench = self.bench
+        eligible = self.word(self.eligible, "hard_eligible")
+        changed = eligible ^ self.previous
+        for job in bits(changed & eligible):
+            self.since[job] = cycle
+        for job in bits(changed & self.previous):
+            self.since.pop(job, None)
+        self.previous = eligible
+        free = self.word(self.free, "core_free")
+        pending = self.word(self.pending, "dispatch_pending")
+        enabled = self.word(self.enabled, "core_enabled")
+
+        ready = []
+        for core in range(NUM_HARD):
+            if not free >> core & 1:
+                self.blocked[core] = False
+            open_now = free >> core & 1 and enabled >> core & 1 and not pending >> core & 1 and \
+                not self.blocked[core]
+            if open_now and self.open_since[core] is None:
+                self.open_since[core] = cycle
+            elif not open_now:
+                self.open_since[core] = None
+            if open_now:
+                ready.append(core)
+
+        settled = cycle - bench.reset_cycle >= SETTLE_CYCLES
+        if bench.high("hard_dispatch_valid"):
+            job = self.word(self.job, "hard_dispatch_job")
+            core = self.word(self.core, "hard_dispatch_core")
+            self.dispatched(cycle, job, core, free & enabled, settled)
+            return
+        waiting = [job for job, start in self.since.items() if start <= cycle - ELECTION_CYCLES]
+        quiet = self.last_dispatch is None or self.last_dispatch <= cycle - STALE_CYCLES - 1
+        if settled and ready and waiting and quiet:
+            self.late += 1
+            self.stretch += 1
+            if self.stretch > self.worst_late[0]:
+                self.worst_late = (self.stretch, cycle)
+            if self.late <= 5:
+                bench.error(f"no hard dispatch while core {ready[0]} has been free since cycle "
+                            f"{self.open_since[ready[0]]} and job {min(waiting)} hard-eligible "
+                            f"since cycle {self.since[min(waiting)]}, last dispatch at cycle "
+                            f"{self.last_dispatch}")
+        else:
+            self.stretch = 0
+
+    def dispatched(self, cycle, job, core, open_cores, settled):
+        bench = self.bench
+        self.stretch = 0
+        if job not in self.since:
+            bench.error(f"hard dispatch of job {job}, which is not hard-eligible")
+        # dispatch_pending of the core may already show this dispatch
+        if core >= NUM_HARD or self.blocked[core] or not open_cores >> core & 1:
+            bench.error(f"hard dispatch of job {job} to core {core}, which is not free")
+        elif settled and job in self.since:
+            start = max(self.since[job], self.open_since[core] or cycle)
+            self.latencies[cycle - start] += 1
+        self.dispatches += 1
+        self.last_dispatch = cycle
+        if core < NUM_HARD:
+            self.blocked[core] = True
+
+    def report(self):
+        worst = max(self.latencies, default=None)
+        self.bench.log.info(
+            "hard elections: %d dispatches, worst %s cycles from the later of eligibility and a "
+            "free core to the dispatch (%s), %d cycles without a dispatch past the bound, longest "
+            "run %d ending at cycle %s", self.dispatches, worst,
+            ", ".join(f"{k}: {v}" for k, v in sorted(self.latencies.items())), self.late,
+            *self.worst_late)
+
+
+class ReadHoldWatch:
+    """No decoder holds a job whose read is out: from the cycle its sense request is taken on the
+    port to the end of its last packet, the job is dispatched to no core, is eligible for neither
+    pool, and no soft context shows it."""
+
+    def __init__(self, bench, soft_probe=None):
+        self.bench = bench
+        self.hard_valid = probe(bench, "hard_dispatch_valid")
+        self.hard_job = probe(bench, "hard_dispatch_job")
+        self.soft_valid = probe(bench, "soft_dispatch_valid") if bench.soft_cores else None
+        self.soft_job = probe(bench, "soft_dispatch_job") if bench.soft_cores else None
+        self.hard_eligible = probe(bench, "hard_eligible")
+        self.soft_eligible = probe(bench, "soft_eligible") if bench.soft_cores else None
+        self.soft_probe = soft_probe or (lambda core: bench.dut.g_soft[core].u_core)
+        self.units = [self.soft_probe(core) for core in range(bench.soft_cores)]
+        self.waiting_cycles = 0
+        self.reads = set()
+        self.held = 0
+        bench.on_cycle.append(self.sample)
+
+    def waiting(self):
+        jobs = {}
+        for job in self.bench.model.jobs.values():
+            if job.steps and job.steps[-1].read_in_cycle is None and job.steps[-1].requests:
+                jobs[job.id] = job.steps[-1]
+        return jobs
+
+    def sample(self, cycle):
+        bench = self.bench
+        waiting = self.waiting()
+        if not waiting:
+            return
+        self.waiting_cycles += len(waiting)
+        self.reads.update((job, id(record)) for job, record in waiting.items())
+        found = []
+        if bench.high("hard_dispatch_valid"):
+            job = self.hard_job.value.to_unsigned()
+            if job in waiting:
+                found.append(f"a hard dispatch of job {job}")
+        if self.soft_valid is not None and bench.high("soft_dispatch_valid"):
+            job = self.soft_job.value.to_unsigned()
+            if job in waiting:
+                found.append(f"a soft dispatch of job {job}")
+        for name, handle in (("hard_eligible", self.hard_eligible),
+                             ("soft_eligible", self.soft_eligible)):
+            if handle is None:
+                continue
+            value = handle.value
+            if not value.is_resolvable:
+                bench.error(f"{name} is {value}")
+                continue
+            vector = value.to_unsigned()
+            for job in waiting:
+                if vector >> job & 1:
+                    found.append(f"job {job} in {name}")
+        for core, unit in enumerate(self.units):
+            states = split(unit.ctx_state, 2, 3)
+            jobs = split(unit.ctx_job, 2, 7)
+            for ctx in range(2):
+                if states[ctx] != CTX_FREE and jobs[ctx] in waiting:
+                    found.append(f"soft core {core} context {ctx} holding job {jobs[ctx]} in "
+                                 f"state {states[ctx]}")
+        for what in found:
+            self.held += 1
+            if self.held <= 5:
+                bench.error(f"{what} while its read is out")
+
+    def report(self):
+        self.bench.log.info("reads out: %d reads over %d job-cycles, %d cycles with the job held "
+                            "or eligible", len(self.reads), self.waiting_cycles, self.held)
+
+
+def split(handle, count, width):
+    try:
+        return [int(handle[index].value) for index in range(count)]
+    except (IndexError, TypeError, AttributeError, KeyError):
+        value = handle.value.to_unsigned()
+        return [(value >> (width * index)) & ((1 << width) - 1) for index in range(count)]
+
+
+def watch_all(bench):
+    """The three port checks on a test that leaves the scheduling table at its reset value."""
+    return [StreamWatch(bench), ElectionWatch(bench), ReadHoldWatch(bench)]
+
+
+def report_all(watches):
+    for watch in watches:
+        watch.report()
