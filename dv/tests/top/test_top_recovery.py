@@ -4,6 +4,7 @@ from kyl_model import block
 from kyl_model.block import Value
 
 import codes
+import core_watch
 from bench import Bench
 
 RETRY = {0: [], 1: [10, 20, 30], 2: list(range(1, 16)), 3: [200, 128]}
@@ -16,6 +17,7 @@ async def test_recovery_ladder(dut):
     ladder ends with the soft attempt."""
     bench = Bench(dut, seed=701, max_cycles=300_000)
     await bench.start()
+    watches = core_watch.watch_all(bench)
     profile = codes.get_profile("mid")
     await bench.setup({0: profile}, retry=RETRY)
     bad = 0x0BADC0DE
@@ -61,6 +63,7 @@ async def test_recovery_ladder(dut):
     senses = sorted(r["sense_idx"] for r in bench.seq_model.requests if r["job"] == 7)
     if senses != ([0, 1, 2] if soft else []):
         bench.error(f"job 7, started at the soft attempt, sensed {senses}")
+    core_watch.report_all(watches)
     await bench.finish()
 
 
