@@ -8,8 +8,11 @@ BEAT_BYTES = 64
 
 # a host winner leaves the trees 4 cycles after the eligibility it was elected from, and a
 # background winner 6, after its key and order stages
+HOST_ELECTION_CYCLES = 4
 ELECTION_CYCLES = 6
-# after a dispatch the trees may offer the dispatched job for up to six more cycles
+# after a dispatch the trees may offer the dispatched job for up to six more cycles, four for the
+# host tree
+HOST_STALE_CYCLES = 4
 STALE_CYCLES = 6
 # reset and the first elections after it are left out
 SETTLE_CYCLES = 8
@@ -90,8 +93,10 @@ class ElectionWatch:
     A core is free for an election while core_free and its CORE_ENABLE bit are high, no dispatch
     of its own is pending, and core_free was seen low since its last dispatch. Whenever such a core
     exists, a job has been hard-eligible for ELECTION_CYCLES and no hard dispatch was made in the
-    last STALE_CYCLES cycles, the cycle must carry a dispatch. Every class mask must allow every
-    core, which holds while the scheduling table keeps its reset value."""
+    last STALE_CYCLES cycles, the cycle must carry a dispatch. A host job needs only
+    HOST_ELECTION_CYCLES of eligibility and HOST_STALE_CYCLES without a host dispatch, and no
+    background job is dispatched while a host job is hard-eligible. Every class mask must allow
+    every core, which holds while the scheduling table keeps its reset value."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -107,6 +112,7 @@ class ElectionWatch:
         self.blocked = [False] * NUM_HARD
         self.open_since = [None] * NUM_HARD
         self.last_dispatch = None
+        self.last_host_dispatch = None
         self.dispatches = 0
         self.latencies = collections.Counter()
         self.late = 0
@@ -155,6 +161,11 @@ class ElectionWatch:
             return
         waiting = [job for job, start in self.since.items() if start <= cycle - ELECTION_CYCLES]
         quiet = self.last_dispatch is None or self.last_dispatch <= cycle - STALE_CYCLES - 1
+        if not (waiting and quiet):
+            waiting = [job for job, start in self.since.items()
+                       if start <= cycle - HOST_ELECTION_CYCLES and self.host(job)]
+            quiet = self.last_host_dispatch is None or \
+                self.last_host_dispatch <= cycle - HOST_STALE_CYCLES - 1
         if settled and ready and waiting and quiet:
             self.late += 1
             self.stretch += 1
@@ -179,10 +190,19 @@ class ElectionWatch:
         elif settled and job in self.since:
             start = max(self.since[job], self.open_since[core] or cycle)
             self.latencies[cycle - start] += 1
+        host = self.host(job)
+        if not host and any(self.host(other) for other in self.since):
+            bench.error(f"hard dispatch of background job {job} while a host job is hard-eligible")
         self.dispatches += 1
         self.last_dispatch = cycle
+        if host:
+            self.last_host_dispatch = cycle
         if core < NUM_HARD:
             self.blocked[core] = True
+
+    def host(self, job_id):
+        job = self.bench.model.jobs.get(job_id)
+        return job is not None and job.host
 
     def report(self):
         worst = max(self.latencies, default=None)
@@ -192,6 +212,116 @@ class ElectionWatch:
             "run %d ending at cycle %s", self.dispatches, worst,
             ", ".join(f"{k}: {v}" for k, v in sorted(self.latencies.items())), self.late,
             *self.worst_late)
+
+
+class SoftElectionWatch:
+    """Soft dispatches against the same election timing, for a soft core that is idle: enabled,
+    not draining, no dispatch pending, and both contexts free with no dispatch to them still
+    unseen. While such a core exists and no soft dispatch was made in the last STALE_CYCLES
+    cycles, a job that has been soft-eligible for ELECTION_CYCLES gets a dispatch, a host job
+    first whenever one is soft-eligible, because an idle core is the first place of a host winner
+    and takes a background winner when no host job waits."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.eligible = probe(bench, "soft_eligible")
+        self.job = probe(bench, "soft_dispatch_job")
+        self.core = probe(bench, "soft_dispatch_core")
+        self.ctx = probe(bench, "soft_dispatch_ctx")
+        self.pending = probe(bench, "dispatch_pending")
+        self.enabled = probe(bench, "core_enabled")
+        self.draining = probe(bench, "core_draining")
+        self.units = [bench.dut.g_soft[core].u_core for core in range(bench.soft_cores)]
+        self.previous = 0
+        self.since = {}
+        self.taken = {}
+        self.idle_since = [None] * bench.soft_cores
+        self.last_dispatch = None
+        self.dispatches = 0
+        self.latencies = collections.Counter()
+        self.late = 0
+        bench.on_cycle.append(self.sample)
+
+    def sample(self, cycle):
+        bench = self.bench
+        eligible = self.eligible.value.to_unsigned()
+        changed = eligible ^ self.previous
+        for job in bits(changed & eligible):
+            self.since[job] = cycle
+        for job in bits(changed & self.previous):
+            self.since.pop(job, None)
+        self.previous = eligible
+        pending = self.pending.value.to_unsigned() >> NUM_HARD
+        enabled = self.enabled.value.to_unsigned() >> NUM_HARD
+        draining = self.draining.value.to_unsigned() >> NUM_HARD
+
+        idle = []
+        contexts = {}
+        for core, unit in enumerate(self.units):
+            states = split(unit.ctx_state, 2, 3)
+            jobs = split(unit.ctx_job, 2, 7)
+            for ctx in range(2):
+                contexts[(core, ctx)] = states[ctx]
+                taken = self.taken.get((core, ctx))
+                if taken is None:
+                    continue
+                if states[ctx] != CTX_FREE and jobs[ctx] == taken[0]:
+                    taken[1] = True
+                elif states[ctx] == CTX_FREE and taken[1]:
+                    del self.taken[(core, ctx)]
+            free = all(contexts[(core, ctx)] == CTX_FREE and (core, ctx) not in self.taken
+                       for ctx in range(2))
+            if free and enabled >> core & 1 and not draining >> core & 1 and \
+                    not pending >> core & 1:
+                if self.idle_since[core] is None:
+                    self.idle_since[core] = cycle
+                idle.append(core)
+            else:
+                self.idle_since[core] = None
+
+        settled = cycle - bench.reset_cycle >= SETTLE_CYCLES
+        if bench.high("soft_dispatch_valid"):
+            self.dispatched(cycle, contexts, enabled, draining, settled)
+            return
+        hosts = [job for job in self.since if self.host(job)]
+        candidates = hosts or list(self.since)
+        waiting = [job for job in candidates if self.since[job] <= cycle - ELECTION_CYCLES]
+        quiet = self.last_dispatch is None or self.last_dispatch <= cycle - STALE_CYCLES - 1
+        if settled and idle and waiting and quiet:
+            self.late += 1
+            if self.late <= 5:
+                bench.error(f"no soft dispatch while soft core {idle[0]} has been idle since "
+                            f"cycle {self.idle_since[idle[0]]} and job {min(waiting)} soft-eligible "
+                            f"since cycle {self.since[min(waiting)]}, last soft dispatch at cycle "
+                            f"{self.last_dispatch}")
+
+    def dispatched(self, cycle, contexts, enabled, draining, settled):
+        bench = self.bench
+        job = self.job.value.to_unsigned()
+        core = self.core.value.to_unsigned()
+        ctx = self.ctx.value.to_unsigned()
+        if job not in self.since:
+            bench.error(f"soft dispatch of job {job}, which is not soft-eligible")
+        if contexts.get((core, ctx)) != CTX_FREE or (core, ctx) in self.taken or \
+                not enabled >> core & 1 or draining >> core & 1:
+            bench.error(f"soft dispatch of job {job} to soft core {core} context {ctx}, which is "
+                        f"not free")
+        elif settled and job in self.since and self.idle_since[core] is not None:
+            self.latencies[cycle - max(self.since[job], self.idle_since[core])] += 1
+        self.taken[(core, ctx)] = [job, False]
+        self.dispatches += 1
+        self.last_dispatch = cycle
+
+    def host(self, job_id):
+        job = self.bench.model.jobs.get(job_id)
+        return job is not None and job.host
+
+    def report(self):
+        self.bench.log.info(
+            "soft elections: %d dispatches, worst %s cycles from the later of eligibility and an "
+            "idle soft core to the dispatch (%s), %d cycles without a dispatch past the bound",
+            self.dispatches, max(self.latencies, default=None),
+            ", ".join(f"{k}: {v}" for k, v in sorted(self.latencies.items())), self.late)
 
 
 class ReadHoldWatch:
@@ -276,7 +406,10 @@ def split(handle, count, width):
 
 def watch_all(bench):
     """The three port checks on a test that leaves the scheduling table at its reset value."""
-    return [StreamWatch(bench), ElectionWatch(bench), ReadHoldWatch(bench)]
+    watches = [StreamWatch(bench), ElectionWatch(bench), ReadHoldWatch(bench)]
+    if bench.soft_cores:
+        watches.append(SoftElectionWatch(bench))
+    return watches
 
 
 def report_all(watches):
