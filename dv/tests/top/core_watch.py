@@ -93,10 +93,10 @@ class ElectionWatch:
     A core is free for an election while core_free and its CORE_ENABLE bit are high, no dispatch
     of its own is pending, and core_free was seen low since its last dispatch. Whenever such a core
     exists, a job has been hard-eligible for ELECTION_CYCLES and no hard dispatch was made in the
-    last STALE_CYCLES cycles, the cycle must carry a dispatch. A host job needs only
-    HOST_ELECTION_CYCLES of eligibility and HOST_STALE_CYCLES without a host dispatch, and no
-    background job is dispatched while a host job is hard-eligible. Every class mask must allow
-    every core, which holds while the scheduling table keeps its reset value."""
+    last STALE_CYCLES cycles, the cycle must carry a dispatch. While a host job is hard-eligible
+    only host jobs count, with HOST_ELECTION_CYCLES of eligibility and HOST_STALE_CYCLES without a
+    host dispatch, and no background job may be dispatched. Every class mask must allow every
+    core, which holds while the scheduling table keeps its reset value."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -159,13 +159,16 @@ class ElectionWatch:
             core = self.word(self.core, "hard_dispatch_core")
             self.dispatched(cycle, job, core, free & enabled, settled)
             return
-        waiting = [job for job, start in self.since.items() if start <= cycle - ELECTION_CYCLES]
-        quiet = self.last_dispatch is None or self.last_dispatch <= cycle - STALE_CYCLES - 1
-        if not (waiting and quiet):
-            waiting = [job for job, start in self.since.items()
-                       if start <= cycle - HOST_ELECTION_CYCLES and self.host(job)]
+        # while any host job is hard-eligible every core waits for the host winner
+        hosts = [job for job in self.since if self.host(job)]
+        if hosts:
+            waiting = [job for job in hosts if self.since[job] <= cycle - HOST_ELECTION_CYCLES]
             quiet = self.last_host_dispatch is None or \
                 self.last_host_dispatch <= cycle - HOST_STALE_CYCLES - 1
+        else:
+            waiting = [job for job, start in self.since.items()
+                       if start <= cycle - ELECTION_CYCLES]
+            quiet = self.last_dispatch is None or self.last_dispatch <= cycle - STALE_CYCLES - 1
         if settled and ready and waiting and quiet:
             self.late += 1
             self.stretch += 1
