@@ -27,6 +27,49 @@ def probe(bench, name):
         raise BenchError(f"probe {name} is not in kyl_top: {exc!r}") from exc
 
 
+class Probes:
+    """Values of the watched nets, each read at most once a cycle and only when a rule asks."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.handles = {}
+        self.cycle = None
+        self.values = {}
+        self.units = [bench.dut.g_soft[core].u_core for core in range(bench.soft_cores)]
+
+    def fresh(self):
+        if self.cycle != self.bench.cycle:
+            self.cycle = self.bench.cycle
+            self.values = {}
+
+    def __call__(self, name):
+        self.fresh()
+        if name not in self.values:
+            handle = self.handles.get(name)
+            if handle is None:
+                handle = self.handles[name] = probe(self.bench, name)
+            value = handle.value
+            if not value.is_resolvable:
+                self.bench.error(f"{name} is {value}")
+                self.values[name] = 0
+            else:
+                self.values[name] = int(value) if len(value) == 1 else value.to_unsigned()
+        return self.values[name]
+
+    def contexts(self):
+        """(state, job) of every soft context, by (core, ctx)."""
+        self.fresh()
+        if "contexts" not in self.values:
+            states = {}
+            for core, unit in enumerate(self.units):
+                state = split(unit.ctx_state, 2, 3)
+                job = split(unit.ctx_job, 2, 7)
+                for ctx in range(2):
+                    states[(core, ctx)] = (state[ctx], job[ctx])
+            self.values["contexts"] = states
+        return self.values["contexts"]
+
+
 def bits(value):
     index = 0
     while value:
@@ -98,15 +141,9 @@ class ElectionWatch:
     host dispatch, and no background job may be dispatched. Every class mask must allow every
     core, which holds while the scheduling table keeps its reset value."""
 
-    def __init__(self, bench):
+    def __init__(self, bench, probes):
         self.bench = bench
-        self.eligible = probe(bench, "hard_eligible")
-        self.valid = probe(bench, "hard_dispatch_valid")
-        self.job = probe(bench, "hard_dispatch_job")
-        self.core = probe(bench, "hard_dispatch_core")
-        self.free = probe(bench, "core_free")
-        self.pending = probe(bench, "dispatch_pending")
-        self.enabled = probe(bench, "core_enabled")
+        self.probes = probes
         self.previous = 0
         self.since = {}
         self.blocked = [False] * NUM_HARD
@@ -120,26 +157,26 @@ class ElectionWatch:
         self.stretch = 0
         bench.on_cycle.append(self.sample)
 
-    def word(self, handle, name):
-        value = handle.value
-        if not value.is_resolvable:
-            self.bench.error(f"{name} is {value}")
-            return 0
-        return value.to_unsigned()
-
     def sample(self, cycle):
         bench = self.bench
-        eligible = self.word(self.eligible, "hard_eligible")
+        probes = self.probes
+        eligible = probes("hard_eligible")
         changed = eligible ^ self.previous
         for job in bits(changed & eligible):
             self.since[job] = cycle
         for job in bits(changed & self.previous):
             self.since.pop(job, None)
         self.previous = eligible
-        free = self.word(self.free, "core_free")
-        pending = self.word(self.pending, "dispatch_pending")
-        enabled = self.word(self.enabled, "core_enabled")
+        dispatch = probes("hard_dispatch_valid")
 
+        # the core status matters only to a rule that can apply, or to a core still blocked
+        if not (eligible or dispatch or any(self.blocked)):
+            self.open_since = [None] * NUM_HARD
+            self.stretch = 0
+            return
+        free = probes("core_free")
+        pending = probes("dispatch_pending")
+        enabled = probes("core_enabled")
         ready = []
         for core in range(NUM_HARD):
             if not free >> core & 1:
@@ -154,10 +191,9 @@ class ElectionWatch:
                 ready.append(core)
 
         settled = cycle - bench.reset_cycle >= SETTLE_CYCLES
-        if bench.high("hard_dispatch_valid"):
-            job = self.word(self.job, "hard_dispatch_job")
-            core = self.word(self.core, "hard_dispatch_core")
-            self.dispatched(cycle, job, core, free & enabled, settled)
+        if dispatch:
+            self.dispatched(cycle, probes("hard_dispatch_job"), probes("hard_dispatch_core"),
+                            free & enabled, settled)
             return
         # while any host job is hard-eligible every core waits for the host winner
         hosts = [job for job in self.since if self.host(job)]
@@ -225,16 +261,9 @@ class SoftElectionWatch:
     first whenever one is soft-eligible, because an idle core is the first place of a host winner
     and takes a background winner when no host job waits."""
 
-    def __init__(self, bench):
+    def __init__(self, bench, probes):
         self.bench = bench
-        self.eligible = probe(bench, "soft_eligible")
-        self.job = probe(bench, "soft_dispatch_job")
-        self.core = probe(bench, "soft_dispatch_core")
-        self.ctx = probe(bench, "soft_dispatch_ctx")
-        self.pending = probe(bench, "dispatch_pending")
-        self.enabled = probe(bench, "core_enabled")
-        self.draining = probe(bench, "core_draining")
-        self.units = [bench.dut.g_soft[core].u_core for core in range(bench.soft_cores)]
+        self.probes = probes
         self.previous = 0
         self.since = {}
         self.taken = {}
@@ -247,32 +276,31 @@ class SoftElectionWatch:
 
     def sample(self, cycle):
         bench = self.bench
-        eligible = self.eligible.value.to_unsigned()
+        probes = self.probes
+        eligible = probes("soft_eligible")
         changed = eligible ^ self.previous
         for job in bits(changed & eligible):
             self.since[job] = cycle
         for job in bits(changed & self.previous):
             self.since.pop(job, None)
         self.previous = eligible
-        pending = self.pending.value.to_unsigned() >> NUM_HARD
-        enabled = self.enabled.value.to_unsigned() >> NUM_HARD
-        draining = self.draining.value.to_unsigned() >> NUM_HARD
+        dispatch = probes("soft_dispatch_valid")
+        if not (eligible or dispatch or self.taken):
+            self.idle_since = [None] * bench.soft_cores
+            return
+        pending = probes("dispatch_pending") >> NUM_HARD
+        enabled = probes("core_enabled") >> NUM_HARD
+        draining = probes("core_draining") >> NUM_HARD
+        contexts = probes.contexts()
 
         idle = []
-        contexts = {}
-        for core, unit in enumerate(self.units):
-            states = split(unit.ctx_state, 2, 3)
-            jobs = split(unit.ctx_job, 2, 7)
+        for core in range(bench.soft_cores):
             for ctx in range(2):
-                contexts[(core, ctx)] = states[ctx]
-                taken = self.taken.get((core, ctx))
-                if taken is None:
-                    continue
-                if states[ctx] != CTX_FREE and jobs[ctx] == taken[0]:
-                    taken[1] = True
-                elif states[ctx] == CTX_FREE and taken[1]:
+                state, job = contexts[(core, ctx)]
+                # the context's own state covers it once it shows the dispatched job
+                if state != CTX_FREE and self.taken.get((core, ctx)) == job:
                     del self.taken[(core, ctx)]
-            free = all(contexts[(core, ctx)] == CTX_FREE and (core, ctx) not in self.taken
+            free = all(contexts[(core, ctx)][0] == CTX_FREE and (core, ctx) not in self.taken
                        for ctx in range(2))
             if free and enabled >> core & 1 and not draining >> core & 1 and \
                     not pending >> core & 1:
@@ -283,7 +311,7 @@ class SoftElectionWatch:
                 self.idle_since[core] = None
 
         settled = cycle - bench.reset_cycle >= SETTLE_CYCLES
-        if bench.high("soft_dispatch_valid"):
+        if dispatch:
             self.dispatched(cycle, contexts, enabled, draining, settled)
             return
         hosts = [job for job in self.since if self.host(job)]
@@ -300,18 +328,18 @@ class SoftElectionWatch:
 
     def dispatched(self, cycle, contexts, enabled, draining, settled):
         bench = self.bench
-        job = self.job.value.to_unsigned()
-        core = self.core.value.to_unsigned()
-        ctx = self.ctx.value.to_unsigned()
+        job = self.probes("soft_dispatch_job")
+        core = self.probes("soft_dispatch_core")
+        ctx = self.probes("soft_dispatch_ctx")
         if job not in self.since:
             bench.error(f"soft dispatch of job {job}, which is not soft-eligible")
-        if contexts.get((core, ctx)) != CTX_FREE or (core, ctx) in self.taken or \
+        if contexts.get((core, ctx), (None,))[0] != CTX_FREE or (core, ctx) in self.taken or \
                 not enabled >> core & 1 or draining >> core & 1:
             bench.error(f"soft dispatch of job {job} to soft core {core} context {ctx}, which is "
                         f"not free")
         elif settled and job in self.since and self.idle_since[core] is not None:
             self.latencies[cycle - max(self.since[job], self.idle_since[core])] += 1
-        self.taken[(core, ctx)] = [job, False]
+        self.taken[(core, ctx)] = job
         self.dispatches += 1
         self.last_dispatch = cycle
 
@@ -329,74 +357,59 @@ class SoftElectionWatch:
 
 class ReadHoldWatch:
     """No decoder holds a job whose read is out: from the cycle its sense request is taken on the
-    port to the end of its last packet, the job is dispatched to no core, is eligible for neither
-    pool, and no soft context shows it."""
+    port to the end of its last packet, the job is dispatched to no core and is eligible for
+    neither pool, and no soft context holds it when the request is taken. A context can take the
+    job later only through a soft dispatch."""
 
-    def __init__(self, bench, soft_probe=None):
+    def __init__(self, bench, probes):
         self.bench = bench
-        self.hard_valid = probe(bench, "hard_dispatch_valid")
-        self.hard_job = probe(bench, "hard_dispatch_job")
-        self.soft_valid = probe(bench, "soft_dispatch_valid") if bench.soft_cores else None
-        self.soft_job = probe(bench, "soft_dispatch_job") if bench.soft_cores else None
-        self.hard_eligible = probe(bench, "hard_eligible")
-        self.soft_eligible = probe(bench, "soft_eligible") if bench.soft_cores else None
-        self.soft_probe = soft_probe or (lambda core: bench.dut.g_soft[core].u_core)
-        self.units = [self.soft_probe(core) for core in range(bench.soft_cores)]
+        self.probes = probes
         self.waiting_cycles = 0
-        self.reads = set()
+        self.reads = 0
         self.held = 0
         bench.on_cycle.append(self.sample)
+        bench.on_request.append(self.request)
 
     def waiting(self):
-        jobs = {}
+        jobs = set()
         for job in self.bench.model.jobs.values():
             if job.steps and job.steps[-1].read_in_cycle is None and job.steps[-1].requests:
-                jobs[job.id] = job.steps[-1]
+                jobs.add(job.id)
         return jobs
 
+    def found(self, what):
+        self.held += 1
+        if self.held <= 5:
+            self.bench.error(f"{what} while its read is out")
+
+    def request(self, request, job):
+        self.reads += 1
+        for (core, ctx), (state, holder) in self.probes.contexts().items():
+            if state != CTX_FREE and holder == job.id:
+                self.found(f"soft core {core} context {ctx} holding job {job.id} in state {state}")
+
     def sample(self, cycle):
-        bench = self.bench
+        probes = self.probes
         waiting = self.waiting()
         if not waiting:
             return
         self.waiting_cycles += len(waiting)
-        self.reads.update((job, id(record)) for job, record in waiting.items())
-        found = []
-        if bench.high("hard_dispatch_valid"):
-            job = self.hard_job.value.to_unsigned()
-            if job in waiting:
-                found.append(f"a hard dispatch of job {job}")
-        if self.soft_valid is not None and bench.high("soft_dispatch_valid"):
-            job = self.soft_job.value.to_unsigned()
-            if job in waiting:
-                found.append(f"a soft dispatch of job {job}")
-        for name, handle in (("hard_eligible", self.hard_eligible),
-                             ("soft_eligible", self.soft_eligible)):
-            if handle is None:
-                continue
-            value = handle.value
-            if not value.is_resolvable:
-                bench.error(f"{name} is {value}")
-                continue
-            vector = value.to_unsigned()
-            for job in waiting:
-                if vector >> job & 1:
-                    found.append(f"job {job} in {name}")
-        for core, unit in enumerate(self.units):
-            states = split(unit.ctx_state, 2, 3)
-            jobs = split(unit.ctx_job, 2, 7)
-            for ctx in range(2):
-                if states[ctx] != CTX_FREE and jobs[ctx] in waiting:
-                    found.append(f"soft core {core} context {ctx} holding job {jobs[ctx]} in "
-                                 f"state {states[ctx]}")
-        for what in found:
-            self.held += 1
-            if self.held <= 5:
-                bench.error(f"{what} while its read is out")
+        if probes("hard_dispatch_valid") and probes("hard_dispatch_job") in waiting:
+            self.found(f"a hard dispatch of job {probes('hard_dispatch_job')}")
+        if self.bench.soft_cores and probes("soft_dispatch_valid") and \
+                probes("soft_dispatch_job") in waiting:
+            self.found(f"a soft dispatch of job {probes('soft_dispatch_job')}")
+        names = ["hard_eligible"] + (["soft_eligible"] if self.bench.soft_cores else [])
+        for name in names:
+            vector = probes(name)
+            if vector:
+                for job in waiting:
+                    if vector >> job & 1:
+                        self.found(f"job {job} in {name}")
 
     def report(self):
-        self.bench.log.info("reads out: %d reads over %d job-cycles, %d cycles with the job held "
-                            "or eligible", len(self.reads), self.waiting_cycles, self.held)
+        self.bench.log.info("reads out: %d sense requests, %d job-cycles waiting, %d cycles with "
+                            "the job held or eligible", self.reads, self.waiting_cycles, self.held)
 
 
 def split(handle, count, width):
@@ -408,10 +421,20 @@ def split(handle, count, width):
 
 
 def watch_all(bench):
-    """The three port checks on a test that leaves the scheduling table at its reset value."""
-    watches = [StreamWatch(bench), ElectionWatch(bench), ReadHoldWatch(bench)]
+    """The port checks on a test that leaves the scheduling table at its reset value."""
+    probes = Probes(bench)
+    watches = [StreamWatch(bench), ElectionWatch(bench, probes), ReadHoldWatch(bench, probes)]
     if bench.soft_cores:
-        watches.append(SoftElectionWatch(bench))
+        watches.append(SoftElectionWatch(bench, probes))
+    return watches
+
+
+def watch_elections(bench):
+    """The election checks alone, for a long test where the other watches cost too much time."""
+    probes = Probes(bench)
+    watches = [ElectionWatch(bench, probes)]
+    if bench.soft_cores:
+        watches.append(SoftElectionWatch(bench, probes))
     return watches
 
 
