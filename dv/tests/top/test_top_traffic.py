@@ -8,6 +8,7 @@ from kyl_model.channel import NandChannel, TransferModel, sigma_for_rber
 from kyl_model.nand import Fault
 
 import codes
+import core_watch
 from bench import Bench
 
 LONG = os.environ.get("KYL_LONG", "0") == "1"
@@ -73,6 +74,7 @@ async def test_random_traffic(dut):
     bench = Bench(dut, seed=802, max_cycles=2_000_000 if LONG else 500_000, cpl_ready=0.6,
                   sub_gap=0.5, sreq_ready=0.6, axis_pause=0.3, axi_pause=0.3, latency=(0, 300))
     await bench.start()
+    watches = core_watch.watch_elections(bench)
     profiles = {0: codes.get_profile("tiny"), 1: codes.get_profile("mid"),
                 2: codes.get_profile("tiny_b")}
     await bench.setup(profiles, retry={0: [], 1: [5, 6], 2: [1, 2, 3, 4], 3: [250]})
@@ -104,6 +106,7 @@ async def test_random_traffic(dut):
     await bench.wait_for(lambda: state["submitted"] >= jobs_total, 2_000_000, "every submission")
     # the last 96 jobs hold 150,000 cycles of soft work, up to 200,000, +50 %
     await bench.drain(limit=300_000)
+    core_watch.report_all(watches)
     await bench.finish()
     bench.expect_cover("status ok", "status uncorrectable", "status rejected", "status read error")
     bench.assert_clean()
