@@ -69,6 +69,28 @@ Every test also checks the following, on every transfer.
 * After the traffic of a test, every counter, ``SLOT_STATUS``, ``BANK_STATUS`` and the reference
   count of every bank read as the model predicts, and no completion or sense request follows.
 
+``test_recovery_ladder`` also watches nets of ``kyl_top`` named in Job table and hard-pool
+scheduler, section Ports (``hard_eligible``, ``soft_eligible``, both dispatch ports,
+``core_free``, ``dispatch_pending``, ``core_enabled`` and ``core_draining``), with the
+soft-context probes. It checks the three rules below on every cycle, ``test_ingest_rate`` checks
+the first and ``test_random_traffic`` the second.
+
+* ``s_axis_tready`` is high in every cycle out of reset, as Kyllini-LDPC slots, ingest and sense
+  buffer, section Ingest, states for the shipped build, so a stream offered with ``tvalid`` held
+  high moves one 64-byte beat per cycle, the 25.6 GB/s of 16 channels at 1.6 GB/s.
+* A hard core that is free for an election (``core_free`` and its enable bit high, no dispatch
+  pending, ``core_free`` seen low since its last dispatch) gets a dispatch in every cycle in which
+  a job has been hard-eligible for at least 6 cycles, the tree latency of a background winner, and
+  no hard dispatch was made in the 6 cycles before, the time for which a dispatched job can still
+  be offered. While a host job is hard-eligible only host jobs count, with 4 cycles of each, and
+  no background job may be dispatched. An idle soft core (enabled, not draining, no dispatch
+  pending, both contexts free) gets a soft dispatch under the times of a background winner, a
+  host job first whenever one is soft-eligible. The latency from eligibility or a free core to
+  each dispatch is printed.
+* From the cycle a job's sense request is taken to the end of its last packet, no hard or soft
+  dispatch names the job and it is in neither eligibility vector. No soft context holds the job
+  in the cycle its request is taken, and a context can take it later only by a soft dispatch.
+
 Time accounting
 ~~~~~~~~~~~~~~~
 
@@ -146,6 +168,9 @@ Tests
      - 63 slots held; the tail of an over-long packet arrives after its slot was armed for another
        job's re-read
      - R4
+   * - ``test_ingest_rate``
+     - a held packet in each of the 64 slots, all released at once over 16 channels
+     - one beat per cycle on the stream, ``s_axis_tready``
    * - ``test_slot_exhaustion``
      - 128 host jobs with held data
      - 64 slots, ``SLOT_STATUS``
