@@ -281,9 +281,9 @@ packet.
 
 The sequencer returns each request as one packet of exactly ``beats`` beats, with ``tuser`` equal to
 the request's slot, sense index, sequence number and epoch. Bits of the last beat past N are
-ignored. Packets for different slots may interleave beat by beat. ``s_axis_tready`` is high out of
-reset except for a cycle in which the beat's sense-buffer bank is taken, which never lasts more than
-one cycle per beat.
+ignored. Packets for different slots may interleave beat by beat. ``s_axis_tready`` is high in every
+cycle out of reset, so the port takes one beat a cycle, because ingest has priority at every
+sense-buffer bank.
 
 A beat is accepted into its slot when the slot has an open request and the beat's sequence number,
 sense index and epoch match it. The epoch compared is the one sent in the request, so a write of
