@@ -31,6 +31,8 @@ CTX_UNLOADING = 5
 CTX_NAMES = {0: "free", 1: "loading", 2: "loaded", 3: "running", 4: "suspended", 5: "unloading"}
 HOLDING = (CTX_LOADING, CTX_LOADED, CTX_RUNNING, CTX_SUSPENDED)
 RUNNABLE = (CTX_LOADED, CTX_RUNNING, CTX_SUSPENDED)
+# states in which the core shows a context whose load has ended
+LOADED_STATES = (CTX_LOADED, CTX_RUNNING, CTX_SUSPENDED, CTX_UNLOADING)
 # state changes of a context that a choice at a preemption point makes
 SWITCH_STEPS = {(CTX_RUNNING, CTX_SUSPENDED), (CTX_SUSPENDED, CTX_RUNNING),
                 (CTX_LOADED, CTX_RUNNING)}
@@ -58,6 +60,12 @@ FILL_BOUND = 404
 
 # cycles by which a job's since time may precede the rise of its soft_eligible bit
 AGE_SLACK = 16
+
+# samples before a host dispatch that must agree with the one of the dispatch, because the
+# testbench does not see in which cycle the scheduler read a context that changed there
+DISPATCH_SLACK = 2
+
+JOB_BITS = (block.NUM_JOBS - 1).bit_length()
 
 
 # pages
@@ -140,6 +148,71 @@ def read_lanes(handle, count):
 def read_bit(handle):
     value = handle.value
     return int(value) if value.is_resolvable else 0
+
+
+class Reservations:
+    """Soft contexts taken by a dispatch that the core does not show yet. The soft-pool document
+    (section Contexts) counts a context as taken from the cycle after its dispatch until it is
+    free again, through the scheduler's record and the generator's pending, and pending falls in
+    the cycle after the return handshake of a cancelled load or dropped launch. A reservation
+    therefore ends once the core shows the job loaded, or one cycle after the generator hands the
+    job back."""
+
+    def __init__(self):
+        self.held = {}
+        self.arriving = []
+        self.leaving = []
+
+    def step(self, cycle, dispatches, returns):
+        """Open a cycle: apply the dispatches and returns of the cycle before, and keep this
+        cycle's, (core, ctx, job) and jobs, for the next."""
+        for job in self.leaving:
+            for key in [key for key, (held, _) in self.held.items() if held == job]:
+                del self.held[key]
+        for core, ctx, job in self.arriving:
+            self.held[core, ctx] = (job, cycle - 1)
+        self.arriving = list(dispatches)
+        self.leaving = list(returns)
+
+    def shown(self, core, ctx, state, job):
+        """Release the reservation of a context that shows its job loaded, and return the
+        context that a dispatch of a job now loaded elsewhere named, if any."""
+        if state not in LOADED_STATES:
+            return None
+        held = self.held.get((core, ctx))
+        if held is not None and held[0] == job:
+            del self.held[core, ctx]
+            return None
+        if state != CTX_LOADED:
+            return None
+        return next((key for key, (other, _) in self.held.items() if other == job), None)
+
+    def by_core(self):
+        """(job, dispatch cycle) of the reservations of each core."""
+        found = [[] for _ in range(SOFT_CORES)]
+        for (core, _), held in sorted(self.held.items()):
+            found[core].append(held)
+        return found
+
+
+def core_taken(sample, core, job, before):
+    """Whether a core has a context taken in a (contexts, reserved) sample, counting only the
+    reservations of other jobs dispatched before a cycle."""
+    contexts, reserved = sample
+    return any(state != CTX_FREE for state, _, _ in contexts[core]) or \
+        any(held != job and dispatched < before for held, dispatched in reserved[core])
+
+
+def passed_over(window, mine, other, job, before):
+    """Whether a host job placed on core mine passed over an idle core other: no sample of the
+    window shows a context of other taken and every sample shows one of mine taken."""
+    return not any(core_taken(sample, other, job, before) for sample in window) and \
+        all(core_taken(sample, mine, job, before) for sample in window)
+
+
+def ports_only(window):
+    """The window without its reservations, as the context ports alone show it."""
+    return [(contexts, [[] for _ in range(SOFT_CORES)]) for contexts, _ in window]
 
 
 class Context:
@@ -319,6 +392,15 @@ class SoftProbes:
             self.handles.append({name: child(core, name) for name in
                                  ("ctx_state", "ctx_job", "ctx_host", "iteration_done",
                                   "iteration_host")})
+        self.dispatch_handles = {name: child(dut, f"soft_dispatch_{name}")
+                                 for name in ("valid", "job", "core", "ctx")}
+        self.return_handles = {name: child(dut, name) for name in
+                               ("llr_return_valid", "llr_return_ready", "llr_return")}
+        self.reservations = Reservations()
+        self.reserved_log = collections.deque(maxlen=400)
+        self.reserved_placements = []
+        self.host_dispatches = {}
+        self.placement_notes = set()
         self.contexts = [[Context(core, ctx) for ctx in range(2)] for core in range(SOFT_CORES)]
         self.eligible = 0
         self.background_mask = 0
@@ -379,7 +461,29 @@ class SoftProbes:
             return None
         return value.to_unsigned()
 
+    def read_dispatches(self):
+        handles = self.dispatch_handles
+        if not read_bit(handles["valid"]):
+            return []
+        job = handles["job"].value
+        if not job.is_resolvable:
+            self.bench.error("soft_dispatch_job holds unknown bits in a dispatch")
+            return []
+        return [(read_bit(handles["core"]), read_bit(handles["ctx"]), job.to_unsigned())]
+
+    def read_returns(self):
+        handles = self.return_handles
+        if not (read_bit(handles["llr_return_valid"]) and read_bit(handles["llr_return_ready"])):
+            return []
+        value = handles["llr_return"].value
+        if not value.is_resolvable:
+            self.bench.error("llr_return holds unknown bits in a return")
+            return []
+        return [value.to_unsigned() >> (len(value) - JOB_BITS)]
+
     def sample(self, cycle):
+        dispatches = self.read_dispatches()
+        self.reservations.step(cycle, dispatches, self.read_returns())
         vector = self.read_eligible()
         if vector is None:
             if not self.unknown_reported:
@@ -420,6 +524,11 @@ class SoftProbes:
                                                     jobs[ctx] != context.job):
                     hosts = hosts or read_lanes(handles["ctx_host"], 2) or [0, 0]
                     self.transition(cycle, context, states[ctx], jobs[ctx], hosts[ctx])
+            for ctx, context in enumerate(self.contexts[core]):
+                named = self.reservations.shown(core, ctx, context.state, context.job)
+                if named is not None:
+                    self.violation("placement", f"job {context.job} dispatched to core "
+                                                f"{named[0]} ctx {named[1]} shows in {context}")
             if read_bit(handles["iteration_done"]):
                 self.iteration_done(cycle, core, read_bit(handles["iteration_host"]))
         self.credit.update_protection(cycle)
@@ -430,6 +539,11 @@ class SoftProbes:
             hook(cycle)
         self.snapshots.append((cycle, [[(c.state, c.job, c.host) for c in core]
                                        for core in self.contexts]))
+        self.reserved_log.append((cycle, self.reservations.by_core()))
+        for core, ctx, job in dispatches:
+            if not self.background_mask >> job & 1:
+                self.host_dispatches[job] = (cycle, core)
+                self.check_dispatch(cycle, core, job)
 
     def transition(self, cycle, context, state, job, host):
         old, old_job = context.state, context.job
@@ -645,12 +759,10 @@ class SoftProbes:
             if other is not None:
                 self.violation("R5", f"job {context.job} held by {other} and {context} at once")
             seen[context.job] = context
-            if self.eligible >> context.job & 1:
-                self.overlap[context.job] += 1
-                if self.overlap[context.job] == ELIGIBLE_OVERLAP + 1:
-                    self.violation("R5", f"job {context.job} is soft-eligible while {context}")
-            else:
-                self.overlap[context.job] = 0
+            self.check_overlap(context.job, context)
+        for (core, ctx), (job, _) in self.reservations.held.items():
+            if job not in seen:
+                self.check_overlap(job, f"its dispatch to core {core} ctx {ctx} is outstanding")
         for core in range(SOFT_CORES):
             background = [c for c in self.contexts[core] if c.holding and not c.host]
             if len(background) > 1:
@@ -660,6 +772,14 @@ class SoftProbes:
         self.check_idle(cycle)
         while self.host_first_checks and self.host_first_checks[0][0] + HOST_FIRST_AFTER < cycle:
             self.check_host_first(*self.host_first_checks.popleft())
+
+    def check_overlap(self, job, where):
+        if self.eligible >> job & 1:
+            self.overlap[job] += 1
+            if self.overlap[job] == ELIGIBLE_OVERLAP + 1:
+                self.violation("R5", f"job {job} is soft-eligible while {where}")
+        else:
+            self.overlap[job] = 0
 
     def check_holding_out(self, cycle):
         """A background context that runs beside a loaded host context past one iteration and
@@ -738,25 +858,60 @@ class SoftProbes:
         word1 = table.words[table.current][1]
         return all(word1 >> (4 * (SOFT_CORE_BASE + core)) & 1 for core in range(SOFT_CORES))
 
+    def samples(self, low, high):
+        """(contexts, reserved) of every kept cycle in [low, high)."""
+        return [(snap, reserved) for (c, snap), (_, reserved)
+                in zip(self.snapshots, self.reserved_log) if low <= c < high]
+
+    def judge_placement(self, window, mine, job, dispatched, low, high, when):
+        """Fail a host placement that passed over an idle core, and note one that only the
+        reservations made right, once for each dispatch."""
+        for other in range(SOFT_CORES):
+            if other == mine or not self.core_takes_host(other, low, high):
+                continue
+            if passed_over(window, mine, other, job, dispatched):
+                kind = "S3"
+            elif passed_over(ports_only(window), mine, other, job, dispatched):
+                kind = "reserved"
+            else:
+                continue
+            if (kind, job, dispatched) in self.placement_notes:
+                continue
+            self.placement_notes.add((kind, job, dispatched))
+            if kind == "S3":
+                self.violation("S3", f"host job {job} placed on soft core {mine}, which holds "
+                                     f"work, while soft core {other} was idle {when}")
+            else:
+                reserved = sorted({held for _, jobs in window for held, _ in jobs[other]})
+                self.reserved_placements.append((high, job, mine, other, reserved))
+                self.bench.log.info("host job %d placed on soft core %d while soft core %d "
+                                    "showed no context but was taken by the dispatch of job %s",
+                                    job, mine, other, reserved)
+
+    def check_dispatch(self, cycle, core, job):
+        """A host job goes to an idle core before a core that holds work, judged at its
+        dispatch. A core is idle while none of its contexts is taken, counting the contexts of
+        dispatches that it does not show yet (soft-pool document, section Contexts)."""
+        low = cycle - DISPATCH_SLACK
+        window = self.samples(low, cycle + 1)
+        if len(window) != DISPATCH_SLACK + 1:
+            return
+        self.judge_placement(window, core, job, cycle, low, cycle, "at its dispatch")
+
     def check_placement(self, cycle, context, job, host):
-        """A host job goes to an idle core before a core that holds a background job."""
+        """The same rule from the fall of the job's soft_eligible bit to its load, so a core
+        that stays idle until then is caught even where the dispatch was not seen. Only the
+        reservations of dispatches made before the job's own count, because a later dispatch
+        cannot have made the placement right."""
         if not host:
             return
         since = self.fall.get(job, cycle)
-        window = [snap for c, snap in self.snapshots if since <= c < cycle]
+        dispatched, _ = self.host_dispatches.get(job, (since, None))
+        window = self.samples(since, cycle)
         if not window or cycle - since > len(self.snapshots):
             return
-        mine = context.core
-        for other in range(SOFT_CORES):
-            if other == mine or not self.core_takes_host(other, since, cycle):
-                continue
-            other_idle = all(all(state == CTX_FREE for state, _, _ in snap[other])
-                             for snap in window)
-            mine_busy = all(any(state != CTX_FREE for state, _, _ in snap[mine])
-                            for snap in window)
-            if other_idle and mine_busy:
-                self.violation("S3", f"host job {job} placed on soft core {mine}, which holds "
-                                     f"work, while soft core {other} was idle")
+        self.judge_placement(window, context.core, job, dispatched, since, cycle,
+                             "until its load")
 
     def dump(self, name):
         """Write the probe record of a test beside its results, for a look after the run."""
