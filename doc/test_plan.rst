@@ -450,9 +450,14 @@ Soft pool at the ports
 ----------------------
 
 The soft-pool tests of the ``top_sched`` suite watch the pool through the job table's
-``soft_eligible`` vector and the context ports of both soft cores (``ctx_state``, ``ctx_job``,
-``ctx_host``, ``iteration_done``, ``iteration_host``). A job's start bound runs from the rise of its
-``soft_eligible`` bit to the cycle its context enters running. The testbench computes the pool
+``soft_eligible`` vector, the context ports of both soft cores (``ctx_state``, ``ctx_job``,
+``ctx_host``, ``iteration_done``, ``iteration_host``), the scheduler's soft dispatch
+(``soft_dispatch_valid``, ``soft_dispatch_job``, ``soft_dispatch_core``, ``soft_dispatch_ctx``)
+and the generator's return to the job table (``llr_return_valid``, ``llr_return_ready``,
+``llr_return``). As in the section Contexts, a context counts as taken from the cycle after its
+dispatch. The testbench keeps it taken until the core shows the job loaded, or until the cycle
+after the generator hands the job back, and from then on follows ``ctx_state``. A job's start
+bound runs from the rise of its ``soft_eligible`` bit to the cycle its context enters running. The testbench computes the pool
 credit and the core credit of each soft core from the iteration pulses as the soft-pool document
 defines them, as intervals where the order of an iteration and an eligibility or context change is
 not known. The protectable cores, and with them P and the target t, follow the class masks of the
@@ -473,11 +478,14 @@ that ended at the point is not judged. Every test reports the judged and undecid
 In every soft-pool test a monitor fails the test when:
 
 * a job is held by two contexts, or is soft-eligible for more than three cycles while a context
-  holds it;
+  holds it or its dispatch is outstanding;
+* a dispatched job shows loaded in another context than the one its dispatch named;
 * a suspended job loads into any other context;
 * a core holds two background contexts;
-* a host job is placed on a core that holds work while the other core, allowed host work by its
-  mask, stays idle from the job's dispatch to its load;
+* a host job is placed on a core with a context taken while the other core, allowed host work by
+  its mask, has none taken in the cycle of the dispatch and the two before it (S3). The same
+  placement also fails when the other core has none taken from the fall of the job's
+  ``soft_eligible`` bit to its load, where only dispatches made before the job's own count;
 * a background job is placed while the credit is not positive and a host job stays eligible from
   16 cycles before to 64 cycles after that placement, unless the job's key, counted from the rise
   of its ``soft_eligible`` bit less 16 cycles, may have reached the age limit;
@@ -523,6 +531,14 @@ every background decode runs its whole budget, which the test checks in the mode
        soft iterations. A host job that waits past an iteration and a fill while the other
        core has a free context fails the test, because it was placed beside the protected context
        (S3)
+   * - ``test_placement_monitor`` (module ``test_soft_monitor``)
+     - S3 check of the monitor, fed scenes without the design. A host job is dispatched beside
+       running background work while a background job dispatched to the other core earlier has
+       its load cancelled by the host launch before that core shows it. The check must pass this
+       placement and note it. The same placement must fail once, at the dispatch, when the other
+       core is idle, and also when the background job is dispatched to it only after the host
+       job. A placement on the idle core must pass, and a reservation that is never handed back
+       must stay
    * - ``test_soft_share``, ``test_soft_share_0``, ``_32``, ``_64``, ``_129``, ``_160``,
        ``_192``, ``_240``, ``_255`` (modules ``test_soft_share`` and ``test_soft_share_range``)
      - S2, R1, delivered share. Eight host and six background soft attempts with a budget of 30
