@@ -39,7 +39,8 @@ class CorePorts:
         self.lanes[ctx] = (state, job, host)
         self.ctx_state.set(sum(lane[0] << (CTX_STATE_BITS * index)
                                for index, lane in enumerate(self.lanes)))
-        self.ctx_job.set(sum(lane[1] << (JOB_BITS * index) for index, lane in enumerate(self.lanes)))
+        self.ctx_job.set(sum(lane[1] << (JOB_BITS * index)
+                             for index, lane in enumerate(self.lanes)))
         self.ctx_host.set(sum(lane[2] << index for index, lane in enumerate(self.lanes)))
 
 
