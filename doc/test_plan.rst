@@ -833,6 +833,12 @@ rules rule out, and case items and if arms that end in ``return``, which Verilat
 never hit although the function's block is hit on every call. The table gives every figure with and
 without the exclusions, and lists each exclusion with its reason and the points it removes.
 
+Verilator evaluates combinational blocks from the random start state before the first reset. The
+``default`` arms of the engine state case of ``kyl_hard_engine`` and of the context state case of
+``kyl_soft_ctx`` therefore count as hit in the top-level suites, although no state that reset and
+the transitions give reaches them. They are not excluded, because an exclusion whose point was hit
+fails the target.
+
 The tests added for coverage are ``test_hard_core_corners`` of the hard-core suite (loads that
 pause for most cycles, codes of two and three block columns whose hard list comes round while
 decisions still land, decodes that succeed in their last allowed sweep), ``test_top_corners`` of
@@ -840,8 +846,10 @@ the top-level suite (aborts of jobs waiting for a hard or a soft core, a profile
 or metadata, a ring write error among long and short outputs, a failed sensing of the soft
 attempt beside two held ones, a commit whose setup phase follows at once the table store it makes
 current, and a miscorrection count that passes 15) and ``test_drain_unloading`` of the ``top_drain`` suite (a soft core drained while
-a context unloads). One branch that a test can reach was hit by none. It stays in the figures and
-is named in the README's known issues.
+a context unloads). The branch of ``kyl_cpl`` that no earlier test hit, a ring write error while
+the next ring write is offered, is hit once in the simulation of ``test_top_errors``. Coverage is
+counted per simulation, and the test of that module written for the branch,
+``test_ring_offered_write_at_error``, is the one that notes the condition at the ports.
 
 Simulators
 ----------
