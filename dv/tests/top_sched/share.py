@@ -34,6 +34,25 @@ def share_tolerance(iterations, code, iteration, cores=block.NUM_SOFT):
     return bound / iterations
 
 
+def running_lengths(probes):
+    """Cycles between two iteration pulses of one context that stayed running in between. A
+    pair of pulses around a suspension spans the other context's pass, which may be a count
+    pass and so carries no pulse of its own, and is left out."""
+    changes = {}
+    for cycle, core, ctx, *_ in probes.transitions:
+        changes.setdefault((core, ctx), []).append(cycle)
+    last = {}
+    lengths = []
+    for cycle, core, ctx, job, _ in probes.iterations:
+        previous = last.get(core)
+        if previous is not None and previous[1:] == (ctx, job):
+            marks = changes.get((core, ctx), [])
+            if bisect.bisect_left(marks, previous[0]) == bisect.bisect_left(marks, cycle):
+                lengths.append(cycle - previous[0])
+        last[core] = (cycle, ctx, job)
+    return lengths
+
+
 def two_sided(share, cores, quick_hosts):
     """Whether b / N is held within the tolerance on both sides. With hosts that converge at
     once, a core whose background context is unprotected, or whose target is 128 or less, runs
@@ -184,16 +203,16 @@ class ShareScene:
         if share and alternations < LEAST_ALTERNATIONS:
             bench.error(f"{name}: only {alternations} preemption points of a protected core with "
                         f"host and background work were judged, at least {LEAST_ALTERNATIONS}")
-        self.judge_waits(share, cores, taken, end, lengths)
+        self.judge_waits(share, cores, taken, end)
         return measured
 
-    def judge_waits(self, share, cores, taken, end, lengths):
+    def judge_waits(self, share, cores, taken, end):
         """The background wait of the soft-pool document, with both contexts' jobs ahead: the
         credit bound A where it is stated and a host job was soft-eligible in every cycle of the
         wait, else the age bound A_L. Every wait that began after the table took effect is judged
         when it ended by the window's end, or is past its bound then."""
         bench = self.bench
-        slowest = max(lengths, default=self.probes.iteration_limit)
+        slowest = max(running_lengths(self.probes), default=self.probes.iteration_limit)
         worst = None
         judged = still_waiting = unsteady = 0
         kinds = set()
