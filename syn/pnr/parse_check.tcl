@@ -49,11 +49,16 @@ foreach port [get_ports -quiet *] {
   }
 }
 
-# the figures hook needs a routed design, so it is only read here
-set channel [open $::env(POST_FINAL_REPORT_TCL) r]
-set script [read $channel]
-close $channel
-if {![info complete $script]} {
-  error "parse check: $::env(POST_FINAL_REPORT_TCL) is not complete Tcl"
+# hooks that need a placed or routed design are only read here
+foreach variable {POST_FINAL_REPORT_TCL PRE_IO_PLACEMENT_TCL} {
+  if {![info exists ::env($variable)] || $::env($variable) eq ""} {
+    continue
+  }
+  set channel [open $::env($variable) r]
+  set script [read $channel]
+  close $channel
+  if {![info complete $script]} {
+    error "parse check: $::env($variable) is not complete Tcl"
+  }
 }
 puts "parse check passed: $::env(SDC_FILE)"
