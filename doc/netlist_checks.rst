@@ -167,25 +167,25 @@ with a message that names the missing file.
      - Outcome
      - Proof
    * - ``kyl_llr_gen``
-     - 8fa1433
-     - 65,891
+     - e636d53
+     - 65,516
      - proved
-     - 0:42
+     - 3:24
    * - ``kyl_soft_core``
-     - 8fa1433
-     - 337,334
+     - e636d53
+     - 331,859
      - proved
-     - 11:45
+     - 14:22
    * - ``kyl_hard_core``
      - e636d53
      - 186,103
      - proved
-     - 1:59
+     - 4:42
 
-The cell counts of the routed netlists include the buffers that layout added. The layouts of the
-LLR generator and the soft core were made from RTL that was later rewritten in form only, so
-their proofs against the RTL of commit e636d53 also show that the rewrite kept every register's
-behaviour. The hard core was laid out again on the RTL of commit e636d53.
+The cell counts of the routed netlists include the buffers that layout added and the unit's macros.
+Every layout was made on the RTL of commit e636d53. The proofs ran one at a time beside layouts
+and other jobs, so their times are longer than those of an idle machine. The soft core's proof
+peaked at 3.5 GB.
 
 Gate-level simulation
 ---------------------
@@ -271,7 +271,7 @@ default) bounds each module's run. The single runs above were made with ``GATE_T
 ``GATE_TOP_FILTER`` set to the one test, and the peak memory of the first is read from the process
 table because its run was stopped before the next module.
 
-The soft core's routed netlist is the one proved above. Before it existed, the same test was run
+The soft core's run took the routed netlist of an earlier layout, not the one proved above. Before it existed, the same test was run
 on the synthesized netlist, with ``GATE_SOFT_NETLIST`` naming the netlist that
 ``make equiv UNIT=kyl_soft_core`` writes. The two runs shared the machine with other jobs, so their
 wall times do not compare the netlists.
