@@ -8,7 +8,7 @@ two soft cores are laid out once each. ``syn/pnr/boundaries.py`` then checks eve
 between two units against one clock period from the port figures of both layouts (see
 Boundaries).
 
-.. list-table::
+.. list-table:: Units of ``kyl_top`` on the RTL of commit e636d53
    :header-rows: 1
 
    * - Unit
@@ -16,31 +16,31 @@ Boundaries).
      - Memory macros
      - Port bits
    * - ``kyl_soft_core``
-     - 207,598
+     - 207,126
      - 346
      - 2,268
    * - ``kyl_sched``
-     - 182,890
+     - 183,160
      - none
      - 9,070
    * - ``kyl_hard_core``
-     - 142,390
+     - 142,295
      - 48
      - 1,415
    * - ``kyl_job_table``
-     - 61,972
+     - 59,278
      - 5
      - 11,570
    * - ``kyl_llr_gen``
-     - 46,196
+     - 46,129
      - none
      - 4,911
    * - ``kyl_recovery``
-     - 45,869
+     - 44,974
      - 1
      - 458
    * - ``kyl_post_check``
-     - 31,262
+     - 32,351
      - none
      - 3,586
    * - ``kyl_sense_buf``
@@ -48,9 +48,13 @@ Boundaries).
      - 48
      - 4,166
    * - ``kyl_profile_store``
-     - 17,080
+     - 17,095
      - 8
      - 3,158
+   * - ``kyl_ingest``
+     - 12,979
+     - none
+     - 1,105
    * - ``kyl_hard_loader``
      - 12,681
      - none
@@ -59,16 +63,12 @@ Boundaries).
      - 11,173
      - none
      - 1,029
-   * - ``kyl_ingest``
-     - 10,577
-     - none
-     - 1,105
    * - ``kyl_dma``
-     - 7,560
+     - 7,415
      - none
      - 2,091
    * - ``kyl_out_arb``
-     - 6,590
+     - 6,586
      - none
      - 5,780
    * - ``kyl_regs``
@@ -76,7 +76,7 @@ Boundaries).
      - none
      - 474
    * - ``kyl_cfg_mgr``
-     - 2,933
+     - 2,930
      - none
      - 1,571
 
@@ -116,6 +116,8 @@ settings that every unit shares are in ``syn/pnr/common.mk``, which each ``confi
      - clock and port delays
    * - ``syn/pnr/reset_delay.tcl``
      - port delays of ``rst_n``, added from placement on
+   * - ``syn/pnr/kyl_sched/pins.tcl``
+     - edge and span of the scheduler's ``soft_eligible`` inputs, read before pin placement
    * - ``syn/pnr/figures_report.tcl``
      - timing at each corner, the worst setup slack at WC of each port, area, cell usage and
        antenna check after the final extraction, into ``6_figures.rpt``
@@ -329,13 +331,15 @@ not check the unit's own port names, which only synthesis gives.
 Results
 -------
 
-Each unit was laid out with ``make pnr UNIT=<unit>`` on two cores (``PNR_CORES=2``), from the
-RTL of commit ``8fa1433``, on a machine that other jobs loaded with 13 to 39 runnable processes on
-8 cores, so the wall times are several times those of an idle machine. Slacks are in ps after the
+Every unit was laid out from the RTL of commit ``e636d53`` with ``make pnr UNIT=<unit>`` on two
+cores (``PNR_CORES=2``), on a machine whose load average from other jobs was 14 to 16 on 8
+cores, so the wall times are longer than those of an idle machine. Slacks are in ps after the
 final extraction. Cells exclude fill and tap cells and macros, and include the buffers of the
-layout. Wall time and peak memory cover synthesis and layout together.
+layout. Wall time and peak memory cover synthesis and layout together. The layouts of
+``kyl_hard_core`` and ``kyl_job_table`` are their first runs on this RTL, and the other units were
+laid out again for this table.
 
-.. list-table::
+.. list-table:: ``make pnr`` on the RTL of commit e636d53
    :header-rows: 1
 
    * - Unit
@@ -348,178 +352,23 @@ layout. Wall time and peak memory cover synthesis and layout together.
      - DRC, antenna violations
      - Wall time, peak memory
    * - ``kyl_soft_core``
-     - +873, 0
-     - +10.8
-     - +1,206, +29.9
-     - 336,988
-     - 346
-     - 134,645 µm², 44 %
-     - 0, 0
-     - 68 min 2 s, 5.4 GB
-   * - ``kyl_sched``
-     - +8.8, 0
-     - +5.5
-     - +477, +43.2
-     - 190,629
-     - 0
-     - 22,395 µm², 20 %
-     - 0, 0
-     - 18 min 26 s, 3.3 GB
-   * - ``kyl_hard_core``
-     - +908, 0
-     - +6.2
-     - +1,235, +34.7
-     - 185,554
-     - 48
-     - 37,681 µm², 45 %
-     - 0, 0
-     - 14 min 27 s, 3.3 GB
-   * - ``kyl_job_table``
-     - +185, 0
-     - +17.1
-     - +429, +17.4
-     - 106,137
-     - 5
-     - 14,535 µm², 8 %
-     - 0, 0
-     - 9 min 7 s, 2.1 GB
-   * - ``kyl_llr_gen``
-     - +608, 0
-     - +3.1
-     - +1,272, +45.4
-     - 65,891
-     - 0
-     - 8,419 µm², 31 %
-     - 0, 0
-     - 4 min 27 s, 1.2 GB
-   * - ``kyl_recovery``
-     - +596, 0
-     - +7.4
-     - +1,221, +33.0
-     - 60,424
-     - 1
-     - 8,474 µm², 48 %
-     - 0, 0
-     - 8 min 5 s, 1 GB
-   * - ``kyl_post_check``
-     - +618, 0
-     - +1.6
-     - +1,288, +46.0
-     - 47,496
-     - 0
-     - 6,272 µm², 23 %
-     - 0, 0
-     - 5 min 52 s, 0.8 GB
-   * - ``kyl_sense_buf``
-     - +573, 0
-     - +6.6
-     - +1,022, +27.3
-     - 32,448
-     - 48
-     - 139,327 µm², 41 %
-     - 0, 0
-     - 14 min 25 s, 2.4 GB
-   * - ``kyl_profile_store``
-     - +732, 0
-     - +8.2
-     - +1,102, +26.7
-     - 27,477
-     - 8
-     - 30,995 µm², 36 %
-     - 0, 0
-     - 3 min 34 s, 0.8 GB
-   * - ``kyl_hard_loader``
-     - +1,078, 0
-     - +3.0
-     - +1,377, +45.3
-     - 18,988
-     - 0
-     - 2,380 µm², 13 %
-     - 0, 0
-     - 1 min 54 s, 0.5 GB
-   * - ``kyl_cpl``
-     - +607, 0
-     - +9.8
-     - +1,189, +51.9
-     - 16,848
-     - 0
-     - 2,090 µm², 52 %
-     - 0, 0
-     - 1 min 29 s, 0.5 GB
-   * - ``kyl_ingest``
-     - +1,229, 0
-     - +4.0
-     - +1,344, +42.6
-     - 16,031
-     - 0
-     - 2,211 µm², 52 %
-     - 0, 0
-     - 1 min 38 s, 0.5 GB
-   * - ``kyl_dma``
      - +831, 0
-     - +2.0
-     - +1,177, +12.9
-     - 12,669
-     - 0
-     - 1,560 µm², 17 %
+     - +12.6
+     - +1,182, +39.6
+     - 331,513
+     - 346
+     - 134,243 µm², 44 %
      - 0, 0
-     - 1 min 30 s, 0.5 GB
-   * - ``kyl_out_arb``
-     - +646, 0
-     - +7.7
-     - +1,062, +52.2
-     - 15,085
+     - 43 min 41 s, 5.3 GB
+   * - ``kyl_sched``
+     - +53.6, 0
+     - +6.2
+     - +481, +43.6
+     - 189,411
      - 0
-     - 1,795 µm², 4 %
+     - 22,230 µm², 20 %
      - 0, 0
-     - 2 min 34 s, 0.7 GB
-   * - ``kyl_regs``
-     - +906, 0
-     - +4.6
-     - +1,446, +49.2
-     - 4,803
-     - 0
-     - 636 µm², 49 %
-     - 0, 0
-     - 1 min 8 s, 0.4 GB
-   * - ``kyl_cfg_mgr``
-     - +1,049, 0
-     - +5.8
-     - +1,257, +39.5
-     - 4,818
-     - 0
-     - 586 µm², 11 %
-     - 0, 0
-     - 1 min 10 s, 0.4 GB
-
-Every unit meets every target: setup and hold at both corners, no DRC violation and no antenna
-violation. Three units needed a second run. ``kyl_cpl`` missed hold at BC by 0.23 ps on two
-endpoints of its queue and meets it with hold repair aiming 10 ps above zero. The scheduler and the
-job table were laid out again with the split budgets of Boundaries, and the job table then missed
-hold at WC by 9.8 ps on one register (``s2_outcome``) until its hold repair also aimed 20 ps above
-zero. Under the common budget alone the scheduler had +202 ps of setup slack at WC and the job
-table +442 ps, and with the split budgets +8.8 ps and +185 ps.
-
-The wall time of the soft core includes about two minutes of an abstract step
-(``generate_abstract``) that was stopped, because no layout here uses the abstracts.
-
-Three units were laid out again on the RTL of commit ``e636d53``, which changed the scheduler's
-protection rule and added its age limit, gave the job table's totals a stage of their own and
-rewrote register forms of the hard core without changing their behaviour. Slacks are in ps as
-above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Setup WNS, TNS at WC
-     - Hold WNS at BC
-     - Setup WNS at BC, hold WNS at WC
-     - Cells
-     - Macros
-     - Area, utilisation
-     - DRC, antenna violations
-     - Wall time, peak memory
+     - 26 min 26 s, 3.3 GB
    * - ``kyl_hard_core``
      - +975, 0
      - +5.7
@@ -538,50 +387,171 @@ above.
      - 14,467 µm², 8 %
      - 0, 0
      - 7 min 37 s, 2.0 GB
-   * - ``kyl_sched``
-     - −2.75, −6.08 (not met)
-     - +6.3
-     - +452, +36.0
-     - 189,721
+   * - ``kyl_llr_gen``
+     - +605, 0
+     - +2.2
+     - +1,301, +45.0
+     - 65,516
      - 0
-     - 22,298 µm², 20 %
+     - 8,451 µm², 32 %
      - 0, 0
-     - 17 min 32 s, 3.3 GB
+     - 7 min 4 s, 1.1 GB
+   * - ``kyl_recovery``
+     - +512, 0
+     - +0.1
+     - +1,229, +32.6
+     - 58,908
+     - 1
+     - 8,381 µm², 47 %
+     - 0, 0
+     - 5 min 51 s, 1.0 GB
+   * - ``kyl_post_check``
+     - +1,048, 0
+     - +1.7
+     - +1,282, +27.2
+     - 48,716
+     - 0
+     - 6,470 µm², 23 %
+     - 0, 0
+     - 4 min 25 s, 0.9 GB
+   * - ``kyl_sense_buf``
+     - +573, 0
+     - +6.6
+     - +1,022, +27.3
+     - 32,448
+     - 48
+     - 139,327 µm², 41 %
+     - 0, 0
+     - 11 min 21 s, 2.4 GB
+   * - ``kyl_profile_store``
+     - +749, 0
+     - +8.2
+     - +1,110, +9.4
+     - 27,730
+     - 8
+     - 31,290 µm², 37 %
+     - 0, 0
+     - 3 min 11 s, 0.8 GB
+   * - ``kyl_hard_loader``
+     - +1,078, 0
+     - +3.0
+     - +1,377, +45.3
+     - 18,988
+     - 0
+     - 2,380 µm², 13 %
+     - 0, 0
+     - 2 min 12 s, 0.5 GB
+   * - ``kyl_cpl``
+     - +607, 0
+     - +9.8
+     - +1,189, +51.9
+     - 16,848
+     - 0
+     - 2,090 µm², 52 %
+     - 0, 0
+     - 1 min 55 s, 0.5 GB
+   * - ``kyl_ingest``
+     - +1,038, 0
+     - +4.1
+     - +1,250, +48.9
+     - 18,440
+     - 0
+     - 2,443 µm², 50 %
+     - 0, 0
+     - 2 min 0 s, 0.5 GB
+   * - ``kyl_dma``
+     - +837, 0
+     - +2.2
+     - +1,176, +14.0
+     - 12,365
+     - 0
+     - 1,552 µm², 17 %
+     - 0, 0
+     - 2 min 1 s, 0.5 GB
+   * - ``kyl_out_arb``
+     - +821, 0
+     - +7.8
+     - +1,151, +45.4
+     - 14,935
+     - 0
+     - 1,792 µm², 4 %
+     - 0, 0
+     - 3 min 0 s, 0.6 GB
+   * - ``kyl_regs``
+     - +906, 0
+     - +4.6
+     - +1,446, +49.2
+     - 4,803
+     - 0
+     - 636 µm², 49 %
+     - 0, 0
+     - 1 min 26 s, 0.4 GB
+   * - ``kyl_cfg_mgr``
+     - +989, 0
+     - +5.4
+     - +1,226, +39.7
+     - 4,861
+     - 0
+     - 590 µm², 11 %
+     - 0, 0
+     - 1 min 9 s, 0.4 GB
 
-The scheduler misses setup at WC by 2.75 ps on that RTL, where it had +8.8 ps on the RTL of
-commit ``8fa1433``, so ``make pnr UNIT=kyl_sched`` fails. Its margin under the split budgets was
-already thin, and the failing paths have not been analysed.
+Every unit meets every target: setup and hold at both corners, no DRC violation and no antenna
+violation. The thinnest margins are the hold slack of ``kyl_recovery`` at BC (+0.09 ps) and the
+setup slack of the scheduler at WC (+53.6 ps).
 
-The soft core now meets hold at WC, which it missed by 8.5 ps and then 5.9 ps in two earlier runs
-whose estimates took the platform's layer values (see Flow). Its clock tree had 289 ps of skew when
-it was built (latency 403 to 692 ps), so the registers ``u_post.load_llr_q`` that take
-``load_llr`` directly are clocked far later than the reference pin of the port delays, and their
-inputs carry long chains of hold buffers. Hold repair adds most of every layout's
-buffers (68,578 in ``kyl_soft_core`` and 10,261 in ``kyl_sched``), because hold is checked with the
-same 50 ps of clock uncertainty as setup, which is more than the clock-to-output delay and logic of
-short register paths give at the fast corner.
+The scheduler was laid out twice on this RTL, and the table gives the second run. The first run
+missed setup at WC by 2.75 ps (TNS −6.08 ps) on four bits of ``soft_dispatch_job``, with +6.3 ps of
+hold slack at BC and +36.0 ps at WC, 189,721 cells and 22,298 µm², in 17 min 32 s. Each failing path
+ran through logic alone, from an input ``soft_eligible`` to ``soft_dispatch_job``, and the split
+budgets of Boundaries leave such a path 950 ps inside the unit. The pin placer had spread the 128
+eligibility inputs over all four edges, near the per-job logic that they also feed. The worst path
+entered at the right end of the bottom edge, about 320 µm across and 236 µm up from the dispatch
+outputs on the left edge. The repair after global route ended 12.6 ps short by its own estimate, and
+stopped there because by its own measure further steps cost more area than the slack that they
+gained was worth. The second run changes one setting. ``syn/pnr/kyl_sched/pins.tcl``, which the flow
+reads before pin placement (``PRE_IO_PLACEMENT_TCL``), keeps the ``soft_eligible`` inputs on the
+left edge between 170 and 300 µm, around the dispatch outputs. That run meets setup at WC with +53.6
+ps, and its worst path is now the one of the hard cores, from ``job_class`` to
+``hard_dispatch_job``. The constraint, the clock and the port budgets are those of the first run.
+
+Three other settings came from runs on the RTL of commit ``8fa1433``. Hold repair aims 10 ps above
+zero in ``kyl_cpl``, which missed hold at BC by 0.23 ps without it, and 20 ps above zero in
+``kyl_job_table`` and ``kyl_soft_core``, which missed hold at WC by up to 9.8 ps.
+
+The soft core's clock tree had 126.6 ps of skew when it was built (latency 529.0 to 655.6 ps).
+Hold repair adds most of every layout's buffers (64,964 in ``kyl_soft_core`` and 9,562 in
+``kyl_sched``), because hold is checked with the same 50 ps of clock uncertainty as setup, which
+is more than the clock-to-output delay and logic of short register paths give at the fast corner.
 
 Boundaries
 ^^^^^^^^^^
 
-``make pnr-boundaries`` checks 227 signals between 75 pairs of units, from the layouts above.
-Under the common budget of 500 ps at every port, five signals between the scheduler and the job
-table overran the period, by up to 591 ps: the time stamp ``now`` (job table to scheduler) and the
-four dispatch signals (scheduler to job table). Each of these is combinational on both sides, so
-the two layouts were given split budgets. The scheduler's dispatch outputs keep 1,000 ps for the
-outside and the job table's dispatch inputs 1,550 ps, so that 1,450 ps and 900 ps are left inside
-the two units. The time stamp keeps 1,700 ps outside the job table and 850 ps outside the
-scheduler. The script reads these budgets from ``PNR_PORT_BUDGETS`` in the Makefile, which must
-match the two ``constraint.sdc`` files.
+``make pnr-boundaries`` checks 227 signals between 75 pairs of units, from the layouts above, all of
+the RTL of commit ``e636d53``. Under the common budget of 500 ps at every port, five signals between
+the scheduler and the job table overran the period, by up to 591 ps in layouts of the RTL of commit
+``8fa1433``: the time stamp ``now`` (job table to scheduler) and the four dispatch signals
+(scheduler to job table). Each of these is combinational on both sides, so the two layouts were
+given split budgets. The scheduler's dispatch outputs keep 1,000 ps for the outside and the job
+table's dispatch inputs 1,550 ps, so that 1,450 ps and 900 ps are left inside the two units. The
+time stamp keeps 1,700 ps outside the job table and 850 ps outside the scheduler. The script reads
+these budgets from ``PNR_PORT_BUDGETS`` in the Makefile, which must match the two ``constraint.sdc``
+files.
 
-With the split budgets those five signals fit, but two others now overrun the period, so ``make
-pnr-boundaries`` fails. In the second layout of the scheduler the inputs ``core_free`` and
-``job_since`` lost slack (861.6 to 334.1 ps and 235.5 to 168.7 ps), so the hard core's
-``core_free`` now reaches the scheduler 96.5 ps late and the job table's ``job_since`` 19.0 ps
-late. The input ``sb_rsp_valid`` of ``kyl_post_check`` has no timed path inside that unit, so its
-signal is listed without a sum.
+With the split budgets those five signals fit, and so do ``core_free`` (hard core to scheduler) and
+``job_since`` (job table to scheduler), which overran the period with the layouts of the RTL of
+commit ``8fa1433``. One signal overruns it, so ``make pnr-boundaries`` fails: ``hard_eligible`` from
+the job table to the scheduler, by 17.2 ps. Its input slack in the scheduler (+53.6 ps) is that of
+the scheduler's worst path, which runs through logic alone to ``hard_dispatch_job``, so the sum
+counts the 1,000 ps kept outside that output as if it were spent inside the scheduler. Added in
+three parts from the job table's worst figures at both of its ports, the path from the job table
+through the scheduler and back into the job table takes 570.8 ps, 896.4 ps and 607.0 ps, and leaves
+375.8 ps for the two wires of the top. The script does not add such paths in three parts, and the
+failure stands. With the first layout of the scheduler on this RTL the same signal would have
+overrun the period by 27.9 ps. The input ``sb_rsp_valid`` of ``kyl_post_check`` has no timed path
+inside that unit, so its signal is listed without a sum.
 
-.. list-table::
+.. list-table:: ``make pnr-boundaries`` on the layouts of the RTL of commit e636d53
    :header-rows: 1
 
    * - Driver
@@ -593,51 +563,51 @@ signal is listed without a sum.
    * - ``kyl_cfg_mgr``
      - ``kyl_hard_core``
      - ``commit_profile``
-     - +1,775
-     - +1,641
-     - +1,965
+     - +1,785
+     - +1,646
+     - +1,980
    * - ``kyl_cfg_mgr``
      - ``kyl_job_table``
-     - ``cur_bank``
-     - +1,440
-     - +1,604
-     - +1,595
+     - ``cur_gen``
+     - +1,577
+     - +1,597
+     - +1,724
    * - ``kyl_cfg_mgr``
      - ``kyl_profile_store``
      - ``store``
-     - +1,755
-     - +969
-     - +1,274
+     - +1,786
+     - +1,086
+     - +1,422
    * - ``kyl_cfg_mgr``
      - ``kyl_regs``
      - ``tbl_req_refused``
-     - +1,084
+     - +1,042
      - +1,428
-     - +1,062
+     - +1,020
    * - ``kyl_cfg_mgr``
      - ``kyl_sched``
      - ``core_enabled``
-     - +1,270
-     - +279
-     - +99
+     - +1,339
+     - +348
+     - +238
    * - ``kyl_cfg_mgr``
      - ``kyl_soft_core``
      - ``commit_profile``
-     - +1,775
-     - +1,617
-     - +1,942
+     - +1,785
+     - +1,614
+     - +1,949
    * - ``kyl_cpl``
      - ``kyl_dma``
      - ``ring_wr_valid``
      - +1,734
-     - +1,085
-     - +1,369
+     - +1,141
+     - +1,425
    * - ``kyl_cpl``
      - ``kyl_job_table``
      - ``entry_ready``
      - +1,782
-     - +797
-     - +1,129
+     - +810
+     - +1,142
    * - ``kyl_cpl``
      - ``kyl_regs``
      - ``evt_completion``
@@ -647,75 +617,75 @@ signal is listed without a sum.
    * - ``kyl_dma``
      - ``kyl_cpl``
      - ``ring_wr_ready``
-     - +1,085
+     - +891
      - +966
-     - +602
+     - +408
    * - ``kyl_dma``
      - ``kyl_job_table``
      - ``out_done_valid``
-     - +1,344
-     - +441
-     - +335
+     - +1,346
+     - +481
+     - +377
    * - ``kyl_dma``
      - ``kyl_post_check``
      - ``wr_ready``
-     - +883
-     - +1,042
-     - +476
+     - +938
+     - +1,090
+     - +578
    * - ``kyl_dma``
      - ``kyl_regs``
      - ``evt_dma_error``
-     - +996
+     - +1,094
      - +1,809
-     - +1,355
+     - +1,453
    * - ``kyl_hard_core``
      - ``kyl_hard_loader``
      - ``load_ready``
-     - +1,041
+     - +993
      - +1,198
-     - +789
+     - +741
    * - ``kyl_hard_core``
      - ``kyl_job_table``
      - ``hard_result_valid``
-     - +1,703
-     - +352
-     - +605
+     - +1,709
+     - +409
+     - +668
    * - ``kyl_hard_core``
      - ``kyl_out_arb``
      - ``core_out_valid``
-     - +1,754
-     - +646
-     - +950
+     - +1,719
+     - +821
+     - +1,090
    * - ``kyl_hard_core``
      - ``kyl_profile_store``
      - ``fill_req``
-     - +1,659
-     - +732
-     - +941
+     - +1,656
+     - +749
+     - +955
    * - ``kyl_hard_core``
      - ``kyl_sched``
      - ``core_free``
-     - +1,019
-     - +334
-     - −96
+     - +1,006
+     - +495
+     - +51.7
    * - ``kyl_hard_loader``
      - ``kyl_hard_core``
-     - ``load_last``
-     - +1,500
-     - +1,229
-     - +1,279
+     - ``load_valid``
+     - +1,664
+     - +1,103
+     - +1,317
    * - ``kyl_hard_loader``
      - ``kyl_job_table``
      - ``launch_ready``
      - +1,298
-     - +720
-     - +567
+     - +942
+     - +790
    * - ``kyl_hard_loader``
      - ``kyl_sched``
      - ``core_load_start``
      - +1,808
-     - +1,737
-     - +2,095
+     - +1,713
+     - +2,071
    * - ``kyl_hard_loader``
      - ``kyl_sense_buf``
      - ``sb_req``
@@ -725,219 +695,219 @@ signal is listed without a sum.
    * - ``kyl_ingest``
      - ``kyl_recovery``
      - ``slot_done_valid``
-     - +1,286
-     - +793
-     - +628
+     - +1,290
+     - +591
+     - +431
    * - ``kyl_ingest``
      - ``kyl_regs``
      - ``evt_read_error``
-     - +1,261
+     - +1,268
      - +1,792
-     - +1,604
+     - +1,610
    * - ``kyl_ingest``
      - ``kyl_sense_buf``
      - ``sb_req``
-     - +1,756
+     - +1,755
      - +573
-     - +879
+     - +878
    * - ``kyl_job_table``
      - ``kyl_cfg_mgr``
      - ``ref_inc_valid``
-     - +831
-     - +1,221
-     - +602
+     - +1,031
+     - +1,226
+     - +807
    * - ``kyl_job_table``
      - ``kyl_cpl``
      - ``entry_valid``
-     - +1,627
+     - +1,722
      - +1,217
-     - +1,394
+     - +1,489
    * - ``kyl_job_table``
      - ``kyl_dma``
      - ``out_done_ready``
-     - +567
-     - +1,175
-     - +292
+     - +422
+     - +1,232
+     - +204
    * - ``kyl_job_table``
      - ``kyl_hard_core``
      - ``hard_result_ready``
-     - +354
-     - +1,474
-     - +378
+     - +336
+     - +1,506
+     - +392
    * - ``kyl_job_table``
      - ``kyl_hard_loader``
      - ``launch_valid``
-     - +1,714
+     - +1,705
      - +1,384
-     - +1,647
+     - +1,639
    * - ``kyl_job_table``
      - ``kyl_llr_gen``
      - ``llr_return_ready``
-     - +607
-     - +1,608
-     - +764
+     - +393
+     - +1,610
+     - +553
    * - ``kyl_job_table``
      - ``kyl_profile_store``
      - ``retry_index``
-     - +1,030
-     - +784
-     - +364
+     - +1,289
+     - +774
+     - +612
    * - ``kyl_job_table``
      - ``kyl_recovery``
      - ``read_done_ready``
-     - +498
-     - +1,254
-     - +302
+     - +521
+     - +1,226
+     - +298
    * - ``kyl_job_table``
      - ``kyl_regs``
      - ``abort_refused``
-     - +624
+     - +827
      - +1,697
-     - +871
+     - +1,074
    * - ``kyl_job_table``
      - ``kyl_sched``
-     - ``job_since``
-     - +1,262
-     - +169
-     - −19
+     - ``hard_eligible``
+     - +1,379
+     - +53.6
+     - −17.2
    * - ``kyl_job_table``
      - ``kyl_soft_core``
-     - ``soft_result_ready``
-     - +441
-     - +1,425
-     - +416
+     - ``soft_return_ready``
+     - +388
+     - +1,450
+     - +388
    * - ``kyl_llr_gen``
      - ``kyl_cfg_mgr``
      - ``llr_core_pending``
-     - +1,671
-     - +1,722
-     - +1,943
+     - +1,668
+     - +1,707
+     - +1,924
    * - ``kyl_llr_gen``
      - ``kyl_job_table``
-     - ``soft_launch_ready``
-     - +1,079
-     - +962
-     - +591
+     - ``llr_return_valid``
+     - +1,715
+     - +476
+     - +740
    * - ``kyl_llr_gen``
      - ``kyl_sched``
      - ``llr_pending``
-     - +1,671
-     - +137
-     - +359
+     - +1,668
+     - +228
+     - +445
    * - ``kyl_llr_gen``
      - ``kyl_sense_buf``
-     - ``sb_req_valid``
-     - +1,240
-     - +671
-     - +460
+     - ``sb_req``
+     - +1,486
+     - +573
+     - +610
    * - ``kyl_llr_gen``
      - ``kyl_soft_core``
-     - ``soft_cancel_ctx``
-     - +1,777
-     - +901
-     - +1,228
+     - ``soft_load_desc``
+     - +1,756
+     - +845
+     - +1,151
    * - ``kyl_out_arb``
      - ``kyl_hard_core``
      - ``core_out_ready``
-     - +646
-     - +1,128
-     - +324
+     - +821
+     - +1,008
+     - +379
    * - ``kyl_out_arb``
      - ``kyl_post_check``
      - ``stream_hdr``
-     - +1,684
-     - +618
-     - +853
+     - +1,666
+     - +1,079
+     - +1,295
    * - ``kyl_out_arb``
      - ``kyl_soft_core``
      - ``core_out_ready``
-     - +646
-     - +1,021
-     - +218
+     - +821
+     - +1,008
+     - +379
    * - ``kyl_post_check``
      - ``kyl_dma``
      - ``wr_beats``
-     - +1,780
-     - +831
-     - +1,162
+     - +1,764
+     - +838
+     - +1,151
    * - ``kyl_post_check``
      - ``kyl_out_arb``
      - ``stream_ready``
      - +1,125
-     - +989
-     - +665
+     - +938
+     - +613
    * - ``kyl_post_check``
      - ``kyl_sense_buf``
      - ``sb_req_valid``
-     - +1,571
+     - +1,569
      - +671
-     - +792
+     - +790
    * - ``kyl_profile_store``
      - ``kyl_cfg_mgr``
      - ``prof_hdr``
-     - +1,527
-     - +1,248
-     - +1,325
+     - +1,684
+     - +1,235
+     - +1,469
    * - ``kyl_profile_store``
      - ``kyl_hard_core``
      - ``fill_req_ready``
-     - +732
-     - +1,103
-     - +385
+     - +749
+     - +1,163
+     - +462
    * - ``kyl_profile_store``
      - ``kyl_hard_loader``
      - ``prof_hdr``
-     - +1,527
+     - +1,684
      - +1,211
-     - +1,288
+     - +1,444
    * - ``kyl_profile_store``
      - ``kyl_job_table``
      - ``retry_length``
-     - +992
-     - +761
-     - +303
+     - +1,074
+     - +960
+     - +585
    * - ``kyl_profile_store``
      - ``kyl_llr_gen``
      - ``prof_hdr``
-     - +1,527
-     - +1,261
-     - +1,338
+     - +1,684
+     - +1,210
+     - +1,444
    * - ``kyl_profile_store``
      - ``kyl_post_check``
      - ``prof_hdr``
-     - +1,527
-     - +687
-     - +764
+     - +1,684
+     - +1,048
+     - +1,281
    * - ``kyl_profile_store``
      - ``kyl_soft_core``
      - ``fill_req_ready``
-     - +732
-     - +1,033
-     - +316
+     - +749
+     - +990
+     - +289
    * - ``kyl_recovery``
      - ``kyl_ingest``
      - ``arm``
-     - +1,229
-     - +1,373
-     - +1,152
+     - +1,280
+     - +1,416
+     - +1,246
    * - ``kyl_recovery``
      - ``kyl_job_table``
      - ``read_req_ready``
-     - +976
-     - +831
-     - +357
+     - +983
+     - +1,062
+     - +594
    * - ``kyl_recovery``
      - ``kyl_regs``
      - ``evt_sense_req``
-     - +1,297
+     - +1,316
      - +1,791
-     - +1,638
+     - +1,657
    * - ``kyl_regs``
      - ``kyl_cfg_mgr``
      - ``tbl_req``
      - +1,727
-     - +1,084
-     - +1,360
+     - +1,042
+     - +1,319
    * - ``kyl_regs``
      - ``kyl_cpl``
      - ``ring_base``
@@ -948,38 +918,38 @@ signal is listed without a sum.
      - ``kyl_job_table``
      - ``abort_job``
      - +1,789
-     - +352
-     - +690
+     - +417
+     - +755
    * - ``kyl_regs``
      - ``kyl_recovery``
      - ``slot_quota``
      - +1,749
-     - +650
-     - +948
+     - +613
+     - +912
    * - ``kyl_sched``
      - ``kyl_cfg_mgr``
      - ``dispatch_pending``
-     - +1,710
-     - +1,724
-     - +1,985
+     - +1,674
+     - +1,709
+     - +1,932
    * - ``kyl_sched``
      - ``kyl_job_table``
-     - ``soft_dispatch_job``
-     - +22
-     - +218
-     - +340
+     - ``hard_dispatch_job``
+     - +53.6
+     - +293
+     - +447
    * - ``kyl_sched``
      - ``kyl_llr_gen``
      - ``cancel_req_ctx``
-     - +1,787
-     - +608
-     - +945
+     - +1,792
+     - +605
+     - +947
    * - ``kyl_sched``
      - ``kyl_soft_core``
      - ``yield_ctx``
-     - +1,720
-     - +908
-     - +1,177
+     - +1,791
+     - +833
+     - +1,174
    * - ``kyl_sense_buf``
      - ``kyl_hard_loader``
      - ``sb_req_ready``
@@ -990,56 +960,56 @@ signal is listed without a sum.
      - ``kyl_ingest``
      - ``sb_req_ready``
      - +596
-     - +1,261
-     - +407
+     - +1,268
+     - +414
    * - ``kyl_sense_buf``
      - ``kyl_llr_gen``
      - ``sb_req_ready``
      - +596
-     - +1,299
-     - +445
+     - +1,268
+     - +414
    * - ``kyl_sense_buf``
      - ``kyl_post_check``
      - ``sb_req_ready``
      - +596
-     - +1,076
-     - +221
+     - +1,138
+     - +283
    * - ``kyl_soft_core``
      - ``kyl_cfg_mgr``
      - ``soft_idle``
-     - +944
-     - +1,722
-     - +1,217
+     - +1,063
+     - +1,706
+     - +1,319
    * - ``kyl_soft_core``
      - ``kyl_job_table``
-     - ``soft_result_valid``
-     - +1,720
-     - +421
-     - +692
+     - ``soft_return_valid``
+     - +1,627
+     - +393
+     - +570
    * - ``kyl_soft_core``
      - ``kyl_llr_gen``
      - ``soft_load_ready``
-     - +966
-     - +819
-     - +335
+     - +883
+     - +862
+     - +295
    * - ``kyl_soft_core``
      - ``kyl_out_arb``
      - ``core_out_valid``
-     - +1,620
-     - +646
-     - +817
+     - +1,749
+     - +821
+     - +1,120
    * - ``kyl_soft_core``
      - ``kyl_profile_store``
      - ``fill_req``
-     - +1,654
-     - +732
-     - +936
+     - +1,491
+     - +749
+     - +790
    * - ``kyl_soft_core``
      - ``kyl_sched``
      - ``ctx_state``
-     - +1,599
-     - +9
-     - +158
+     - +1,470
+     - +58.1
+     - +78.3
 
 Known limits
 ------------
@@ -1049,7 +1019,7 @@ tree and its OR gates are not laid out. A top with the cores as hardened blocks 
 attempted, for three reasons. Synthesis of ``kyl_top`` with the hard cores, the soft cores and the
 LLR generator as black boxes (``SYNTH_BLACKBOXES="kyl_hard_core kyl_soft_core kyl_llr_gen" make
 synth UNIT=kyl_top FILELIST=rtl/kyl_top.f``) gives 415,617 cells, 217,222 µm² and 62 macros
-besides the nine boxes, twice the soft core, whose layout took 5.4 GB and 68 minutes on two cores here. Each
+besides the nine boxes, twice the soft core, whose layout took 5.3 GB and 44 minutes on two cores here. Each
 hard and soft core is also given its own ``CORE_ID``, which sets constants of its fill bus match
 and of its result and output headers, so the top would need six hard-core and two soft-core
 layouts rather than one of each. Finally, synthesis cannot keep ``kyl_job_table``,
@@ -1060,10 +1030,10 @@ instances differ only in those constants, and their layouts are not made.
 
 The port delays and the boundary check assume that the top's clock tree reaches the reference
 pin of every unit at the same time. The units' own trees have insertion delays of several hundred
-picoseconds (403 to 692 ps in ``kyl_soft_core`` when its tree was built), which the top's tree would have to balance.
+picoseconds (529.0 to 655.6 ps in ``kyl_soft_core`` when its tree was built), which the top's tree would have to balance.
 
-The time left between the scheduler and its neighbours is not met (see Results), so the block is
-not yet shown to close at 400 MHz across its units.
+The time left between the job table and the scheduler is not met by the boundary check (see
+Results), so the block is not yet shown to close at 400 MHz across its units.
 
 The job table drives 8,864 input bits of the scheduler, and the output arbiter takes 5,131 input
 bits. As separate layouts the job table and the arbiter are sized by their pins and end 8 % and
