@@ -218,63 +218,52 @@ other tests of ``test_top_soft`` watch the soft contexts through inner names and
 netlist. ``test_soft_decodes_per_profile`` checks ports only. The RTL's assertions are not part of
 the netlist, so the gate-level run checks only what the testbench sees at the ports.
 
-.. list-table:: Gate-level runs on the RTL of commit fec6460
+.. list-table:: Gate-level runs on the RTL of commit e636d53
    :header-rows: 1
 
    * - Run
      - Outcome
      - Cycles
-     - Wall time
+     - Wall time in the test
      - Peak memory
    * - synthesis of ``kyl_top`` (``make gate-netlist``)
-     - 1,636,503 cells
+     - 1,716,364 cells
      -
-     - 11 min 53 s
-     - 5.2 GB
+     - 13 min 8 s
+     - 5.1 GB
    * - ``test_control_outputs_known`` on ``kyl_top``
      - passed
      - 410
-     - 18 min 55 s in the test
-     - about 14.5 GB
+     - 20 min 10 s
+     - 15.0 GB for the two modules
    * - ``test_register_reset_values`` on ``kyl_top``
      - passed
      - 538
-     - 16 min 34 s, 14 min 56 s of it in the test
-     - 15.4 GB
+     - 22 min 13 s
+     -
    * - ``test_all_job_ids`` on ``kyl_top``
      - passed
-     - 2,025
-     - 27 min 51 s, 26 min 51 s of it in the test
-     - 14.5 GB
+     - 2,017
+     - 45 min 31 s
+     -
    * - ``test_rejected_and_duplicate`` on ``kyl_top``
      - passed
-     - 2,075
-     - 26 min 25 s, 25 min 52 s of it in the test
-     - 17.3 GB
+     - 2,076
+     - 46 min 13 s
+     -
    * - ``test_error_free_every_z`` on the routed ``kyl_soft_core``
      - passed
      - 4,848
-     - 10 min 11 s
+     - 15 min 1 s
      - 3.4 GB
-   * - ``test_error_free_every_z`` on the synthesized ``kyl_soft_core``
-     - passed
-     - 4,848
-     - 16 min 8 s
-     - 3.0 GB
 
-The whole block simulates at 0.36 to 1.34 cycles a second, depending on the load of the machine.
-The two tests of ``test_top_basic`` that have not been run on the netlist (``test_smoke`` and
-``test_resubmit_on_completion``) take 6,874 cycles on the RTL and
-``test_soft_decodes_per_profile`` takes 36,960, so at that rate they need about 1.5 to 5 hours and
-8 to 28 hours. They have not been run on the netlist. ``GATE_TIMEOUT`` (172,800 s a module by
-default) bounds each module's run. The single runs above were made with ``GATE_TOP_TESTS`` and
-``GATE_TOP_FILTER`` set to the one test, and the peak memory of the first is read from the process
-table because its run was stopped before the next module.
-
-The soft core's run took the routed netlist of an earlier layout, not the one proved above. Before it existed, the same test was run
-on the synthesized netlist, with ``GATE_SOFT_NETLIST`` naming the netlist that
-``make equiv UNIT=kyl_soft_core`` writes. The two runs shared the machine with other jobs, so their
-wall times do not compare the netlists.
+The whole block simulated at 0.3 to 1.9 cycles a second on a machine loaded with other work. The
+tests ran with ``GATE_TOP_TESTS`` set to the two modules and ``GATE_TOP_FILTER`` to the four tests.
+The two tests of ``test_top_basic`` that are left (``test_smoke``, 4,095 cycles, and
+``test_resubmit_on_completion``, 2,761 cycles) and ``test_soft_decodes_per_profile`` (36,960
+cycles) need about 1 to 4 hours and 6 to 28 hours at that rate, and were not run on this netlist.
+``GATE_TIMEOUT`` (172,800 s a module by default) bounds each module's run. The soft core's run
+took the routed netlist of the layout of the RTL of commit e636d53, the one proved above.
 
 ``test_control_outputs_known`` also runs in the top suite, where the RTL starts from random
 two-state values. It also passes with the RTL started from unknown values (``SUITE_RANDOM_INIT=``
