@@ -548,7 +548,10 @@ three parts from the job table's worst figures at both of its ports, the path fr
 through the scheduler and back into the job table takes 570.8 ps, 896.4 ps and 607.0 ps, and leaves
 375.8 ps for the two wires of the top. The script does not add such paths in three parts, and the
 failure stands. With the first layout of the scheduler on this RTL the same signal would have
-overrun the period by 27.9 ps. The input ``sb_rsp_valid`` of ``kyl_post_check`` has no timed path
+overrun the period by 27.9 ps. A third layout of the scheduler placed ``hard_eligible``,
+``job_class`` and the hard dispatch outputs together on its right edge. It met setup at WC by
+13.4 ps, but two signals then overran the period (``core_free`` by 135.5 ps and ``hard_eligible``
+by 57.4 ps), so its settings were not kept. The input ``sb_rsp_valid`` of ``kyl_post_check`` has no timed path
 inside that unit, so its signal is listed without a sum.
 
 .. list-table:: ``make pnr-boundaries`` on the layouts of the RTL of commit e636d53
