@@ -79,6 +79,17 @@ def bits(value):
         index += 1
 
 
+def track_rises(since, previous, eligible, cycle):
+    """Keep the cycle at which each set bit of an eligibility vector rose, and drop it when the bit
+    falls; returns the vector to compare against in the next cycle."""
+    changed = eligible ^ previous
+    for job in bits(changed & eligible):
+        since[job] = cycle
+    for job in bits(changed & previous):
+        since.pop(job, None)
+    return eligible
+
+
 class StreamWatch:
     """s_axis_tready against the ingest rule: low in reset and otherwise only while the write
     stage holds a beat that sense-buffer port 0 refuses, which the shipped build never does."""
@@ -161,12 +172,7 @@ class ElectionWatch:
         bench = self.bench
         probes = self.probes
         eligible = probes("hard_eligible")
-        changed = eligible ^ self.previous
-        for job in bits(changed & eligible):
-            self.since[job] = cycle
-        for job in bits(changed & self.previous):
-            self.since.pop(job, None)
-        self.previous = eligible
+        self.previous = track_rises(self.since, self.previous, eligible, cycle)
         dispatch = probes("hard_dispatch_valid")
 
         # the core status matters only to a rule that can apply, or to a core still blocked
@@ -278,12 +284,7 @@ class SoftElectionWatch:
         bench = self.bench
         probes = self.probes
         eligible = probes("soft_eligible")
-        changed = eligible ^ self.previous
-        for job in bits(changed & eligible):
-            self.since[job] = cycle
-        for job in bits(changed & self.previous):
-            self.since.pop(job, None)
-        self.previous = eligible
+        self.previous = track_rises(self.since, self.previous, eligible, cycle)
         dispatch = probes("soft_dispatch_valid")
         if not (eligible or dispatch or self.taken):
             self.idle_since = [None] * bench.soft_cores
