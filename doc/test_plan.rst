@@ -982,13 +982,10 @@ differences below.
        unit model under a minute
      - none on results
 
-``make coverage`` ran every suite of ``make test`` on Verilator at commit ``e259888``, seed 1, with
-three jobs at a time on a machine shared with other work (load average 18 to 21). The tests added
-for coverage after that commit were run on Verilator at commits ``0e5461c`` to ``52f7294``, whose
-RTL is the same, and their data was merged into that run. The simulator ran every suite at commit
-``f3bfe13``, three jobs at a time, and ``test_top_corners`` again at ``52f7294``. The
-``recovery_alloc`` suite was added later and was run alone on both simulators at commit
-``22a6502``.
+``make coverage`` ran every suite of ``make test`` on Verilator at commit ``31c98c9``, with the RTL
+of release 1.0, seed 1 and three jobs at a time on a machine shared with other work. COVRUN
+The simulator column is the CI run of commit ``b91492f``. The tests added between the two commits
+ran on the simulator only.
 
 .. list-table::
    :header-rows: 1
@@ -1006,36 +1003,34 @@ RTL is the same, and their data was merged into that run. The simulator ran ever
      - 19 passed
      - 19 passed
    * - ``soft_core``
-     - 26
-     - 26 passed
-     - 26 passed
+     - 32
+     - 32 passed
+     - 30 passed, 2 added later not run
    * - ``llr_gen``
      - 14
      - 14 passed
      - 14 passed
    * - ``sched_soft``
-     - 9
-     - 9 passed
-     - 9 passed
+     - 18
+     - 18 passed
+     - 16 passed, 2 added later not run
    * - ``recovery_alloc``
      - 1
      - 1 passed
-     - 1 passed
+     - not run
    * - ``top``
-     - 42
-     - 42 passed
-     - 42 passed
+     - 57
+     - 57 passed
+     - 54 passed, 3 added later not run
    * - ``top_sched``
-     - 23
-     - 23 passed
-     - 23 passed
+     - 43
+     - 43 passed
+     - VTS
    * - ``top_drain``
      - 24
      - 24 passed
      - 24 passed
 
 No verdict differs apart from the two macro model checks of the cells suite, which need unknown
-values and are listed in ``dv/tests/known_failures.verilator.txt``. Every test added for coverage
-passes on both. The simulator took 17 min 58 s of wall time for the whole run, and its cover points,
-counted with the recorder of commit ``f3bfe13``, are also 78 of 78. The ``kyl_top`` build on
+values and are listed in ``dv/tests/known_failures.verilator.txt``. The ``kyl_top`` build on
 Verilator warns only of ``UNOPTFLAT``, on the stage arrays of the hard and soft rotators.
