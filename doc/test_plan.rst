@@ -983,7 +983,9 @@ differences below.
      - none on results
 
 ``make coverage`` ran every suite of ``make test`` on Verilator at commit ``31c98c9``, with the RTL
-of release 1.0, seed 1 and three jobs at a time on a machine shared with other work. COVRUN
+of release 1.0, seed 1 and three jobs at a time on a machine shared with other work.
+The run was stopped before its three soft-share shards ended, and those three were run again
+alone into the same folder and merged by ``make coverage-report``.
 The simulator column is the CI run of commit ``b91492f``. The tests added between the two commits
 ran on the simulator only.
 
@@ -1025,7 +1027,7 @@ ran on the simulator only.
    * - ``top_sched``
      - 43
      - 43 passed
-     - VTS
+     - 42 passed, 1 added later not run
    * - ``top_drain``
      - 24
      - 24 passed
