@@ -251,6 +251,11 @@ the netlist, so the gate-level run checks only what the testbench sees at the po
      - 2,076
      - 46 min 13 s
      -
+   * - ``test_resubmit_on_completion`` on ``kyl_top``, in a run of its own
+     - passed
+     - 2,761
+     - 60 min 8 s
+     - 15.0 GB
    * - ``test_error_free_every_z`` on the routed ``kyl_soft_core``
      - passed
      - 4,848
@@ -259,9 +264,9 @@ the netlist, so the gate-level run checks only what the testbench sees at the po
 
 The whole block simulated at 0.3 to 1.9 cycles a second on a machine loaded with other work. The
 tests ran with ``GATE_TOP_TESTS`` set to the two modules and ``GATE_TOP_FILTER`` to the four tests.
-The two tests of ``test_top_basic`` that are left (``test_smoke``, 4,095 cycles, and
-``test_resubmit_on_completion``, 2,761 cycles) and ``test_soft_decodes_per_profile`` (36,960
-cycles) need about 1 to 4 hours and 6 to 28 hours at that rate, and were not run on this netlist.
+The test of ``test_top_basic`` that is left (``test_smoke``, 4,095 cycles) and
+``test_soft_decodes_per_profile`` (36,960 cycles) need about 1 to 4 hours and 6 to 28 hours at
+that rate, and were not run on this netlist.
 ``GATE_TIMEOUT`` (172,800 s a module by default) bounds each module's run. The soft core's run
 took the routed netlist of the layout of the RTL of commit e636d53, the one proved above.
 
