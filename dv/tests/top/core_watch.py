@@ -1,6 +1,7 @@
 import collections
 
 from bench import BenchError
+from soft_env import split_array
 
 NUM_HARD = 6
 CLOCK_MHZ = 400
@@ -62,8 +63,8 @@ class Probes:
         if "contexts" not in self.values:
             states = {}
             for core, unit in enumerate(self.units):
-                state = split(unit.ctx_state, 2, 3)
-                job = split(unit.ctx_job, 2, 7)
+                state = split_array(unit.ctx_state, 2, 3)
+                job = split_array(unit.ctx_job, 2, 7)
                 for ctx in range(2):
                     states[(core, ctx)] = (state[ctx], job[ctx])
             self.values["contexts"] = states
@@ -411,14 +412,6 @@ class ReadHoldWatch:
     def report(self):
         self.bench.log.info("reads out: %d sense requests, %d job-cycles waiting, %d cycles with "
                             "the job held or eligible", self.reads, self.waiting_cycles, self.held)
-
-
-def split(handle, count, width):
-    try:
-        return [int(handle[index].value) for index in range(count)]
-    except (IndexError, TypeError, AttributeError, KeyError):
-        value = handle.value.to_unsigned()
-        return [(value >> (width * index)) & ((1 << width) - 1) for index in range(count)]
 
 
 def watch_all(bench):
