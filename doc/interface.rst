@@ -57,6 +57,10 @@ Ports
      - out, in, out
      - ``kyl_sense_req_t``
      - sense request port to the channel sequencers
+   * - ``lvl_valid``, ``lvl_ready``, ``lvl_data``
+     - out, in, out
+     - ``kyl_level_update_t``
+     - level-update port to the channel sequencers
    * - ``s_axis_tvalid``, ``s_axis_tready``
      - in, out
      - 1 each
@@ -90,8 +94,8 @@ Ports
      - 1
      - level interrupt, high while any enabled status bit is set
 
-The top level ``kyl_top`` takes the submission, completion and sense request types as type parameters
-(``sub_t``, ``cpl_t``, ``sreq_t``) and one configuration parameter ``CFG`` of type ``kyl_cfg_t``. The
+The top level ``kyl_top`` takes the submission, completion, sense request and level-update types as
+type parameters (``sub_t``, ``cpl_t``, ``sreq_t``, ``lvl_t``) and one configuration parameter ``CFG`` of type ``kyl_cfg_t``. The
 shipped build uses the package's types and ``KYL_CFG_DEFAULT``.
 
 The block never issues read transactions, so it has no AXI read channels. Every AXI write uses
@@ -146,6 +150,15 @@ reset, so one job can be submitted every cycle.
    * - ``die``, ``page``
      - 8, 24
      - NAND address, returned in every sense request
+   * - ``track_group``
+     - 8
+     - tracking group of the page
+   * - ``track_en``
+     - 1
+     - read-level tracking applies to the job
+   * - ``read_shift``
+     - 8
+     - signed shift at which the first read was sensed
    * - ``start_step``
      - 5
      - first step of the ladder: 0 first read, 1 to 15 re-read, 16 soft attempt
@@ -166,7 +179,8 @@ completes at once with status rejected and no sense request, when any of these h
 
 A rejected job holds its id until its completion enters the completion queue, exactly like any other
 job. An admitted job binds to the current bank and generation of its profile, of the LLR-map table
-and of the retry table, and raises the reference count of each.
+and of the retry table, and raises the reference count of each. It also binds a level shift: the
+shift of its tracking group when ``track_en`` is set, and 0 otherwise (see Read-level tracking).
 
 Completion
 ----------
@@ -266,6 +280,10 @@ packet.
    * - ``offset_idx``
      - 8
      - read-level offset of the retry list entry; 0 for a first read
+   * - ``level_shift``
+     - 8
+     - the job's bound shift, signed, applied by the sequencer on top of the levels of
+       ``offset_idx``
    * - ``sense_idx``
      - 2
      - 0 for hard reads; 0, 1 and 2 for the three sensings of a soft attempt
@@ -334,7 +352,7 @@ and changes nothing.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - bit 0 ``CPL``, bit 1 ``ERROR``, bit 2 ``DRAIN``
+     - bit 0 ``CPL``, bit 1 ``ERROR``, bit 2 ``DRAIN``, bit 3 ``TRACK``
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -505,6 +523,71 @@ and changes nothing.
      - RC
      - 0
      - sense requests issued
+   * - 0x0CC
+     - ``CNT_TRACK_SAMPLES``
+     - RC
+     - 0
+     - tracking samples added to a group
+   * - 0x0D0
+     - ``CNT_TRACK_STALE``
+     - RC
+     - 0
+     - tracking samples dropped as stale
+   * - 0x0D4
+     - ``CNT_SHIFT_CHANGES``
+     - RC
+     - 0
+     - shift changes made by the tracking engine
+   * - 0x100
+     - ``TRACK_CTRL``
+     - RW
+     - 0
+     - bit 0 ``ENABLE``, bit 1 ``POLARITY``
+   * - 0x104
+     - ``TRACK_WINDOW``
+     - RW
+     - 16
+     - 7:0 samples per decision, 1 to 255
+   * - 0x108
+     - ``TRACK_FRACTION``
+     - RW
+     - 2
+     - 4:0 decision fraction in sixteenths, 0 to 16
+   * - 0x10C
+     - ``TRACK_FLOOR``
+     - RW
+     - 8
+     - 15:0 least corrected bits of a decision
+   * - 0x110
+     - ``TRACK_STEP``
+     - RW
+     - 1
+     - 3:0 level steps of a shift change, 1 to 15
+   * - 0x114
+     - ``TRACK_LIMITS``
+     - RW
+     - 0x10F0
+     - 7:0 lower limit, 15:8 upper limit, both signed
+   * - 0x118
+     - ``TRACK_GROUP``
+     - RW
+     - 0
+     - 7:0 group of the tracking window
+   * - 0x11C
+     - ``TRACK_SHIFT``
+     - RW
+     - 0
+     - 7:0 shift of that group, signed
+   * - 0x120
+     - ``TRACK_ACC``
+     - RO
+     - 0
+     - 15:0 0-to-1 accumulator, 31:16 1-to-0 accumulator of that group
+   * - 0x124
+     - ``TRACK_COUNT``
+     - RO
+     - 0
+     - 7:0 sample count of that group
 
 Counters are 32-bit, saturate, and clear when read (RC); a write to a counter is refused. A read of a
 write-only register (``COMMIT``, ``ABORT``) returns 0 without error. A counter shows an event at
@@ -514,12 +597,14 @@ the named field bits only; other bits of the write are ignored. ``RING_BASE_LO``
 ``RING_BASE_HI`` and ``RING_SIZE`` refuse writes while ``CTRL.RING_EN`` is set, and ``RING_SIZE``
 refuses a value that is not a power of two from 2 to 65,536. ``ABORT`` refuses an id that is not
 live. ``CORE_ENABLE`` refuses a write that would leave no hard core enabled. A write that clears
-both soft-core bits is taken.
+both soft-core bits is taken. ``TRACK_WINDOW`` refuses 0, ``TRACK_FRACTION`` a value above 16,
+``TRACK_STEP`` 0, and ``TRACK_LIMITS`` a lower limit above the upper one.
 
 ``IRQ_STATUS.CPL`` is set when the completions entered since it was last cleared reach
 ``IRQ_COAL_COUNT``, or when ``IRQ_COAL_TIMER`` is nonzero and that many cycles have passed since
 the first of them. ``ERROR`` is set with any ``ERR_STATUS`` bit. ``DRAIN`` is set when a draining
-core goes offline. ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``.
+core goes offline. ``TRACK`` is set when the tracking engine changes a shift. ``irq`` is the OR of
+``IRQ_STATUS & IRQ_ENABLE``.
 
 Table window
 ------------
@@ -585,6 +670,107 @@ window in iterations and the aging shift. Word 1 holds a 4-bit class mask for ea
 bits 4c+3:4c, bit k allowing class k). After reset both banks hold weights of 0, a share of 64, a
 window of 16, an aging shift of 4 and masks of all ones. The scheduling table is swapped whole at
 commit and no job binds to it.
+
+Read-level tracking
+-------------------
+
+The block keeps a signed read-level shift for each of 256 tracking groups, in the sequencer's level
+steps. A positive shift moves every read level of the group up. The channel sequencers hold the
+same shifts, sense every first read of a group at its shift, and learn of every change on the
+level-update port. Bit value 1 is the lower-voltage state, so with ``POLARITY`` clear an excess of
+0-to-1 corrections (read 0, decided 1) raises the shift and an excess of 1-to-0 corrections lowers
+it. Reset sets every shift to 0.
+
+Binding and sense requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A submission transferred in cycle s with ``track_en`` set binds the shift that its group holds in
+cycle s. A shift change takes effect at the end of a cycle, so a submission in the cycle of a change
+binds the old shift and one in the next cycle the new shift. A submission with ``track_en`` clear
+binds 0. The job keeps its bound shift to its completion, and every sense request of the job, the
+transfer-only first read included, carries it in ``level_shift``.
+
+Samples
+~~~~~~~
+
+A completion is a tracking sample when its status is ok, ``track_en`` was set, and ``final_step``
+is 0. No other completion feeds the engine: re-read steps, the soft attempt, and completions with
+status rejected, aborted, uncorrectable, read error or DMA error are ignored, and so is every
+completion while ``TRACK_CTRL.ENABLE`` is clear. The cycles below count from cycle e, in which the
+record enters the completion queue. A record that enters an empty queue is offered on
+``cpl_valid`` from cycle e + 1, with the ring disabled.
+
+* In cycle e + 1 the sample is checked. It is ignored when ``ENABLE`` is clear in that cycle. It is
+  stale when ``read_shift`` differs from the shift that its group holds in cycle e + 1.
+* A sample that passed the check is also stale when its group's shift changes, by the engine or by
+  firmware, at the end of cycle e + 1, e + 2 or e + 3, or by a firmware write at the end of cycle
+  e + 4.
+* Otherwise the sample is added at the end of cycle e + 4, and a decision that changes the shift
+  takes effect then, so the new shift is held from cycle e + 5.
+
+A stale sample is counted in ``CNT_TRACK_STALE`` and changes nothing else. Every sample that is
+added is counted in ``CNT_TRACK_SAMPLES``. Samples are added in the order of their records, at most
+one a cycle, and each is added to the group's values as left by every sample added before it.
+
+Accumulators and decision
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each group holds a 0-to-1 accumulator a and a 1-to-0 accumulator b of 16 bits and a sample count of
+8 bits. A group is fresh after reset and after every change of its shift, and a fresh group's
+values are 0. Adding a sample adds its ``corr_0to1`` to a and its ``corr_1to0`` to b, each
+saturating at 65,535, and raises the count, saturating at 255. When the count then reaches
+``TRACK_WINDOW`` the engine decides, with w = a + b (17 bits), F = ``TRACK_FRACTION`` and the other
+tracking registers:
+
+* up when 16 · (a − b) > F · w and w ≥ ``TRACK_FLOOR``;
+* down when 16 · (b − a) > F · w and w ≥ ``TRACK_FLOOR``;
+* no move otherwise.
+
+With ``POLARITY`` set up and down swap. Up raises a shift s below the upper limit u to
+min(s + step, u), and down lowers a shift above the lower limit l to max(s − step, l). A shift
+already at or beyond the limit in the direction of the move is left as it is. The group then
+starts afresh: when the shift changed it is fresh, and otherwise a, b and the count are set to 0.
+The products and sums are exact, so no decision depends on a rounding. A change made by the engine
+raises ``IRQ_STATUS.TRACK`` and is counted in ``CNT_SHIFT_CHANGES``.
+
+Registers of the engine are sampled in the engine's own cycles. A write of ``TRACK_CTRL``,
+``TRACK_WINDOW``, ``TRACK_FRACTION``, ``TRACK_FLOOR``, ``TRACK_STEP`` or ``TRACK_LIMITS`` applies to
+every sample whose record enters the completion queue 4 or more cycles after the write completes.
+For a sample already in flight the order is free.
+
+Firmware window
+~~~~~~~~~~~~~~~
+
+``TRACK_GROUP`` names the group seen through ``TRACK_SHIFT``, ``TRACK_ACC`` and ``TRACK_COUNT``.
+A read of ``TRACK_SHIFT`` returns the group's shift. A write of ``TRACK_SHIFT`` sets it and takes
+effect at the end of the cycle in which the write completes (``apb_pready`` high). It counts as a
+change of the shift, also when the value is the same, so the group becomes fresh and is sent on the
+level-update port, and samples in flight become stale as above. It is not counted in
+``CNT_SHIFT_CHANGES`` and does not set ``TRACK``. Firmware may write any value, also one outside
+the limits. A firmware write and an engine decision for the same group at the end of one cycle
+resolve to the firmware write, and the engine's sample is stale.
+
+Reads of ``TRACK_ACC`` and ``TRACK_COUNT`` return the group's values, 0 for a fresh group. Their
+order against a sample whose record entered the queue up to 4 cycles before the read completes is
+free. Such a read takes the engine's RAM port in a cycle in which no sample is checked, so it
+completes within 4 cycles of the first such cycle after its access starts.
+
+Level-update port
+~~~~~~~~~~~~~~~~~
+
+Every change of a group's shift, by the engine or by firmware, marks the group dirty, and reset
+marks all 256 groups dirty. The port offers one dirty group at a time on ``lvl_valid`` with
+``lvl_data`` (group and shift), and an offer stays unchanged until ``lvl_ready`` takes it. An offer
+made from cycle t + 1 carries the shift that the group held in cycle t, and clears its dirty mark at
+the end of cycle t. A change at the end of cycle t or later marks it dirty again, so it is offered
+again after the offer in progress. Dirty groups are offered in round-robin order: the next offer is
+the first dirty group after the last one offered, in increasing order modulo 256, and after reset
+the first is group 0. Changes to a group that wait for the port are merged, so the group is sent once
+with its latest shift. The port never holds a completion or a sample.
+
+After a reset the port sends all 256 shifts (0) once, so the sequencers, which are not reset with
+the block, return to the block's values. Firmware can then write saved shifts through
+``TRACK_SHIFT``.
 
 Cores and drains
 ----------------

@@ -401,6 +401,53 @@ Data writes use AXI ID 0 and ring writes ID 1.
 completion port and to the ring, and keeps the ring pointers and stop state. ``kyl_regs`` is the
 APB slave with the register map of the interface document.
 
+Read-level tracking
+-------------------
+
+``kyl_track`` holds the shift, change bit, fresh flag and dirty mark of each of the 256 groups in
+flops, and the accumulators of every group (``kyl_track_acc_t``, 40 bits) in a ``kyl_ram_2p`` of 256
+words. Its rules are those of the interface document, section Read-level tracking.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Direction
+     - Signals
+   * - samples
+     - in
+     - ``sample_valid``, ``sample`` (``kyl_track_sample_t``) from the job table, high in cycle e
+       when a record that is a sample enters the completion queue; registered on entry
+   * - shifts
+     - out
+     - ``group_shift[256]`` (``level_t``), the shift flops, to the job table for binding and to the
+       registers for ``TRACK_SHIFT``
+   * - configuration
+     - in
+     - ``cfg`` (``kyl_track_cfg_t``) from the register flops of ``kyl_regs``
+   * - firmware write
+     - in
+     - ``shift_wr_valid``, ``shift_wr_group``, ``shift_wr_shift`` from ``kyl_regs``, a pulse from a
+       flop in the cycle in which the ``TRACK_SHIFT`` write completes
+   * - window read
+     - in, out
+     - ``acc_rd_valid`` and ``acc_rd_group`` from ``kyl_regs``, held until ``acc_rd_done``;
+       ``acc_rd_done`` pulse with ``acc_rd_data`` (``kyl_track_acc_t``, 0 for a fresh group), both
+       from flops
+   * - events
+     - out
+     - ``evt_sample``, ``evt_stale``, ``evt_change`` pulses, from flops, to the counters and
+       ``IRQ_STATUS.TRACK``
+   * - level update
+     - out, in
+     - ``lvl_valid``, ``lvl_ready``, ``lvl_data`` (``lvl_t``), the top-level port, from flops
+
+The job table raises ``sample_valid`` only for a record with status ok, ``track_en`` set and final
+step 0, and checks no register. The engine checks ``cfg.enable`` in cycle e + 1. The job table
+binds a job's shift from ``group_shift`` in the cycle of its submission, keeps the bound shift, the
+group, ``track_en`` and ``read_shift`` with the job, and passes the bound shift in ``kyl_read_req_t``
+to ``kyl_recovery``, which copies it into every sense request.
+
 Event counters
 --------------
 
@@ -408,4 +455,5 @@ Each counter of the register file has one source. The job table pulses ``evt_rej
 ``evt_dup``, ``evt_miscorrection``, ``evt_uncorrectable``, and ``evt_hard_decode`` and
 ``evt_hard_fail`` with one bit per hard core. The completion queue pulses ``evt_completion`` as a
 record enters it, ingest ``evt_tag_drop`` and ``evt_read_error``, the DMA ``evt_dma_error`` and
-recovery ``evt_sense_req`` on each sense-request handshake.
+recovery ``evt_sense_req`` on each sense-request handshake. The tracking engine pulses
+``evt_sample``, ``evt_stale`` and ``evt_change``.

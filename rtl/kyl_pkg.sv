@@ -13,6 +13,7 @@ package kyl_pkg;
   localparam int unsigned MAX_REREADS   = 15;
   localparam int unsigned NUM_CLASSES   = 4;
   localparam int unsigned NUM_CTX       = 2;
+  localparam int unsigned NUM_GROUPS    = 256;
 
   // code limits
   localparam int unsigned MAX_Z         = 256;
@@ -70,6 +71,10 @@ package kyl_pkg;
   localparam int unsigned SHIFT_W       = 8;
   localparam int unsigned THRESH_W      = 4;
   localparam int unsigned LLR_W         = 5;
+  localparam int unsigned GROUP_W       = $clog2(NUM_GROUPS);
+  localparam int unsigned LEVEL_W       = 8;
+  localparam int unsigned TRACK_ACC_W   = 16;
+  localparam int unsigned TRACK_COUNT_W = 8;
   localparam int unsigned PS_ADDR_W     = $clog2(NUM_PROFILES * NUM_BANKS * PS_WORDS_PER_REGION);
   localparam int unsigned PS_INDEX_W    = $clog2(PS_WORDS_PER_REGION);
 
@@ -95,6 +100,8 @@ package kyl_pkg;
   typedef logic [STEP_W-1:0]    step_t;
   typedef logic [BEAT_W-1:0]    beat_t;
   typedef logic [PS_WORD_W-1:0] ps_word_t;
+  typedef logic [GROUP_W-1:0]   group_t;
+  typedef logic signed [LEVEL_W-1:0] level_t;
 
   typedef enum logic [1:0] {
     CLASS_HOST     = 2'd0,
@@ -169,6 +176,9 @@ package kyl_pkg;
     logic [AXI_ADDR_W-1:0]   buf_addr;
     logic [DIE_W-1:0]        die;
     logic [PAGE_W-1:0]       page;
+    group_t                  track_group;
+    logic                    track_en;
+    level_t                  read_shift;
     step_t                   start_step;
     logic [ITER_W-1:0]       iter_budget;
   } kyl_sub_t;
@@ -196,6 +206,7 @@ package kyl_pkg;
     logic [DIE_W-1:0]        die;
     logic [PAGE_W-1:0]       page;
     logic [OFFSET_W-1:0]     offset_idx;
+    level_t                  level_shift;
     logic [1:0]              sense_idx;
     logic                    transfer_only;
     logic [BEAT_IDX_W:0]     beats;
@@ -203,6 +214,12 @@ package kyl_pkg;
     logic [SEQ_W-1:0]        seq;
     logic [EPOCH_W-1:0]      epoch;
   } kyl_sense_req_t;
+
+  // level-update port
+  typedef struct packed {
+    group_t                  group;
+    level_t                  shift;
+  } kyl_level_update_t;
 
   // ingest beat tag, carried on tuser
   typedef struct packed {
@@ -409,6 +426,7 @@ package kyl_pkg;
     logic [DIE_W-1:0]        die;
     logic [PAGE_W-1:0]       page;
     logic [OFFSET_W-1:0]     offset_idx;
+    level_t                  level_shift;
     logic                    transfer_only;
     logic                    three_sense;
     logic                    holds_slot;
@@ -478,6 +496,33 @@ package kyl_pkg;
     logic [PS_INDEX_W-1:0]   index;
     ps_word_t                data;
   } kyl_tbl_write_t;
+
+  // job table to tracking engine, with a record that enters the completion queue
+  typedef struct packed {
+    group_t                  group;
+    level_t                  read_shift;
+    logic [CORR_W-1:0]       corr_0to1;
+    logic [CORR_W-1:0]       corr_1to0;
+  } kyl_track_sample_t;
+
+  // tracking registers
+  typedef struct packed {
+    logic                    enable;
+    logic                    polarity;
+    logic [TRACK_COUNT_W-1:0] window;
+    logic [4:0]              fraction;
+    logic [TRACK_ACC_W-1:0]  floor_bits;
+    logic [3:0]              step;
+    level_t                  lower;
+    level_t                  upper;
+  } kyl_track_cfg_t;
+
+  // accumulators of one group, one RAM word
+  typedef struct packed {
+    logic [TRACK_ACC_W-1:0]   acc_0to1;
+    logic [TRACK_ACC_W-1:0]   acc_1to0;
+    logic [TRACK_COUNT_W-1:0] count;
+  } kyl_track_acc_t;
 
   // bank binding of a job
   typedef struct packed {

@@ -75,7 +75,7 @@ class Struct:
 SUB = Struct("kyl_sub_t", [
     ("job", 7), ("job_class", 2), ("tag", 16), ("profile", 2), ("llr_map", 3),
     ("retry_list", 3), ("deadline", 32), ("buf_addr", 64), ("die", 8), ("page", 24),
-    ("start_step", 5), ("iter_budget", 5)])
+    ("track_group", 8), ("track_en", 1), ("read_shift", 8), ("start_step", 5), ("iter_budget", 5)])
 
 CPL = Struct("kyl_cpl_t", [
     ("job", 7), ("tag", 16), ("status", 4), ("job_class", 2), ("decoder", 2),
@@ -83,8 +83,10 @@ CPL = Struct("kyl_cpl_t", [
     ("corr_1to0", 16), ("miscorrections", 4), ("wait_cycles", 32), ("exec_cycles", 32)])
 
 SENSE_REQ = Struct("kyl_sense_req_t", [
-    ("job", 7), ("die", 8), ("page", 24), ("offset_idx", 8), ("sense_idx", 2),
+    ("job", 7), ("die", 8), ("page", 24), ("offset_idx", 8), ("level_shift", 8), ("sense_idx", 2),
     ("transfer_only", 1), ("beats", 8), ("slot", 6), ("seq", 4), ("epoch", 8)])
+
+LEVEL_UPDATE = Struct("kyl_level_update_t", [("group", 8), ("shift", 8)])
 
 BEAT_TAG = Struct("kyl_beat_tag_t", [
     ("read_fail", 1), ("epoch", 8), ("seq", 4), ("sense_idx", 2), ("slot", 6)])
