@@ -4,7 +4,9 @@ Kyllini-LDPC design review
 The plan was reviewed before design work with only the requirements and the plan at hand, and a
 second time later by reading the plan and the requirements alone. The change that protects the
 background contexts of both soft cores above a share of 128 was reviewed once more in the same
-way. A reading of the code of the soft-pool share and timing changes gave the last four findings.
+way. A reading of the code of the soft-pool share and timing changes gave four findings. Registering
+every signal between two units, and the read-level tracking engine, were reviewed once more in the
+same way, which gave the last five.
 Each finding below is a case that failed on the plan or the code, the fix now in the specification,
 and the test or run that covers it. Every covering test named here runs in ``make test``. The runs
 named here (the protocol and pipeline models, the hard sweep model, synthesis and the equivalence
@@ -273,3 +275,57 @@ Code of the share and timing changes
      - A concurrent assertion in ``kyl_top`` (``a_no_release_while_packet_outstanding``), and the
        exclusion's reason names it.
      - every top-level suite
+
+Registered unit boundaries and read-level tracking
+--------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Hard core 0's spare buffer is empty. Host job H1 is sent to it, and in the next cycle H2,
+       of earlier deadline, wins while core 0 still looks free through its registered status, so
+       H2 is sent to the same buffer and one job is lost. The same holds for a soft context.
+     - high
+     - The scheduler marks every buffer and soft context that it dispatches to as taken in its own
+       flops until the unit's registered status shows the load.
+     - ``test_cores_freed_with_new_winners`` and ``test_one_word_codewords``; the scheduler's
+       assertion that no buffer or context takes a second dispatch before its first load is seen
+   * - B2
+     - Job 17 is eligible and aborted in the cycle in which the scheduler, working from registered
+       eligibility, sends it to a hard core. The table completes 17 and frees its slot and banks,
+       firmware submits 17 again, and the old decode's result lands on the new job.
+     - high
+     - An abort of an eligible job clears its eligibility first and completes it only when the
+       window from eligibility to a dispatch seen at the job table has passed with no dispatch. A
+       dispatch in that window stands, and the abort takes effect at that step's end.
+     - ``test_abort_around_election``; the one-completion proof and assertion of the job table
+   * - T1
+     - Window 1, step 1. Two ok completions of group 4 sensed at shift 0 enter in consecutive
+       cycles. The first moves the shift to 1, and the second, already checked and forwarded,
+       moves it to 2. A firmware write during the pipeline is overwritten by the decision.
+     - medium
+     - A change bit of each group, toggled by every change, travels with each sample, and a sample
+       whose bit no longer matches is dropped as stale. A decision applies only while the group
+       holds the shift that its sample was checked against, and a firmware write wins.
+     - ``test_burst_window_one``, ``test_burst_larger_window``,
+       ``test_firmware_write_around_decision``, ``test_interleaved_bursts``; the tracking proofs
+       of Kyllini-LDPC formal proofs
+   * - T2
+     - Reset was said both to set and to clear the fresh flags. Cleared flags would take the
+       accumulator RAM's power-up content and move a shift on one codeword.
+     - medium
+     - Reset sets every fresh flag, and a window read of a fresh group returns zeros.
+     - ``test_first_sample_after_reset``
+   * - T3
+     - After a reset of the block the sequencers keep their last shifts. First reads are sensed
+       at +2 while the block holds 0, every sample is stale, and the group never recovers.
+     - medium
+     - Reset sets every dirty mark, so the level-update port sends all 256 shifts once reset ends.
+     - ``test_reset_with_shifts_in_traffic``
