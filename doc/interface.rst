@@ -709,7 +709,8 @@ record enters the completion queue. A record that enters an empty queue is offer
   takes effect then, so the new shift is held from cycle e + 5.
 
 A stale sample is counted in ``CNT_TRACK_STALE`` and changes nothing else. Every sample that is
-added is counted in ``CNT_TRACK_SAMPLES``. Samples are added in the order of their records, at most
+added is counted in ``CNT_TRACK_SAMPLES``. Both counts are made at the end of cycle e + 4, also for
+a sample whose check failed, so every sample checked with ``ENABLE`` set is counted once. Samples are added in the order of their records, at most
 one a cycle, and each is added to the group's values as left by every sample added before it.
 
 Accumulators and decision
@@ -719,7 +720,7 @@ Each group holds a 0-to-1 accumulator a and a 1-to-0 accumulator b of 16 bits an
 8 bits. A group is fresh after reset and after every change of its shift, and a fresh group's
 values are 0. Adding a sample adds its ``corr_0to1`` to a and its ``corr_1to0`` to b, each
 saturating at 65,535, and raises the count, saturating at 255. When the count then reaches
-``TRACK_WINDOW`` the engine decides, with w = a + b (17 bits), F = ``TRACK_FRACTION`` and the other
+or passes ``TRACK_WINDOW`` the engine decides, with w = a + b (17 bits), F = ``TRACK_FRACTION`` and the other
 tracking registers:
 
 * up when 16 · (a − b) > F · w and w ≥ ``TRACK_FLOOR``;

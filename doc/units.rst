@@ -404,9 +404,11 @@ APB slave with the register map of the interface document.
 Read-level tracking
 -------------------
 
-``kyl_track`` holds the shift, change bit, fresh flag and dirty mark of each of the 256 groups in
-flops, and the accumulators of every group (``kyl_track_acc_t``, 40 bits) in a ``kyl_ram_2p`` of 256
-words. Its rules are those of the interface document, section Read-level tracking.
+``kyl_track`` holds the shift, fresh flag and dirty mark of each of the 256 groups in flops, and the accumulators of every group (``kyl_track_acc_t``, 40 bits) in a ``kyl_ram_2p`` of 256
+words. Its rules are those of the interface document, section Read-level tracking. A sample in flight is
+stale from the first change of its group's shift at the end of any cycle of its flight. Each
+pipeline stage compares its sample's group with the changes of the cycle, so no change bit is
+kept: a toggled bit would match again after two changes within one flight.
 
 .. list-table::
    :header-rows: 1
@@ -433,7 +435,8 @@ words. Its rules are those of the interface document, section Read-level trackin
      - in, out
      - ``acc_rd_valid`` and ``acc_rd_group`` from ``kyl_regs``, held until ``acc_rd_done``;
        ``acc_rd_done`` pulse with ``acc_rd_data`` (``kyl_track_acc_t``, 0 for a fresh group), both
-       from flops
+       from flops, two cycles after the first cycle without a check in which ``acc_rd_valid`` is
+       high; the data holds the group's values after every add up to the end of that cycle
    * - events
      - out
      - ``evt_sample``, ``evt_stale``, ``evt_change`` pulses, from flops, to the counters and
