@@ -311,9 +311,11 @@ Registered unit boundaries and read-level tracking
        cycles. The first moves the shift to 1, and the second, already checked and forwarded,
        moves it to 2. A firmware write during the pipeline is overwritten by the decision.
      - medium
-     - A change bit of each group, toggled by every change, travels with each sample, and a sample
-       whose bit no longer matches is dropped as stale. A decision applies only while the group
-       holds the shift that its sample was checked against, and a firmware write wins.
+     - Every change of a group's shift makes each sample of that group still in flight stale, so
+       a decision applies only while the group holds the shift that its sample was checked against,
+       and a firmware write wins. Each pipeline stage compares its sample's group with the changes
+       of the cycle. The change bit first planned for this was not kept, because a toggled bit
+       matches again after two changes within one flight.
      - ``test_burst_window_one``, ``test_burst_larger_window``,
        ``test_firmware_write_around_decision``, ``test_interleaved_bursts``; the tracking proofs
        of Kyllini-LDPC formal proofs
