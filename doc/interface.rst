@@ -679,7 +679,9 @@ steps. A positive shift moves every read level of the group up. The channel sequ
 same shifts, sense every first read of a group at its shift, and learn of every change on the
 level-update port. Bit value 1 is the lower-voltage state, so with ``POLARITY`` clear an excess of
 0-to-1 corrections (read 0, decided 1) raises the shift and an excess of 1-to-0 corrections lowers
-it. Reset sets every shift to 0.
+it. This holds for a page whose every read level has 1 below it and 0 above it. On a page whose
+levels alternate, the corrections of a common drift cancel, so tracking should not be enabled for
+its jobs. Reset sets every shift to 0.
 
 Binding and sense requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
