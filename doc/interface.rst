@@ -699,8 +699,8 @@ A completion is a tracking sample when its status is ok, ``track_en`` was set, a
 is 0. No other completion feeds the engine: re-read steps, the soft attempt, and completions with
 status rejected, aborted, uncorrectable, read error or DMA error are ignored, and so is every
 completion while ``TRACK_CTRL.ENABLE`` is clear. The cycles below count from cycle e, in which the
-record enters the completion queue. A record that enters an empty queue is offered on
-``cpl_valid`` from cycle e + 1, with the ring disabled.
+record enters the completion queue. A record that enters an empty queue, or one whose only record
+leaves in that cycle, is offered on ``cpl_valid`` from cycle e + 1, with the ring disabled.
 
 * In cycle e + 1 the sample is checked. It is ignored when ``ENABLE`` is clear in that cycle. It is
   stale when ``read_shift`` differs from the shift that its group holds in cycle e + 1.
@@ -734,7 +734,8 @@ min(s + step, u), and down lowers a shift above the lower limit l to max(s − s
 already at or beyond the limit in the direction of the move is left as it is. The group then
 starts afresh: when the shift changed it is fresh, and otherwise a, b and the count are set to 0.
 The products and sums are exact, so no decision depends on a rounding. A change made by the engine
-raises ``IRQ_STATUS.TRACK`` and is counted in ``CNT_SHIFT_CHANGES``.
+raises ``IRQ_STATUS.TRACK`` and is counted in ``CNT_SHIFT_CHANGES``, both at most two cycles after
+the change.
 
 Registers of the engine are sampled in the engine's own cycles. A write of ``TRACK_CTRL``,
 ``TRACK_WINDOW``, ``TRACK_FRACTION``, ``TRACK_FLOOR``, ``TRACK_STEP`` or ``TRACK_LIMITS`` applies to
@@ -745,7 +746,8 @@ Firmware window
 ~~~~~~~~~~~~~~~
 
 ``TRACK_GROUP`` names the group seen through ``TRACK_SHIFT``, ``TRACK_ACC`` and ``TRACK_COUNT``.
-A read of ``TRACK_SHIFT`` returns the group's shift. A write of ``TRACK_SHIFT`` sets it and takes
+A read of ``TRACK_SHIFT`` returns the shift that the group holds in the first cycle of the access
+(``apb_psel`` high, ``apb_penable`` low). A write of ``TRACK_SHIFT`` sets it and takes
 effect at the end of the cycle in which the write completes (``apb_pready`` high). It counts as a
 change of the shift, also when the value is the same, so the group becomes fresh and is sent on the
 level-update port, and samples in flight become stale as above. It is not counted in
@@ -766,7 +768,9 @@ marks all 256 groups dirty. The port offers one dirty group at a time on ``lvl_v
 ``lvl_data`` (group and shift), and an offer stays unchanged until ``lvl_ready`` takes it. An offer
 made from cycle t + 1 carries the shift that the group held in cycle t, and clears its dirty mark at
 the end of cycle t. A change at the end of cycle t or later marks it dirty again, so it is offered
-again after the offer in progress. Dirty groups are offered in round-robin order: the next offer is
+again after the offer in progress. When a group is dirty in cycle t, because it was marked at the end of an earlier cycle, and the
+port holds no offer in cycle t or its offer is taken in that cycle, a new offer is made from cycle
+t + 1. Dirty groups are offered in round-robin order: the next offer is
 the first dirty group after the last one offered, in increasing order modulo 256, and after reset
 the first is group 0. Changes to a group that wait for the port are merged, so the group is sent once
 with its latest shift. The port never holds a completion or a sample.
