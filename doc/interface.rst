@@ -253,14 +253,21 @@ port.
 The head record of the queue is offered on the completion port and, with the ring enabled and not
 stopped, issued as a ring write. It leaves the queue when both have taken it, in either order. Up to
 four ring writes can be in flight, and ``RING_TAIL`` advances in order as their responses return
-OKAY or EXOKAY. A ring write with a SLVERR or DECERR response stops the ring: ``RING_STATUS.STOPPED``
-is set, ``RING_STATUS.ENTRY`` records the entry index, ``ERR_STATUS.RING`` and the error interrupt
-are set, and ``RING_TAIL`` stays at the failed entry. Responses of writes issued after the failed
-one are ignored, and their records, which have already left the queue through the completion port,
-are not written again. No job completes a second time. Clearing ``CTRL.RING_EN`` clears the stop,
-and setting it again resumes writing at ``RING_TAIL``. An error response that returns while
-``CTRL.RING_EN`` is clear sets ``ERR_STATUS.RING`` and ``RING_STATUS.ENTRY`` but not ``STOPPED``.
-``RING_STATUS.ENTRY`` keeps the last failed entry until the next ring error or reset.
+OKAY or EXOKAY. A ring write is in flight from the cycle the write master accepts it until its
+response returns. While four are in flight, the next record's ring write is not offered to the
+write master, and it is offered only after one of their responses has returned.
+
+A ring write with a SLVERR or DECERR response stops the ring: ``RING_STATUS.STOPPED`` is set,
+``RING_STATUS.ENTRY`` records the entry index, ``ERR_STATUS.RING`` and the error interrupt are set,
+and ``RING_TAIL`` stays at the failed entry. No ring write is offered in the cycle of that response,
+and the ring is stopped from the next cycle. The only ring writes that follow the failed one are
+therefore those accepted by the write master before its response, and at most one that was offered
+and not yet accepted at that time. Responses of these writes are ignored, and their records, which
+have already left the queue through the completion port, are not written again. No job completes a
+second time. Clearing ``CTRL.RING_EN`` clears the stop, and setting it again resumes writing at
+``RING_TAIL``. An error response that returns while ``CTRL.RING_EN`` is clear sets
+``ERR_STATUS.RING`` and ``RING_STATUS.ENTRY`` but not ``STOPPED``. ``RING_STATUS.ENTRY`` keeps the
+last failed entry until the next ring error or reset.
 
 Sense requests and ingest
 -------------------------
