@@ -268,6 +268,9 @@ module kyl_cpl
   else $error("kyl_cpl: ring response without a write");
   assert property (@(posedge clk) disable iff (!rst_n) pending <= in_flight_t'(IN_FLIGHT))
   else $error("kyl_cpl: too many ring writes in flight");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pending == in_flight_t'(IN_FLIGHT)) || fail |=> !$rose(ring_wr_valid))
+  else $error("kyl_cpl: ring write offered at the in-flight limit or at a failed response");
   assert property (@(posedge clk) disable iff (!rst_n) stale <= pending)
   else $error("kyl_cpl: stale count above pending writes");
   assert property (@(posedge clk) disable iff (!rst_n)
