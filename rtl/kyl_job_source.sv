@@ -263,6 +263,7 @@ module kyl_job_source
   logic [NUM_SOURCES-1:0] source_request;
   logic [NUM_SOURCES-1:0] elected;
   logic [NUM_SOURCES-1:0] grant;
+  // the readies decode the one-hot grant, so the arbiter's index output goes unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic [   SOURCE_W-1:0] elected_index;
   /* verilator lint_on UNUSEDSIGNAL */
