@@ -3,7 +3,7 @@
 
 Lines are drawn with shuf from every eligible line of the named unit files, in an order fixed by
 the seed. Each drawn line gets the first operator of the fixed list, taken in rotation from the
-row's id, that changes it.
+row's id, that changes it, and its class, control or data path, from the text of the line.
 """
 
 import argparse
@@ -13,7 +13,7 @@ import sys
 import tempfile
 from pathlib import Path
 
-COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "state"]
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test", "state"]
 
 SKIP = re.compile(
     r"^\s*($|//|/\*|\*|`|module\b|endmodule\b|end\b|begin\b|else\s*begin\s*$|endcase\b|"
@@ -88,6 +88,56 @@ OPERATORS = [
 ]
 
 
+# names whose signals decide whether, when or where something happens
+CONTROL_WORDS = {
+    "valid", "ready", "fire", "start", "done", "busy", "active", "enable", "en", "state",
+    "pending", "room", "hit", "wake", "grant", "pick", "request", "req", "mask", "ptr",
+    "pointer", "level", "credit", "sum", "delta", "live", "dead", "leave", "open", "idle",
+    "running", "runnable", "draining", "online", "freed", "named", "forward", "member",
+    "complete", "loading", "sent", "dup", "turn", "priority", "known", "masked", "position",
+    "limit", "full", "empty", "stop", "stopped", "clear", "pass", "bad", "select", "sel",
+    "last", "first", "winner", "host", "rst",
+}
+ENABLES = {"read", "write", "push", "pop", "load"}
+UNIT_BOUNDS = re.compile(r"JOBS|CTX|CONTEXTS|CORES|ENTRIES|SLOTS|SOURCES|CLASSES|PROFILES")
+DECISION = re.compile(r"==|!=|>=|<(?!=)|(?<![<=-])>|&&|\|\||^\s*\(?\s*[!|&~]")
+
+
+def name_words(name):
+    return set(name.lower().split("_"))
+
+
+def line_class(text):
+    """control or data, by the rule of the mutant table's README."""
+    text = text.strip()
+    if re.match(r"(else\s+)?(if|case|unique\s+case|while)\b", text):
+        return "control"
+    if re.match(r"for\s*\(", text):
+        return "control" if UNIT_BOUNDS.search(text) else "data"
+    param = re.match(r"localparam\b.*?(\w+)\s*=", text)
+    if param:
+        return "control" if name_words(param.group(1)) & CONTROL_WORDS else "data"
+    assign = re.match(r"(assign\s+)?([\w.\[\]\-+:' ]+?)\s*(\|=|&=|<=|=)(?!=)\s*(.+);", text)
+    if not assign:
+        if DECISION.search(text):
+            return "control"
+        names = re.findall(r"(\w+)\s*;", text)
+        return "control" if names and name_words(names[-1]) & CONTROL_WORDS else "data"
+
+    # the target field, and the register it belongs to
+    target = re.sub(r"\[[^\]]*\]", "", assign.group(2)).strip()
+    register = target.split(".")[0]
+    field = target.split(".")[-1]
+    operator, value = assign.group(3), assign.group(4).strip()
+    if name_words(field) & CONTROL_WORDS or field.split("_")[-1] in ENABLES:
+        return "control"
+    if operator == "<=" and re.search(r"\b\w*" + re.escape(register) + r"\w*\b", value):
+        return "control"
+    if value in ("1'b0", "1'b1") or operator == "|=" or DECISION.search(value):
+        return "control"
+    return "data"
+
+
 def eligible_lines(path):
     """Lines of logic before the assertions, as (number, text)."""
     lines = []
@@ -120,6 +170,8 @@ def main():
     counts.add_argument("--per-unit", type=int, help="rows to add for each unit")
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=SUITE[::TEST]",
                         help="test that should catch a fault of the unit")
+    parser.add_argument("--class", dest="only_class", choices=["control", "data"],
+                        help="draw only lines of this class")
     parser.add_argument("files", nargs="+", type=Path, help="unit files, rtl/<unit>.sv")
     args = parser.parse_args()
 
@@ -133,6 +185,8 @@ def main():
         if unit not in tests:
             sys.exit(f"no --test given for unit {unit}")
         for number, text in eligible_lines(path):
+            if args.only_class and line_class(text) != args.only_class:
+                continue
             if (str(path), str(number)) not in taken:
                 candidates.append(f"{unit}\t{path}\t{number}")
 
@@ -170,7 +224,8 @@ def main():
             continue
         added.append({
             "id": f"M{next_id:03d}", "unit": unit, "file": file, "line": number,
-            "old": text.strip(), "new": new.strip(), "test": tests[unit], "state": "new",
+            "old": text.strip(), "new": new.strip(), "class": line_class(text),
+            "test": tests[unit], "state": "new",
         })
         next_id += 1
 
@@ -181,7 +236,12 @@ def main():
         for row in added:
             table.write("\t".join(row[column] for column in COLUMNS) + "\n")
     for row in added:
-        print(f"{row['id']} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}")
+        print(f"{row['id']} {row['class']} {row['file']}:{row['line']}  {row['old']}  ->  "
+              f"{row['new']}")
+
+    rows += added
+    control = sum(row["class"] == "control" for row in rows)
+    print(f"{len(rows)} rows, {control} in control logic and {len(rows) - control} in the data path")
 
 
 if __name__ == "__main__":

@@ -13,7 +13,7 @@ import threading
 import time
 from pathlib import Path
 
-COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "state"]
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test", "state"]
 ROOT = Path(__file__).resolve().parents[2]
 
 
