@@ -190,11 +190,10 @@ the content of the ring writes, the slot releases or the time totals, nor a job 
 
 The pass proof takes the depths of the check and update stages, the drain seen by the contexts and
 the rule that a pass starts only after the last one drained from the specification, and does not
-prove them against ``kyl_soft_check``, ``kyl_soft_update`` and ``kyl_soft_ctx``. The concurrent form
-in ``kyl_soft_issue`` checks the issue part of the bound against the real stages in every
-simulation. The drain of d + 10 cycles is measured there, and no assertion checks the bound to
-``iteration_done``. The count pass has no stall and raises no ``iteration_done``, so only the issue
-part covers it. The bound of the production profile, 1,314 cycles to ``iteration_done``, holds for
+prove them against ``kyl_soft_check``, ``kyl_soft_update`` and ``kyl_soft_ctx``. The concurrent
+forms check the bound against the real stages in every simulation, the issue part in
+``kyl_soft_issue`` and the bound to ``iteration_done`` in ``kyl_soft_core``. The count pass has no
+stall and raises no ``iteration_done``, so only the issue part covers it. The bound of the production profile, 1,314 cycles to ``iteration_done``, holds for
 the design but exceeds the 760 cycles that the start bound of the soft pool takes for the iteration
 length, so that start bound still rests on the measured iteration of the production list.
 

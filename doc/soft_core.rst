@@ -341,8 +341,9 @@ cycles of the start, and ``iteration_done`` pulses within
 
 cycles of the start. The stalls of a pass are thus at most (n − 1) · (D + 8) cycles. The bound is
 reached by a list whose layers all have degree D and each open with the column of the circulant that
-closed the layer before. The issue stage checks the first bound in every simulation, and the formal
-proof ``soft_pass`` proves both (Kyllini-LDPC formal proofs).
+closed the layer before. In every simulation the issue stage checks the first bound and the core
+checks the second, each with C, n and D counted from the pass's own list, and the formal proof
+``soft_pass`` proves both (Kyllini-LDPC formal proofs).
 
 .. list-table::
    :header-rows: 1

@@ -526,6 +526,56 @@ module kyl_soft_core
       {load_ctx, load_last, load_column}
   ))
   else $error("kyl_soft_core: unknown load control");
+
+  // cycle bound of a pass to iteration_done: count + layers * (largest degree + 8) + 3
+  int pass_cycles;
+  int pass_count;
+  int pass_layers;
+  int pass_largest;
+  int pass_bound;
+  int issue_degree;
+  int ended_cycles;
+  int ended_bound;
+  logic restarted;
+
+  assign issue_degree = int'(issue_circ.position) + 1;
+  assign pass_bound = pass_count + pass_layers * (pass_largest + 8) + 3;
+
+  // The next pass can start in the cycle the last one drains, a cycle ahead of its
+  // iteration_done, so that start keeps the ending pass's figures for the check.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_cycles  <= 0;
+      pass_count   <= 0;
+      pass_layers  <= 0;
+      pass_largest <= 0;
+      ended_cycles <= 0;
+      ended_bound  <= 0;
+      restarted    <= 1'b0;
+    end else begin
+      restarted <= start;
+      if (start) begin
+        ended_cycles <= pass_cycles + 1;
+        ended_bound  <= pass_bound;
+        pass_cycles  <= 1;
+        pass_count   <= int'(cache_header[start_ctx].hdr0.soft_count);
+        pass_layers  <= 0;
+        pass_largest <= 0;
+      end else begin
+        pass_cycles <= pass_cycles + 1;
+        if (issue_valid && issue_last) begin
+          pass_layers  <= pass_layers + 1;
+          pass_largest <= (issue_degree > pass_largest) ? issue_degree : pass_largest;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iteration_done |-> (restarted ? ended_cycles <= ended_bound : pass_cycles <= pass_bound))
+  else $error("kyl_soft_core: iteration_done %0d cycles after its pass started, bound %0d",
+              $sampled(restarted ? ended_cycles : pass_cycles),
+              $sampled(restarted ? ended_bound : pass_bound));
 `endif
 
 endmodule
