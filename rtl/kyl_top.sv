@@ -892,6 +892,104 @@ module kyl_top
           "kyl_top: slot %0d released while a packet into it is outstanding", slot_release_slots[k]
       );
   end
+
+  // Bank references against the jobs that hold them. A job is bound to the banks current at its
+  // submission and holds them from its admission in stage 1 until its record leaves for the
+  // completion queue. Stage 1 takes submissions in order, so a list of the submitted ids tells
+  // which job an admission or a rejection belongs to.
+  logic                        submit_taken;
+  logic                        admission_end;
+  job_id_t                     admission_order [NUM_JOBS];
+  job_id_t                     admission_head;
+  job_id_t                     admission_tail;
+  job_id_t                     admitted;
+  int                          admissions_waiting;
+  prof_idx_t    [NUM_JOBS-1:0] submitted_profile;
+  kyl_binding_t [NUM_JOBS-1:0] submitted_binding;
+  logic         [NUM_JOBS-1:0] bound;
+  prof_idx_t    [NUM_JOBS-1:0] bound_profile;
+  kyl_binding_t [NUM_JOBS-1:0] bound_binding;
+  int                          profile_jobs    [NUM_PROFILES][NUM_BANKS];
+  int                          llr_jobs        [NUM_BANKS];
+  int                          retry_jobs      [NUM_BANKS];
+
+  assign submit_taken = sub_valid && sub_ready && !u_job_table.job_live[sub_data.job];
+  assign admission_end = ref_inc_valid || evt_rejected;
+  assign admitted = admission_order[admission_head];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admission_head     <= '0;
+      admission_tail     <= '0;
+      admissions_waiting <= 0;
+      bound              <= '0;
+    end else begin
+      if (submit_taken) begin
+        admission_order[admission_tail] <= sub_data.job;
+        admission_tail <= admission_tail + 1'b1;
+        submitted_profile[sub_data.job] <= sub_data.profile;
+        submitted_binding[sub_data.job] <= '{
+            profile_bank: cur_bank[TABLE_ID_W'(sub_data.profile)],
+            profile_gen: cur_gen[sub_data.profile],
+            llr_bank: cur_bank[TABLE_LLR],
+            retry_bank: cur_bank[TABLE_RETRY]
+        };
+      end
+      if (admission_end) begin
+        admission_head <= admission_head + 1'b1;
+      end
+      admissions_waiting <= admissions_waiting + int'(submit_taken) - int'(admission_end);
+      if (entry_valid && entry_ready) begin
+        bound[entry_data.job] <= 1'b0;
+      end
+      if (ref_inc_valid) begin
+        bound[admitted]         <= 1'b1;
+        bound_profile[admitted] <= submitted_profile[admitted];
+        bound_binding[admitted] <= submitted_binding[admitted];
+      end
+    end
+  end
+
+  always_comb begin
+    profile_jobs = '{default: '{default: 0}};
+    llr_jobs     = '{default: 0};
+    retry_jobs   = '{default: 0};
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      if (bound[job]) begin
+        profile_jobs[bound_profile[job]][bound_binding[job].profile_bank] += 1;
+        llr_jobs[bound_binding[job].llr_bank] += 1;
+        retry_jobs[bound_binding[job].retry_bank] += 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) admission_end |-> admissions_waiting > 0)
+  else $error("kyl_top: admission in stage 1 without a submission");
+  assert property (@(posedge clk) disable iff (!rst_n) (bound & ~u_job_table.job_live) == '0)
+  else $error("kyl_top: job bound to banks after it was freed");
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_reference_checks
+    for (genvar p = 0; p < NUM_PROFILES; p++) begin : g_profiles
+      a_profile_references :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        int'(u_cfg_mgr.prof_refs[p][b]) == profile_jobs[p][b])
+      else
+        $error("kyl_top: profile %0d bank %0d counts %0d references for %0d bound jobs", p, b,
+               $sampled(u_cfg_mgr.prof_refs[p][b]), $sampled(profile_jobs[p][b]));
+    end
+    a_llr_references :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(u_cfg_mgr.llr_refs[b]) == llr_jobs[b])
+    else
+      $error("kyl_top: llr bank %0d counts %0d references for %0d bound jobs", b,
+             $sampled(u_cfg_mgr.llr_refs[b]), $sampled(llr_jobs[b]));
+    a_retry_references :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(u_cfg_mgr.retry_refs[b]) == retry_jobs[b])
+    else
+      $error("kyl_top: retry bank %0d counts %0d references for %0d bound jobs", b,
+             $sampled(u_cfg_mgr.retry_refs[b]), $sampled(retry_jobs[b]));
+  end
 `endif
 
 endmodule
