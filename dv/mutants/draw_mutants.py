@@ -164,19 +164,33 @@ def read_table(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
-    parser.add_argument("--seed", required=True, help="seed of the shuf draw")
-    counts = parser.add_mutually_exclusive_group(required=True)
+    parser.add_argument("--seed", help="seed of the shuf draw")
+    parser.add_argument("--tally", action="store_true",
+                        help="print the rows of each class and of each state, and draw nothing")
+    counts = parser.add_mutually_exclusive_group()
     counts.add_argument("--count", type=int, help="rows to add")
     counts.add_argument("--per-unit", type=int, help="rows to add for each unit")
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=SUITE[::TEST]",
                         help="test that should catch a fault of the unit")
     parser.add_argument("--class", dest="only_class", choices=["control", "data"],
                         help="draw only lines of this class")
-    parser.add_argument("files", nargs="+", type=Path, help="unit files, rtl/<unit>.sv")
+    parser.add_argument("files", nargs="*", type=Path, help="unit files, rtl/<unit>.sv")
     args = parser.parse_args()
 
-    tests = dict(item.split("=", 1) for item in args.test)
     rows = read_table(args.table)
+    if args.tally:
+        for kind in ("control", "data"):
+            states = {}
+            for row in rows:
+                if row["class"] == kind:
+                    states[row["state"]] = states.get(row["state"], 0) + 1
+            listed = ", ".join(f"{count} {state}" for state, count in sorted(states.items()))
+            print(f"{kind}: {sum(states.values())} rows ({listed})")
+        return
+    if not args.seed or not (args.count or args.per_unit) or not args.files:
+        parser.error("a draw needs --seed, --count or --per-unit, and the unit files")
+
+    tests = dict(item.split("=", 1) for item in args.test)
     taken = {(row["file"], row["line"]) for row in rows}
 
     candidates = []
