@@ -55,4 +55,6 @@ rtl/kyl_crc32.sv
 rtl/kyl_post_check.sv
 rtl/kyl_dma.sv
 rtl/kyl_cpl.sv
+rtl/kyl_track_update.sv
+rtl/kyl_track.sv
 rtl/kyl_top.sv
