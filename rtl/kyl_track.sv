@@ -40,6 +40,18 @@ module kyl_track
     $error("kyl_track: GROUPS must be a power of two from 2 to NUM_GROUPS");
   end
 
+  // A register write applies only to samples that enter 4 cycles after it, so every field but
+  // the enable, which the check reads in its own cycle, is taken from a copy one cycle later.
+  kyl_track_cfg_t settings;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settings <= '0;
+    end else begin
+      settings <= cfg;
+    end
+  end
+
   // changes of a shift at the end of this cycle
   logic   write_change;
   index_t write_group;
@@ -209,15 +221,15 @@ module kyl_track
   assign scale_alive = scale_valid && !scale_killed;
   assign scale_hit = (write_change && (write_group == scale_group)) ||
       (engine_change && (decide_group == scale_group));
-  assign scale_restart = (scale_acc.count >= cfg.window);
+  assign scale_restart = (scale_acc.count >= settings.window);
 
   assign scale_total = TOTAL_W'(scale_acc.acc_0to1) + TOTAL_W'(scale_acc.acc_1to0);
-  assign scale_product = PRODUCT_W'(cfg.fraction) * PRODUCT_W'(scale_total);
-  assign scale_floor_ok = (scale_total >= TOTAL_W'(cfg.floor_bits));
+  assign scale_product = PRODUCT_W'(settings.fraction) * PRODUCT_W'(scale_total);
+  assign scale_floor_ok = (scale_total >= TOTAL_W'(settings.floor_bits));
 
   // with the polarity set, an excess of 1-to-0 corrections raises the shift
   always_comb begin
-    if (cfg.polarity) begin
+    if (settings.polarity) begin
       scale_excess  = difference_t'(scale_acc.acc_1to0) - difference_t'(scale_acc.acc_0to1);
       scale_deficit = difference_t'(scale_acc.acc_0to1) - difference_t'(scale_acc.acc_1to0);
     end else begin
@@ -227,14 +239,15 @@ module kyl_track
   end
 
   assign scale_shift_wide = wide_level_t'(scale_read_shift);
-  assign upper_wide = wide_level_t'(cfg.upper);
-  assign lower_wide = wide_level_t'(cfg.lower);
-  assign scale_raised_wide = scale_shift_wide + wide_level_t'({1'b0, cfg.step});
-  assign scale_lowered_wide = scale_shift_wide - wide_level_t'({1'b0, cfg.step});
+  assign upper_wide = wide_level_t'(settings.upper);
+  assign lower_wide = wide_level_t'(settings.lower);
+  assign scale_raised_wide = scale_shift_wide + wide_level_t'({1'b0, settings.step});
+  assign scale_lowered_wide = scale_shift_wide - wide_level_t'({1'b0, settings.step});
   assign scale_can_raise = (scale_shift_wide < upper_wide);
   assign scale_can_lower = (scale_shift_wide > lower_wide);
-  assign scale_raised = (scale_raised_wide > upper_wide) ? cfg.upper : level_t'(scale_raised_wide);
-  assign scale_lowered      = (scale_lowered_wide < lower_wide) ? cfg.lower :
+  assign scale_raised = (scale_raised_wide > upper_wide) ? settings.upper :
+      level_t'(scale_raised_wide);
+  assign scale_lowered = (scale_lowered_wide < lower_wide) ? settings.lower :
       level_t'(scale_lowered_wide);
 
   // decide
@@ -428,7 +441,9 @@ module kyl_track
   // read only by the assertions
   logic unused_checks;
 
-  assign unused_checks = ^{check_sample.group, add_sample.group, shift_wr_group, acc_rd_group};
+  assign unused_checks = ^{
+      check_sample.group, add_sample.group, shift_wr_group, acc_rd_group, settings.enable
+  };
 
 `ifndef SYNTHESIS
   // samples in flight, one per stage
@@ -494,7 +509,8 @@ module kyl_track
       !(ever_changed[decide_group] && (change_cycle[decide_group] >= decide_cycle)) &&
       !(write_change && (write_group == decide_group));
 
-  assert property (@(posedge clk) disable iff (!rst_n) !decide_valid || (decide_add == decide_expected))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !decide_valid || (decide_add == decide_expected))
   else $error("kyl_track: sample of group %0d added or dropped against its changes", decide_group);
 
   assert property (@(posedge clk) disable iff (!rst_n) !(evt_sample && evt_stale))
@@ -531,7 +547,8 @@ module kyl_track
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !decide_add || (decide_base == shadow[decide_group]))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !decide_add || (decide_base == shadow[decide_group]))
   else
     $error(
         "kyl_track: group %0d added to %h, holds %h",
@@ -550,13 +567,20 @@ module kyl_track
 
   // a decision moves a shift by at most one step, from the shift its sample was checked at
   wide_level_t engine_move;
+  wide_level_t decide_step;
+
+  always_ff @(posedge clk) begin
+    if (scale_valid) begin
+      decide_step <= wide_level_t'({1'b0, settings.step});
+    end
+  end
 
   assign engine_move = wide_level_t'(engine_shift) - wide_level_t'(decide_read_shift);
 
   assert property (@(posedge clk) disable iff (!rst_n)
     !engine_change || ((group_shift[decide_group] == decide_read_shift) && (engine_move != '0) &&
-      (engine_move <= wide_level_t'({1'b0, cfg.step})) &&
-      (engine_move >= -wide_level_t'({1'b0, cfg.step}))))
+      (engine_move <= decide_step) &&
+      (engine_move >= -decide_step)))
   else
     $error(
         "kyl_track: group %0d moved from %0d to %0d",

@@ -14,50 +14,118 @@ module kyl_track_update
     output lvl_t                lvl_data
 );
 
+  // two levels: blocks of BLOCK groups, and the blocks
+  localparam int unsigned BLOCK_W = INDEX_W / 2;
+  localparam int unsigned BLOCK = 2 ** BLOCK_W;
+  localparam int unsigned BLOCKS_W = INDEX_W - BLOCK_W;
+  localparam int unsigned BLOCKS = 2 ** BLOCKS_W;
+
   typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [BLOCK_W-1:0] offset_t;
+  typedef logic [BLOCKS_W-1:0] block_t;
+
+  typedef struct packed {
+    logic    found;
+    offset_t offset;
+  } block_pick_t;
 
   typedef struct packed {
     logic   found;
-    index_t index;
+    block_t block;
   } pick_t;
 
-  if (GROUPS < 2 || (GROUPS & (GROUPS - 1)) != 0) begin : g_bad_groups
-    $error("kyl_track_update: GROUPS must be a power of two of at least 2");
+  if (GROUPS < 4 || (GROUPS & (GROUPS - 1)) != 0) begin : g_bad_groups
+    $error("kyl_track_update: GROUPS must be a power of two of at least 4");
   end
 
   // lowest set bit, as a tree of pairs
-  function automatic pick_t lowest(input logic [GROUPS-1:0] bits);
-    logic   [GROUPS-1:0] found;
-    index_t [GROUPS-1:0] index;
-    found = bits;
-    index = '0;
-    for (int level = 0; level < int'(INDEX_W); level++) begin
-      for (int node = 0; node < int'(GROUPS >> (level + 1)); node++) begin
-        index[node] = found[2*node] ? index[2*node] : (index[2*node+1] | (index_t'(1) << level));
+  function automatic block_pick_t lowest_in_block(input logic [BLOCK-1:0] bits);
+    logic    [BLOCK-1:0] found;
+    offset_t [BLOCK-1:0] offset;
+    found  = bits;
+    offset = '0;
+    for (int level = 0; level < int'(BLOCK_W); level++) begin
+      for (int node = 0; node < int'(BLOCK >> (level + 1)); node++) begin
+        offset[node] = found[2*node] ? offset[2*node] :
+            (offset[2*node+1] | (offset_t'(1) << level));
         found[node] = found[2*node] || found[2*node+1];
       end
     end
-    return '{found: found[0], index: index[0]};
+    return '{found: found[0], offset: offset[0]};
+  endfunction
+
+  function automatic pick_t lowest_block(input logic [BLOCKS-1:0] bits);
+    logic   [BLOCKS-1:0] found;
+    block_t [BLOCKS-1:0] block;
+    found = bits;
+    block = '0;
+    for (int level = 0; level < int'(BLOCKS_W); level++) begin
+      for (int node = 0; node < int'(BLOCKS >> (level + 1)); node++) begin
+        block[node] = found[2*node] ? block[2*node] : (block[2*node+1] | (block_t'(1) << level));
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return '{found: found[0], block: block[0]};
   endfunction
 
   // round robin over the dirty marks
-  logic   [GROUPS-1:0] dirty;
-  logic   [GROUPS-1:0] after_pointer;
-  index_t              pointer;
-  pick_t               ahead;
-  pick_t               first;
-  pick_t               pick;
-  logic                offer;
+  logic    [GROUPS-1:0] dirty;
+  index_t               pointer;
+  block_t               pointer_block;
+  offset_t              pointer_offset;
+
+  assign pointer_block  = pointer[INDEX_W-1:BLOCK_W];
+  assign pointer_offset = pointer[BLOCK_W-1:0];
+
+  // In every block the candidate and its shift are found beside the choice of the block. The
+  // pointer's block offers its first group at or after the pointer when it has one, and its
+  // first group otherwise, which only the wrapped search can choose.
+  logic        [ BLOCK-1:0] from_pointer;
+  block_pick_t [BLOCKS-1:0] block_first;
+  block_pick_t [BLOCKS-1:0] block_ahead;
+  offset_t     [BLOCKS-1:0] candidate;
+  level_t      [BLOCKS-1:0] candidate_shift;
+  logic        [BLOCKS-1:0] block_dirty;
+  logic        [BLOCKS-1:0] block_later;
+  logic        [BLOCKS-1:0] at_pointer;
+  logic        [BLOCKS-1:0] past_pointer;
 
   always_comb begin
-    for (int g = 0; g < int'(GROUPS); g++) begin
-      after_pointer[g] = (index_t'(g) >= pointer);
+    for (int i = 0; i < int'(BLOCK); i++) begin
+      from_pointer[i] = (offset_t'(i) >= pointer_offset);
+    end
+    for (int b = 0; b < int'(BLOCKS); b++) begin
+      at_pointer[b]   = (block_t'(b) == pointer_block);
+      past_pointer[b] = (block_t'(b) > pointer_block);
     end
   end
 
-  assign ahead = lowest(dirty & after_pointer);
-  assign first = lowest(dirty);
-  assign pick  = ahead.found ? ahead : first;
+  for (genvar b = 0; b < int'(BLOCKS); b++) begin : g_block
+    logic   [BLOCK-1:0] marks;
+    level_t [BLOCK-1:0] shifts;
+
+    assign marks = dirty[b*BLOCK+:BLOCK];
+    assign shifts = group_shift[b*BLOCK+:BLOCK];
+    assign block_first[b] = lowest_in_block(marks);
+    assign block_ahead[b] = lowest_in_block(marks & from_pointer);
+    assign candidate[b] = (at_pointer[b] && block_ahead[b].found) ?
+        block_ahead[b].offset : block_first[b].offset;
+    assign candidate_shift[b] = shifts[candidate[b]];
+    assign block_dirty[b] = block_first[b].found;
+    assign block_later[b] = past_pointer[b] ? block_first[b].found :
+        (at_pointer[b] && block_ahead[b].found);
+  end
+
+  pick_t  ahead;
+  pick_t  first;
+  pick_t  pick;
+  index_t pick_index;
+  logic   offer;
+
+  assign ahead = lowest_block(block_later);
+  assign first = lowest_block(block_dirty);
+  assign pick = ahead.found ? ahead : first;
+  assign pick_index = {pick.block, candidate[pick.block]};
   assign offer = pick.found && (!lvl_valid || lvl_ready);
 
   // A mark in the cycle of an offer of the same group wins over the clear, so a change at the
@@ -67,7 +135,7 @@ module kyl_track_update
       dirty <= '1;
     end else begin
       for (int g = 0; g < int'(GROUPS); g++) begin
-        dirty[g] <= mark[g] || (dirty[g] && !(offer && (pick.index == index_t'(g))));
+        dirty[g] <= mark[g] || (dirty[g] && !(offer && (pick_index == index_t'(g))));
       end
     end
   end
@@ -80,9 +148,9 @@ module kyl_track_update
     end else begin
       lvl_valid <= offer || (lvl_valid && !lvl_ready);
       if (offer) begin
-        pointer        <= pick.index + 1'b1;
-        lvl_data.group <= group_t'(pick.index);
-        lvl_data.shift <= group_shift[pick.index];
+        pointer        <= pick_index + 1'b1;
+        lvl_data.group <= group_t'(pick_index);
+        lvl_data.shift <= candidate_shift[pick.block];
       end
     end
   end
@@ -113,15 +181,20 @@ module kyl_track_update
 
   assert property (@(posedge clk) disable iff (!rst_n) pick.found == (dirty != '0))
   else $error("kyl_track_update: dirty group not found");
-  assert property (@(posedge clk) disable iff (!rst_n) !pick.found || dirty[pick.index])
+  assert property (@(posedge clk) disable iff (!rst_n) !pick.found || dirty[pick_index])
   else $error("kyl_track_update: offer of a group that is not dirty");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !pick.found || (candidate_shift[pick.block] == group_shift[pick_index]))
+  else $error("kyl_track_update: offer of group %0d with another group's shift", pick_index);
 
   // no dirty group lies between the pointer and the pick, counting round the end
+  logic [GROUPS-1:0] after_pointer;
   logic [GROUPS-1:0] below_pick;
   logic [GROUPS-1:0] passed_over;
 
-  assign below_pick = (GROUPS'(1) << pick.index) - 1'b1;
-  assign passed_over = (pick.index >= pointer) ? (after_pointer & below_pick) :
+  assign after_pointer = ~((GROUPS'(1) << pointer) - 1'b1);
+  assign below_pick = (GROUPS'(1) << pick_index) - 1'b1;
+  assign passed_over = (pick_index >= pointer) ? (after_pointer & below_pick) :
       (after_pointer | below_pick);
 
   assert property (@(posedge clk) disable iff (!rst_n) !pick.found || ((dirty & passed_over) == '0))
