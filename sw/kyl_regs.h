@@ -43,6 +43,19 @@
 #define KYL_CNT_HARD_DECODES   0x0C0u
 #define KYL_CNT_HARD_FAILS     0x0C4u
 #define KYL_CNT_SENSE_REQS     0x0C8u
+#define KYL_CNT_TRACK_SAMPLES  0x0CCu
+#define KYL_CNT_TRACK_STALE    0x0D0u
+#define KYL_CNT_SHIFT_CHANGES  0x0D4u
+#define KYL_TRACK_CTRL         0x100u
+#define KYL_TRACK_WINDOW       0x104u
+#define KYL_TRACK_FRACTION     0x108u
+#define KYL_TRACK_FLOOR        0x10Cu
+#define KYL_TRACK_STEP         0x110u
+#define KYL_TRACK_LIMITS       0x114u
+#define KYL_TRACK_GROUP        0x118u
+#define KYL_TRACK_SHIFT        0x11Cu
+#define KYL_TRACK_ACC          0x120u
+#define KYL_TRACK_COUNT        0x124u
 
 /* reset values */
 #define KYL_ID_VALUE               0x4B594C01u
@@ -51,6 +64,11 @@
 #define KYL_SLOT_STATUS_RESET      64u
 #define KYL_CORE_ENABLE_RESET      0xFFu
 #define KYL_CORE_STATUS_RESET      0x00FFu
+#define KYL_TRACK_WINDOW_RESET     16u
+#define KYL_TRACK_FRACTION_RESET   2u
+#define KYL_TRACK_FLOOR_RESET      8u
+#define KYL_TRACK_STEP_RESET       1u
+#define KYL_TRACK_LIMITS_RESET     0x10F0u
 
 /* register fields */
 #define KYL_CTRL_RING_EN           (1u << 0)
@@ -60,6 +78,7 @@
 #define KYL_IRQ_CPL                (1u << 0)
 #define KYL_IRQ_ERROR              (1u << 1)
 #define KYL_IRQ_DRAIN              (1u << 2)
+#define KYL_IRQ_TRACK              (1u << 3)
 
 #define KYL_IRQ_COAL_COUNT_MASK    0xFFu
 #define KYL_IRQ_COAL_TIMER_MASK    0xFFFFFFu
@@ -112,6 +131,39 @@
 #define KYL_CORE_STATUS_DRAINING_MASK  (0xFFu << KYL_CORE_STATUS_DRAINING_SHIFT)
 
 #define KYL_ABORT_JOB_MASK         0x7Fu
+
+#define KYL_TRACK_GROUPS           256u
+#define KYL_TRACK_CTRL_ENABLE      (1u << 0)
+#define KYL_TRACK_CTRL_POLARITY    (1u << 1)
+#define KYL_TRACK_WINDOW_MASK      0xFFu
+#define KYL_TRACK_WINDOW_MIN       1u
+#define KYL_TRACK_WINDOW_MAX       255u
+#define KYL_TRACK_FRACTION_MASK    0x1Fu
+#define KYL_TRACK_FRACTION_MAX     16u
+#define KYL_TRACK_FLOOR_MASK       0xFFFFu
+#define KYL_TRACK_STEP_MASK        0xFu
+#define KYL_TRACK_STEP_MIN         1u
+#define KYL_TRACK_STEP_MAX         15u
+#define KYL_TRACK_LIMITS_LOWER_SHIFT 0
+#define KYL_TRACK_LIMITS_LOWER_MASK  (0xFFu << KYL_TRACK_LIMITS_LOWER_SHIFT)
+#define KYL_TRACK_LIMITS_UPPER_SHIFT 8
+#define KYL_TRACK_LIMITS_UPPER_MASK  (0xFFu << KYL_TRACK_LIMITS_UPPER_SHIFT)
+#define KYL_TRACK_LIMITS_VALUE(lower, upper) \
+  ((((uint32_t)(uint8_t)(lower) << KYL_TRACK_LIMITS_LOWER_SHIFT) & KYL_TRACK_LIMITS_LOWER_MASK) | \
+   (((uint32_t)(uint8_t)(upper) << KYL_TRACK_LIMITS_UPPER_SHIFT) & KYL_TRACK_LIMITS_UPPER_MASK))
+#define KYL_TRACK_GROUP_MASK       0xFFu
+#define KYL_TRACK_SHIFT_MASK       0xFFu
+#define KYL_TRACK_ACC_0TO1_SHIFT   0
+#define KYL_TRACK_ACC_0TO1_MASK    (0xFFFFu << KYL_TRACK_ACC_0TO1_SHIFT)
+#define KYL_TRACK_ACC_1TO0_SHIFT   16
+#define KYL_TRACK_ACC_1TO0_MASK    (0xFFFFu << KYL_TRACK_ACC_1TO0_SHIFT)
+#define KYL_TRACK_COUNT_MASK       0xFFu
+
+/* shifts and limits are signed level steps in 8 bits */
+static inline int8_t kyl_track_shift(uint32_t value)
+{
+  return (int8_t)(value & KYL_TRACK_SHIFT_MASK);
+}
 
 /* table ids */
 enum kyl_table {
