@@ -39,6 +39,7 @@ module kyl_recovery
     logic [DIE_W-1:0]    die;
     logic [PAGE_W-1:0]   page;
     logic [OFFSET_W-1:0] offset_idx;
+    level_t              level_shift;
     logic                transfer_only;
     logic [BEAT_IDX_W:0] beats;
   } read_payload_t;
@@ -55,6 +56,7 @@ module kyl_recovery
           die: read_req.die,
           page: read_req.page,
           offset_idx: read_req.offset_idx,
+          level_shift: read_req.level_shift,
           transfer_only: read_req.transfer_only,
           beats: read_req.beats
       };
@@ -164,6 +166,7 @@ module kyl_recovery
     request.die           = payload.die;
     request.page          = payload.page;
     request.offset_idx    = payload.offset_idx;
+    request.level_shift   = payload.level_shift;
     request.sense_idx     = stage_sense_idx;
     request.transfer_only = payload.transfer_only;
     request.beats         = payload.beats;
@@ -344,6 +347,16 @@ module kyl_recovery
   a_done_slots :
   assert property (read_done_valid |-> read_done.slot_count == 2'd1 ||
                    read_done.slot_count == 2'd3 || abort_mark[read_done.job]);
+
+  // every sense request carries the level shift of its job's read
+  level_t [NUM_JOBS-1:0] job_shift;
+
+  always_ff @(posedge clk) begin
+    if (intake) job_shift[read_req.job] <= read_req.level_shift;
+  end
+
+  a_sreq_level_shift :
+  assert property (stage_valid |-> request.level_shift == job_shift[stage_job]);
 
   a_quota_range :
   assert property (slot_quota >= COUNT_W'(3) && slot_quota <= COUNT_W'(NUM_SLOTS));
