@@ -106,6 +106,7 @@ module kyl_job_commit
     read_data.die           = entry.die;
     read_data.page          = entry.page;
     read_data.offset_idx    = outcome.offset_idx;
+    read_data.level_shift   = entry.level_shift;
     read_data.transfer_only = (entry.step == STEP_FIRST);
     read_data.three_sense   = outcome.three_sense;
     read_data.holds_slot    = (entry.slot_count != '0) && !outcome.three_sense;

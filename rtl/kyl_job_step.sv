@@ -11,6 +11,7 @@ module kyl_job_step
     /* verilator lint_on UNUSEDSIGNAL */
     input  job_entry_t                                        stored,
     input  job_totals_t                                       stored_totals,
+    input  level_t                                            level_shift,
     input  kyl_prof_hdr0_t [ NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr0,
     // retry lookup, answered in the same cycle
     output logic                                              retry_bank,
@@ -50,6 +51,10 @@ module kyl_job_step
     admitted.buf_line = sub.buf_addr[AXI_ADDR_W-1:LINE_SHIFT];
     admitted.die = sub.die;
     admitted.page = sub.page;
+    admitted.track_group = sub.track_group;
+    admitted.track_en = sub.track_en;
+    admitted.read_shift = sub.read_shift;
+    admitted.level_shift = level_shift;
     admitted.iter_budget = sub.iter_budget;
     admitted.binding = event_data.binding;
     admitted.rejected = !descriptor_ok;

@@ -83,6 +83,10 @@ module kyl_job_table
     output logic                                                cpl_valid,
     input  logic                                                cpl_ready,
     output cpl_t                                                cpl_data,
+    // read-level tracking
+    input  level_t            [   NUM_GROUPS-1:0]                group_shift,
+    output logic                                                sample_valid,
+    output kyl_track_sample_t                                   sample,
     // control
     input  logic                                                abort_valid,
     input  job_id_t                                             abort_job,
@@ -101,6 +105,9 @@ module kyl_job_table
   // completion queue entry with what is released as it leaves
   typedef struct packed {
     cpl_t                    record;
+    group_t                  track_group;
+    logic                    track_en;
+    level_t                  read_shift;
     logic                    counted;
     prof_idx_t               profile;
     kyl_binding_t            binding;
@@ -349,6 +356,18 @@ module kyl_job_table
     end
   end
 
+  // level shift bound in the cycle of the submission, before a change at its end
+  level_t bound_shift;
+  level_t s1_bound_shift;
+
+  assign bound_shift = sub_data.track_en ? group_shift[sub_data.track_group] : '0;
+
+  always_ff @(posedge clk) begin
+    if (submit_take) begin
+      s1_bound_shift <= bound_shift;
+    end
+  end
+
   // stage 1: decide the outcome
   job_outcome_t s1_outcome;
 
@@ -359,6 +378,7 @@ module kyl_job_table
       .sub          (s1_sub),
       .stored       (stored),
       .stored_totals(stored_totals),
+      .level_shift  (s1_bound_shift),
       .prof_hdr0    (prof_hdr0),
       .retry_bank   (retry_bank),
       .retry_list   (retry_list),
@@ -463,6 +483,9 @@ module kyl_job_table
   always_comb begin
     cpl_push_data            = '0;
     cpl_push_data.record     = record;
+    cpl_push_data.track_group = s2_outcome.entry.track_group;
+    cpl_push_data.track_en    = s2_outcome.entry.track_en;
+    cpl_push_data.read_shift  = s2_outcome.entry.read_shift;
     cpl_push_data.counted    = !s2_outcome.entry.rejected;
     cpl_push_data.profile    = s2_outcome.entry.profile;
     cpl_push_data.binding    = s2_outcome.entry.binding;
@@ -517,6 +540,16 @@ module kyl_job_table
   assign ref_dec_valid   = free_valid && cpl_head.counted;
   assign ref_dec_profile = cpl_head.profile;
   assign ref_dec_binding = cpl_head.binding;
+
+  // tracking sample as the record enters the completion queue, registered by the engine
+  assign sample_valid = free_valid && cpl_head.track_en && (cpl_data.status == STATUS_OK) &&
+      (cpl_data.final_step == STEP_FIRST);
+  assign sample = '{
+          group: cpl_head.track_group,
+          read_shift: cpl_head.read_shift,
+          corr_0to1: cpl_data.corr_0to1,
+          corr_1to0: cpl_data.corr_1to0
+      };
 
   // references of an admitted job, raised in the cycle after the banks were sampled
   logic s1_submit;
@@ -813,6 +846,43 @@ module kyl_job_table
       s3_reference_base ? totals_model[totals_job].exec_cycles : '0, s3_reference_exec
   ))
   else $error("kyl_job_table: totals of job %0d differ from one event at a time", totals_job);
+
+  // tracking fields of every job as submitted, and the shift bound then
+  logic   [NUM_JOBS-1:0] track_en_model;
+  group_t [NUM_JOBS-1:0] track_group_model;
+  level_t [NUM_JOBS-1:0] read_shift_model;
+  level_t [NUM_JOBS-1:0] bound_model;
+
+  always_ff @(posedge clk) begin
+    if (submit_take) begin
+      track_en_model[sub_data.job]    <= sub_data.track_en;
+      track_group_model[sub_data.job] <= sub_data.track_group;
+      read_shift_model[sub_data.job]  <= sub_data.read_shift;
+      bound_model[sub_data.job]       <= group_shift[sub_data.track_group] &
+          {LEVEL_W{sub_data.track_en}};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_req_valid |-> read_req.level_shift == bound_model[read_req.job])
+  else
+    $error(
+        "kyl_job_table: read of job %0d carries shift %0d, bound %0d",
+        read_req.job,
+        read_req.level_shift,
+        bound_model[read_req.job]
+    );
+
+  // a sample exactly for each ok record of a tracked job decoded from its first read
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sample_valid == (free_valid && track_en_model[cpl_data.job] &&
+                     (cpl_data.status == STATUS_OK) && (cpl_data.final_step == STEP_FIRST)))
+  else $error("kyl_job_table: tracking sample wrong for the record of job %0d", cpl_data.job);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sample_valid |-> (sample.group == track_group_model[cpl_data.job]) &&
+    (sample.read_shift == read_shift_model[cpl_data.job]) &&
+    (sample.corr_0to1 == cpl_data.corr_0to1) && (sample.corr_1to0 == cpl_data.corr_1to0))
+  else $error("kyl_job_table: tracking sample of job %0d differs from its job", cpl_data.job);
 
 `endif
 
