@@ -66,6 +66,17 @@ module kyl_regs
     input  logic [NUM_CORES-1:0] core_draining,
     input  logic [NUM_CORES-1:0] drain_done,
 
+    // read-level tracking
+    output kyl_track_cfg_t                  track_cfg,
+    input  level_t         [NUM_GROUPS-1:0] group_shift,
+    output logic                            shift_wr_valid,
+    output group_t                          shift_wr_group,
+    output level_t                          shift_wr_shift,
+    output logic                            acc_rd_valid,
+    output group_t                          acc_rd_group,
+    input  logic                            acc_rd_done,
+    input  kyl_track_acc_t                  acc_rd_data,
+
     // event pulses
     input logic                   evt_completion,
     input logic                   evt_rejected,
@@ -79,14 +90,17 @@ module kyl_regs
     input logic    [NUM_HARD-1:0] evt_hard_decode,
     input logic    [NUM_HARD-1:0] evt_hard_fail,
     input logic                   evt_sense_req,
+    input logic                   evt_track_sample,
+    input logic                   evt_track_stale,
+    input logic                   evt_shift_change,
 
     output logic irq
 );
 
   localparam int unsigned WORD_W = APB_ADDR_W - 2;
-  localparam int unsigned NUM_COUNTERS = 11;
+  localparam int unsigned NUM_COUNTERS = 14;
   localparam int unsigned EVT_W = 3;
-  localparam int unsigned IRQ_W = 3;
+  localparam int unsigned IRQ_W = 4;
   localparam int unsigned ERR_W = 2;
   localparam int unsigned COAL_COUNT_W = 8;
   localparam int unsigned COAL_TIMER_W = 24;
@@ -98,6 +112,19 @@ module kyl_regs
   localparam logic [SLOT_COUNT_W-1:0] QUOTA_MIN = SLOT_COUNT_W'(3);
   localparam logic [SLOT_COUNT_W-1:0] QUOTA_MAX = SLOT_COUNT_W'(NUM_SLOTS);
   localparam logic [COAL_COUNT_W-1:0] COAL_COUNT_RESET = COAL_COUNT_W'(1);
+  localparam int unsigned FRACTION_W = $bits(track_cfg.fraction);
+  localparam int unsigned TRACK_STEP_W = $bits(track_cfg.step);
+  localparam logic [FRACTION_W-1:0] FRACTION_MAX = FRACTION_W'(16);
+  localparam kyl_track_cfg_t TRACK_CFG_RESET = '{
+      enable: 1'b0,
+      polarity: 1'b0,
+      window: TRACK_COUNT_W'(16),
+      fraction: FRACTION_W'(2),
+      floor_bits: TRACK_ACC_W'(8),
+      step: TRACK_STEP_W'(1),
+      lower: -level_t'(16),
+      upper: level_t'(16)
+  };
 
   // word addresses
   localparam logic [WORD_W-1:0] ADDR_ID = WORD_W'(12'h000 >> 2);
@@ -129,6 +156,16 @@ module kyl_regs
   localparam logic [WORD_W-1:0] ADDR_CORE_STATUS = WORD_W'(12'h084 >> 2);
   localparam logic [WORD_W-1:0] ADDR_ABORT = WORD_W'(12'h090 >> 2);
   localparam logic [WORD_W-1:0] ADDR_CNT_FIRST = WORD_W'(12'h0A0 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_TRACK_CTRL = WORD_W'(12'h100 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_TRACK_WINDOW = WORD_W'(12'h104 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_TRACK_FRACTION = WORD_W'(12'h108 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_TRACK_FLOOR = WORD_W'(12'h10C >> 2);
+  localparam logic [WORD_W-1:0] ADDR_TRACK_STEP = WORD_W'(12'h110 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_TRACK_LIMITS = WORD_W'(12'h114 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_TRACK_GROUP = WORD_W'(12'h118 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_TRACK_SHIFT = WORD_W'(12'h11C >> 2);
+  localparam logic [WORD_W-1:0] ADDR_TRACK_ACC = WORD_W'(12'h120 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_TRACK_COUNT = WORD_W'(12'h124 >> 2);
 
   // counter order in the map
   localparam int unsigned CNT_COMPLETIONS = 0;
@@ -142,6 +179,9 @@ module kyl_regs
   localparam int unsigned CNT_HARD_DECODES = 8;
   localparam int unsigned CNT_HARD_FAILS = 9;
   localparam int unsigned CNT_SENSE_REQS = 10;
+  localparam int unsigned CNT_TRACK_SAMPLES = 11;
+  localparam int unsigned CNT_TRACK_STALE = 12;
+  localparam int unsigned CNT_SHIFT_CHANGES = 13;
 
   localparam int unsigned ERR_DUP_ID = 0;
   localparam int unsigned ERR_RING = 1;
@@ -155,7 +195,8 @@ module kyl_regs
   typedef enum logic [1:0] {
     OWNER_TABLE,
     OWNER_COMMIT,
-    OWNER_ABORT
+    OWNER_ABORT,
+    OWNER_TRACK
   } owner_e;
 
   apb_state_e                                              apb_state;
@@ -196,6 +237,10 @@ module kyl_regs
   logic       [            APB_DATA_W-1:0]                 tbl_data1;
   logic       [PS_WORD_W-2*APB_DATA_W-1:0]                 tbl_data2;
   logic       [PS_WORD_W-2*APB_DATA_W-1:0]                 tbl_data2_pending;
+  group_t                                                  track_group;
+  logic                                                    window_word;
+  logic                                                    window_count;
+  logic       [            APB_DATA_W-1:0]                 window_value;
 
   // counters
   logic       [          NUM_COUNTERS-1:0][     EVT_W-1:0] evt_count;
@@ -232,6 +277,13 @@ module kyl_regs
           ADDR_TBL_DATA1, ADDR_TBL_DATA2, ADDR_COMMIT, ADDR_CORE_ENABLE, ADDR_ABORT: begin
         read_only = 1'b0;
       end
+      ADDR_TRACK_ACC, ADDR_TRACK_COUNT: begin
+        read_only = 1'b1;
+      end
+      ADDR_TRACK_CTRL, ADDR_TRACK_WINDOW, ADDR_TRACK_FRACTION, ADDR_TRACK_FLOOR, ADDR_TRACK_STEP,
+          ADDR_TRACK_LIMITS, ADDR_TRACK_GROUP, ADDR_TRACK_SHIFT: begin
+        read_only = 1'b0;
+      end
       default: begin
         known_address = |cnt_hit;
         read_only     = 1'b1;
@@ -254,12 +306,20 @@ module kyl_regs
             (apb_pwdata[SLOT_COUNT_W-1:0] > QUOTA_MAX);
       end
       ADDR_CORE_ENABLE: write_refused = (apb_pwdata[NUM_HARD-1:0] == '0);
+      ADDR_TRACK_WINDOW: write_refused = (apb_pwdata[TRACK_COUNT_W-1:0] == '0);
+      ADDR_TRACK_FRACTION: write_refused = (apb_pwdata[FRACTION_W-1:0] > FRACTION_MAX);
+      ADDR_TRACK_STEP: write_refused = (apb_pwdata[TRACK_STEP_W-1:0] == '0);
+      ADDR_TRACK_LIMITS: begin
+        write_refused = level_t'(apb_pwdata[LEVEL_W-1:0]) >
+            level_t'(apb_pwdata[2*LEVEL_W-1:LEVEL_W]);
+      end
       default: write_refused = 1'b0;
     endcase
   end
 
   assign remote = apb_pwrite && ((word == ADDR_TBL_DATA2) || (word == ADDR_COMMIT) ||
       (word == ADDR_ABORT));
+  assign window_word = (word == ADDR_TRACK_ACC) || (word == ADDR_TRACK_COUNT);
   assign decode_error = !known_address || (apb_pwrite && (read_only || write_refused));
   assign local_write = access_write && !decode_error && !remote;
 
@@ -309,6 +369,14 @@ module kyl_regs
         read_value[NUM_CORES-1:0] = core_online;
         read_value[8+:NUM_CORES]  = core_draining;
       end
+      ADDR_TRACK_CTRL:     read_value[1:0] = {track_cfg.polarity, track_cfg.enable};
+      ADDR_TRACK_WINDOW:   read_value[TRACK_COUNT_W-1:0] = track_cfg.window;
+      ADDR_TRACK_FRACTION: read_value[FRACTION_W-1:0] = track_cfg.fraction;
+      ADDR_TRACK_FLOOR:    read_value[TRACK_ACC_W-1:0] = track_cfg.floor_bits;
+      ADDR_TRACK_STEP:     read_value[TRACK_STEP_W-1:0] = track_cfg.step;
+      ADDR_TRACK_LIMITS:   read_value[2*LEVEL_W-1:0] = {track_cfg.upper, track_cfg.lower};
+      ADDR_TRACK_GROUP:    read_value[GROUP_W-1:0] = track_group;
+      ADDR_TRACK_SHIFT:    read_value[LEVEL_W-1:0] = group_shift[track_group];
       default: begin
         for (int i = 0; i < NUM_COUNTERS; i++) begin
           if (cnt_hit[i]) begin
@@ -329,6 +397,10 @@ module kyl_regs
       OWNER_COMMIT: begin
         owner_ack     = commit_req_ack;
         owner_refused = commit_req_refused;
+      end
+      OWNER_TRACK: begin
+        owner_ack     = acc_rd_done;
+        owner_refused = 1'b0;
       end
       default: begin
         owner_ack     = abort_ack;
@@ -361,6 +433,9 @@ module kyl_regs
               end else begin
                 owner <= OWNER_ABORT;
               end
+            end else if (!apb_pwrite && window_word) begin
+              apb_state <= APB_REMOTE;
+              owner     <= OWNER_TRACK;
             end else begin
               apb_state <= APB_RESPOND;
             end
@@ -370,6 +445,9 @@ module kyl_regs
           if (owner_ack) begin
             apb_pslverr <= owner_refused;
             apb_state   <= APB_RESPOND;
+            if (owner == OWNER_TRACK) begin
+              apb_prdata <= window_value;
+            end
           end
         end
         default: begin
@@ -414,6 +492,24 @@ module kyl_regs
       end
     end
   end
+
+  // window reads wait for the engine's read port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_rd_valid <= 1'b0;
+      acc_rd_group <= '0;
+      window_count <= 1'b0;
+    end else if (access_read && window_word) begin
+      acc_rd_valid <= 1'b1;
+      acc_rd_group <= track_group;
+      window_count <= (word == ADDR_TRACK_COUNT);
+    end else if (acc_rd_done) begin
+      acc_rd_valid <= 1'b0;
+    end
+  end
+
+  assign window_value = window_count ? APB_DATA_W'(acc_rd_data.count) :
+      {acc_rd_data.acc_1to0, acc_rd_data.acc_0to1};
 
   assign tbl_req.table_id = table_e'(tbl_table);
   assign tbl_req.bank     = tbl_bank;
@@ -466,6 +562,47 @@ module kyl_regs
 
   assign ring_base = {ring_base_hi, ring_base_lo, RING_ALIGN_W'(0)};
 
+  // tracking registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_cfg   <= TRACK_CFG_RESET;
+      track_group <= '0;
+    end else if (local_write) begin
+      case (word)
+        ADDR_TRACK_CTRL: begin
+          track_cfg.enable   <= apb_pwdata[0];
+          track_cfg.polarity <= apb_pwdata[1];
+        end
+        ADDR_TRACK_WINDOW: track_cfg.window <= apb_pwdata[TRACK_COUNT_W-1:0];
+        ADDR_TRACK_FRACTION: track_cfg.fraction <= apb_pwdata[FRACTION_W-1:0];
+        ADDR_TRACK_FLOOR: track_cfg.floor_bits <= apb_pwdata[TRACK_ACC_W-1:0];
+        ADDR_TRACK_STEP: track_cfg.step <= apb_pwdata[TRACK_STEP_W-1:0];
+        ADDR_TRACK_LIMITS: begin
+          track_cfg.lower <= apb_pwdata[LEVEL_W-1:0];
+          track_cfg.upper <= apb_pwdata[2*LEVEL_W-1:LEVEL_W];
+        end
+        ADDR_TRACK_GROUP: track_group <= apb_pwdata[GROUP_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // A shift write reaches the engine from a flop in the cycle that the access completes, the
+  // cycle in which the interface says it takes effect.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_wr_valid <= 1'b0;
+      shift_wr_group <= '0;
+      shift_wr_shift <= '0;
+    end else begin
+      shift_wr_valid <= local_write && (word == ADDR_TRACK_SHIFT);
+      if (local_write && (word == ADDR_TRACK_SHIFT)) begin
+        shift_wr_group <= track_group;
+        shift_wr_shift <= apb_pwdata[LEVEL_W-1:0];
+      end
+    end
+  end
+
   // the index also advances on an accepted store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -516,6 +653,7 @@ module kyl_regs
       .completion  (evt_completion),
       .error       (|err_set),
       .drain       (|drain_done),
+      .track       (evt_shift_change),
       .status_clear(irq_clear),
       .enable      (irq_enable),
       .coal_count  (coal_count),
@@ -538,6 +676,9 @@ module kyl_regs
     evt_count[CNT_HARD_DECODES]   = EVT_W'($countones(evt_hard_decode));
     evt_count[CNT_HARD_FAILS]     = EVT_W'($countones(evt_hard_fail));
     evt_count[CNT_SENSE_REQS]     = EVT_W'(evt_sense_req);
+    evt_count[CNT_TRACK_SAMPLES]  = EVT_W'(evt_track_sample);
+    evt_count[CNT_TRACK_STALE]    = EVT_W'(evt_track_stale);
+    evt_count[CNT_SHIFT_CHANGES]  = EVT_W'(evt_shift_change);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -578,7 +719,7 @@ module kyl_regs
   assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable)
   else $error("kyl_regs: pready outside an access phase");
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && !apb_penable |-> ##[1:4] apb_pready)
+    apb_psel && !apb_penable && !(!apb_pwrite && window_word) |-> ##[1:4] apb_pready)
   else $error("kyl_regs: access took more than four cycles");
 
   // owner requests
@@ -598,11 +739,12 @@ module kyl_regs
   ))
   else $error("kyl_regs: abort request dropped before its answer");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {tbl_req_valid, commit_req_valid, abort_valid}
+      {tbl_req_valid, commit_req_valid, abort_valid, acc_rd_valid}
   ))
   else $error("kyl_regs: more than one owner request open");
   assert property (@(posedge clk) disable iff (!rst_n)
-    (tbl_req_valid || commit_req_valid || abort_valid) == (apb_state == APB_REMOTE))
+    (tbl_req_valid || commit_req_valid || abort_valid || acc_rd_valid) ==
+    (apb_state == APB_REMOTE))
   else $error("kyl_regs: owner request without an open access");
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req_ack |-> tbl_req_valid)
   else $error("kyl_regs: table write answer without a request");
@@ -610,6 +752,28 @@ module kyl_regs
   else $error("kyl_regs: commit answer without a request");
   assert property (@(posedge clk) disable iff (!rst_n) abort_ack |-> abort_valid)
   else $error("kyl_regs: abort answer without a request");
+
+  // tracking window: a read holds its group until the engine answers, and completes next cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_rd_valid && !acc_rd_done |=> acc_rd_valid && $stable(
+      acc_rd_group
+  ))
+  else $error("kyl_regs: window read dropped before its answer");
+  assert property (@(posedge clk) disable iff (!rst_n) acc_rd_done |-> acc_rd_valid)
+  else $error("kyl_regs: window read answer without a request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_rd_done |=> apb_pready && !apb_pslverr && (apb_prdata == $past(window_value)))
+  else $error("kyl_regs: window read not completed with the engine's answer");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(acc_rd_valid) |-> $past(access_read && window_word))
+  else $error("kyl_regs: window read raised without a read of TRACK_ACC or TRACK_COUNT");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    shift_wr_valid |-> apb_pready && apb_pwrite && (word == ADDR_TRACK_SHIFT) && !apb_pslverr)
+  else $error("kyl_regs: shift write outside the completion of a TRACK_SHIFT write");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (track_cfg.window != '0) && (track_cfg.step != '0) && (track_cfg.fraction <= FRACTION_MAX) &&
+    (track_cfg.lower <= track_cfg.upper))
+  else $error("kyl_regs: tracking register out of range");
 
   // register invariants
   assert property (@(posedge clk) disable iff (!rst_n) core_enable[NUM_HARD-1:0] != '0)

@@ -1,7 +1,7 @@
 module kyl_regs_irq
   import kyl_pkg::*;
 #(
-    localparam int unsigned IRQ_W = 3,
+    localparam int unsigned IRQ_W = 4,
     localparam int unsigned COAL_COUNT_W = 8,
     localparam int unsigned COAL_TIMER_W = 24
 ) (
@@ -10,6 +10,7 @@ module kyl_regs_irq
     input  logic                    completion,
     input  logic                    error,
     input  logic                    drain,
+    input  logic                    track,
     input  logic [       IRQ_W-1:0] status_clear,
     input  logic [       IRQ_W-1:0] enable,
     input  logic [COAL_COUNT_W-1:0] coal_count,
@@ -21,6 +22,7 @@ module kyl_regs_irq
   localparam int unsigned BIT_CPL = 0;
   localparam int unsigned BIT_ERROR = 1;
   localparam int unsigned BIT_DRAIN = 2;
+  localparam int unsigned BIT_TRACK = 3;
 
   logic [COAL_COUNT_W-1:0] pending;
   logic [COAL_COUNT_W-1:0] pending_base;
@@ -75,6 +77,7 @@ module kyl_regs_irq
   assign status_set[BIT_CPL]   = count_hit || timer_hit;
   assign status_set[BIT_ERROR] = error;
   assign status_set[BIT_DRAIN] = drain;
+  assign status_set[BIT_TRACK] = track;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,7 +95,7 @@ module kyl_regs_irq
   assert property (@(posedge clk) disable iff (!rst_n) status_set[BIT_CPL] |=> status[BIT_CPL])
   else $error("kyl_regs_irq: CPL set was lost");
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {completion, error, drain, status_clear}
+      {completion, error, drain, track, status_clear}
   ))
   else $error("kyl_regs_irq: unknown event input");
 `endif
