@@ -6,6 +6,7 @@ import numpy as np
 
 from .profile import (HDR0_WIDTHS, HDR1_WIDTHS, SOFT_ENTRY_WIDTHS, Profile, decode_hard_word,
                       unpack_fields)
+from .track import NUM_GROUPS, TrackConfig, TrackModel, to_bits, to_signed
 
 NUM_JOBS = 128
 NUM_HARD = 6
@@ -164,6 +165,21 @@ REG_REFCOUNT = 0x078
 REG_CORE_ENABLE = 0x080
 REG_CORE_STATUS = 0x084
 REG_ABORT = 0x090
+REG_TRACK_CTRL = 0x100
+REG_TRACK_WINDOW = 0x104
+REG_TRACK_FRACTION = 0x108
+REG_TRACK_FLOOR = 0x10C
+REG_TRACK_STEP = 0x110
+REG_TRACK_LIMITS = 0x114
+REG_TRACK_GROUP = 0x118
+REG_TRACK_SHIFT = 0x11C
+REG_TRACK_ACC = 0x120
+REG_TRACK_COUNT = 0x124
+
+IRQ_CPL = 0x1
+IRQ_ERROR = 0x2
+IRQ_DRAIN = 0x4
+IRQ_TRACK = 0x8
 
 COUNTERS = {
     0x0A0: "completions", 0x0A4: "rejected", 0x0A8: "dup_id", 0x0AC: "tag_drops",
@@ -171,14 +187,26 @@ COUNTERS = {
     0x0BC: "uncorrectable", 0x0C0: "hard_decodes", 0x0C4: "hard_fails", 0x0C8: "sense_reqs",
 }
 
+# counters of the tracking engine, kept by its model with the cycle of every event
+TRACK_COUNTERS = {0x0CC: "samples", 0x0D0: "stale", 0x0D4: "changes"}
+REG_CNT_TRACK_SAMPLES = 0x0CC
+REG_CNT_TRACK_STALE = 0x0D0
+REG_CNT_SHIFT_CHANGES = 0x0D4
+
+# registers that the engine samples for every sample it checks
+TRACK_CONFIG_REGISTERS = (REG_TRACK_CTRL, REG_TRACK_WINDOW, REG_TRACK_FRACTION, REG_TRACK_FLOOR,
+                          REG_TRACK_STEP, REG_TRACK_LIMITS)
+# registers whose read depends on the engine's timing
+TRACK_WINDOW_REGISTERS = (REG_TRACK_SHIFT, REG_TRACK_ACC, REG_TRACK_COUNT)
+
 # address: name, access, reset value, mask of the implemented bits
 REGISTERS = {
     REG_ID: ("ID", "RO", 0x4B594C01, 0xFFFFFFFF),
     REG_CTRL: ("CTRL", "RW", 0, 0x1),
     REG_EPOCH: ("EPOCH", "RW", 0, 0xFF),
     REG_TIME: ("TIME", "RO", 0, 0xFFFFFFFF),
-    REG_IRQ_STATUS: ("IRQ_STATUS", "W1C", 0, 0x7),
-    REG_IRQ_ENABLE: ("IRQ_ENABLE", "RW", 0, 0x7),
+    REG_IRQ_STATUS: ("IRQ_STATUS", "W1C", 0, 0xF),
+    REG_IRQ_ENABLE: ("IRQ_ENABLE", "RW", 0, 0xF),
     REG_IRQ_COAL_COUNT: ("IRQ_COAL_COUNT", "RW", 1, 0xFF),
     REG_IRQ_COAL_TIMER: ("IRQ_COAL_TIMER", "RW", 0, 0xFFFFFF),
     REG_ERR_STATUS: ("ERR_STATUS", "W1C", 0, 0x3),
@@ -201,9 +229,22 @@ REGISTERS = {
     REG_CORE_ENABLE: ("CORE_ENABLE", "RW", 0xFF, 0xFF),
     REG_CORE_STATUS: ("CORE_STATUS", "RO", 0x00FF, 0xFFFF),
     REG_ABORT: ("ABORT", "WO", None, 0x7F),
+    REG_TRACK_CTRL: ("TRACK_CTRL", "RW", 0, 0x3),
+    REG_TRACK_WINDOW: ("TRACK_WINDOW", "RW", 16, 0xFF),
+    REG_TRACK_FRACTION: ("TRACK_FRACTION", "RW", 2, 0x1F),
+    REG_TRACK_FLOOR: ("TRACK_FLOOR", "RW", 8, 0xFFFF),
+    REG_TRACK_STEP: ("TRACK_STEP", "RW", 1, 0xF),
+    REG_TRACK_LIMITS: ("TRACK_LIMITS", "RW", 0x10F0, 0xFFFF),
+    REG_TRACK_GROUP: ("TRACK_GROUP", "RW", 0, 0xFF),
+    REG_TRACK_SHIFT: ("TRACK_SHIFT", "RW", 0, 0xFF),
+    REG_TRACK_ACC: ("TRACK_ACC", "RO", 0, 0xFFFFFFFF),
+    REG_TRACK_COUNT: ("TRACK_COUNT", "RO", 0, 0xFF),
 }
 for _address, _name in COUNTERS.items():
     REGISTERS[_address] = ("CNT_" + _name.upper(), "RC", 0, 0xFFFFFFFF)
+REGISTERS[REG_CNT_TRACK_SAMPLES] = ("CNT_TRACK_SAMPLES", "RC", 0, 0xFFFFFFFF)
+REGISTERS[REG_CNT_TRACK_STALE] = ("CNT_TRACK_STALE", "RC", 0, 0xFFFFFFFF)
+REGISTERS[REG_CNT_SHIFT_CHANGES] = ("CNT_SHIFT_CHANGES", "RC", 0, 0xFFFFFFFF)
 
 REGISTER_NAMES = {name: address for address, (name, *_rest) in REGISTERS.items()}
 
@@ -438,6 +479,7 @@ class Job:
         self.prefixes = []
         self.reject_reason = None
         self.completion = None
+        self.level_shift = 0
 
     @property
     def host(self):
@@ -469,6 +511,7 @@ class BlockModel:
         self.ring_stopped = False
         self.ring_entry = 0
         self.profile_cache = {}
+        self.track = TrackModel()
 
     def count(self, name, low=1, high=None):
         low_high = self.counters[name]
@@ -570,6 +613,14 @@ class BlockModel:
             live = self.jobs if live_ids is None else live_ids
             if (data & 0x7F) not in live:
                 return "job not live"
+        if address == REG_TRACK_WINDOW and data & 0xFF == 0:
+            return "tracking window of 0"
+        if address == REG_TRACK_FRACTION and data & 0x1F > 16:
+            return "tracking fraction above 16"
+        if address == REG_TRACK_STEP and data & 0xF == 0:
+            return "tracking step of 0"
+        if address == REG_TRACK_LIMITS and to_signed(data) > to_signed(data >> 8):
+            return "lower tracking limit above the upper one"
         if address == REG_TBL_DATA2:
             return self.table_write_refusal()
         if address == REG_COMMIT:
@@ -590,6 +641,9 @@ class BlockModel:
         if address == REG_COMMIT:
             self.commit(data & 7)
             return
+        if address == REG_TRACK_SHIFT:
+            self.track.firmware_write(self.regs[REG_TRACK_GROUP], data & mask)
+            return
         if access == "W1C":
             self.regs[address] &= ~data & mask
             if address == REG_IRQ_STATUS and data & 1:
@@ -600,6 +654,14 @@ class BlockModel:
         if address == REG_CTRL and not (self.regs[REG_CTRL] & 1) and data & 1:
             self.ring_issue = self.ring_sent = self.ring_tail
         self.regs[address] = data & mask
+        if address in TRACK_CONFIG_REGISTERS:
+            self.track.configure(self.track_config())
+
+    def track_config(self):
+        regs = self.regs
+        return TrackConfig.from_registers(regs[REG_TRACK_CTRL], regs[REG_TRACK_WINDOW],
+                                          regs[REG_TRACK_FRACTION], regs[REG_TRACK_FLOOR],
+                                          regs[REG_TRACK_STEP], regs[REG_TRACK_LIMITS])
 
     def reg_write(self, address, data, live_ids=None):
         """Apply an APB write unless it is refused; returns the refusal reason or None."""
@@ -608,13 +670,32 @@ class BlockModel:
             self.apply_write(address, data)
         return reason
 
-    def reg_read(self, address):
-        """Expected value (a Value) and refusal reason of an APB read at a quiet moment."""
+    def reg_read(self, address, seen=None):
+        """Expected value (a Value) and refusal reason of an APB read at a quiet moment. The
+        tracking counters and window are read in the engine's current cycle; seen is the value
+        read, which decides the events that a tracking counter read takes off."""
         if address not in REGISTERS:
             return Value(), "undefined address"
         name, access, _, mask = REGISTERS[address]
         if access == "WO":
             return Value(0), None
+        if address in TRACK_COUNTERS:
+            counter = TRACK_COUNTERS[address]
+            low, high = self.track.counter_window(counter, self.track.now)
+            if seen is not None:
+                self.track.counter_taken(counter, seen, self.track.now)
+            elif low == high:
+                del self.track.events[counter][:low]
+            return (Value(low) if low == high else
+                    Value(choices=set(range(low, high + 1)), reason="events of the last cycles")), None
+        if address == REG_TRACK_SHIFT:
+            return Value(to_bits(self.track.shift_of(self.regs[REG_TRACK_GROUP]))), None
+        if address in (REG_TRACK_ACC, REG_TRACK_COUNT):
+            a, b, count = self.track.groups[self.regs[REG_TRACK_GROUP]].values()
+            return Value(a | b << 16 if address == REG_TRACK_ACC else count), None
+        if address == REG_IRQ_STATUS and self.track.recent_change(self.track.now):
+            value = self.regs[address] & mask
+            return Value(choices={value, value & ~IRQ_TRACK}, reason="a shift change"), None
         if access == "RC":
             low, high = self.counters[COUNTERS[address]]
             self.counters[COUNTERS[address]] = [0, 0]
@@ -642,6 +723,25 @@ class BlockModel:
 
     def irq_level(self):
         return bool(self.regs[REG_IRQ_STATUS] & self.regs[REG_IRQ_ENABLE])
+
+    # read-level tracking
+    def is_track_sample(self, job, record):
+        return record["status"] == STATUS_OK and record["final_step"] == 0 and \
+            bool(job.sub.get("track_en"))
+
+    def track_completion(self, job, record, entry):
+        """A completion record entered the queue in cycle entry; returns its sample or None."""
+        if not self.is_track_sample(job, record):
+            return None
+        return self.track.completion(entry, job.sub.get("track_group", 0),
+                                     job.sub.get("read_shift", 0), record["corr_0to1"],
+                                     record["corr_1to0"], job=job.id)
+
+    def track_end_of_cycle(self):
+        self.track.end_of_cycle()
+        if self.track.irq_set:
+            self.track.irq_set = False
+            self.regs[REG_IRQ_STATUS] |= IRQ_TRACK
 
     def set_error(self, bit):
         self.regs[REG_ERR_STATUS] |= bit
@@ -683,6 +783,8 @@ class BlockModel:
         profile = None if reason else self.bank_profile(sub["profile"], binding.profile_bank)
         job = Job(sub, binding, profile, offsets, cycle)
         job.reject_reason = reason
+        if sub.get("track_en"):
+            job.level_shift = self.track.shift_of(sub.get("track_group", 0))
         self.jobs[job_id] = job
         if reason:
             self.count("rejected")
@@ -703,7 +805,8 @@ class BlockModel:
         step = job.step
         fields = dict(job=job.id, die=job.sub["die"], page=job.sub["page"],
                       offset_idx=0 if step in (0, STEP_SOFT) else job.offsets[step - 1],
-                      sense_idx=0, transfer_only=int(step == 0), beats=beats_of(job.profile.n),
+                      level_shift=to_bits(job.level_shift), sense_idx=0,
+                      transfer_only=int(step == 0), beats=beats_of(job.profile.n),
                       epoch=self.regs[REG_EPOCH])
         if step == STEP_SOFT:
             record = job.steps[-1] if job.steps and job.steps[-1].step == STEP_SOFT else None
@@ -1193,7 +1296,7 @@ def predict_core_status(model, drains, address, cycle):
     if address == REG_CORE_STATUS:
         return drains.core_status(cycle)
     if address == REG_IRQ_STATUS:
-        base = model.regs[REG_IRQ_STATUS] & ~DRAIN_BIT & 0x7
+        base = model.regs[REG_IRQ_STATUS] & ~DRAIN_BIT & 0xF
         values = {base | (bit << 2) for bit in drains.drain_bit(cycle)}
         if len(values) == 1:
             return Value(values.pop())

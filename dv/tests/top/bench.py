@@ -16,8 +16,10 @@ from cocotbext.axi.constants import AxiResp
 from cocotbext.axi.sparse_memory import SparseMemory
 
 from kyl_model import block
-from kyl_model.block import BEAT_TAG, CPL, SUB, BlockModel, STATUS_NAMES, STATUS_OK, Value
+from kyl_model.block import (BEAT_TAG, CPL, LEVEL_UPDATE, SUB, BlockModel, STATUS_NAMES,
+                             STATUS_OK, Value)
 from kyl_model.nand import SenseSequencer
+from kyl_model.track import NUM_GROUPS, to_bits, to_signed
 
 import codes
 import kyl_cover
@@ -35,6 +37,13 @@ OUTPUT_SLACK = 32
 
 RESET_LOW_OUTPUTS = ["sub_ready", "cpl_valid", "sreq_valid", "s_axis_tready", "m_axi_awvalid",
                      "m_axi_wvalid", "m_axi_bready", "apb_pready"]
+
+# cycles that the level-update port may stay idle while a group is dirty
+LEVEL_IDLE_LIMIT = 16
+# a TRACK_SHIFT read may show the shift of any of its last cycles
+SHIFT_READ_SLACK = 3
+# TRACK_ACC and TRACK_COUNT reads are judged once every sample they may show is settled
+WINDOW_READ_DELAY = 5
 
 
 class BenchError(AssertionError):
@@ -61,6 +70,14 @@ def soft_pool_present(dut):
     return True
 
 
+def port_present(dut, name):
+    try:
+        getattr(dut, name)
+    except AttributeError:
+        return False
+    return True
+
+
 def random_pauses(rng, probability):
     while True:
         yield rng.random() < probability
@@ -77,11 +94,18 @@ class Page:
     rber: dict = field(default_factory=dict)
     seed: int = 0
     cells: object = None
+    sensed: dict = field(default_factory=dict)
 
-    def read(self, request):
+    def read(self, request, level_shift=0):
+        """Reads given by the test stand whatever the shift; cells are sensed at the level shift
+        that the sequencer applies."""
         key = (request["offset_idx"], request["sense_idx"])
         if key not in self.reads and self.cells is not None:
-            self.reads[key] = self.cells.read(request["offset_idx"], request["sense_idx"])
+            sensed = key + (level_shift,)
+            if sensed not in self.sensed:
+                self.sensed[sensed] = self.cells.read(request["offset_idx"], request["sense_idx"],
+                                                      level_shift=level_shift)
+            return self.sensed[sensed]
         if key not in self.reads:
             rate = self.rber.get(request["offset_idx"], self.rber.get("default", 0.0))
             rng = np.random.default_rng((self.seed, request["offset_idx"], request["sense_idx"]))
@@ -106,7 +130,7 @@ class Burst:
 class Bench:
     def __init__(self, dut, seed=1, *, cpl_ready=0.8, sub_gap=0.3, sreq_ready=0.7,
                  axis_pause=0.1, axi_pause=0.2, latency=(0, 40), channels=16, beat_interval=1,
-                 max_cycles=200_000, codec=None):
+                 max_cycles=200_000, codec=None, lvl_ready=1.0, track_exact=True):
         self.dut = dut
         self.seed = seed
         self.rng = random.Random(seed)
@@ -156,6 +180,22 @@ class Bench:
         self.latency = latency
         self.sreq_ready = sreq_ready
 
+        # level-update port and tracking samples
+        self.has_levels = port_present(dut, "lvl_valid")
+        self.lvl_ready_probability = lvl_ready
+        self.lvl_rng = random.Random(seed + 5)
+        self.lvl_hold = False
+        self.lvl_ready_now = False
+        self.lvl_offer = None
+        self.lvl_idle = 0
+        self.level_updates = []
+        # the sequencers keep their shifts through a reset of the block
+        self.delivered_shift = [0] * NUM_GROUPS
+        self.track_exact = track_exact
+        self.cpl_offer = None
+        self.cpl_stalled = False
+        self.deferred = []
+
     # start-up
     async def start(self):
         dut = self.dut
@@ -171,6 +211,8 @@ class Bench:
         dut.sreq_ready.value = 0
         dut.apb_psel.value = 0
         dut.apb_penable.value = 0
+        if self.has_levels:
+            dut.lvl_ready.value = 0
 
         stream = Bus(dut, "s_axis", {"tdata": "tdata"},
                      optional_signals={"tvalid": "tvalid", "tready": "tready", "tuser": "tuser",
@@ -225,8 +267,11 @@ class Bench:
         self.ram.b_channel.set_pause_generator(random_pauses(rng, probability))
 
     def check_widths(self):
-        for port, struct in (("sub_data", SUB), ("cpl_data", CPL), ("sreq_data", block.SENSE_REQ),
-                             ("s_axis_tuser", BEAT_TAG)):
+        ports = [("sub_data", SUB), ("cpl_data", CPL), ("sreq_data", block.SENSE_REQ),
+                 ("s_axis_tuser", BEAT_TAG)]
+        if self.has_levels:
+            ports.append(("lvl_data", LEVEL_UPDATE))
+        for port, struct in ports:
             width = len(getattr(self.dut, port))
             if width != struct.width:
                 self.error(f"{port} is {width} bits, {struct.name} packs {struct.width}")
@@ -261,6 +306,11 @@ class Bench:
         self.ring_responses = []
         self.ring_offset = 0
         self.drops_counted = (0, 0)
+        self.lvl_offer = None
+        self.lvl_idle = 0
+        self.cpl_offer = None
+        self.cpl_stalled = False
+        self.deferred = []
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.in_reset = False
@@ -317,6 +367,9 @@ class Bench:
             raise BenchError("too many errors:\n" + "\n".join(self.errors))
 
     def assert_clean(self):
+        for _, judge in self.deferred:
+            judge()
+        self.deferred = []
         if self.errors:
             raise BenchError(f"{len(self.errors)} errors:\n" + "\n".join(self.errors[:25]))
 
@@ -345,7 +398,7 @@ class Bench:
             self.drive()
 
     def check_reset_outputs(self):
-        for name in RESET_LOW_OUTPUTS:
+        for name in RESET_LOW_OUTPUTS + (["lvl_valid"] if self.has_levels else []):
             value = getattr(self.dut, name).value
             if not value.is_resolvable or int(value) != 0:
                 self.error(f"{name} is {value} during reset")
@@ -384,7 +437,10 @@ class Bench:
     def sample(self):
         dut = self.dut
         cycle = self.cycle
+        self.model.track.begin(cycle)
         self.check_own_inputs()
+        while self.deferred and self.deferred[0][0] <= cycle:
+            self.deferred.pop(0)[1]()
 
         if self.high("apb_psel") and self.high("apb_penable") and self.high("apb_pready"):
             write = self.high("apb_pwrite")
@@ -400,8 +456,19 @@ class Bench:
             self.sub_driving = None
             self.admit(sub, callback)
 
-        if self.high("cpl_valid") and self.cpl_ready_now:
+        cpl_valid = self.high("cpl_valid")
+        if cpl_valid and self.cpl_offer is None:
+            # a record offered by a queue that never waited since it was last empty entered
+            # in the cycle before, with the ring disabled
+            exact = not self.cpl_stalled and not self.model.regs[block.REG_CTRL] & 1
+            self.cpl_offer = cycle - 1 if exact else None
+        if cpl_valid and self.cpl_ready_now:
             self.port_completion(CPL.unpack(self.word("cpl_data")))
+            self.cpl_offer = None
+        elif cpl_valid:
+            self.cpl_stalled = True
+        else:
+            self.cpl_stalled = False
 
         if self.high("sreq_valid") and self.seq_model.ready:
             self.seq_model.take_request(self.word("sreq_data"), cycle)
@@ -420,8 +487,51 @@ class Bench:
         if self.high("m_axi_bvalid") and self.high("m_axi_bready"):
             self.b_seen(self.word("m_axi_bid"), self.word("m_axi_bresp"), cycle)
 
+        if self.has_levels:
+            self.level_port(cycle)
+
         for hook in self.on_cycle:
             hook(cycle)
+        self.model.track_end_of_cycle()
+        if self.track_exact and self.model.track.free_order:
+            entry, written = self.model.track.free_order.pop()
+            self.error(f"testbench fault: a tracking register written in cycle {written} meets the "
+                       f"sample that entered in cycle {entry}, whose order against it is free")
+
+    def level_port(self, cycle):
+        """Every offer on the level-update port against the engine model: the group and shift
+        selected in the cycle before it appears, held until taken."""
+        track = self.model.track
+        if not self.high("lvl_valid"):
+            if self.lvl_offer is not None:
+                self.error(f"lvl_valid fell while group {self.lvl_offer[0]} waited for lvl_ready")
+                self.lvl_offer = None
+            self.lvl_idle += 1
+            if self.lvl_idle % LEVEL_IDLE_LIMIT == 0 and track.dirty_groups():
+                self.error(f"level-update port idle for {self.lvl_idle} cycles with groups "
+                           f"{track.dirty_groups()[:8]} dirty")
+            return
+        self.lvl_idle = 0
+        update = LEVEL_UPDATE.unpack(self.word("lvl_data"))
+        offer = (update["group"], update["shift"])
+        if self.lvl_offer is None:
+            expected = track.offer_started(*offer)
+            if expected is None:
+                self.error(f"level update of group {offer[0]} (shift {to_signed(offer[1])}) "
+                           f"offered with no group dirty")
+            elif expected != (offer[0], to_signed(offer[1])):
+                self.error(f"level update of group {offer[0]} shift {to_signed(offer[1])}, "
+                           f"expected group {expected[0]} shift {expected[1]}")
+            self.lvl_offer = offer
+        elif offer != self.lvl_offer:
+            self.error(f"level update changed from {self.lvl_offer} to {offer} before lvl_ready")
+            self.lvl_offer = offer
+        if self.lvl_ready_now:
+            shift = to_signed(offer[1])
+            self.level_updates.append((offer[0], shift, cycle))
+            self.delivered_shift[offer[0]] = shift
+            track.offer_taken()
+            self.lvl_offer = None
 
     def drive(self):
         dut = self.dut
@@ -438,6 +548,10 @@ class Bench:
         self.cpl_ready_now = not (self.cpl_hold or limited) and \
             self.rng.random() < self.cpl_ready_probability
         dut.cpl_ready.value = int(self.cpl_ready_now)
+        if self.has_levels:
+            self.lvl_ready_now = not self.lvl_hold and \
+                self.lvl_rng.random() < self.lvl_ready_probability
+            dut.lvl_ready.value = int(self.lvl_ready_now)
         self.seq_model.drive_ready()
         self.seq_model.feed(self.cycle)
 
@@ -465,7 +579,17 @@ class Bench:
         key = (request["die"], request["page"])
         if key not in self.pages:
             raise KeyError(f"sense request for die {key[0]} page {key[1]}, which no test stored")
-        return self.pages[key].read(request)
+        return self.pages[key].read(request, self.sensed_shift(request))
+
+    def sensed_shift(self, request):
+        """The level shift at which the sequencer senses a request. A transfer-only first read
+        was sensed before submission at the shift that the level-update port last delivered for
+        the job's group; every other read at the request's own shift."""
+        if request["transfer_only"]:
+            job = self.model.jobs.get(request["job"])
+            group = job.sub.get("track_group", 0) if job is not None else 0
+            return self.delivered_shift[group]
+        return to_signed(request["level_shift"])
 
     def buffer_for(self, job_id):
         self.incarnation[job_id] += 1
@@ -478,8 +602,10 @@ class Bench:
         die, page_number = page if page is not None else (0, 0)
         sub = dict(job_class=0, tag=self.rng.randrange(1 << 16), profile=0, llr_map=0,
                    retry_list=0, deadline=self.rng.randrange(1000, 100000), buf_addr=None,
-                   die=die, page=page_number, start_step=0, iter_budget=10)
+                   die=die, page=page_number, track_group=0, track_en=0, read_shift=0,
+                   start_step=0, iter_budget=10)
         sub.update(fields)
+        sub["read_shift"] = to_bits(sub["read_shift"])
         if sub["buf_addr"] is None:
             sub["buf_addr"] = self.buffer_for(sub["job"])
         return sub
@@ -790,6 +916,7 @@ class Bench:
         if record["status"] == STATUS_OK:
             self.check_buffer(job)
         self.check_times(job, record)
+        self.track_sample(job, record, where)
         self.model.entered_queue(job)
         if job.slots:
             for slot, owner in list(self.open_slots.items()):
@@ -798,6 +925,19 @@ class Bench:
         self.completions.append((self.cycle, job))
         for hook in self.on_completion:
             hook(job, record)
+
+    def track_sample(self, job, record, where):
+        if not self.model.is_track_sample(job, record):
+            return
+        entry = self.cpl_offer if where == "port" else None
+        if entry is None:
+            entry = self.cycle - 1
+            if self.track_exact:
+                self.error(f"job {job.id}: tracking sample whose entry into the completion queue "
+                           f"is not known; exact tracking checks need cpl_ready high and the "
+                           f"ring disabled")
+        sample = self.model.track_completion(job, record, entry)
+        job.track_sample = sample
 
     def check_buffer(self, job):
         record = job.outputs[-1] if job.outputs else None
@@ -887,6 +1027,8 @@ class Bench:
     async def read(self, address, expect=None, check=True):
         access = await self.apb_access(dict(write=False, addr=address, expect=expect,
                                             check=check))
+        if access is not None and address in (block.REG_TRACK_ACC, block.REG_TRACK_COUNT):
+            await self.cycles(WINDOW_READ_DELAY + 1)
         return None if access is None else access["rdata"]
 
     async def apb_access(self, request):
@@ -930,7 +1072,10 @@ class Bench:
                 if address == block.REG_COMMIT:
                     self.apb_commit_cycles.append(access["cycle"])
             return
-        value, reason = self.model.reg_read(address)
+        if address in block.TRACK_WINDOW_REGISTERS and request["expect"] is None:
+            self.track_window_read(access, request["check"])
+            return
+        value, reason = self.model.reg_read(address, seen=access["rdata"])
         expect = request["expect"]
         if expect is not None:
             value = expect if isinstance(expect, Value) else Value(expect)
@@ -942,6 +1087,49 @@ class Bench:
             self.error(f"{name} reads {access['rdata']:#x}, expected {value!r}")
         elif not reason:
             kyl_cover.apb_read(self.cover, self.model, address, access["rdata"], block)
+
+    def track_window_read(self, access, check):
+        """TRACK_SHIFT may show the shift of any of the last cycles of its access. TRACK_ACC and
+        TRACK_COUNT may or may not show the samples of the records that entered up to 4 cycles
+        before the read completed, so they are judged once those samples are settled."""
+        if access["slverr"]:
+            self.error(f"APB read {access['addr']:#05x}: pslverr 1, expected 0")
+            return
+        track = self.model.track
+        group = self.model.regs[block.REG_TRACK_GROUP]
+        address = access["addr"]
+        cycle = access["cycle"]
+        if address == block.REG_TRACK_SHIFT:
+            allowed = {to_bits(track.held(group, c)[0])
+                       for c in range(cycle - SHIFT_READ_SLACK, cycle + 1)}
+            if check and access["rdata"] not in allowed:
+                self.error(f"TRACK_SHIFT of group {group} reads {to_signed(access['rdata'])}, "
+                           f"expected {sorted(to_signed(v) for v in allowed)}")
+            return
+
+        def judge():
+            states = [track.held(group, c)[1] for c in range(cycle, cycle + WINDOW_READ_DELAY)]
+            if address == block.REG_TRACK_ACC:
+                allowed = {a | b << 16 for a, b, _ in states}
+            else:
+                allowed = {count for _, _, count in states}
+            access["judged"] = True
+            if check and access["rdata"] not in allowed:
+                self.error(f"{block.REGISTERS[address][0]} of group {group} reads "
+                           f"{access['rdata']:#x}, expected one of "
+                           f"{', '.join(hex(v) for v in sorted(allowed))}")
+        self.deferred.append((cycle + WINDOW_READ_DELAY, judge))
+
+    async def read_track_window(self, group):
+        """TRACK_GROUP set to the group, then its shift, accumulators and count read and judged.
+        Returns (shift, a, b, count) as read."""
+        await self.write(block.REG_TRACK_GROUP, group)
+        shift = await self.read(block.REG_TRACK_SHIFT)
+        acc = await self.read(block.REG_TRACK_ACC)
+        count = await self.read(block.REG_TRACK_COUNT)
+        if None in (shift, acc, count):
+            return None
+        return to_signed(shift), acc & 0xFFFF, acc >> 16, count
 
     # tables
     async def write_table(self, table_id, bank, words):
@@ -1079,6 +1267,8 @@ class Bench:
         self.drops_counted = (low, high)
         for address in sorted(block.COUNTERS):
             await self.read(address)
+        for address in sorted(block.TRACK_COUNTERS):
+            await self.read(address)
 
     async def check_irq(self):
         await self.read(block.REG_IRQ_STATUS)
@@ -1107,8 +1297,18 @@ class Bench:
             if not self.cover[point]:
                 self.error(f"cover point not reached: {point}")
 
+    async def levels_settled(self, limit=5_000):
+        """Wait for the engine's pipeline to empty and every dirty group to be sent."""
+        if not self.has_levels:
+            return
+        track = self.model.track
+        await self.wait_for(lambda: not track.in_flight() and self.lvl_offer is None and
+                            not track.dirty_groups(), limit,
+                            "the level-update port to send every dirty group")
+
     async def finish(self, counters=True):
         await self.drain()
+        await self.levels_settled()
         self.log.info("finish: %s", self.summary())
         if counters:
             await self.check_counters()
