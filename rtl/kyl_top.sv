@@ -4,6 +4,7 @@ module kyl_top
     parameter type sub_t = kyl_sub_t,
     parameter type cpl_t = kyl_cpl_t,
     parameter type sreq_t = kyl_sense_req_t,
+    parameter type lvl_t = kyl_level_update_t,
     parameter kyl_cfg_t CFG = KYL_CFG_DEFAULT
 ) (
     input  logic                           clk,
@@ -27,6 +28,9 @@ module kyl_top
     output logic                           sreq_valid,
     input  logic                           sreq_ready,
     output sreq_t                          sreq_data,
+    output logic                           lvl_valid,
+    input  logic                           lvl_ready,
+    output lvl_t                           lvl_data,
     input  logic                           s_axis_tvalid,
     output logic                           s_axis_tready,
     input  beat_t                          s_axis_tdata,
@@ -110,6 +114,22 @@ module kyl_top
   logic             [       NUM_HARD-1:0]                   evt_hard_decode;
   logic             [       NUM_HARD-1:0]                   evt_hard_fail;
   logic                                                     evt_sense_req;
+  logic                                                     evt_track_sample;
+  logic                                                     evt_track_stale;
+  logic                                                     evt_shift_change;
+
+  // read-level tracking
+  level_t           [     NUM_GROUPS-1:0]                   group_shift;
+  kyl_track_cfg_t                                           track_cfg;
+  logic                                                     track_sample_valid;
+  kyl_track_sample_t                                        track_sample;
+  logic                                                     shift_wr_valid;
+  group_t                                                   shift_wr_group;
+  level_t                                                   shift_wr_shift;
+  logic                                                     acc_rd_valid;
+  group_t                                                   acc_rd_group;
+  logic                                                     acc_rd_done;
+  kyl_track_acc_t                                           acc_rd_data;
 
   // configuration manager and profile store
   logic             [     NUM_TABLES-1:0]                   cur_bank;
@@ -322,6 +342,15 @@ module kyl_top
       .core_online       (core_online),
       .core_draining     (core_draining),
       .drain_done        (drain_done),
+      .track_cfg         (track_cfg),
+      .group_shift       (group_shift),
+      .shift_wr_valid    (shift_wr_valid),
+      .shift_wr_group    (shift_wr_group),
+      .shift_wr_shift    (shift_wr_shift),
+      .acc_rd_valid      (acc_rd_valid),
+      .acc_rd_group      (acc_rd_group),
+      .acc_rd_done       (acc_rd_done),
+      .acc_rd_data       (acc_rd_data),
       .evt_completion    (evt_completion),
       .evt_rejected      (evt_rejected),
       .evt_dup           (evt_dup),
@@ -334,6 +363,9 @@ module kyl_top
       .evt_hard_decode   (evt_hard_decode),
       .evt_hard_fail     (evt_hard_fail),
       .evt_sense_req     (evt_sense_req),
+      .evt_track_sample  (evt_track_sample),
+      .evt_track_stale   (evt_track_stale),
+      .evt_shift_change  (evt_shift_change),
       .irq               (irq)
   );
 
@@ -474,6 +506,9 @@ module kyl_top
       .cpl_valid          (entry_valid),
       .cpl_ready          (entry_ready),
       .cpl_data           (entry_data),
+      .group_shift        (group_shift),
+      .sample_valid       (track_sample_valid),
+      .sample             (track_sample),
       .abort_valid        (abort_valid),
       .abort_job          (abort_job),
       .abort_ack          (abort_ack),
@@ -528,6 +563,31 @@ module kyl_top
       .cancel_req_core    (cancel_req_core),
       .cancel_req_ctx     (cancel_req_ctx),
       .dispatch_pending   (dispatch_pending)
+  );
+
+  // read-level tracking
+  kyl_track #(
+      .lvl_t(lvl_t)
+  ) u_track (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sample_valid  (track_sample_valid),
+      .sample        (track_sample),
+      .group_shift   (group_shift),
+      .cfg           (track_cfg),
+      .shift_wr_valid(shift_wr_valid),
+      .shift_wr_group(shift_wr_group),
+      .shift_wr_shift(shift_wr_shift),
+      .acc_rd_valid  (acc_rd_valid),
+      .acc_rd_group  (acc_rd_group),
+      .acc_rd_done   (acc_rd_done),
+      .acc_rd_data   (acc_rd_data),
+      .evt_sample    (evt_track_sample),
+      .evt_stale     (evt_track_stale),
+      .evt_change    (evt_shift_change),
+      .lvl_valid     (lvl_valid),
+      .lvl_ready     (lvl_ready),
+      .lvl_data      (lvl_data)
   );
 
   // reads and sense data
@@ -864,6 +924,15 @@ module kyl_top
   else $error("kyl_top: axi valid or ready in reset");
   assert property (@(posedge clk) !rst_n |-> !apb_pready)
   else $error("kyl_top: apb ready in reset");
+  assert property (@(posedge clk) !rst_n |-> !lvl_valid)
+  else $error("kyl_top: level update offered in reset");
+
+  // a level update is held until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lvl_valid && !lvl_ready |=> lvl_valid && $stable(
+      lvl_data
+  ))
+  else $error("kyl_top: level update changed before it was taken");
 
   // Outstanding runs from the arm of a slot, where its sense request enters the request queue, to
   // the end of its packet. The arm comes before the request is accepted at the port.
