@@ -243,8 +243,9 @@ module kyl_track
   assign lower_wide = wide_level_t'(settings.lower);
   assign scale_raised_wide = scale_shift_wide + wide_level_t'({1'b0, settings.step});
   assign scale_lowered_wide = scale_shift_wide - wide_level_t'({1'b0, settings.step});
-  assign scale_can_raise = (scale_shift_wide < upper_wide);
-  assign scale_can_lower = (scale_shift_wide > lower_wide);
+  // the register file refuses a step of 0, which would be a change that moves nothing
+  assign scale_can_raise = (scale_shift_wide < upper_wide) && (settings.step != '0);
+  assign scale_can_lower = (scale_shift_wide > lower_wide) && (settings.step != '0);
   assign scale_raised = (scale_raised_wide > upper_wide) ? settings.upper :
       level_t'(scale_raised_wide);
   assign scale_lowered = (scale_lowered_wide < lower_wide) ? settings.lower :
@@ -446,6 +447,9 @@ module kyl_track
   };
 
 `ifndef SYNTHESIS
+  // The properties up to the FORMAL guard are clocked assertions of one expression, which the
+  // prover also takes. The rest use implications, unknowns or cycle stamps.
+
   // samples in flight, one per stage
   logic [2:0] flight;
 
@@ -461,6 +465,106 @@ module kyl_track
     flight == 3'(check_valid) + 3'(add_valid) + 3'(scale_valid) + 3'(decide_valid))
   else $error("kyl_track: sample lost or doubled between stages");
 
+  assert property (@(posedge clk) disable iff (!rst_n) !(evt_sample && evt_stale))
+  else $error("kyl_track: sample both added and stale");
+
+  // forwarding: the values a sample adds to are those its group holds at its add
+  kyl_track_acc_t [GROUPS-1:0] shadow;
+  kyl_track_acc_t              scale_base;
+  kyl_track_acc_t              decide_base;
+
+  always_ff @(posedge clk) begin
+    if (add_valid) begin
+      scale_base <= add_base;
+    end
+    if (scale_valid) begin
+      decide_base <= scale_base;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < int'(GROUPS); g++) begin
+        shadow[g] <= '0;
+      end
+    end else begin
+      if (decide_add) begin
+        shadow[decide_group] <= decide_value;
+      end
+      for (int g = 0; g < int'(GROUPS); g++) begin
+        if (changed[g]) begin
+          shadow[g] <= '0;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !decide_add || (decide_base == shadow[decide_group]))
+  else
+    $error(
+        "kyl_track: group %0d added to %h, holds %h",
+        decide_group,
+        decide_base,
+        shadow[decide_group]
+    );
+
+  // a window read returns the values after every add up to the end of its done cycle
+  kyl_track_acc_t window_expected;
+
+  always_comb begin
+    window_expected = shadow[window_group];
+    if (decide_add && (decide_group == window_group)) begin
+      window_expected = decide_value;
+    end
+    if (changed[window_group]) begin
+      window_expected = '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !acc_rd_done || (write_change && (write_group == window_group)) ||
+    (acc_rd_data == window_expected))
+  else
+    $error(
+        "kyl_track: window read of group %0d returns %h, holds %h",
+        window_group,
+        acc_rd_data,
+        window_expected
+    );
+
+  // a decision moves a shift by at most one step, from the shift its sample was checked at
+  wide_level_t engine_move;
+  wide_level_t decide_step;
+
+  always_ff @(posedge clk) begin
+    if (scale_valid) begin
+      decide_step <= wide_level_t'({1'b0, settings.step});
+    end
+  end
+
+  assign engine_move = wide_level_t'(engine_shift) - wide_level_t'(decide_read_shift);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !engine_change || ((group_shift[decide_group] == decide_read_shift) && (engine_move != '0) &&
+      (engine_move <= decide_step) && (engine_move >= -decide_step)))
+  else
+    $error(
+        "kyl_track: group %0d moved from %0d to %0d",
+        decide_group,
+        group_shift[decide_group],
+        engine_shift
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(engine_change && write_change && (write_group == decide_group)))
+  else $error("kyl_track: engine change beside a firmware write of its group");
+
+  // window read
+  assert property (@(posedge clk) disable iff (!rst_n) !(window_issue && check_valid))
+  else $error("kyl_track: window read beside a check");
+
+`ifndef FORMAL
   // Every sample that leaves the check is added or stale, once. The reference stamps each
   // group's last change by cycle and each sample by its check cycle, and holds a sample stale
   // when its check failed or its group changed from the end of its check cycle on.
@@ -513,107 +617,39 @@ module kyl_track
     !decide_valid || (decide_add == decide_expected))
   else $error("kyl_track: sample of group %0d added or dropped against its changes", decide_group);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(evt_sample && evt_stale))
-  else $error("kyl_track: sample both added and stale");
-
-  // forwarding: the values a sample adds to are those its group holds at its add
-  kyl_track_acc_t [GROUPS-1:0] shadow;
-  kyl_track_acc_t scale_base;
-  kyl_track_acc_t decide_base;
-
-  always_ff @(posedge clk) begin
-    if (add_valid) begin
-      scale_base <= add_base;
-    end
-    if (scale_valid) begin
-      decide_base <= scale_base;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int g = 0; g < int'(GROUPS); g++) begin
-        shadow[g] <= '0;
-      end
-    end else begin
-      if (decide_add) begin
-        shadow[decide_group] <= decide_value;
-      end
-      for (int g = 0; g < int'(GROUPS); g++) begin
-        if (changed[g]) begin
-          shadow[g] <= '0;
-        end
-      end
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !decide_add || (decide_base == shadow[decide_group]))
-  else
-    $error(
-        "kyl_track: group %0d added to %h, holds %h",
-        decide_group,
-        decide_base,
-        shadow[decide_group]
-    );
-
-  assert property (@(posedge clk) disable iff (!rst_n) !(add_valid && !add_killed) || !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) add_valid && !add_killed |-> !$isunknown(
       add_base
   ))
   else $error("kyl_track: unknown accumulator of group %0d", add_group);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !window_stage || !$isunknown(window_value))
+  assert property (@(posedge clk) disable iff (!rst_n) window_stage |-> !$isunknown(window_value))
   else $error("kyl_track: unknown window read of group %0d", window_group);
 
-  // a decision moves a shift by at most one step, from the shift its sample was checked at
-  wide_level_t engine_move;
-  wide_level_t decide_step;
-
-  always_ff @(posedge clk) begin
-    if (scale_valid) begin
-      decide_step <= wide_level_t'({1'b0, settings.step});
-    end
-  end
-
-  assign engine_move = wide_level_t'(engine_shift) - wide_level_t'(decide_read_shift);
-
+  // the register file holds a read until it is done
   assert property (@(posedge clk) disable iff (!rst_n)
-    !engine_change || ((group_shift[decide_group] == decide_read_shift) && (engine_move != '0) &&
-      (engine_move <= decide_step) &&
-      (engine_move >= -decide_step)))
-  else
-    $error(
-        "kyl_track: group %0d moved from %0d to %0d",
-        decide_group,
-        group_shift[decide_group],
-        engine_shift
-    );
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(engine_change && write_change && (write_group == decide_group)))
-  else $error("kyl_track: engine change beside a firmware write of its group");
-
-  // window read
-  assert property (@(posedge clk) disable iff (!rst_n) !acc_rd_done || acc_rd_valid)
+    acc_rd_valid && !acc_rd_done && !window_served |=> acc_rd_valid && $stable(
+      acc_rd_group
+  ))
+  else $error("kyl_track: window read dropped or moved before it was done");
+  assert property (@(posedge clk) disable iff (!rst_n) acc_rd_done |-> acc_rd_valid)
   else $error("kyl_track: window read done without a request");
-  assert property (@(posedge clk) disable iff (!rst_n) !(window_issue && check_valid))
-  else $error("kyl_track: window read beside a check");
 
   // groups beyond the parameter are not given
   assert property (@(posedge clk) disable iff (!rst_n)
-    !sample_valid || ({1'b0, sample.group} < (GROUP_W + 1)'(GROUPS)))
+    sample_valid |-> {1'b0, sample.group} < (GROUP_W + 1)'(GROUPS))
   else $error("kyl_track: sample of group %0d beyond %0d groups", sample.group, GROUPS);
   assert property (@(posedge clk) disable iff (!rst_n)
-    !shift_wr_valid || ({1'b0, shift_wr_group} < (GROUP_W + 1)'(GROUPS)))
+    shift_wr_valid |-> {1'b0, shift_wr_group} < (GROUP_W + 1)'(GROUPS))
   else $error("kyl_track: write of group %0d beyond %0d groups", shift_wr_group, GROUPS);
   assert property (@(posedge clk) disable iff (!rst_n)
-    !acc_rd_valid || ({1'b0, acc_rd_group} < (GROUP_W + 1)'(GROUPS)))
+    acc_rd_valid |-> {1'b0, acc_rd_group} < (GROUP_W + 1)'(GROUPS))
   else $error("kyl_track: read of group %0d beyond %0d groups", acc_rd_group, GROUPS);
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {sample_valid, shift_wr_valid, acc_rd_valid, lvl_ready, cfg}
   ))
   else $error("kyl_track: unknown control input");
+`endif
 `endif
 
 endmodule

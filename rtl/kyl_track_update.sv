@@ -156,6 +156,7 @@ module kyl_track_update
   end
 
 `ifndef SYNTHESIS
+  // an offer waits unchanged for lvl_ready
   logic offer_waited;
   lvl_t offer_held;
 
@@ -169,12 +170,6 @@ module kyl_track_update
     end
   end
 
-  // level-update handshake
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lvl_valid && !lvl_ready |=> lvl_valid && $stable(
-      lvl_data
-  ))
-  else $error("kyl_track_update: offer changed or dropped while waiting");
   assert property (@(posedge clk) disable iff (!rst_n)
     !offer_waited || (lvl_valid && (lvl_data == offer_held)))
   else $error("kyl_track_update: offer changed or dropped while waiting");
@@ -200,8 +195,16 @@ module kyl_track_update
   assert property (@(posedge clk) disable iff (!rst_n) !pick.found || ((dirty & passed_over) == '0))
   else $error("kyl_track_update: a dirty group was passed over");
 
+`ifndef FORMAL
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lvl_valid && !lvl_ready |=> lvl_valid && $stable(
+      lvl_data
+  ))
+  else $error("kyl_track_update: offer changed or dropped while waiting");
+
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({lvl_ready, mark}))
   else $error("kyl_track_update: unknown input");
+`endif
 `endif
 
 endmodule
