@@ -5,7 +5,8 @@ PYTHON ?= python3
 include $(ROOT)/tools/tools.mk
 
 # suites run by make test, each a folder of dv/tests
-TEST_SUITES := cells hard_core soft_core llr_gen sched_soft recovery_alloc top top_sched top_drain
+TEST_SUITES := cells hard_core soft_core llr_gen sched_soft recovery_alloc top top_sched top_drain \
+  top_track
 
 # builds that are shipped, each rtl/<name>.f with top module <name>
 SHIPPED_BUILDS ?= kyl_top kyl_hard_core kyl_soft_core

@@ -30,6 +30,10 @@ Testbench
      - sequencer model
      - random ``sreq_ready``; each request is checked against the next step of its job and
        answered with one packet
+   * - level update
+     - level-update monitor
+     - ``lvl_ready`` high, random or held low; every offer is checked against the tracking
+       model and every transfer is kept as the sequencers' shift of its group
    * - AXI4-Stream
      - stream source
      - one beat per frame, so packets of up to 16 channels interleave beat by beat; ``tuser`` is
@@ -52,9 +56,9 @@ Every test also checks the following, on every transfer.
 
 * Each admitted job completes exactly once and every field of its record matches the model. Wait
   and execution cycles are checked against bounds from the testbench's own event times (below).
-* Every sense request carries the job's die, page, offset of its current step, sense index 0,
-  ``transfer_only`` on the first read only, the packet length of the bound profile and the current
-  epoch. The soft attempt asks for sense indices 0, 1 and 2 at offset 0, in any order, into three
+* Every sense request carries the job's die, page, offset of its current step, bound level shift,
+  sense index 0, ``transfer_only`` on the first read only, the packet length of the bound profile
+  and the current epoch. The soft attempt asks for sense indices 0, 1 and 2 at offset 0, in any order, into three
   different slots. A job's re-reads use its slot, a slot is never armed while a packet into it is
   open or while another live job whose completion the model has not decided holds it, and the
   sequence number of a slot grows by one per request. A job at the soft attempt holds no slot of
@@ -328,7 +332,7 @@ names that hit each one, and fails when a point is not hit.
        successful decodes, Z of consecutive loads on one core (hard-core suite and soft-core
        probes), ``test_soft_host_burst_at_limit``
    * - design review findings
-     - 19, one per row of the first and second reviews
+     - 22, one per row of the first and second reviews and of T1 to T3 of the third
      - the scene of the covering test or bench check, as named in the list. The rows of the later
        reviews (P1 to P3 and C1 to C4) have no cover point
    * - job class and ladder step
@@ -346,6 +350,11 @@ names that hit each one, and fails when a point is not hit.
      - 4
      - preemption at an iteration boundary and at the start of the count pass (iteration pulses
        of the context against the job's budget), a cancelled background load, the slot quota
+   * - read-level tracking
+     - 5
+     - a submission admitted in the cycle of a shift change, a shift clamped at both limits, a
+       window of 255, the level-update port held while groups change, and changes merged while
+       they wait for the port
    * - earlier points of this plan
      - 17
      - bursts split at 4 KB and 16 beats, a write error after the first burst, the tail of a long
@@ -801,6 +810,121 @@ t of a share of 192 change under traffic.
 
 An abort that meets a soft attempt gathering its slots completes the job once every sensing it
 requested has ended, at once when none was.
+
+Read-level tracking at the ports
+--------------------------------
+
+The tracking model steps once a cycle beside the testbench. It takes each sample at the cycle e
+in which its record entered the completion queue, checks it in cycle e + 1, adds it at the end of
+cycle e + 4, and applies firmware ``TRACK_SHIFT`` writes at the end of the cycle in which they
+complete, all as the interface document gives them. The entry cycle is known only when the
+completion port takes every record in the cycle it is offered and the ring is off, because a
+record that enters an empty queue is offered from cycle e + 1. The ``top_track`` suite runs on
+such a testbench, with every other port always ready, and a sample whose entry cycle is not known
+fails the test. A register write that lands where the interface document leaves the order free
+against a sample fails the test as a testbench fault.
+
+The model binds each submission to the shift its group holds in the cycle of the transfer, and
+every sense request must carry it. The sequencer model senses a transfer-only first read at the
+shift that the level-update port last delivered for the job's group, and every other read at the
+request's ``level_shift``. Those delivered shifts outlive a reset of the block.
+
+The level-update monitor checks each offer in the cycle it first appears. It must carry the first
+dirty group after the last offered one, with the shift that group held in the cycle before, and
+must stay unchanged until ``lvl_ready`` takes it. The port may not stay idle for 16 cycles while a
+group is dirty, and at the end of a test every dirty group must have been sent.
+
+Reads of ``TRACK_SHIFT`` may show the shift of any of the last four cycles of the access. Reads of
+``TRACK_ACC`` and ``TRACK_COUNT`` are judged five cycles after they complete, against the values
+the group held in any cycle from the read's completion to four cycles later. The tracking counters
+must show every event older than two cycles and no event of the read's own cycle, and a read
+takes off the events it showed. ``IRQ_STATUS.TRACK`` may lag an engine change by up to three
+cycles.
+
+First reads are stored with chosen errors, 0-to-1 and 1-to-0 separately, which the hard decoder
+model corrects in full, so each sample's correction counts are known before it is submitted. A
+burst of records enters the queue in consecutive cycles when the write responses of their outputs
+are held until every output waits for its response and then released.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``test_burst_window_one``
+     - T1. Window 1, bursts of six samples of one group at the group's shift, up and down: one
+       sample is added and five are stale, so the shift moves one step per burst. A burst sensed
+       at an older shift is stale throughout. At least ten pairs of samples enter in consecutive
+       cycles
+   * - ``test_burst_larger_window``
+     - T1 at window 4: bursts of ten add four samples, decide once and leave six stale. Two more
+       samples leave the group part-filled, and at window 3 a burst of six then decides without
+       a move twice, every sample added
+   * - ``test_firmware_write_around_decision``
+     - T1. A window-1 sample that moves the shift, and a ``TRACK_SHIFT`` write that completes in
+       each cycle from three before to six after the sample's entry, with the value the group
+       holds and with another. The write is timed from the measured delays of the release and of
+       an APB write, and each of the 20 offsets must be reached. The model's outcome must match
+       the rules of the interface document for each offset, and every shift, count and level
+       update must match the model
+   * - ``test_first_sample_after_reset``
+     - T2. From the random start state, and after a reset in which seven groups held counts short
+       of their window, groups without samples read zero and the first sample of a group reads
+       back as exactly its own counts
+   * - ``test_reset_with_shifts_in_traffic``
+     - T3. Reset while groups hold shifts from -100 to 12, jobs run and 40 level updates wait
+       behind a random ``lvl_ready``. A ``TRACK_SHIFT`` write and a submission land in the first
+       cycle after release. Groups 0 to 255 are then sent in order with shift 0, group 0 again
+       with the written shift unless its first offer was chosen after the write, and samples at
+       shift 0 move the groups that held other shifts before the reset
+   * - ``test_admission_at_engine_change``
+     - Submissions of one group in each cycle from e + 2 to e + 7 around a decision of a sample
+       that entered in cycle e: those admitted up to e + 4 bind the old shift and later ones the
+       new one, on every sense request, and the samples sensed at the old shift are stale
+   * - ``test_admission_at_firmware_write``
+     - Submissions of one group in eight consecutive cycles around a ``TRACK_SHIFT`` write,
+       three times, also with a write of the value the group holds: the job admitted in the cycle
+       in which the write completes binds the old shift, the next one the new
+   * - ``test_bound_shift_on_every_request``
+     - Jobs through three re-reads, through a re-read, the soft attempt and an uncorrectable end,
+       from the soft attempt, with ``track_en`` clear, and in groups at -128 and 127. Every packet
+       is held and the group's shift is written before its release. Every sense request carries
+       the shift that its job bound
+   * - ``test_port_held_not_ready``
+     - ``lvl_ready`` held low for 4,000 cycles while 32 samples move eight groups and firmware
+       writes 30 more, some twice, and the group on offer again. No transfer happens, the dirty
+       groups are those changed, and on release the waiting offer goes first, then each dirty
+       group once with its last shift and the group that changed on offer a second time. The same
+       traffic after a reset with the port always ready must give every completion in the same
+       cycle
+   * - ``test_port_random_ready``
+     - ``lvl_ready`` high with probability 0.15 under samples of six groups and random firmware
+       writes; changes must be merged while they wait
+   * - ``test_clamp_at_limits``
+     - window 1, steps of 2 and 15 against limits -2 and 3, -128 and 127, and 4 and 4. A decision
+       at a limit changes nothing and sends nothing, and a shift that firmware set beyond a limit
+       moves only back towards the range
+   * - ``test_floor_fraction_polarity``
+     - 18 single samples at both sides of the floor (also 0 and 65,535) and of the fraction (also
+       0 and 16), and with the polarity set; each move is also worked out by hand in the test
+   * - ``test_window_of_255``
+     - 254 samples read back as the sums of their counts with no decision, and the 255th moves
+       the shift
+   * - ``test_register_refusals``
+     - refused and accepted values of every tracking register, with bits outside the field set,
+       and writes to the window's read-only registers and the tracking counters
+   * - ``test_completions_that_are_not_samples``
+     - window 1: an ok completion at a re-read and at the soft attempt, a rejected, uncorrectable,
+       aborted, read-error and DMA-error completion, one with ``track_en`` clear, and two with
+       ``ENABLE`` clear, one of them sensed at another shift. None changes a count, a counter or a
+       shift, or sends an update; a sample afterwards moves the shift
+
+The accumulators saturate at 65,535 only after at least 257 corrections a sample over a whole
+window, more than the decoders correct in any code of the tests, so saturation is checked in the
+model alone. The interface document does not say whether a group whose count already lies above
+a lowered ``TRACK_WINDOW`` decides at its next sample. The model decides, and no test lowers the
+window below a group's count.
 
 Soft-core contexts
 ------------------

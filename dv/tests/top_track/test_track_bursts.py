@@ -1,0 +1,200 @@
+import cocotb
+
+from kyl_model import block
+
+from track_env import TrackEnv, at_offsets, exact_bench, start_apb_write
+
+GROUP = 4
+
+
+async def burst(env, group, count, corr, read_shift=None):
+    """count jobs of one group whose records enter the queue together: their write responses
+    are held until every output waits for them."""
+    env.hold_responses(True)
+    base = len(env.bench.b_waiting[0])
+    subs = [env.submit(group, corr=corr, read_shift=read_shift) for _ in range(count)]
+    await env.outputs_waiting(base + count)
+    env.hold_responses(False)
+    await env.settle()
+    env.require_ok(subs)
+    return subs
+
+
+@cocotb.test()
+async def test_burst_window_one(dut):
+    """T1. Window 1, step 1: a burst of samples of one group moves its shift one step, and the
+    later samples of the burst are stale."""
+    bench = exact_bench(dut, seed=1101, max_cycles=120_000)
+    await bench.start()
+    env = TrackEnv(bench)
+    await env.setup(window=1, step=1)
+
+    for round_number, corr in enumerate([(6, 2), (6, 2), (2, 6), (6, 2)]):
+        before = len(env.samples(GROUP))
+        shift = env.track.shift_of(GROUP)
+        await burst(env, GROUP, 6, corr)
+        outcomes = env.outcomes(GROUP)[before:]
+        env.require(outcomes.count("added") == 1 and outcomes.count("stale") == 5,
+                    f"round {round_number}: outcomes {outcomes}, expected one sample added and "
+                    f"five stale")
+        step = 1 if corr[0] > corr[1] else -1
+        env.require(env.track.shift_of(GROUP) == shift + step,
+                    f"round {round_number}: the model moved the shift from {shift} to "
+                    f"{env.track.shift_of(GROUP)}")
+        await env.check_groups([GROUP])
+        await env.check_counters()
+
+    # samples sensed at an old shift never move the current one
+    before = len(env.samples(GROUP))
+    await burst(env, GROUP, 4, (6, 2), read_shift=env.track.shift_of(GROUP) - 1)
+    env.require(env.outcomes(GROUP)[before:] == ["stale"] * 4,
+                f"samples at an old shift: {env.outcomes(GROUP)[before:]}")
+    await env.check_groups([GROUP])
+    await env.check_counters()
+
+    env.require(env.back_to_back(GROUP) >= 10,
+                f"only {env.back_to_back(GROUP)} pairs of samples entered in consecutive cycles")
+    if env.back_to_back(GROUP):
+        bench.cover["back-to-back samples of one group"] += 1
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_burst_larger_window(dut):
+    """T1 at windows 3 and 4: each burst of ten fills one window, decides once, and leaves the
+    rest stale; a burst of two leaves the group part-filled."""
+    bench = exact_bench(dut, seed=1102, max_cycles=150_000)
+    await bench.start()
+    env = TrackEnv(bench)
+    await env.setup(window=4, step=2)
+
+    for corr in ((6, 2), (6, 2), (1, 7)):
+        before = len(env.samples(GROUP))
+        shift = env.track.shift_of(GROUP)
+        await burst(env, GROUP, 10, corr)
+        outcomes = env.outcomes(GROUP)[before:]
+        env.require(outcomes == ["added"] * 4 + ["stale"] * 6,
+                    f"burst of ten at window 4: {outcomes}")
+        env.require(env.track.shift_of(GROUP) != shift, "the window of four did not move the shift")
+        await env.check_groups([GROUP])
+        await env.check_counters()
+
+    await burst(env, GROUP, 2, (4, 4))
+    values = await env.check_groups([GROUP])
+    env.require(values[GROUP] is not None and values[GROUP][3] == 2,
+                f"group {GROUP} after two samples: {values[GROUP]}")
+
+    await env.configure(window=3)
+    before = len(env.samples(GROUP))
+    await burst(env, GROUP, 6, (4, 4))
+    outcomes = env.outcomes(GROUP)[before:]
+    # the group holds two samples, so the first of the burst fills the window and decides no move
+    env.require(outcomes == ["added"] * 6, f"burst at window 3 without a move: {outcomes}")
+    await env.check_groups([GROUP])
+    await env.check_counters()
+    if env.back_to_back(GROUP):
+        bench.cover["back-to-back samples of one group"] += 1
+    await bench.finish()
+
+
+def expected_outcome(offset, same_value):
+    """Outcome of a window-1 sample that would move its shift, and the firmware write that
+    completes offset cycles after its record entered the queue."""
+    if offset <= 0:
+        return "added" if same_value else "stale"
+    if offset <= 4:
+        return "stale"
+    return "added"
+
+
+async def firmware_trial(env, group, release_at, write_at, value):
+    """One job of the group held at its write response; the response is released and a
+    TRACK_SHIFT write of the group started at the given offsets. Returns the entry cycle of the
+    record, the completion cycle of the write, and the cycles in which both actions started."""
+    bench = env.bench
+    await bench.write(block.REG_TRACK_GROUP, group)
+    env.hold_responses(True)
+    base = len(bench.b_waiting[0])
+    sub = env.submit(group, corr=(6, 2))
+    await env.outputs_waiting(base + 1)
+    writes = []
+    marks = {}
+
+    def release():
+        marks["release"] = bench.cycle
+        env.hold_responses(False)
+
+    def write():
+        marks["write"] = bench.cycle
+        start_apb_write(bench, block.REG_TRACK_SHIFT, value, writes)
+
+    actions = [(release_at, release)]
+    if write_at is not None:
+        actions.append((write_at, write))
+    await at_offsets(bench, actions)
+    await env.settle()
+    env.require_ok([sub])
+    samples = env.samples(group)
+    if not samples:
+        bench.error(f"group {group}: no sample")
+        return None, None, marks
+    written = writes[0]["cycle"] if writes and writes[0] else None
+    return samples[-1].entry, written, marks
+
+
+@cocotb.test()
+async def test_firmware_write_around_decision(dut):
+    """T1. A TRACK_SHIFT write that completes in each cycle from 3 before to 6 after the entry of
+    a sample that decides, once with the value the group holds and once with another; the model
+    and the ports agree on every outcome, shift, count and level update."""
+    bench = exact_bench(dut, seed=1103, max_cycles=250_000)
+    await bench.start()
+    env = TrackEnv(bench)
+    await env.setup(window=1, step=1)
+
+    # cycles from the release of the response to the entry, and from the start of a write to its
+    # completion
+    entry, written, marks = await firmware_trial(env, 200, 0, 40, 0)
+    if entry is None or written is None:
+        bench.assert_clean()
+        raise AssertionError("the calibration trial gave no sample or no write")
+    to_entry = entry - marks["release"]
+    write_latency = written - marks["write"]
+    bench.log.info("record enters %d cycles after the release, a write takes %d cycles",
+                   to_entry, write_latency)
+
+    group = 10
+    reached = {}
+    for same_value in (True, False):
+        value = 0 if same_value else -5
+        for offset in range(-3, 7):
+            correction = 0
+            for _ in range(3):
+                delay = to_entry + offset - write_latency + correction
+                release_at, write_at = (0, delay) if delay >= 0 else (-delay, 0)
+                entry, written, _ = await firmware_trial(env, group, release_at, write_at, value)
+                group += 1
+                if entry is None or written is None:
+                    break
+                achieved = written - entry
+                if achieved == offset:
+                    reached[(offset, same_value)] = env.samples(group - 1)[-1].outcome
+                    break
+                correction += offset - achieved
+            await env.check_groups([group - 1])
+            await env.check_counters()
+
+    for same_value in (True, False):
+        kind = "same" if same_value else "other"
+        for offset in range(-3, 7):
+            outcome = reached.get((offset, same_value))
+            if outcome is None:
+                bench.error(f"no trial put the write {offset} cycles after the entry ({kind} "
+                            f"value)")
+            elif outcome != expected_outcome(offset, same_value):
+                bench.error(f"write {offset} cycles after the entry with the {kind} value: the "
+                            f"model's sample is {outcome}, the interface document gives "
+                            f"{expected_outcome(offset, same_value)}")
+    if len(reached) == 20:
+        bench.cover["firmware shift write in each cycle around a decision"] += 1
+    await bench.finish()

@@ -1,0 +1,186 @@
+import numpy as np
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from kyl_model import block, hard
+from kyl_model.block import STATUS_OK
+from kyl_model.track import to_bits, to_signed
+
+import codes
+from bench import BUF_BASE, BUF_STRIDE, DATA_ID, Bench
+
+
+def exact_bench(dut, seed, **options):
+    """A testbench on which the entry cycle of every completion record is known: the port takes
+    each record at once and the ring stays off. The other ports never stall, so the same stimulus
+    gives the same cycles."""
+    settings = dict(cpl_ready=1.0, sub_gap=0.0, sreq_ready=1.0, axis_pause=0.0, axi_pause=0.0,
+                    latency=(6, 6))
+    settings.update(options)
+    return Bench(dut, seed=seed, **settings)
+
+
+def crafted_read(profile, x, corr_0to1, corr_1to0, rng, attempts=200):
+    """A read of codeword x with exactly these errors (read 0 where x is 1, and read 1 where x is
+    0) that the hard decoder corrects back to x, so the corrections are known."""
+    ones = np.flatnonzero(x == 1)
+    zeros = np.flatnonzero(x == 0)
+    for _ in range(attempts):
+        y = x.copy()
+        y[rng.choice(ones, corr_0to1, replace=False)] = 0
+        y[rng.choice(zeros, corr_1to0, replace=False)] = 1
+        result = hard.decode(profile, y)
+        if result.success and np.array_equal(result.x, x):
+            return y
+    raise ValueError(f"no read with {corr_0to1} and {corr_1to0} errors decodes on {profile.name}")
+
+
+class TrackEnv:
+    """Tracking stimulus on the top-level testbench: crafted first reads, register settings and
+    window reads, all judged by the testbench's model."""
+
+    def __init__(self, bench, profile="tiny"):
+        self.bench = bench
+        self.profile = codes.get_profile(profile)
+        self.rng = np.random.default_rng(bench.seed + 11)
+        self.next_id = 0
+        self.pages = {}
+
+    @property
+    def track(self):
+        return self.bench.model.track
+
+    async def setup(self, retry=None, **settings):
+        await self.bench.setup({0: self.profile}, retry=retry)
+        await self.configure(**settings)
+
+    async def configure(self, enable=True, polarity=False, window=None, fraction=None,
+                        floor=None, step=None, limits=None):
+        bench = self.bench
+        if window is not None:
+            await bench.write(block.REG_TRACK_WINDOW, window)
+        if fraction is not None:
+            await bench.write(block.REG_TRACK_FRACTION, fraction)
+        if floor is not None:
+            await bench.write(block.REG_TRACK_FLOOR, floor)
+        if step is not None:
+            await bench.write(block.REG_TRACK_STEP, step)
+        if limits is not None:
+            lower, upper = limits
+            await bench.write(block.REG_TRACK_LIMITS, to_bits(lower) | to_bits(upper) << 8)
+        await bench.write(block.REG_TRACK_CTRL, int(enable) | int(polarity) << 1)
+        # a sample that enters within 4 cycles of a register write may see either value
+        await bench.cycles(8)
+
+    def page(self, corr_0to1, corr_1to0, die=0):
+        """A stored page whose first read needs exactly these corrections. Pages of one count are
+        reused, so a test can send the same page many times."""
+        key = (corr_0to1, corr_1to0, die)
+        if key not in self.pages:
+            page_key = self.bench.new_page(self.profile, die=die)
+            page = self.bench.pages[page_key]
+            if corr_0to1 or corr_1to0:
+                page.reads[(0, 0)] = crafted_read(self.profile, page.x, corr_0to1, corr_1to0,
+                                                  self.rng)
+            self.pages[key] = page_key
+        return self.pages[key]
+
+    def job_id(self):
+        """The next id, in turn, that is neither live nor queued."""
+        free = set(self.bench.free_ids())
+        for _ in range(block.NUM_JOBS):
+            job = self.next_id
+            self.next_id = (self.next_id + 1) % block.NUM_JOBS
+            if job in free:
+                return job
+        raise RuntimeError("every job id is in use")
+
+    def submit(self, group, corr=(6, 2), read_shift=None, track_en=1, job=None, urgent=False,
+               page=None, fixed=False, **fields):
+        """One job of the group whose first read needs the corrections corr. read_shift defaults
+        to the shift that the sequencers last received for the group, at which they sensed the
+        first read. fixed gives a buffer, tag and deadline that depend on the id alone."""
+        bench = self.bench
+        job = self.job_id() if job is None else job
+        if read_shift is None:
+            read_shift = bench.delivered_shift[group]
+        if fixed:
+            fields.setdefault("buf_addr", BUF_BASE + job * BUF_STRIDE)
+            fields.setdefault("tag", job)
+            fields.setdefault("deadline", 50_000 + job)
+        page = page if page is not None else self.page(*corr)
+        return bench.submit(job, page, urgent=urgent, track_group=group, track_en=track_en,
+                            read_shift=to_bits(read_shift), **fields)
+
+    # write responses held back, so that records enter the queue together on release
+    def hold_responses(self, hold):
+        channel = self.bench.ram.b_channel
+        channel.clear_pause_generator()
+        channel.pause = hold
+
+    async def outputs_waiting(self, count, limit=20_000, settle=60):
+        """Wait until count data bursts wait for their responses, then for the post-decode checks
+        to end."""
+        bench = self.bench
+        await bench.wait_for(lambda: len(bench.b_waiting[DATA_ID]) >= count, limit,
+                             f"{count} data bursts to wait for their responses")
+        await bench.cycles(settle)
+
+    # judging
+    async def check_groups(self, groups):
+        """Read the window of each group; the testbench judges every read."""
+        values = {}
+        for group in groups:
+            values[group] = await self.bench.read_track_window(group)
+        return values
+
+    async def check_counters(self):
+        for address in sorted(block.TRACK_COUNTERS):
+            await self.bench.read(address)
+
+    async def settle(self, limit=20_000):
+        await self.bench.drain(limit=limit, settle=20)
+        await self.bench.levels_settled()
+
+    def samples(self, group=None):
+        return [s for s in self.track.samples if group is None or s.group == group]
+
+    def outcomes(self, group=None):
+        return [s.outcome for s in self.samples(group)]
+
+    def require(self, condition, message):
+        if not condition:
+            self.bench.error(message)
+
+    def require_ok(self, subs):
+        for sub in subs:
+            job = next((j for _, j in self.bench.completions if j.sub is sub), None)
+            if job is None or job.completion["status"] != STATUS_OK:
+                self.bench.error(f"job {sub['job']} did not complete with status ok")
+
+    def back_to_back(self, group=None):
+        """Pairs of samples that entered the queue in consecutive cycles."""
+        entries = sorted(s.entry for s in self.samples(group))
+        return sum(1 for first, second in zip(entries, entries[1:]) if second == first + 1)
+
+
+async def at_offsets(bench, actions):
+    """Run each action in the cycle offset after the current one, in order of offset."""
+    start = bench.cycle
+    for offset, action in sorted(actions, key=lambda item: item[0]):
+        while bench.cycle - start < offset:
+            await RisingEdge(bench.dut.clk)
+        action()
+
+
+def start_apb_write(bench, address, data, results):
+    """An APB write whose setup phase is the current cycle; its completed transfer is appended
+    to results."""
+    async def write():
+        results.append(await bench.raw_apb_write(address, data, after_reset=False))
+    return cocotb.start_soon(write())
+
+
+def shift_text(value):
+    return f"{to_signed(value):+d}"
