@@ -682,10 +682,7 @@ class BlockModel:
         if address in TRACK_COUNTERS:
             counter = TRACK_COUNTERS[address]
             low, high = self.track.counter_window(counter, self.track.now)
-            if seen is not None:
-                self.track.counter_taken(counter, seen, self.track.now)
-            elif low == high:
-                del self.track.events[counter][:low]
+            self.track.counter_taken(counter, low if seen is None else seen, self.track.now)
             return (Value(low) if low == high else
                     Value(choices=set(range(low, high + 1)), reason="events of the last cycles")), None
         if address == REG_TRACK_SHIFT:

@@ -212,7 +212,11 @@ class TrackModel:
         for sample in due:
             self.pipeline.remove(sample)
             state = self.groups[sample.group]
-            if state.version != sample.version or sample.group in written:
+            if state.version != sample.version:
+                # seen at the earliest in the cycle after the first change that made it stale
+                self.stale(sample, cycle, earliest=sample.entry + CHECK_DELAY + 1)
+                continue
+            if sample.group in written:
                 self.stale(sample, cycle)
                 continue
             self.add(sample, cycle, touch)
@@ -233,9 +237,9 @@ class TrackModel:
         self.changed_last = changed
         self.now = cycle + 1
 
-    def stale(self, sample, cycle):
+    def stale(self, sample, cycle, earliest=None):
         sample.outcome = "stale"
-        self.events["stale"].append(cycle)
+        self.events["stale"].append((cycle if earliest is None else earliest, cycle))
 
     def add(self, sample, cycle, touch):
         config = sample.config
@@ -246,7 +250,7 @@ class TrackModel:
         state.b = min(b + sample.corr_1to0, ACC_MAX)
         state.count = min(count + 1, COUNT_MAX)
         sample.outcome = "added"
-        self.events["samples"].append(cycle)
+        self.events["samples"].append((cycle, cycle))
         # a count past a lowered window still decides
         if state.count < config.window:
             return
@@ -258,7 +262,7 @@ class TrackModel:
             return
         touch(sample.group)
         self.changes.append(Change(cycle, sample.group, state.shift, shift, "engine"))
-        self.events["changes"].append(cycle)
+        self.events["changes"].append((cycle, cycle))
         self.irq_set = True
         sample.shift_after = shift
         state.shift = shift
@@ -291,17 +295,20 @@ class TrackModel:
         return [g for g, state in enumerate(self.groups) if state.dirty]
 
     def counter_window(self, name, cycle, lag=2):
-        """(low, high) of a clear-on-read counter read in cycle: events up to lag cycles old must
-        show, and none from the read's own cycle can."""
+        """(low, high) of a clear-on-read counter read that completes in cycle. An event is kept
+        as the first and last cycle in which it may happen; it shows at most lag cycles after it
+        happens, and never in its own cycle."""
         events = self.events[name]
-        low = sum(1 for when in events if when < cycle - lag)
-        high = sum(1 for when in events if when < cycle)
+        low = sum(1 for _, latest in events if latest + lag <= cycle)
+        high = sum(1 for earliest, _ in events if earliest < cycle)
         return low, high
 
     def counter_taken(self, name, value, cycle, lag=2):
-        """A read of the counter returned value; the events it showed are taken off."""
+        """A read of the counter returned value; the events it showed, earliest first, are taken
+        off."""
         low, high = self.counter_window(name, cycle, lag)
         taken = max(low, min(high, value))
+        self.events[name].sort()
         del self.events[name][:taken]
         return low <= value <= high
 
