@@ -51,6 +51,7 @@ async def test_admission_at_engine_change(dut):
     bench.on_completion.append(on_sample)
 
     first = env.submit(group, corr=(6, 2))
+    await bench.wait_for(lambda: stream, 20_000, "the sample of the first job")
     await env.settle()
     env.require_ok([first] + stream)
     decision = env.samples(group)[0]

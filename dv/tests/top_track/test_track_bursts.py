@@ -7,13 +7,24 @@ from track_env import TrackEnv, at_offsets, exact_bench, start_apb_write
 GROUP = 4
 
 
-async def burst(env, group, count, corr, read_shift=None):
-    """count jobs of one group whose records enter the queue together: their write responses
-    are held until every output waits for them."""
+async def burst(env, group, count, corr, read_shift=None, others=(0, 2)):
+    """count jobs of one group whose records enter the queue in consecutive cycles. The first job
+    writes data and its write response is held. The others are of the code without data, so their
+    steps complete without a write as soon as the step ahead of them has, once their checks are
+    in. Their codeword is all zeros, so they can only have 1-to-0 corrections (others)."""
+    bench = env.bench
     env.hold_responses(True)
-    base = len(env.bench.b_waiting[0])
-    subs = [env.submit(group, corr=corr, read_shift=read_shift) for _ in range(count)]
-    await env.outputs_waiting(base + count)
+    base = len(bench.b_waiting[0])
+    seen = len(bench.completions)
+    subs = [env.submit(group, corr=corr, read_shift=read_shift)]
+    await env.outputs_waiting(base + 1)
+    subs += [env.submit(group, corr=others, read_shift=read_shift, empty=True)
+             for _ in range(count - 1)]
+    await bench.wait_for(lambda: not bench.sub_queue and bench.sub_driving is None, 1_000,
+                         "the burst to be admitted")
+    await bench.cycles(400)
+    if len(bench.completions) != seen:
+        bench.error("a job of the burst completed before the held response was released")
     env.hold_responses(False)
     await env.settle()
     env.require_ok(subs)
@@ -53,7 +64,8 @@ async def test_burst_window_one(dut):
     await env.check_counters()
 
     env.require(env.back_to_back(GROUP) >= 10,
-                f"only {env.back_to_back(GROUP)} pairs of samples entered in consecutive cycles")
+                f"only {env.back_to_back(GROUP)} pairs of samples entered in consecutive cycles "
+                f"(entries {[s.entry for s in env.samples(GROUP)]})")
     if env.back_to_back(GROUP):
         bench.cover["back-to-back samples of one group"] += 1
     await bench.finish()
@@ -68,7 +80,8 @@ async def test_burst_larger_window(dut):
     env = TrackEnv(bench)
     await env.setup(window=4, step=2)
 
-    for corr in ((6, 2), (6, 2), (1, 7)):
+    # the lead's counts decide the direction of the four samples added
+    for corr in ((8, 0), (8, 0), (1, 7)):
         before = len(env.samples(GROUP))
         shift = env.track.shift_of(GROUP)
         await burst(env, GROUP, 10, corr)
@@ -79,14 +92,14 @@ async def test_burst_larger_window(dut):
         await env.check_groups([GROUP])
         await env.check_counters()
 
-    await burst(env, GROUP, 2, (4, 4))
+    await burst(env, GROUP, 2, (4, 4), others=(0, 0))
     values = await env.check_groups([GROUP])
     env.require(values[GROUP] is not None and values[GROUP][3] == 2,
                 f"group {GROUP} after two samples: {values[GROUP]}")
 
     await env.configure(window=3)
     before = len(env.samples(GROUP))
-    await burst(env, GROUP, 6, (4, 4))
+    await burst(env, GROUP, 6, (4, 4), others=(0, 0))
     outcomes = env.outcomes(GROUP)[before:]
     # the group holds two samples, so the first of the burst fills the window and decides no move
     env.require(outcomes == ["added"] * 6, f"burst at window 3 without a move: {outcomes}")

@@ -24,6 +24,7 @@ async def test_completions_that_are_not_samples(dut):
     profile = env.profile
     faults = {}
     bench.seq_model.fault_for = lambda r: faults.get(r["job"], [])
+    sent = len(bench.level_updates)
 
     async def case(name, status, page=None, corr=(6, 2), before=None, **fields):
         sub = env.submit(GROUP, corr=corr, page=page, **fields)
@@ -39,7 +40,7 @@ async def test_completions_that_are_not_samples(dut):
             bench.error(f"{name}: the model counted {[s.outcome for s in counted]}")
         await env.check_groups([GROUP])
         await env.check_counters()
-        if [u for u in bench.level_updates if u[0] == GROUP]:
+        if [u for u in bench.level_updates[sent:] if u[0] == GROUP]:
             bench.error(f"{name}: a level update of group {GROUP}")
         return sub
 

@@ -43,6 +43,10 @@ class TrackEnv:
     def __init__(self, bench, profile="tiny"):
         self.bench = bench
         self.profile = codes.get_profile(profile)
+        # the same code without user data or metadata, whose steps make no data write
+        self.empty = self.profile.copy()
+        self.empty.user_bytes = 0
+        self.empty.meta_bytes = 0
         self.rng = np.random.default_rng(bench.seed + 11)
         self.next_id = 0
         self.pages = {}
@@ -52,7 +56,7 @@ class TrackEnv:
         return self.bench.model.track
 
     async def setup(self, retry=None, **settings):
-        await self.bench.setup({0: self.profile}, retry=retry)
+        await self.bench.setup({0: self.profile, 1: self.empty}, retry=retry)
         await self.configure(**settings)
 
     async def configure(self, enable=True, polarity=False, window=None, fraction=None,
@@ -73,15 +77,17 @@ class TrackEnv:
         # a sample that enters within 4 cycles of a register write may see either value
         await bench.cycles(8)
 
-    def page(self, corr_0to1, corr_1to0, die=0):
+    def page(self, corr_0to1, corr_1to0, die=0, empty=False):
         """A stored page whose first read needs exactly these corrections. Pages of one count are
-        reused, so a test can send the same page many times."""
-        key = (corr_0to1, corr_1to0, die)
+        reused, so a test can send the same page many times. An empty page is of the code without
+        data, profile 1."""
+        key = (corr_0to1, corr_1to0, die, empty)
         if key not in self.pages:
-            page_key = self.bench.new_page(self.profile, die=die)
+            profile = self.empty if empty else self.profile
+            page_key = self.bench.new_page(profile, die=die)
             page = self.bench.pages[page_key]
             if corr_0to1 or corr_1to0:
-                page.reads[(0, 0)] = crafted_read(self.profile, page.x, corr_0to1, corr_1to0,
+                page.reads[(0, 0)] = crafted_read(profile, page.x, corr_0to1, corr_1to0,
                                                   self.rng)
             self.pages[key] = page_key
         return self.pages[key]
@@ -97,7 +103,7 @@ class TrackEnv:
         raise RuntimeError("every job id is in use")
 
     def submit(self, group, corr=(6, 2), read_shift=None, track_en=1, job=None, urgent=False,
-               page=None, fixed=False, **fields):
+               page=None, fixed=False, empty=False, **fields):
         """One job of the group whose first read needs the corrections corr. read_shift defaults
         to the shift that the sequencers last received for the group, at which they sensed the
         first read. fixed gives a buffer, tag and deadline that depend on the id alone."""
@@ -109,7 +115,9 @@ class TrackEnv:
             fields.setdefault("buf_addr", BUF_BASE + job * BUF_STRIDE)
             fields.setdefault("tag", job)
             fields.setdefault("deadline", 50_000 + job)
-        page = page if page is not None else self.page(*corr)
+        if empty:
+            fields["profile"] = 1
+        page = page if page is not None else self.page(*corr, empty=empty)
         return bench.submit(job, page, urgent=urgent, track_group=group, track_en=track_en,
                             read_shift=to_bits(read_shift), **fields)
 
@@ -119,12 +127,24 @@ class TrackEnv:
         channel.clear_pause_generator()
         channel.pause = hold
 
-    async def outputs_waiting(self, count, limit=20_000, settle=60):
-        """Wait until count data bursts wait for their responses, then for the post-decode checks
-        to end."""
+    async def outputs_waiting(self, count, minimum=None, limit=20_000, settle=60):
+        """Wait until count data bursts wait for their responses, or until at least minimum do and
+        no more have come for 300 cycles, because the output path holds only a few finished steps
+        whose responses are missing. Then wait for the post-decode checks to end."""
         bench = self.bench
-        await bench.wait_for(lambda: len(bench.b_waiting[DATA_ID]) >= count, limit,
-                             f"{count} data bursts to wait for their responses")
+        minimum = count if minimum is None else minimum
+        seen = [0, bench.cycle]
+
+        def enough():
+            waiting = len(bench.b_waiting[DATA_ID])
+            if waiting != seen[0]:
+                seen[:] = [waiting, bench.cycle]
+            return waiting >= count or (waiting >= minimum and bench.cycle - seen[1] > 300)
+        try:
+            await bench.wait_for(enough, limit, f"{minimum} to {count} data bursts to wait for "
+                                                f"their responses")
+        finally:
+            bench.log.info("%d data bursts wait for their responses", len(bench.b_waiting[DATA_ID]))
         await bench.cycles(settle)
 
     # judging
