@@ -842,9 +842,13 @@ takes off the events it showed. ``IRQ_STATUS.TRACK`` may lag an engine change by
 cycles.
 
 First reads are stored with chosen errors, 0-to-1 and 1-to-0 separately, which the hard decoder
-model corrects in full, so each sample's correction counts are known before it is submitted. A
-burst of records enters the queue in consecutive cycles when the write responses of their outputs
-are held until every output waits for its response and then released.
+model corrects in full, so each sample's correction counts are known before it is submitted.
+Records of jobs that write data enter the queue at most every second cycle, because the write
+master takes the responses of one step at a time. A burst that enters in consecutive cycles is
+therefore led by one job whose write response is held, followed by jobs of the same code without
+user data or metadata (profile 1). Their steps make no write and complete one a cycle behind the
+lead once its response is released. Their codeword is all zeros, so they carry 1-to-0 corrections
+only.
 
 .. list-table::
    :header-rows: 1
@@ -859,8 +863,8 @@ are held until every output waits for its response and then released.
        cycles
    * - ``test_burst_larger_window``
      - T1 at window 4: bursts of ten add four samples, decide once and leave six stale. Two more
-       samples leave the group part-filled, and at window 3 a burst of six then decides without
-       a move twice, every sample added
+       samples leave the group part-filled, and at window 3 a burst of six then decides twice
+       without a move, every sample added
    * - ``test_firmware_write_around_decision``
      - T1. A window-1 sample that moves the shift, and a ``TRACK_SHIFT`` write that completes in
        each cycle from three before to six after the sample's entry, with the value the group
