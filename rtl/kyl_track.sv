@@ -36,8 +36,8 @@ module kyl_track
   typedef logic signed [TOTAL_W-1:0] difference_t;
   typedef logic signed [LEVEL_W:0] wide_level_t;
 
-  if (GROUPS < 2 || GROUPS > NUM_GROUPS || (GROUPS & (GROUPS - 1)) != 0) begin : g_bad_groups
-    $error("kyl_track: GROUPS must be a power of two from 2 to NUM_GROUPS");
+  if (GROUPS < 4 || GROUPS > NUM_GROUPS || (GROUPS & (GROUPS - 1)) != 0) begin : g_bad_groups
+    $error("kyl_track: GROUPS must be a power of two from 4 to NUM_GROUPS");
   end
 
   // A register write applies only to samples that enter 4 cycles after it, so every field but
@@ -368,7 +368,7 @@ module kyl_track
     end
   end
 
-  // The read sees every add up to the end of the cycle of acc_rd_done, so the register file may
+  // The read sees every add up to the end of the cycle of acc_rd_done, so the registers may
   // complete the access in that cycle or the next.
   always_comb begin
     if (window_hit_scale && scale_alive && !scale_hit) begin
@@ -384,8 +384,8 @@ module kyl_track
     end
   end
 
-  // The read of the group written in the same cycle is left out, because the register file
-  // returns undefined data for it and the written value is forwarded instead.
+  // A read of the group written in the same cycle is left out, because the register-file
+  // macros return undefined data for it. The written value is forwarded instead.
   assign ram_write        = decide_add;
   assign ram_write_data   = decide_value;
   assign ram_request      = check_valid || window_issue;
@@ -439,7 +439,7 @@ module kyl_track
       .lvl_data   (lvl_data)
   );
 
-  // read only by the assertions
+  // the copy's enable, and the group bits above a smaller GROUPS, go unread
   logic unused_checks;
 
   assign unused_checks = ^{
