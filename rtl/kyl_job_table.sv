@@ -356,16 +356,16 @@ module kyl_job_table
     end
   end
 
-  // level shift bound in the cycle of the submission, before a change at its end
+  // Level shift bound in the cycle of the submission, before a change at its end. It is taken
+  // every cycle, so it leaves submit_take's fanout alone, and stage 1 reads it only for a
+  // submission, which is always the one of the cycle before.
   level_t bound_shift;
   level_t s1_bound_shift;
 
   assign bound_shift = sub_data.track_en ? group_shift[sub_data.track_group] : '0;
 
   always_ff @(posedge clk) begin
-    if (submit_take) begin
-      s1_bound_shift <= bound_shift;
-    end
+    s1_bound_shift <= bound_shift;
   end
 
   // stage 1: decide the outcome
