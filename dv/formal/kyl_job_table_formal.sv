@@ -14,6 +14,7 @@ module kyl_job_table_formal
     input logic             [              7:0]                retry_offset,
     input logic             [              3:0]                retry_length,
     input kyl_prof_hdr_t    [ NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr,
+    input level_t           [   NUM_GROUPS-1:0]                group_shift,
     input logic                                                hard_dispatch_valid,
     input job_id_t                                             hard_dispatch_job,
     input hcore_id_t                                           hard_dispatch_core,
@@ -114,6 +115,9 @@ module kyl_job_table_formal
       .retry_offset       (retry_offset),
       .retry_length       (retry_length),
       .prof_hdr           (prof_hdr),
+      .group_shift        (group_shift),
+      .sample_valid       (),
+      .sample             (),
       .hard_eligible      (hard_eligible),
       .soft_eligible      (soft_eligible),
       .job_abort_mark     (),
@@ -474,6 +478,9 @@ module kyl_job_table_formal
   // the job table's completion queue entry, field for field
   typedef struct packed {
     kyl_cpl_t                record;
+    group_t                  track_group;
+    logic                    track_en;
+    level_t                  read_shift;
     logic                    counted;
     prof_idx_t               profile;
     kyl_binding_t            binding;
