@@ -877,8 +877,8 @@ only.
        of their window, groups without samples read zero and the first sample of a group reads
        back as exactly its own counts
    * - ``test_reset_with_shifts_in_traffic``
-     - T3. Reset while groups hold shifts from -100 to 12, jobs run and 40 level updates wait
-       behind a random ``lvl_ready``. A ``TRACK_SHIFT`` write and a submission land in the first
+     - T3. Reset while groups hold shifts from -100 to 12, jobs run and level updates wait
+       behind a held ``lvl_ready``, which is random after the reset. A ``TRACK_SHIFT`` write and a submission land in the first
        cycle after release. Groups 0 to 255 are then sent in order with shift 0, group 0 again
        with the written shift unless its first offer was chosen after the write, and samples at
        shift 0 move the groups that held other shifts before the reset

@@ -78,7 +78,8 @@ async def test_reset_with_shifts_in_traffic(dut):
     moved = [g for g in (40, 41, 42) if env.track.shift_of(g) != 0]
     env.require(len(moved) == 3, f"only groups {moved} moved before the reset")
 
-    # traffic and level updates in flight at the reset
+    # traffic and level updates in flight at the reset, the port held from here
+    bench.lvl_hold = True
     for index in range(24):
         env.submit(40 + index % 3, corr=(6, 2) if index % 2 else (2, 6))
     for group in range(100, 140):
@@ -93,6 +94,7 @@ async def test_reset_with_shifts_in_traffic(dut):
     await bench.reset(cycles=5, first_submission=dict(job=77, page=page, track_group=3,
                                                       track_en=1),
                       first_apb=(block.REG_TRACK_SHIFT, 5))
+    bench.lvl_hold = False
     first = bench.sub_driving[0]
     await bench.wait_subs([first], 2000)
     if bench.completions[-1][1].completion["status"] != STATUS_REJECTED:
