@@ -928,6 +928,9 @@ only.
        aborted, read-error and DMA-error completion, one with ``track_en`` clear, and two with
        ``ENABLE`` clear, one of them sensed at another shift. None changes a count, a counter or a
        shift, or sends an update; a sample afterwards moves the shift
+   * - ``test_soft_decode_of_first_read``
+     - two first reads that the hard decoder fails and the one-sense soft decode corrects: they
+       complete at step 0 with the soft decoder and are added with their own counts
 
 The accumulators saturate at 65,535 only after at least 257 corrections a sample over a whole
 window, more than the decoders correct in any code of the tests, so saturation is checked in the

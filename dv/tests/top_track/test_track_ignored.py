@@ -83,3 +83,31 @@ async def test_completions_that_are_not_samples(dut):
     await env.check_groups([GROUP])
     await env.check_counters()
     await bench.finish()
+
+
+@cocotb.test()
+async def test_soft_decode_of_first_read(dut):
+    """A first read that the hard decoder fails and the one-sense soft decode of the same step
+    corrects completes at step 0 with the soft decoder, so it is a sample with its own counts."""
+    bench = exact_bench(dut, seed=1602, max_cycles=60_000)
+    await bench.start()
+    env = TrackEnv(bench)
+    await env.setup(window=4)
+    subs = []
+    for corr in ((7, 5), (8, 6)):
+        subs.append(env.submit(GROUP, page=env.page(*corr, by_soft=True)))
+        await env.settle()
+    env.require_ok(subs)
+    for sub in subs:
+        job = next(j for _, j in bench.completions if j.sub is sub)
+        record = job.completion
+        if record["decoder"] != block.DECODER_SOFT or record["final_step"] != 0:
+            bench.error(f"job {sub['job']}: decoder {record['decoder']} at step "
+                        f"{record['final_step']}, the case needs the soft decoder at step 0")
+    values = await env.check_groups([GROUP])
+    if values[GROUP] != (0, 15, 11, 2):
+        bench.error(f"group {GROUP} reads {values[GROUP]} after the two soft-decoded samples, "
+                    f"expected (0, 15, 11, 2)")
+    await env.check_counters()
+    bench.cover["soft decode of a first read counted as a sample"] += 1
+    await bench.finish()

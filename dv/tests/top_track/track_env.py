@@ -3,7 +3,7 @@ import numpy as np
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from kyl_model import block, hard
+from kyl_model import block, hard, soft
 from kyl_model.block import STATUS_OK
 from kyl_model.track import to_bits, to_signed
 
@@ -21,9 +21,15 @@ def exact_bench(dut, seed, **options):
     return Bench(dut, seed=seed, **settings)
 
 
-def crafted_read(profile, x, corr_0to1, corr_1to0, rng, attempts=200):
+# the one-sense map that the testbench loads by default, and the default iteration budget
+ONE_SENSE_MAP = soft.LlrMap.from_word(block.llr_map_word([7, -7], [7, 5, 3, 1, -1, -3, -5, -7]))
+SOFT_BUDGET = 10
+
+
+def crafted_read(profile, x, corr_0to1, corr_1to0, rng, attempts=200, by_soft=False):
     """A read of codeword x with exactly these errors (read 0 where x is 1, and read 1 where x is
-    0) that the hard decoder corrects back to x, so the corrections are known."""
+    0) that the hard decoder corrects back to x, so the corrections are known. With by_soft the
+    hard decoder must fail on it and the one-sense soft decode of the same step correct it."""
     ones = np.flatnonzero(x == 1)
     zeros = np.flatnonzero(x == 0)
     for _ in range(attempts):
@@ -31,6 +37,10 @@ def crafted_read(profile, x, corr_0to1, corr_1to0, rng, attempts=200):
         y[rng.choice(ones, corr_0to1, replace=False)] = 0
         y[rng.choice(zeros, corr_1to0, replace=False)] = 1
         result = hard.decode(profile, y)
+        if by_soft and not result.success:
+            result = soft.decode_fixed(profile, ONE_SENSE_MAP.map_one(y), SOFT_BUDGET)
+        elif by_soft:
+            continue
         if result.success and np.array_equal(result.x, x):
             return y
     raise ValueError(f"no read with {corr_0to1} and {corr_1to0} errors decodes on {profile.name}")
@@ -77,18 +87,18 @@ class TrackEnv:
         # a sample that enters within 4 cycles of a register write may see either value
         await bench.cycles(8)
 
-    def page(self, corr_0to1, corr_1to0, die=0, empty=False):
+    def page(self, corr_0to1, corr_1to0, die=0, empty=False, by_soft=False):
         """A stored page whose first read needs exactly these corrections. Pages of one count are
         reused, so a test can send the same page many times. An empty page is of the code without
-        data, profile 1."""
-        key = (corr_0to1, corr_1to0, die, empty)
+        data, profile 1. A page by_soft needs the one-sense soft decode of its first read."""
+        key = (corr_0to1, corr_1to0, die, empty, by_soft)
         if key not in self.pages:
             profile = self.empty if empty else self.profile
             page_key = self.bench.new_page(profile, die=die)
             page = self.bench.pages[page_key]
             if corr_0to1 or corr_1to0:
                 page.reads[(0, 0)] = crafted_read(profile, page.x, corr_0to1, corr_1to0,
-                                                  self.rng)
+                                                  self.rng, by_soft=by_soft)
             self.pages[key] = page_key
         return self.pages[key]
 
