@@ -351,10 +351,10 @@ names that hit each one, and fails when a point is not hit.
      - preemption at an iteration boundary and at the start of the count pass (iteration pulses
        of the context against the job's budget), a cancelled background load, the slot quota
    * - read-level tracking
-     - 5
+     - 6
      - a submission admitted in the cycle of a shift change, a shift clamped at both limits, a
-       window of 255, the level-update port held while groups change, and changes merged while
-       they wait for the port
+       window of 255, the level-update port held while groups change, changes merged while they
+       wait for the port, and a first read corrected by its one-sense soft decode as a sample
    * - earlier points of this plan
      - 17
      - bursts split at 4 KB and 16 beats, a write error after the first burst, the tail of a long
