@@ -872,6 +872,12 @@ only.
        an APB write, and each of the 20 offsets must be reached. The model's outcome must match
        the rules of the interface document for each offset, and every shift, count and level
        update must match the model
+   * - ``test_window_read_during_burst``
+     - reads of ``TRACK_ACC`` and ``TRACK_COUNT`` started in each of 24 cycles from the release
+       of a burst of eight samples of the group: each shows the group with or without the
+       samples in flight, and completes within 4 cycles of the first cycle of its access phase
+       or later in which no sample is checked. Some reads must meet a checked sample in every
+       cycle of their access
    * - ``test_first_sample_after_reset``
      - T2. From the random start state, and after a reset in which seven groups held counts short
        of their window, groups without samples read zero and the first sample of a group reads

@@ -2,7 +2,7 @@ import cocotb
 
 from kyl_model import block
 
-from track_env import TrackEnv, at_offsets, exact_bench, start_apb_write
+from track_env import TrackEnv, at_offsets, exact_bench, start_apb_read, start_apb_write
 
 GROUP = 4
 
@@ -210,4 +210,65 @@ async def test_firmware_write_around_decision(dut):
                             f"{expected_outcome(offset, same_value)}")
     if len(reached) == 20:
         bench.cover["firmware shift write in each cycle around a decision"] += 1
+    await bench.finish()
+
+
+# a window read completes within this many cycles of the first cycle of its access phase or
+# later in which no sample is checked
+WINDOW_READ_LATENCY = 4
+
+
+@cocotb.test()
+async def test_window_read_during_burst(dut):
+    """Reads of TRACK_ACC and TRACK_COUNT started in each cycle from before to after a burst of
+    eight samples of the group that enter in consecutive cycles: each read shows the group with
+    or without the samples in flight, as the interface document leaves free, and completes
+    within 4 cycles of the first cycle in which no sample is checked."""
+    bench = exact_bench(dut, seed=1104, max_cycles=200_000)
+    await bench.start()
+    env = TrackEnv(bench)
+    await env.setup(window=32, step=1)
+
+    delayed = 0
+    for trial, offset in enumerate(range(0, 24)):
+        group = 40 + trial
+        await bench.write(block.REG_TRACK_GROUP, group)
+        env.hold_responses(True)
+        base = len(bench.b_waiting[0])
+        subs = [env.submit(group, corr=(6, 2))]
+        await env.outputs_waiting(base + 1)
+        subs += [env.submit(group, corr=(0, 2), empty=True) for _ in range(7)]
+        await bench.wait_for(lambda: not bench.sub_queue and bench.sub_driving is None, 1_000,
+                             "the burst to be admitted")
+        await bench.cycles(400)
+        reads = []
+
+        def read_both():
+            start_apb_read(bench, block.REG_TRACK_ACC, reads)
+            start_apb_read(bench, block.REG_TRACK_COUNT, reads)
+        await at_offsets(bench, [(0, lambda: env.hold_responses(False)), (offset, read_both)])
+        await env.settle()
+        env.require_ok(subs)
+
+        checked = {s.entry + 1 for s in env.samples()}
+        for start, access in reads:
+            if access is None:
+                continue
+            free = start
+            while free in checked:
+                free += 1
+            if access["cycle"] > free + WINDOW_READ_LATENCY:
+                bench.error(f"{block.REGISTERS[access['addr']][0]} in its access phase from "
+                            f"cycle {start} "
+                            f"completed in cycle {access['cycle']}, more than "
+                            f"{WINDOW_READ_LATENCY} cycles after cycle {free}, the first in "
+                            f"which no sample was checked")
+            if free > start + 1:
+                delayed += 1
+        await env.check_groups([group])
+    if not delayed:
+        bench.error("no window read started while samples were checked in every cycle")
+    else:
+        bench.cover["window read while a sample is checked in every cycle"] += 1
+    await env.check_counters()
     await bench.finish()

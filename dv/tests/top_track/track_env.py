@@ -212,5 +212,36 @@ def start_apb_write(bench, address, data, results):
     return cocotb.start_soon(write())
 
 
+def start_apb_read(bench, address, results, limit=64):
+    """An APB read whose setup phase is the next cycle; (first cycle of the access phase,
+    completed transfer) is appended to results. The read is judged by the testbench as any
+    other."""
+    dut = bench.dut
+
+    async def read():
+        async with bench.apb_lock:
+            start = bench.cycle + 2
+            before = len(bench.apb_log)
+            bench.apb_expect.append(dict(write=False, addr=address, expect=None, check=True))
+            dut.apb_paddr.value = address
+            dut.apb_pwrite.value = 0
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 0
+            await RisingEdge(dut.clk)
+            dut.apb_penable.value = 1
+            for _ in range(limit):
+                await RisingEdge(dut.clk)
+                if len(bench.apb_log) > before:
+                    break
+            dut.apb_psel.value = 0
+            dut.apb_penable.value = 0
+        if len(bench.apb_log) == before:
+            bench.error(f"the APB read at {address:#05x} did not complete in {limit} cycles")
+            results.append((start, None))
+            return
+        results.append((start, bench.apb_log[before]))
+    return cocotb.start_soon(read())
+
+
 def shift_text(value):
     return f"{to_signed(value):+d}"
