@@ -914,7 +914,8 @@ only.
    * - ``test_clamp_at_limits``
      - window 1, steps of 2 and 15 against limits -2 and 3, -128 and 127, and 4 and 4. A decision
        at a limit changes nothing and sends nothing, and a shift that firmware set beyond a limit
-       moves only back towards the range
+       moves only back towards the range. ``IRQ_STATUS.TRACK`` and ``irq`` follow engine changes,
+       and neither a firmware write nor a decision at a limit raises them
    * - ``test_floor_fraction_polarity``
      - 18 single samples at both sides of the floor (also 0 and 65,535) and of the fraction (also
        0 and 16), and with the polarity set; each move is also worked out by hand in the test

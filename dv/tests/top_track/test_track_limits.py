@@ -54,8 +54,20 @@ async def test_clamp_at_limits(dut):
         bench.error(f"{len(made)} changes and {len(sent)} level updates of group {group}, the "
                     f"walk makes 5")
 
+    # TRACK is raised by engine changes only
+    await bench.write(block.REG_IRQ_ENABLE, block.IRQ_TRACK)
+    await bench.check_irq()
+    await bench.write(block.REG_IRQ_STATUS, block.IRQ_TRACK)
+    await bench.check_irq()
     await set_shift(bench, group, 10)
-    await walk(env, group, [(UP, 10), (DOWN, 8), (DOWN, 6)])
+    await walk(env, group, [(UP, 10)])
+    await bench.check_irq()
+    if bench.model.regs[block.REG_IRQ_STATUS] & block.IRQ_TRACK:
+        bench.error("the model raised TRACK without an engine change")
+    await walk(env, group, [(DOWN, 8), (DOWN, 6)])
+    await bench.check_irq()
+    if not bench.model.regs[block.REG_IRQ_STATUS] & block.IRQ_TRACK:
+        bench.error("the model did not raise TRACK at an engine change")
     await set_shift(bench, group, -9)
     await walk(env, group, [(DOWN, -9), (UP, -7)])
 
