@@ -872,6 +872,10 @@ only.
        an APB write, and each of the 20 offsets must be reached. The model's outcome must match
        the rules of the interface document for each offset, and every shift, count and level
        update must match the model
+   * - ``test_setting_written_four_cycles_ahead``
+     - writes of ``TRACK_WINDOW`` (16 to 1) and of ``TRACK_CTRL.ENABLE`` (both ways) that complete
+       4, 5 or 6 cycles before a sample's entry apply to it, and writes 5 or 6 cycles after its
+       entry do not, timed as in the test above
    * - ``test_window_read_during_burst``
      - reads of ``TRACK_ACC`` and ``TRACK_COUNT`` started in each of 24 cycles from the release
        of a burst of eight samples of the group: each shows the group with or without the

@@ -120,10 +120,11 @@ def expected_outcome(offset, same_value):
     return "added"
 
 
-async def firmware_trial(env, group, release_at, write_at, value):
+async def firmware_trial(env, group, release_at, write_at, value, address=block.REG_TRACK_SHIFT):
     """One job of the group held at its write response; the response is released and a
-    TRACK_SHIFT write of the group started at the given offsets. Returns the entry cycle of the
-    record, the completion cycle of the write, and the cycles in which both actions started."""
+    TRACK_SHIFT write of the group, or a write of another register, started at the given
+    offsets. Returns the entry cycle of the record, the completion cycle of the write, and the
+    cycles in which both actions started."""
     bench = env.bench
     await bench.write(block.REG_TRACK_GROUP, group)
     env.hold_responses(True)
@@ -139,7 +140,7 @@ async def firmware_trial(env, group, release_at, write_at, value):
 
     def write():
         marks["write"] = bench.cycle
-        start_apb_write(bench, block.REG_TRACK_SHIFT, value, writes)
+        start_apb_write(bench, address, value, writes)
 
     actions = [(release_at, release)]
     if write_at is not None:
@@ -271,4 +272,69 @@ async def test_window_read_during_burst(dut):
     else:
         bench.cover["window read while a sample is checked in every cycle"] += 1
     await env.check_counters()
+    await bench.finish()
+
+
+# (register, value before, value written, sample outcome with the old value, with the new)
+SETTINGS = [
+    (block.REG_TRACK_WINDOW, 16, 1, ("added", None), ("added", 1)),
+    (block.REG_TRACK_CTRL, 0, 1, ("ignored", None), ("added", 1)),
+    (block.REG_TRACK_CTRL, 1, 0, ("added", 1), ("ignored", None)),
+]
+
+
+@cocotb.test()
+async def test_setting_written_four_cycles_ahead(dut):
+    """Writes of TRACK_WINDOW and TRACK_CTRL.ENABLE that complete 4, 5 or 6 cycles before the
+    entry of a sample apply to it, and writes 5 or 6 cycles after it do not. Writes in between
+    meet the sample in flight, where the interface document leaves the order free."""
+    bench = exact_bench(dut, seed=1105, max_cycles=250_000)
+    await bench.start()
+    env = TrackEnv(bench)
+    await env.setup(window=16, step=1)
+
+    # a write of the value the register holds changes nothing
+    entry, written, marks = await firmware_trial(env, 220, 0, 40, 16,
+                                                 address=block.REG_TRACK_WINDOW)
+    if entry is None or written is None:
+        bench.assert_clean()
+        raise AssertionError("the calibration trial gave no sample or no write")
+    to_entry = entry - marks["release"]
+    write_latency = written - marks["write"]
+
+    group = 100
+    reached = set()
+    for address, old, new, before, after in SETTINGS:
+        for offset in (-6, -5, -4, 5, 6):
+            correction = 0
+            for _ in range(3):
+                if address == block.REG_TRACK_WINDOW:
+                    await env.configure(window=old)
+                else:
+                    await env.configure(enable=bool(old), window=1)
+                delay = to_entry + offset - write_latency + correction
+                release_at, write_at = (0, delay) if delay >= 0 else (-delay, 0)
+                entry, written, _ = await firmware_trial(env, group, release_at, write_at, new,
+                                                         address=address)
+                group += 1
+                if entry is None or written is None:
+                    break
+                achieved = written - entry
+                if achieved != offset:
+                    correction += offset - achieved
+                    continue
+                reached.add((address, old, offset))
+                sample = env.samples(group - 1)[-1]
+                expected = after if offset <= -4 else before
+                if (sample.outcome, sample.shift_after) != expected:
+                    bench.error(f"{block.REGISTERS[address][0]} from {old} to {new} written "
+                                f"{offset} cycles from the entry: the model's sample is "
+                                f"{sample.outcome} with shift {sample.shift_after}, expected "
+                                f"{expected}")
+                break
+            await env.check_groups([group - 1])
+            await env.check_counters()
+    missing = len(SETTINGS) * 5 - len(reached)
+    if missing:
+        bench.error(f"{missing} trials did not put the write at their offset")
     await bench.finish()
