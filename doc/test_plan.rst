@@ -887,8 +887,9 @@ only.
        of their window, groups without samples read zero and the first sample of a group reads
        back as exactly its own counts
    * - ``test_reset_with_shifts_in_traffic``
-     - T3. Reset while groups hold shifts from -100 to 12, jobs run and level updates wait
-       behind a held ``lvl_ready``, which is random after the reset. A ``TRACK_SHIFT`` write and a submission land in the first
+     - T3. A reset of one cycle while groups hold shifts from -100 to 12, jobs run, level
+       updates wait behind a held ``lvl_ready`` (random after the reset) and a sample that would
+       move group 50 is in the engine's pipeline; group 50 then reads zero. A ``TRACK_SHIFT`` write and a submission land in the first
        cycle after release. Groups 0 to 255 are then sent in order with shift 0, group 0 again
        with the written shift unless its first offer was chosen after the write, and samples at
        shift 0 move the groups that held other shifts before the reset

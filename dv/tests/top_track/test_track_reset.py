@@ -86,12 +86,17 @@ async def test_reset_with_shifts_in_traffic(dut):
         await bench.write(block.REG_TRACK_GROUP, group)
         await bench.write(block.REG_TRACK_SHIFT, group - 120)
     await bench.wait_for(lambda: len(bench.completions) >= 12, 20_000, "traffic to flow")
+
+    # the reset falls while a sample that would move group 50 is in the engine's pipeline
+    env.submit(50, corr=(6, 2), read_shift=0)
+    await bench.wait_for(lambda: any(s.group == 50 for s in env.track.pipeline), 20_000,
+                         "the sample of group 50 in the pipeline")
     pending = len(env.track.dirty_groups())
     env.require(pending > 0, "no level update was waiting at the reset")
     env.require(bool(bench.model.jobs), "no job was live at the reset")
 
     page = env.page(6, 2)
-    await bench.reset(cycles=5, first_submission=dict(job=77, page=page, track_group=3,
+    await bench.reset(cycles=1, first_submission=dict(job=77, page=page, track_group=3,
                                                       track_en=1),
                       first_apb=(block.REG_TRACK_SHIFT, 5))
     bench.lvl_hold = False
@@ -119,6 +124,10 @@ async def test_reset_with_shifts_in_traffic(dut):
                     f"5, or 5 alone")
     if groups == list(range(NUM_GROUPS)) and not nonzero:
         bench.cover["all 256 shifts sent after a reset in traffic"] += 1
+
+    values = await env.check_groups([50])
+    env.require(values[50] == FRESH, f"group 50 reads {values[50]} after a reset that cut its "
+                                     f"sample")
 
     # tracking resumes, at shift 0 in every group that moved before the reset
     await env.setup(window=1, step=3)
