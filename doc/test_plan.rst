@@ -931,10 +931,11 @@ only.
      - refused and accepted values of every tracking register, with bits outside the field set,
        and writes to the window's read-only registers and the tracking counters
    * - ``test_interleaved_bursts``
-     - 30 bursts of four to nine records in consecutive cycles from four groups interleaved at
-       random, sensed at the current, an old or a random shift, a ``TRACK_SHIFT`` write of one of
-       the groups completing from four cycles before to fifteen after the release, new settings
-       every five bursts and ``lvl_ready`` high half the time
+     - 30 bursts (300 with ``KYL_LONG=1``) of four to nine records in consecutive cycles from four
+       groups interleaved at random, sensed at the current, an old or a random shift. A
+       ``TRACK_SHIFT`` write of one of the groups, or reads of its ``TRACK_ACC`` and
+       ``TRACK_COUNT``, start from four cycles before to fifteen after the release. New settings
+       come every five bursts, and ``lvl_ready`` is high half the time
    * - ``test_completions_that_are_not_samples``
      - window 1: an ok completion at a re-read and at the soft attempt, a rejected, uncorrectable,
        aborted, read-error and DMA-error completion, one with ``track_en`` clear, and two with

@@ -1,8 +1,10 @@
+import os
+
 import cocotb
 
 from kyl_model import block
 
-from track_env import TrackEnv, at_offsets, exact_bench, start_apb_write
+from track_env import TrackEnv, at_offsets, exact_bench, start_apb_read, start_apb_write
 
 GROUPS = [12, 13, 14, 200]
 
@@ -10,16 +12,18 @@ GROUPS = [12, 13, 14, 200]
 @cocotb.test()
 async def test_interleaved_bursts(dut):
     """Bursts whose records enter in consecutive cycles, of four groups interleaved at random,
-    sensed at the current, an old or a random shift, with TRACK_SHIFT writes of those groups
-    released at random cycles around them, random settings between bursts and a random
-    lvl_ready. The model judges every sample, shift, count, counter and level update."""
-    bench = exact_bench(dut, seed=1701, max_cycles=300_000, lvl_ready=0.5)
+    sensed at the current, an old or a random shift, with a TRACK_SHIFT write of one of those
+    groups or window reads of it started at random cycles around them, random settings between
+    bursts and a random lvl_ready. The model judges every sample, shift, count, counter, window
+    read and level update."""
+    rounds = 300 if os.environ.get("KYL_LONG") == "1" else 30
+    bench = exact_bench(dut, seed=1701, max_cycles=100_000 + 10_000 * rounds, lvl_ready=0.5)
     await bench.start()
     env = TrackEnv(bench)
     await env.setup(window=2, step=1)
     rng = bench.rng
 
-    for round_number in range(30):
+    for round_number in range(rounds):
         if round_number % 5 == 0:
             lower = rng.randrange(-8, 1)
             await env.configure(window=rng.choice([1, 2, 3, 5]), step=rng.randrange(1, 4),
@@ -49,15 +53,21 @@ async def test_interleaved_bursts(dut):
         if len(bench.completions) != seen:
             bench.error("a job of the burst completed before the held response was released")
 
-        writes = []
+        results = []
         target = rng.choice(GROUPS)
         value = rng.randrange(-6, 7)
         await bench.write(block.REG_TRACK_GROUP, target)
         delay = rng.randrange(-4, 16)
-        release_at, write_at = (0, delay) if delay >= 0 else (-delay, 0)
-        await at_offsets(bench, [
-            (release_at, lambda: env.hold_responses(False)),
-            (write_at, lambda: start_apb_write(bench, block.REG_TRACK_SHIFT, value, writes))])
+        release_at, access_at = (0, delay) if delay >= 0 else (-delay, 0)
+        if rng.random() < 0.5:
+            def access():
+                start_apb_write(bench, block.REG_TRACK_SHIFT, value, results)
+        else:
+            def access():
+                start_apb_read(bench, block.REG_TRACK_ACC, results)
+                start_apb_read(bench, block.REG_TRACK_COUNT, results)
+        await at_offsets(bench, [(release_at, lambda: env.hold_responses(False)),
+                                 (access_at, access)])
         await env.settle()
         env.require_ok(subs)
         if round_number % 3 == 2:
