@@ -1,6 +1,6 @@
 """Read-level tracking engine of kyl_top, stepped once a cycle by the testbench."""
 
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass
 
 NUM_GROUPS = 256
 ACC_MAX = 0xFFFF

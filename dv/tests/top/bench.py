@@ -1115,7 +1115,6 @@ class Bench:
                 allowed = {a | b << 16 for a, b, _ in states}
             else:
                 allowed = {count for _, _, count in states}
-            access["judged"] = True
             if check and access["rdata"] not in allowed:
                 self.error(f"{block.REGISTERS[address][0]} of group {group} reads "
                            f"{access['rdata']:#x}, expected one of "

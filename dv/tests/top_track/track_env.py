@@ -5,7 +5,7 @@ from cocotb.triggers import RisingEdge
 
 from kyl_model import block, hard, soft
 from kyl_model.block import STATUS_OK
-from kyl_model.track import to_bits, to_signed
+from kyl_model.track import to_bits
 
 import codes
 from bench import BUF_BASE, BUF_STRIDE, DATA_ID, Bench
@@ -242,6 +242,3 @@ def start_apb_read(bench, address, results, limit=64):
         results.append((start, bench.apb_log[before]))
     return cocotb.start_soon(read())
 
-
-def shift_text(value):
-    return f"{to_signed(value):+d}"
