@@ -889,10 +889,11 @@ only.
    * - ``test_reset_with_shifts_in_traffic``
      - T3. A reset of one cycle while groups hold shifts from -100 to 12, jobs run, level
        updates wait behind a held ``lvl_ready`` (random after the reset) and a sample that would
-       move group 50 is in the engine's pipeline; group 50 then reads zero. A ``TRACK_SHIFT`` write and a submission land in the first
-       cycle after release. Groups 0 to 255 are then sent in order with shift 0, group 0 again
-       with the written shift unless its first offer was chosen after the write, and samples at
-       shift 0 move the groups that held other shifts before the reset
+       move group 50 is in the engine's pipeline; group 50 then reads zero. A ``TRACK_SHIFT``
+       write and a submission land in the first cycle after release. Groups 0 to 255 are then
+       sent in order with shift 0, group 0 again with the written shift unless its first offer
+       was chosen after the write, and samples at shift 0 move the groups that held other shifts
+       before the reset
    * - ``test_admission_at_engine_change``
      - Submissions of one group in each cycle from e + 2 to e + 7 around a decision of a sample
        that entered in cycle e: those admitted up to e + 4 bind the old shift and later ones the
@@ -946,8 +947,8 @@ only.
        complete at step 0 with the soft decoder and are added with their own counts
 
 The accumulators saturate at 65,535 only after at least 257 corrections a sample over a whole
-window, more than the decoders correct in any code of the tests, so saturation is checked in the
-model alone. The interface document does not say whether a group whose count already lies above
+window, more than the decoders correct in any code of the tests, so saturation is checked on the
+model alone (Kyllini-LDPC model results, section Model checks). The interface document does not say whether a group whose count already lies above
 a lowered ``TRACK_WINDOW`` decides at its next sample. The model decides, and no test lowers the
 window below a group's count.
 
