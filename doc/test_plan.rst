@@ -351,10 +351,10 @@ names that hit each one, and fails when a point is not hit.
      - preemption at an iteration boundary and at the start of the count pass (iteration pulses
        of the context against the job's budget), a cancelled background load, the slot quota
    * - read-level tracking
-     - 5
+     - 6
      - a submission admitted in the cycle of a shift change, a shift clamped at both limits, a
-       window of 255, the level-update port held while groups change, and changes merged while
-       they wait for the port
+       window of 255, the level-update port held while groups change, changes merged while they
+       wait for the port, and a first read corrected by its one-sense soft decode as a sample
    * - earlier points of this plan
      - 17
      - bursts split at 4 KB and 16 beats, a write error after the first burst, the tail of a long
@@ -872,16 +872,28 @@ only.
        an APB write, and each of the 20 offsets must be reached. The model's outcome must match
        the rules of the interface document for each offset, and every shift, count and level
        update must match the model
+   * - ``test_setting_written_four_cycles_ahead``
+     - writes of ``TRACK_WINDOW`` (16 to 1) and of ``TRACK_CTRL.ENABLE`` (both ways) that complete
+       4, 5 or 6 cycles before a sample's entry apply to it, and writes 5 or 6 cycles after its
+       entry do not, timed as in the test above
+   * - ``test_window_read_during_burst``
+     - reads of ``TRACK_ACC`` and ``TRACK_COUNT`` started in each of 24 cycles from the release
+       of a burst of eight samples of the group: each shows the group with or without the
+       samples in flight, and completes within 4 cycles of the first cycle of its access phase
+       or later in which no sample is checked. Some reads must meet a checked sample in every
+       cycle of their access
    * - ``test_first_sample_after_reset``
      - T2. From the random start state, and after a reset in which seven groups held counts short
        of their window, groups without samples read zero and the first sample of a group reads
        back as exactly its own counts
    * - ``test_reset_with_shifts_in_traffic``
-     - T3. Reset while groups hold shifts from -100 to 12, jobs run and 40 level updates wait
-       behind a random ``lvl_ready``. A ``TRACK_SHIFT`` write and a submission land in the first
-       cycle after release. Groups 0 to 255 are then sent in order with shift 0, group 0 again
-       with the written shift unless its first offer was chosen after the write, and samples at
-       shift 0 move the groups that held other shifts before the reset
+     - T3. A reset of one cycle while groups hold shifts from -100 to 12, jobs run, level
+       updates wait behind a held ``lvl_ready`` (random after the reset) and a sample that would
+       move group 50 is in the engine's pipeline; group 50 then reads zero. A ``TRACK_SHIFT``
+       write and a submission land in the first cycle after release. Groups 0 to 255 are then
+       sent in order with shift 0, group 0 again with the written shift unless its first offer
+       was chosen after the write, and samples at shift 0 move the groups that held other shifts
+       before the reset
    * - ``test_admission_at_engine_change``
      - Submissions of one group in each cycle from e + 2 to e + 7 around a decision of a sample
        that entered in cycle e: those admitted up to e + 4 bind the old shift and later ones the
@@ -908,7 +920,8 @@ only.
    * - ``test_clamp_at_limits``
      - window 1, steps of 2 and 15 against limits -2 and 3, -128 and 127, and 4 and 4. A decision
        at a limit changes nothing and sends nothing, and a shift that firmware set beyond a limit
-       moves only back towards the range
+       moves only back towards the range. ``IRQ_STATUS.TRACK`` and ``irq`` follow engine changes,
+       and neither a firmware write nor a decision at a limit raises them
    * - ``test_floor_fraction_polarity``
      - 18 single samples at both sides of the floor (also 0 and 65,535) and of the fraction (also
        0 and 16), and with the polarity set; each move is also worked out by hand in the test
@@ -919,19 +932,23 @@ only.
      - refused and accepted values of every tracking register, with bits outside the field set,
        and writes to the window's read-only registers and the tracking counters
    * - ``test_interleaved_bursts``
-     - 30 bursts of four to nine records in consecutive cycles from four groups interleaved at
-       random, sensed at the current, an old or a random shift, a ``TRACK_SHIFT`` write of one of
-       the groups completing from four cycles before to fifteen after the release, new settings
-       every five bursts and ``lvl_ready`` high half the time
+     - 30 bursts (300 with ``KYL_LONG=1``) of four to nine records in consecutive cycles from four
+       groups interleaved at random, sensed at the current, an old or a random shift. A
+       ``TRACK_SHIFT`` write of one of the groups, or reads of its ``TRACK_ACC`` and
+       ``TRACK_COUNT``, start from four cycles before to fifteen after the release. New settings
+       come every five bursts, and ``lvl_ready`` is high half the time
    * - ``test_completions_that_are_not_samples``
      - window 1: an ok completion at a re-read and at the soft attempt, a rejected, uncorrectable,
        aborted, read-error and DMA-error completion, one with ``track_en`` clear, and two with
        ``ENABLE`` clear, one of them sensed at another shift. None changes a count, a counter or a
        shift, or sends an update; a sample afterwards moves the shift
+   * - ``test_soft_decode_of_first_read``
+     - two first reads that the hard decoder fails and the one-sense soft decode corrects: they
+       complete at step 0 with the soft decoder and are added with their own counts
 
 The accumulators saturate at 65,535 only after at least 257 corrections a sample over a whole
-window, more than the decoders correct in any code of the tests, so saturation is checked in the
-model alone. The interface document does not say whether a group whose count already lies above
+window, more than the decoders correct in any code of the tests, so saturation is checked on the
+model alone (Kyllini-LDPC model results, section Model checks). The interface document does not say whether a group whose count already lies above
 a lowered ``TRACK_WINDOW`` decides at its next sample. The model decides, and no test lowers the
 window below a group's count.
 
