@@ -9,6 +9,12 @@ import numpy as np
 GRAY = [0b111, 0b110, 0b100, 0b101, 0b001, 0b000, 0b010, 0b011]
 PAGES = 3
 
+# the upper page has one read level, with bit 1 below it, as the tracking sign convention assumes
+TRACKING_PAGE = 2
+
+# read-level step of the sequencers, in the units of the state spacing (volts)
+LEVEL_STEP = 0.025
+
 
 def page_bit(state, page):
     return (GRAY[state] >> page) & 1
@@ -17,20 +23,24 @@ def page_bit(state, page):
 class NandChannel:
     """Cells of one word line, stored once and sensed as often as asked.
 
-    State means are spaced by one unit of threshold voltage; every state has the same sigma except
-    the erased state, which is wider. A retention shift moves every programmed state down by
-    shift units, so the best read levels sit below the default ones. An offset index is read as a
-    signed byte and moves every read level of the page by index * offset_step units.
+    State means are spaced by one volt; every state has the same sigma except the erased state,
+    which is wider. A retention shift moves every programmed state down by shift volts, so the
+    best read levels sit below the default ones. A drift moves every state of the word line, the
+    erased one included, by drift level steps of level_step volts, signed. An offset index is read
+    as a signed byte and moves every read level of the page by index * offset_step volts, and a
+    level shift, also a signed byte, moves them by a further level_shift * level_step volts.
     """
 
     def __init__(self, sigma=0.12, erased_sigma_ratio=1.5, shift=0.0, offset_step=0.02,
-                 soft_delta=0.06, page=1, seed=0):
+                 soft_delta=0.06, page=1, seed=0, drift=0, level_step=LEVEL_STEP):
         self.sigma = sigma
         self.erased_sigma_ratio = erased_sigma_ratio
         self.shift = shift
         self.offset_step = offset_step
         self.soft_delta = soft_delta
         self.page = page
+        self.drift = drift
+        self.level_step = level_step
         # own stream, so that data drawn with the same seed elsewhere stays independent of the cells
         self.rng = np.random.default_rng([seed, 0x4E414E44])
         self.cells = None
@@ -38,7 +48,7 @@ class NandChannel:
 
     # levels
     def means(self):
-        means = np.arange(8, dtype=float)
+        means = np.arange(8, dtype=float) + self.drift * self.level_step
         means[1:] -= self.shift
         return means
 
@@ -74,28 +84,48 @@ class NandChannel:
             self.rng.standard_normal(count)
         return self.states
 
-    def sense(self, offset_index=0, delta=0.0):
-        """Read the stored page with every level moved by the offset index and delta."""
+    def level_offset(self, offset_index=0, level_shift=0):
+        return offset_value(offset_index) * self.offset_step + \
+            offset_value(level_shift) * self.level_step
+
+    def sense(self, offset_index=0, delta=0.0, level_shift=0):
+        """Read the stored page with every level moved by the offset index, level shift and
+        delta."""
         if self.cells is None:
             raise RuntimeError("nothing programmed")
-        offset = offset_value(offset_index) * self.offset_step + delta
-        levels = np.array(self.read_levels()) + offset
+        levels = np.array(self.read_levels()) + self.level_offset(offset_index, level_shift) + delta
         crossings = (self.cells[:, None] > levels[None, :]).sum(axis=1)
         return (page_bit(0, self.page) ^ (crossings & 1)).astype(np.uint8)
 
-    def read(self, offset_index=0, sense_index=0):
-        """Sense index 0 at the level of the offset, 1 and 2 at -delta and +delta around it."""
+    def read(self, offset_index=0, sense_index=0, level_shift=0):
+        """Sense index 0 at the level of the offset and shift, 1 and 2 at -delta and +delta
+        around it."""
         delta = {0: 0.0, 1: -self.soft_delta, 2: self.soft_delta}[sense_index]
-        return self.sense(offset_index, delta)
+        return self.sense(offset_index, delta, level_shift)
 
-    def soft_reads(self):
-        return [self.read(0, sense) for sense in range(3)]
+    def soft_reads(self, level_shift=0):
+        return [self.read(0, sense, level_shift) for sense in range(3)]
 
-    def rber(self, offset_index=0):
-        """Expected raw bit error rate of a read at an offset, over uniform states."""
-        return page_error_rate(self.means(), self.sigmas(),
-                               np.array(self.read_levels()) +
-                               offset_value(offset_index) * self.offset_step, self.page)
+    def error_rates(self, offset_index=0, level_shift=0):
+        """Expected rates per bit of 1 read as 0 and of 0 read as 1, over uniform states. A
+        decode that succeeds corrects exactly these, as corr_0to1 and corr_1to0."""
+        levels = np.array(self.read_levels()) + self.level_offset(offset_index, level_shift)
+        return directed_error_rates(self.means(), self.sigmas(), levels, self.page)
+
+    def rber(self, offset_index=0, level_shift=0):
+        """Expected raw bit error rate of a read at an offset and level shift."""
+        return sum(self.error_rates(offset_index, level_shift))
+
+    def best_shift(self, lower=-16, upper=16, offset_index=0):
+        """Level shift within the limits with the fewest expected raw errors, the smaller
+        magnitude on a tie."""
+        shifts = sorted(range(lower, upper + 1), key=abs)
+        return min(shifts, key=lambda shift: self.rber(offset_index, shift))
+
+    def expected_corrections(self, bits, offset_index=0, level_shift=0):
+        """Mean corr_0to1 and corr_1to0 of a successful decode of a read of bits cells."""
+        to_one, to_zero = self.error_rates(offset_index, level_shift)
+        return bits * to_one, bits * to_zero
 
 
 def offset_value(index):
@@ -107,9 +137,11 @@ def _gauss_above(level, mean, sigma):
     return 0.5 * math.erfc((level - mean) / (sigma * math.sqrt(2.0)))
 
 
-def page_error_rate(means, sigmas, levels, page):
+def directed_error_rates(means, sigmas, levels, page):
+    """Probability per bit, over uniform states, that a stored 1 reads 0 and that a stored 0
+    reads 1."""
     levels = sorted(levels)
-    total = 0.0
+    totals = [0.0, 0.0]
     for state in range(8):
         bit = page_bit(state, page)
         first = page_bit(0, page)
@@ -121,8 +153,12 @@ def page_error_rate(means, sigmas, levels, page):
                 if bounds[region] != -math.inf else 1.0
             high = _gauss_above(bounds[region + 1], means[state], sigmas[state]) \
                 if bounds[region + 1] != math.inf else 0.0
-            total += low - high
-    return total / 8
+            totals[1 - bit] += low - high
+    return totals[0] / 8, totals[1] / 8
+
+
+def page_error_rate(means, sigmas, levels, page):
+    return sum(directed_error_rates(means, sigmas, levels, page))
 
 
 def sigma_for_rber(target, erased_sigma_ratio=1.5, shift=0.0, page=1):

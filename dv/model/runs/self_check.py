@@ -324,6 +324,23 @@ def check_channel():
     reads = nand.soft_reads()
     check("sense 0 of the soft reads is the default read", (reads[0] == nand.read()).all())
 
+    sigma = channel.sigma_for_rber(1e-3, page=channel.TRACKING_PAGE)
+    best = [channel.NandChannel(sigma=sigma, page=channel.TRACKING_PAGE, drift=drift).best_shift()
+            for drift in range(-3, 4)]
+    check("best level shift of a drifted group equals its drift", best == list(range(-3, 4)),
+          f"{best}")
+    drifted = channel.NandChannel(sigma=sigma, page=channel.TRACKING_PAGE, drift=-2, seed=5)
+    drifted.program(bits)
+    worst = 0.0
+    for shift in (0, -1, -2, -3):
+        read = drifted.read(0, 0, shift & 0xFF)
+        measured = (((bits == 1) & (read == 0)).sum(), ((bits == 0) & (read == 1)).sum())
+        expected = drifted.expected_corrections(bits.size, 0, shift)
+        for seen, mean in zip(measured, expected):
+            worst = max(worst, abs(seen - mean) / np.sqrt(mean))
+    check("directed error counts of a drifted group match the Gaussian model", worst < 4.5,
+          f"worst {worst:.1f} standard deviations")
+
 
 def main():
     rng = np.random.default_rng(2024)
