@@ -7,10 +7,17 @@ from kyl_model import block, soft
 import codes
 from drain_env import (FIRST_SOFT, LLR_MAPS, SOFT_CORES, STEP_SOFT, DrainBench, bound_llr_map,
                        set_enable, soft_page, soft_sched, wait_offline)
+from drift_groups import TRACK_ENABLE, DriftedGroups, TrackedReads, delivered_shift
 from sched_env import (HARD_CORES, RETRY_OFFSETS, SwappedProfile, Traffic, discriminating_page,
                        retry_loop, shift_variant, swap_loop)
 
 FAILING = 0.08
+
+# tracked jobs: drifted word lines of the static code in two groups, pages of the swapped codes
+# in a third, whose data does not follow the shift
+CELL_GROUPS = {17: -2, 18: 1}
+PAGE_GROUP = 19
+TRACKED = 0.4
 
 
 def mixed_masks(rng):
@@ -69,10 +76,19 @@ def other_llr_result(bench, job, commits):
     return False
 
 
+def tracking_fields(bench, group, enable=True):
+    return dict(track_group=group, track_en=int(enable),
+                read_shift=delivered_shift(bench, group) & 0xFF)
+
+
 async def acceptance(dut, swaps, drain_count, max_cycles):
     """Profile, LLR-map, retry and scheduling swaps and drains of hard and soft cores under
-    mixed traffic of the four classes with soft decodes, preemption and re-reads."""
-    bench = DrainBench(dut, seed=661, max_cycles=max_cycles, cpl_ready=0.9, hard_latency=4000)
+    mixed traffic of the four classes with soft decodes, preemption and re-reads, and read-level
+    tracking on part of the traffic."""
+    # the completion port takes every record at once, because the tracking checks need the cycle
+    # in which each sample entered the completion queue
+    bench = DrainBench(dut, seed=661, max_cycles=max_cycles, cpl_ready=1.0, hard_latency=4000,
+                       lvl_ready=0.3)
     await bench.start()
     bench.require_probes()
     base = codes.get_profile("tiny")
@@ -90,6 +106,13 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
     await soft_sched(bench, share=64)
     await bench.write(block.REG_IRQ_ENABLE, block.DRAIN_BIT)
 
+    groups = DriftedGroups(CELL_GROUPS, seed=661)
+    await bench.write(block.REG_TRACK_WINDOW, 8)
+    await bench.write(block.REG_TRACK_FRACTION, 4)
+    await bench.write(block.REG_TRACK_CTRL, TRACK_ENABLE)
+    await bench.levels_settled()
+    tracked = TrackedReads(bench, groups, strict=False)
+
     traffic = Traffic(bench, ids=range(0, 112))
     pins = Traffic(bench, ids=range(112, 128))
     running = [True]
@@ -105,24 +128,35 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
         kind = bench.rng.random()
         klass = bench.rng.choice([0, 0, 1, 2, 3])
         slot = slots[bench.rng.randrange(2)]
+        track = bench.rng.random()
+        fields = {}
+        if track < TRACKED:
+            fields = tracking_fields(bench, PAGE_GROUP)
+        elif track < TRACKED + 0.1:
+            fields = tracking_fields(bench, PAGE_GROUP, enable=False)
         if kind < 0.2:
-            traffic.submit(bench.new_page(static, rber=bench.rng.choice([0.0, 0.002, FAILING])),
-                           profile=2, job_class=klass)
+            if track < TRACKED:
+                group = bench.rng.choice(sorted(CELL_GROUPS))
+                traffic.submit(bench.new_page(static, cells=groups.cells(group)), profile=2,
+                               job_class=klass, **tracking_fields(bench, group))
+            else:
+                traffic.submit(bench.new_page(static, rber=bench.rng.choice([0.0, 0.002, FAILING])),
+                               profile=2, job_class=klass, **fields)
         elif kind < 0.45:
             traffic.submit(soft_page(bench, soft_ok=bench.rng.random() < 0.85),
                            profile=slot.index, job_class=klass,
-                           iter_budget=bench.rng.choice([4, 8, 12]))
+                           iter_budget=bench.rng.choice([4, 8, 12]), **fields)
         elif kind < 0.5:
             traffic.submit(soft_page(bench, soft_ok=bench.rng.random() < 0.5),
                            profile=slot.index, job_class=klass, start_step=STEP_SOFT,
-                           iter_budget=bench.rng.choice([4, 8]))
+                           iter_budget=bench.rng.choice([4, 8]), **fields)
         elif kind < 0.65:
             traffic.submit(bench.lazy_page(discriminating_page(bench, slot, failing_first=True)),
                            profile=slot.index, job_class=klass,
-                           retry_list=bench.rng.choice([1, 2]))
+                           retry_list=bench.rng.choice([1, 2]), **fields)
         else:
             traffic.submit(bench.lazy_page(discriminating_page(bench, slot)),
-                           profile=slot.index, job_class=klass)
+                           profile=slot.index, job_class=klass, **fields)
 
     def refill(job, record):
         if running[0]:
@@ -204,6 +238,17 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
     preempted = sum(1 for _, _, _, state, _, _ in bench.state_history if state == 4)
     if not preempted:
         bench.error("no background job was preempted")
+
+    for line in tracked.check_corrections(static.n):
+        bench.log.info(line)
+    moved = [group for group in CELL_GROUPS if len(tracked.shifts_seen[group]) > 1]
+    if len(moved) < len(CELL_GROUPS):
+        bench.error(f"groups {sorted(set(CELL_GROUPS) - set(moved))} of drifted word lines never "
+                    f"had a shift change delivered, so tracking under swaps and drains was not "
+                    f"exercised")
+    for group in sorted(CELL_GROUPS) + [PAGE_GROUP]:
+        await bench.write(block.REG_TRACK_GROUP, group)
+        await bench.read(block.REG_TRACK_SHIFT)
     await bench.finish()
 
 
