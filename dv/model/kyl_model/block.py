@@ -1295,9 +1295,11 @@ def predict_core_status(model, drains, address, cycle):
     if address == REG_IRQ_STATUS:
         base = model.regs[REG_IRQ_STATUS] & ~DRAIN_BIT & 0xF
         values = {base | (bit << 2) for bit in drains.drain_bit(cycle)}
+        if model.track.recent_change(model.track.now):
+            values |= {value & ~IRQ_TRACK for value in values}
         if len(values) == 1:
             return Value(values.pop())
-        return Value(choices=values, reason="a drain may have ended")
+        return Value(choices=values, reason="a drain may have ended or a shift changed")
     return None
 
 

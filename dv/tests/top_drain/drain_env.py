@@ -56,11 +56,11 @@ class DrainModel:
         self.cycle = 0
         read, apply, reset = model.reg_read, model.apply_write, model.reset
 
-        def reg_read(address):
+        def reg_read(address, seen=None):
             predicted = predict_core_status(model, self.status, address, self.cycle)
             if predicted is not None:
                 return predicted, None
-            return read(address)
+            return read(address, seen=seen)
 
         def apply_write(address, data):
             apply(address, data)
