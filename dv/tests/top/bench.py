@@ -506,8 +506,10 @@ class Bench:
             if self.lvl_offer is not None:
                 self.error(f"lvl_valid fell while group {self.lvl_offer[0]} waited for lvl_ready")
                 self.lvl_offer = None
-            self.lvl_idle += 1
-            if self.lvl_idle % LEVEL_IDLE_LIMIT == 0 and track.dirty_groups():
+            # a change marks its group dirty at the end of a cycle, and the offer appears a
+            # cycle later, so only a run of idle cycles with a dirty group counts
+            self.lvl_idle = self.lvl_idle + 1 if track.dirty_groups() else 0
+            if self.lvl_idle == LEVEL_IDLE_LIMIT:
                 self.error(f"level-update port idle for {self.lvl_idle} cycles with groups "
                            f"{track.dirty_groups()[:8]} dirty")
             return
