@@ -52,6 +52,52 @@ until a test releases it and can send it short, long, with ``read_fail``, preced
 wrong epoch or sequence number, or followed by a duplicate. A transfer model of 16 channels, one
 beat per 16 cycles each, sets the arrival times in the throughput test.
 
+The threshold-voltage channel stores a codeword on one page of a TLC word line whose eight states
+are Gray-coded. State means lie 1 V apart, every state has the same sigma except the erased state,
+which is 1.5 times wider, and the default read levels lie midway between the states where the
+page's bit changes. An offset index of the retry list moves every read level of the page by 20 mV
+a step. The sequencer's level step is 25 mV. A request is sensed at the levels of its offset index
+moved by ``level_shift`` level steps, and a transfer-only first read at the shift that the
+level-update port last delivered for the job's group. Retention drift is given per tracking group
+as a signed whole number of level steps by which every state of the group's word lines has moved.
+
+The tracking tests store their codewords on the upper page, which has one read level with bit 1
+below it, as the sign convention of the interface document assumes. The middle and lower pages
+have read levels with bit 1 on either side, so a drift of every state moves their corrections in
+both directions alike. The sigma is 0.1885 V, which gives a raw bit error rate of 1e-3 at the best
+level. From the Gaussian tails the channel model gives, for every drift and shift, the rate of 1
+read as 0 and of 0 read as 1, the shift with the fewest expected raw errors and the mean
+``corr_0to1`` and ``corr_1to0`` of a successful decode. For the production profile (38,912 bits)
+these figures are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Drift (level steps)
+     - Best shift
+     - Corrections of a read at shift 0 (0-to-1, 1-to-0)
+     - Corrections at the best shift
+   * - 0
+     - 0
+     - 38.9 (19.5, 19.5)
+     - 38.9
+   * - +1
+     - +1
+     - 41.6 (28.6, 13.0)
+     - 38.9
+   * - +2
+     - +2
+     - 49.9 (41.3, 8.6)
+     - 38.9
+   * - +3
+     - +3
+     - 64.4 (58.8, 5.6)
+     - 38.9
+
+A negative drift gives the same figures with the two directions exchanged and the sign of the
+best shift inverted. ``python3 dv/model/runs/self_check.py`` checks the best shifts and compares
+the directed error counts of 400,000 cells at four shifts with these rates.
+
 Every test also checks the following, on every transfer.
 
 * Each admitted job completes exactly once and every field of its record matches the model. Wait
@@ -925,6 +971,69 @@ window, more than the decoders correct in any code of the tests, so saturation i
 model alone. The interface document does not say whether a group whose count already lies above
 a lowered ``TRACK_WINDOW`` decides at its next sample. The model decides, and no test lowers the
 window below a group's count.
+
+Tracking on drifted channels
+----------------------------
+
+The ``test_track_convergence`` and ``test_track_throughput`` modules of the ``top_track`` suite
+run production codewords through groups whose word lines drifted, with the engine on. Each first
+read is sensed by the channel described under Testbench. A tracked submission carries its group,
+``track_en`` and, as ``read_shift``, the shift that the level-update port last delivered for the
+group, and the testbench keeps the shift at which each transfer-only read was actually sensed.
+The tracking model judges every sample, level update, window read and counter as in the directed
+tests above, so the completion port takes every record at once. The figures that these tests
+check come from the channel model alone.
+
+A group has reached its best shift when the level-update port delivers it. From then on every
+shift delivered for the group, and ``TRACK_SHIFT`` at the end of the test, must lie within one
+step of it. The mean of the correction counts (``corr_0to1`` plus ``corr_1to0``) of the first
+reads decoded at step 0 is compared, for every shift at which a group had at least four of them,
+with the channel's expectation m at that shift. For n reads the mean must lie within
+4.5 · sqrt(m / n) + 0.5 corrections of m, since the corrections of one read are close to a
+Poisson count. The mean at the best shift, over the reads submitted after the group reached it,
+is the figure to which the corrections must fall, and the test reports it beside the mean at
+shift 0 and the ratio of the two.
+
+With a window of 4 and a fraction of 3, a group at its best shift moves at a decision with a
+probability of about 1 % either way, and a group one step off returns with about 99.4 % (Poisson
+counts at the rates of the channel), so a second step away is not expected in any run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``test_track_convergence``
+     - groups 3, 77, 140 and 255 drifted by -3, -1, +2 and +3 level steps, three reads of each in
+       flight, window 4, fraction 3, floor 8, step 1, limits -16 and 16, ``POLARITY`` clear,
+       ``lvl_ready`` high in half the cycles, and stalls on the submission, sense request, stream
+       and write ports. Each group runs until it has had 12 first reads within one step of its
+       best shift after reaching it, and fails after a budget of reads. Every group must reach
+       the channel's best shift and stay within one step of it, and its corrections must match
+       the channel at every shift and fall to the figure of the best shift
+   * - ``test_throughput_with_tracking``
+     - the throughput test's 200 production codewords, transfer model and ports, with tracking
+       on. Firmware writes the best shift of eight groups drifted by -3 to +3 through
+       ``TRACK_SHIFT`` before the traffic, so every read starts at a raw bit error rate of 1e-3,
+       and the engine runs with a window of 4 and the reset fraction of 2 under the load, with
+       ``lvl_ready`` high in half the cycles. The hard pool must sustain 36 user bytes per cycle
+       between the first and last completion, and every delivered shift must stay within one step
+       of its group's best
+
+With ``KYL_LONG=1`` the convergence test runs seven groups drifted by -3 to +3, with a window of
+8, a fraction of 2 and 48 first reads near the best shift after convergence. The short form takes
+about 50,000 cycles and three minutes, and the throughput test about 27,000 cycles and three
+minutes.
+
+The drain and swap acceptance run of the ``top_drain`` suite tracks part of its traffic. Two
+groups of the static ``mid`` code are stored on word lines drifted by -3 and +2 level steps, and a
+third group takes pages of the swapped codes, whose data does not follow the shift. 40 % of the
+jobs are tracked and 10 % more name a group with ``track_en`` clear. The engine runs with a
+window of 4 and a fraction of 4, and ``lvl_ready`` is high in 30 % of the cycles. The completion
+port takes every record at once in this run, so that the tracking model knows when each sample
+entered the queue. The run fails when either drifted group never had a shift change delivered.
+Every other check of the run is unchanged.
 
 Soft-core contexts
 ------------------

@@ -15,7 +15,7 @@ FAILING = 0.08
 
 # tracked jobs: drifted word lines of the static code in two groups, pages of the swapped codes
 # in a third, whose data does not follow the shift
-CELL_GROUPS = {17: -2, 18: 1}
+CELL_GROUPS = {17: -3, 18: 2}
 PAGE_GROUP = 19
 TRACKED = 0.4
 
@@ -107,7 +107,7 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
     await bench.write(block.REG_IRQ_ENABLE, block.DRAIN_BIT)
 
     groups = DriftedGroups(CELL_GROUPS, seed=661)
-    await bench.write(block.REG_TRACK_WINDOW, 8)
+    await bench.write(block.REG_TRACK_WINDOW, 4)
     await bench.write(block.REG_TRACK_FRACTION, 4)
     await bench.write(block.REG_TRACK_CTRL, TRACK_ENABLE)
     await bench.levels_settled()
