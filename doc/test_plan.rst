@@ -1032,8 +1032,8 @@ counts at the rates of the channel), so a second step away is not expected in an
 
 With ``KYL_LONG=1`` the convergence test runs seven groups drifted by -3 to +3, with a window of
 8, a fraction of 2 and 48 first reads near the best shift after convergence. The short form takes
-about 50,000 cycles and three minutes, and the throughput test about 27,000 cycles and three
-minutes.
+about 20,000 cycles and two to three minutes, the long form about 51,000 cycles and ten minutes,
+and the throughput test about 27,000 cycles and three minutes.
 
 The drain and swap acceptance run of the ``top_drain`` suite tracks part of its traffic. Two
 groups of the static ``mid`` code are stored on word lines drifted by -3 and +2 level steps, and a
