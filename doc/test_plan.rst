@@ -397,10 +397,10 @@ names that hit each one, and fails when a point is not hit.
      - preemption at an iteration boundary and at the start of the count pass (iteration pulses
        of the context against the job's budget), a cancelled background load, the slot quota
    * - read-level tracking
-     - 5
+     - 6
      - a submission admitted in the cycle of a shift change, a shift clamped at both limits, a
-       window of 255, the level-update port held while groups change, and changes merged while
-       they wait for the port
+       window of 255, the level-update port held while groups change, changes merged while they
+       wait for the port, and a first read corrected by its one-sense soft decode as a sample
    * - earlier points of this plan
      - 17
      - bursts split at 4 KB and 16 beats, a write error after the first burst, the tail of a long
@@ -918,13 +918,23 @@ only.
        an APB write, and each of the 20 offsets must be reached. The model's outcome must match
        the rules of the interface document for each offset, and every shift, count and level
        update must match the model
+   * - ``test_setting_written_four_cycles_ahead``
+     - writes of ``TRACK_WINDOW`` (16 to 1) and of ``TRACK_CTRL.ENABLE`` (both ways) that complete
+       4, 5 or 6 cycles before a sample's entry apply to it, and writes 5 or 6 cycles after its
+       entry do not, timed as in the test above
+   * - ``test_window_read_during_burst``
+     - reads of ``TRACK_ACC`` and ``TRACK_COUNT`` started in each of 24 cycles from the release
+       of a burst of eight samples of the group: each shows the group with or without the
+       samples in flight, and completes within 4 cycles of the first cycle of its access phase
+       or later in which no sample is checked. Some reads must meet a checked sample in every
+       cycle of their access
    * - ``test_first_sample_after_reset``
      - T2. From the random start state, and after a reset in which seven groups held counts short
        of their window, groups without samples read zero and the first sample of a group reads
        back as exactly its own counts
    * - ``test_reset_with_shifts_in_traffic``
-     - T3. Reset while groups hold shifts from -100 to 12, jobs run and 40 level updates wait
-       behind a random ``lvl_ready``. A ``TRACK_SHIFT`` write and a submission land in the first
+     - T3. Reset while groups hold shifts from -100 to 12, jobs run and level updates wait
+       behind a held ``lvl_ready``, which is random after the reset. A ``TRACK_SHIFT`` write and a submission land in the first
        cycle after release. Groups 0 to 255 are then sent in order with shift 0, group 0 again
        with the written shift unless its first offer was chosen after the write, and samples at
        shift 0 move the groups that held other shifts before the reset
@@ -954,7 +964,8 @@ only.
    * - ``test_clamp_at_limits``
      - window 1, steps of 2 and 15 against limits -2 and 3, -128 and 127, and 4 and 4. A decision
        at a limit changes nothing and sends nothing, and a shift that firmware set beyond a limit
-       moves only back towards the range
+       moves only back towards the range. ``IRQ_STATUS.TRACK`` and ``irq`` follow engine changes,
+       and neither a firmware write nor a decision at a limit raises them
    * - ``test_floor_fraction_polarity``
      - 18 single samples at both sides of the floor (also 0 and 65,535) and of the fraction (also
        0 and 16), and with the polarity set; each move is also worked out by hand in the test
@@ -974,6 +985,9 @@ only.
        aborted, read-error and DMA-error completion, one with ``track_en`` clear, and two with
        ``ENABLE`` clear, one of them sensed at another shift. None changes a count, a counter or a
        shift, or sends an update; a sample afterwards moves the shift
+   * - ``test_soft_decode_of_first_read``
+     - two first reads that the hard decoder fails and the one-sense soft decode corrects: they
+       complete at step 0 with the soft decoder and are added with their own counts
 
 The accumulators saturate at 65,535 only after at least 257 corrections a sample over a whole
 window, more than the decoders correct in any code of the tests, so saturation is checked in the

@@ -2,7 +2,7 @@ import cocotb
 
 from kyl_model import block
 
-from track_env import TrackEnv, at_offsets, exact_bench, start_apb_write
+from track_env import TrackEnv, at_offsets, exact_bench, start_apb_read, start_apb_write
 
 GROUP = 4
 
@@ -120,10 +120,11 @@ def expected_outcome(offset, same_value):
     return "added"
 
 
-async def firmware_trial(env, group, release_at, write_at, value):
+async def firmware_trial(env, group, release_at, write_at, value, address=block.REG_TRACK_SHIFT):
     """One job of the group held at its write response; the response is released and a
-    TRACK_SHIFT write of the group started at the given offsets. Returns the entry cycle of the
-    record, the completion cycle of the write, and the cycles in which both actions started."""
+    TRACK_SHIFT write of the group, or a write of another register, started at the given
+    offsets. Returns the entry cycle of the record, the completion cycle of the write, and the
+    cycles in which both actions started."""
     bench = env.bench
     await bench.write(block.REG_TRACK_GROUP, group)
     env.hold_responses(True)
@@ -139,7 +140,7 @@ async def firmware_trial(env, group, release_at, write_at, value):
 
     def write():
         marks["write"] = bench.cycle
-        start_apb_write(bench, block.REG_TRACK_SHIFT, value, writes)
+        start_apb_write(bench, address, value, writes)
 
     actions = [(release_at, release)]
     if write_at is not None:
@@ -210,4 +211,130 @@ async def test_firmware_write_around_decision(dut):
                             f"{expected_outcome(offset, same_value)}")
     if len(reached) == 20:
         bench.cover["firmware shift write in each cycle around a decision"] += 1
+    await bench.finish()
+
+
+# a window read completes within this many cycles of the first cycle of its access phase or
+# later in which no sample is checked
+WINDOW_READ_LATENCY = 4
+
+
+@cocotb.test()
+async def test_window_read_during_burst(dut):
+    """Reads of TRACK_ACC and TRACK_COUNT started in each cycle from before to after a burst of
+    eight samples of the group that enter in consecutive cycles: each read shows the group with
+    or without the samples in flight, as the interface document leaves free, and completes
+    within 4 cycles of the first cycle in which no sample is checked."""
+    bench = exact_bench(dut, seed=1104, max_cycles=200_000)
+    await bench.start()
+    env = TrackEnv(bench)
+    await env.setup(window=32, step=1)
+
+    delayed = 0
+    for trial, offset in enumerate(range(0, 24)):
+        group = 40 + trial
+        await bench.write(block.REG_TRACK_GROUP, group)
+        env.hold_responses(True)
+        base = len(bench.b_waiting[0])
+        subs = [env.submit(group, corr=(6, 2))]
+        await env.outputs_waiting(base + 1)
+        subs += [env.submit(group, corr=(0, 2), empty=True) for _ in range(7)]
+        await bench.wait_for(lambda: not bench.sub_queue and bench.sub_driving is None, 1_000,
+                             "the burst to be admitted")
+        await bench.cycles(400)
+        reads = []
+
+        def read_both():
+            start_apb_read(bench, block.REG_TRACK_ACC, reads)
+            start_apb_read(bench, block.REG_TRACK_COUNT, reads)
+        await at_offsets(bench, [(0, lambda: env.hold_responses(False)), (offset, read_both)])
+        await env.settle()
+        env.require_ok(subs)
+
+        checked = {s.entry + 1 for s in env.samples()}
+        for start, access in reads:
+            if access is None:
+                continue
+            free = start
+            while free in checked:
+                free += 1
+            if access["cycle"] > free + WINDOW_READ_LATENCY:
+                bench.error(f"{block.REGISTERS[access['addr']][0]} in its access phase from "
+                            f"cycle {start} "
+                            f"completed in cycle {access['cycle']}, more than "
+                            f"{WINDOW_READ_LATENCY} cycles after cycle {free}, the first in "
+                            f"which no sample was checked")
+            if free > start + 1:
+                delayed += 1
+        await env.check_groups([group])
+    if not delayed:
+        bench.error("no window read started while samples were checked in every cycle")
+    else:
+        bench.cover["window read while a sample is checked in every cycle"] += 1
+    await env.check_counters()
+    await bench.finish()
+
+
+# (register, value before, value written, sample outcome with the old value, with the new)
+SETTINGS = [
+    (block.REG_TRACK_WINDOW, 16, 1, ("added", None), ("added", 1)),
+    (block.REG_TRACK_CTRL, 0, 1, ("ignored", None), ("added", 1)),
+    (block.REG_TRACK_CTRL, 1, 0, ("added", 1), ("ignored", None)),
+]
+
+
+@cocotb.test()
+async def test_setting_written_four_cycles_ahead(dut):
+    """Writes of TRACK_WINDOW and TRACK_CTRL.ENABLE that complete 4, 5 or 6 cycles before the
+    entry of a sample apply to it, and writes 5 or 6 cycles after it do not. Writes in between
+    meet the sample in flight, where the interface document leaves the order free."""
+    bench = exact_bench(dut, seed=1105, max_cycles=250_000)
+    await bench.start()
+    env = TrackEnv(bench)
+    await env.setup(window=16, step=1)
+
+    # a write of the value the register holds changes nothing
+    entry, written, marks = await firmware_trial(env, 220, 0, 40, 16,
+                                                 address=block.REG_TRACK_WINDOW)
+    if entry is None or written is None:
+        bench.assert_clean()
+        raise AssertionError("the calibration trial gave no sample or no write")
+    to_entry = entry - marks["release"]
+    write_latency = written - marks["write"]
+
+    group = 100
+    reached = set()
+    for address, old, new, before, after in SETTINGS:
+        for offset in (-6, -5, -4, 5, 6):
+            correction = 0
+            for _ in range(3):
+                if address == block.REG_TRACK_WINDOW:
+                    await env.configure(window=old)
+                else:
+                    await env.configure(enable=bool(old), window=1)
+                delay = to_entry + offset - write_latency + correction
+                release_at, write_at = (0, delay) if delay >= 0 else (-delay, 0)
+                entry, written, _ = await firmware_trial(env, group, release_at, write_at, new,
+                                                         address=address)
+                group += 1
+                if entry is None or written is None:
+                    break
+                achieved = written - entry
+                if achieved != offset:
+                    correction += offset - achieved
+                    continue
+                reached.add((address, old, offset))
+                sample = env.samples(group - 1)[-1]
+                expected = after if offset <= -4 else before
+                if (sample.outcome, sample.shift_after) != expected:
+                    bench.error(f"{block.REGISTERS[address][0]} from {old} to {new} written "
+                                f"{offset} cycles from the entry: the model's sample is "
+                                f"{sample.outcome} with shift {sample.shift_after}, expected "
+                                f"{expected}")
+                break
+            await env.check_groups([group - 1])
+            await env.check_counters()
+    missing = len(SETTINGS) * 5 - len(reached)
+    if missing:
+        bench.error(f"{missing} trials did not put the write at their offset")
     await bench.finish()
