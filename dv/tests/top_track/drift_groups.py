@@ -167,8 +167,14 @@ class TrackedReads:
                 line += (f", {mean_end:.1f} at the best shift after reaching it over {len(end)} "
                          f"(channel {expected_end:.1f})")
                 if start:
-                    line += (f", ratio {mean_end / mean_start:.3f} (channel "
-                             f"{expected_end / expected_start:.3f})")
+                    ratio = mean_end / mean_start
+                    expected_ratio = expected_end / expected_start
+                    spread = math.sqrt(1 / (expected_start * len(start)) +
+                                       1 / (expected_end * len(end)))
+                    line += f", ratio {ratio:.3f} (channel {expected_ratio:.3f})"
+                    if self.strict and ratio > expected_ratio * (1 + TOLERANCE_SIGMAS * spread):
+                        self.bench.error(f"group {group}: corrections did not fall by the "
+                                         f"channel's ratio: {line}")
                 if not within_tolerance(mean_end, expected_end, len(end)):
                     self.bench.error(f"group {group}: corrections at the best shift did not "
                                      f"fall to the channel's figure: {line}")
