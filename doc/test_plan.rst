@@ -1014,8 +1014,9 @@ reads decoded at step 0 is compared, for every shift at which a group had at lea
 with the channel's expectation m at that shift. For n reads the mean must lie within
 4.5 · sqrt(m / n) + 0.5 corrections of m, since the corrections of one read are close to a
 Poisson count. The mean at the best shift, over the reads submitted after the group reached it,
-is the figure to which the corrections must fall, and the test reports it beside the mean at
-shift 0 and the ratio of the two.
+is the figure to which the corrections must fall. Its ratio to the mean at shift 0 may exceed the
+channel's ratio by at most 4.5 times the spread of the two means (the root of the sum of 1 / (m n)
+over both), and the test reports both ratios.
 
 With a window of 4 and a fraction of 3, a group at its best shift moves at a decision with a
 probability of about 1 % either way, and a group one step off returns with about 99.4 % (Poisson
