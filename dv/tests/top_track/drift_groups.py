@@ -74,7 +74,10 @@ class TrackedReads:
         self.history = {group: [(bench.cycle, delivered_shift(bench, group))]
                         for group in groups.drifts}
         self.reached = {}
+        self.distance = {group: abs(history[0][1] - groups.best[group])
+                         for group, history in self.history.items()}
         self.strays = []
+        self.failed = set()
         self.shifts_seen = {group: {delivered_shift(bench, group)} for group in groups.drifts}
         for group, shift in self.history.items():
             self.note(group, shift[0][1], bench.cycle)
@@ -95,9 +98,15 @@ class TrackedReads:
         if group not in self.reached:
             if shift == best:
                 self.reached[group] = cycle
+            elif abs(shift - best) > self.distance[group] + 1 and self.strict:
+                self.failed.add(group)
+                self.bench.error(f"group {group}: shift {shift:+d} delivered, away from its best "
+                                 f"shift {best:+d}, which lay {self.distance[group]} steps from "
+                                 f"where it started")
         elif abs(shift - best) > 1:
             self.strays.append((group, shift, cycle))
             if self.strict:
+                self.failed.add(group)
                 self.bench.error(
                     f"group {group}: shift {shift:+d} delivered after it had reached its best "
                     f"shift {best:+d}")

@@ -55,6 +55,9 @@ async def convergence(dut, drifts, window, fraction, settle_windows, seed, max_c
         free.append(job.id)
         if group in finished:
             return
+        if group in reads.failed:
+            finished.add(group)
+            return
         if group in reads.reached and reads.settled(group) >= settle_windows * window:
             finished.add(group)
             return
