@@ -1009,7 +1009,9 @@ check come from the channel model alone.
 
 A group has reached its best shift when the level-update port delivers it. From then on every
 shift delivered for the group, and ``TRACK_SHIFT`` at the end of the test, must lie within one
-step of it. The mean of the correction counts (``corr_0to1`` plus ``corr_1to0``) of the first
+step of it. Before that, a delivered shift more than one step farther from the best shift than
+the group's first shift fails the group at once, so a sign error that the model shares with the
+design (the model follows ``POLARITY``) ends the test within a few windows. The mean of the correction counts (``corr_0to1`` plus ``corr_1to0``) of the first
 reads decoded at step 0 is compared, for every shift at which a group had at least four of them,
 with the channel's expectation m at that shift. For n reads the mean must lie within
 4.5 · sqrt(m / n) + 0.5 corrections of m, since the corrections of one read are close to a
