@@ -830,7 +830,7 @@ two cycles of slack cover the register path.
 
 ``KYL_LONG=1 make test SUITES=top_drain`` adds ``test_acceptance_drains_and_swaps_long`` with 200
 profile swaps and 20 drains. The short form takes about 65,000 to 100,000 cycles and three to five
-minutes, the long form about 520,000 cycles and 18 to 26 minutes.
+minutes, the long form about 520,000 to 565,000 cycles and 18 to 38 minutes.
 
 The suite reads the start bound as applying to a host job that can be placed beside a background
 context or on an idle core. A host job that becomes eligible while as many host jobs as free soft
@@ -1049,8 +1049,8 @@ counts at the rates of the channel), so a second step away is not expected in an
 
 With ``KYL_LONG=1`` the convergence test runs seven groups drifted by -3 to +3, with a window of
 8, a fraction of 2 and 48 first reads near the best shift after convergence. The short form takes
-about 20,000 cycles and two to three minutes, the long form about 51,000 cycles and ten minutes,
-and the throughput test about 27,000 cycles and three minutes.
+about 20,000 cycles and two to four minutes, the long form about 51,000 cycles and six to eleven
+minutes, and the throughput test about 27,000 cycles and three to five minutes.
 
 The drain and swap acceptance run of the ``top_drain`` suite tracks part of its traffic. Two
 groups of the static ``mid`` code are stored on word lines drifted by -3 and +2 level steps, and a
