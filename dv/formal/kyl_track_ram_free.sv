@@ -1,0 +1,26 @@
+module kyl_ram_2p #(
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned DEPTH  = 2,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              write_enable,
+    input  logic [ADDR_W-1:0] write_address,
+    input  logic [ WIDTH-1:0] write_data,
+    input  logic              read_enable,
+    input  logic [ADDR_W-1:0] read_address,
+    output logic [ WIDTH-1:0] read_data
+);
+
+  // every read returns a free word, registered as the real memory does
+  (* anyseq *) logic [WIDTH-1:0] any_word;
+  logic unused;
+
+  assign unused = ^{rst_n, write_enable, write_address, write_data, read_address};
+
+  always_ff @(posedge clk) begin
+    if (read_enable) read_data <= any_word;
+  end
+
+endmodule
