@@ -262,6 +262,100 @@ module kyl_track_formal
     end
   end
 
+`ifdef KYL_PROVE_VALUES
+  // values of each group as the rules build them, with the real memory under the engine
+  logic           [4:1][CORR_W-1:0]        flight_0to1;
+  logic           [4:1][CORR_W-1:0]        flight_1to0;
+  logic           [HISTORY-1:0][TRACK_COUNT_W-1:0] window_history;
+  logic           [TRACK_COUNT_W-1:0]      window_most;
+  logic           [TRACK_COUNT_W-1:0]      window_least;
+  kyl_track_acc_t [GROUPS-1:0]             values;
+  kyl_track_acc_t                          base;
+  kyl_track_acc_t                          sum;
+  logic           [TRACK_ACC_W:0]          sum_0to1;
+  logic           [TRACK_ACC_W:0]          sum_1to0;
+
+  always_ff @(posedge clk) begin
+    flight_0to1    <= {flight_0to1[3:1], sample.corr_0to1};
+    flight_1to0    <= {flight_1to0[3:1], sample.corr_1to0};
+    window_history <= {window_history[HISTORY-2:0], cfg.window};
+  end
+
+  always_comb begin
+    window_most  = cfg.window;
+    window_least = cfg.window;
+    for (int cycle = 0; cycle < int'(HISTORY); cycle++) begin
+      if (window_history[cycle] > window_most) window_most = window_history[cycle];
+      if (window_history[cycle] < window_least) window_least = window_history[cycle];
+    end
+  end
+
+  // saturating sums of the sample in its last stage
+  assign base = values[flight_group[4]];
+  assign sum_0to1 = (TRACK_ACC_W + 1)'(base.acc_0to1) + (TRACK_ACC_W + 1)'(flight_0to1[4]);
+  assign sum_1to0 = (TRACK_ACC_W + 1)'(base.acc_1to0) + (TRACK_ACC_W + 1)'(flight_1to0[4]);
+  assign sum.acc_0to1 = sum_0to1[TRACK_ACC_W] ? '1 : sum_0to1[TRACK_ACC_W-1:0];
+  assign sum.acc_1to0 = sum_1to0[TRACK_ACC_W] ? '1 : sum_1to0[TRACK_ACC_W-1:0];
+  assign sum.count = (base.count == '1) ? '1 : base.count + 1'b1;
+
+  // A group restarts at every decision, so an engine move leaves it at zero as a change does.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      values <= '0;
+    end else begin
+      if (expect_add) values[flight_group[4]] <= u_track.decide_restart ? '0 : sum;
+      for (int g = 0; g < int'(GROUPS); g++) begin
+        if (written[g]) values[g] <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // each add starts from the values left by every add before it
+      if (expect_add) begin
+        assert (u_track.decide_acc == sum);
+        assert (!u_track.decide_restart || (sum.count >= window_least));
+        assert (u_track.decide_restart || (sum.count < window_most));
+        assert (u_track.ram_write_data == (u_track.decide_restart ? '0 : sum));
+      end
+
+      // a fresh group is zero, and any other is in the memory
+      for (int g = 0; g < int'(GROUPS); g++) begin
+        if (u_track.fresh[g]) begin
+          assert (values[g] == '0);
+        end else begin
+          assert (u_track.u_acc.g_flops.memory[g] == values[g]);
+        end
+      end
+    end
+  end
+
+  // adds one, two and three cycles after one of the same group, saturation and a restart
+  logic   [3:1] added_before;
+  index_t [3:1] added_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      added_before <= '0;
+    end else begin
+      added_before <= {added_before[2:1], expect_add};
+    end
+    added_group <= {added_group[2:1], flight_group[4]};
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int distance = 1; distance <= 3; distance++) begin
+        cover (expect_add && added_before[distance] && (added_group[distance] == flight_group[4]) &&
+               (base.count != '0));
+      end
+      cover (expect_add && sum_0to1[TRACK_ACC_W] && (base.count == 8'd1));
+      cover (expect_add && u_track.decide_restart && (sum.count == 8'd2));
+    end
+  end
+
+`endif
   // each rule that makes a sample stale, a move, a burst of one group and an ignored sample
   always_comb begin
     if (rst_n) begin

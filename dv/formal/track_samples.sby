@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-prove: depth 8
+prove: depth 10
 cover: depth 14
 
 [engines]
