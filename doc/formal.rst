@@ -1,21 +1,22 @@
 Kyllini-LDPC formal proofs
 ==========================
 
-Four properties of the block are proved with SymbiYosys on small harnesses in ``dv/formal``: one
+Five properties of the block are proved with SymbiYosys on small harnesses in ``dv/formal``: one
 completion per job, the bank reference counts (in two proofs, one per side of the reference ports),
-the preemption rules of the soft pool (in two proofs, the switch requests of the scheduler and
-the spending of a protected core's credit) and the cycle bound of a soft core's pass. Every proof
-is complete. It runs k-induction with the ``smtbmc`` engine and Yices, and passes only when both
-the base case and the induction step pass. Each proof also has a cover task, which must reach the
-events that its assertions check, so that assumptions which exclude every run cannot pass
-unnoticed. ``make formal`` runs the prove and
-cover task of every proof, two at a time, and fails unless all of them end in a pass.
+the preemption rules of the soft pool (in two proofs, the switch requests of the scheduler and the
+spending of a protected core's credit), the cycle bound of a soft core's pass, and the handling of
+read-level tracking samples (in two proofs, the outcome of each sample with the shift moves, and the
+accumulated values). Every proof is complete. It runs k-induction with the ``smtbmc`` engine and
+Yices, and passes only when both the base case and the induction step pass. Each proof also has a
+cover task, which must reach the events that its assertions check, so that assumptions which exclude
+every run cannot pass unnoticed. ``make formal`` runs the prove and cover task of every proof, two
+at a time, and fails unless all of them end in a pass.
 
 The prover takes immediate assertions and clocked assertions of a single expression, but no
 implications or sequences, so the harnesses state each property as immediate assertions. The same
 properties are written again as concurrent assertions at the end of ``kyl_job_table``,
-``kyl_cfg_mgr``, ``kyl_sched_soft``, ``kyl_sched_credit`` and ``kyl_soft_issue``, where every
-simulation checks them.
+``kyl_cfg_mgr``, ``kyl_sched_soft``, ``kyl_sched_credit``, ``kyl_soft_issue`` and ``kyl_track``,
+where every simulation checks them.
 
 .. list-table::
    :header-rows: 1
@@ -68,6 +69,22 @@ simulation checks them.
        write-backs of the layers before the current one have landed the issue stage issues in
        every cycle
      - 2
+   * - ``track_samples``
+     - ``kyl_track``
+     - every sample that enters is ignored, added to its group or found stale as the rules decide
+       (Kyllini-LDPC interface, section Read-level tracking) and exactly once, as each group's
+       samples sent less those resolved equal the engine's stages that hold the group,
+       ``evt_sample`` and ``evt_stale`` count each sample once, a firmware write sets its shift,
+       and the engine moves a shift only in the cycle in which a sample of the group is added,
+       from the shift that sample was checked at, by at most one step and towards a limit that
+       the shift had not reached
+     - 10
+   * - ``track_values``
+     - ``kyl_track``
+     - each add starts from the values that its group holds after every earlier add and
+       saturates as the rules say, the group restarts only when its count reaches the window, a
+       fresh group holds zero and the memory holds the values of every other group
+     - 10
 
 Sizes
 -----
@@ -87,6 +104,15 @@ is proved at 4 jobs only. The configuration proof with 128 jobs did not finish i
 and was stopped, so it also runs with 4 jobs.
 
 The scheduler proofs run at full size, with 128 jobs.
+
+The tracking proofs run with 4 groups, set by the ``GROUPS`` parameter of ``kyl_track``, and the
+package is not copied. Samples, firmware writes and window reads name groups 0 to 3 only. Shifts,
+accumulators, counts and the tracking registers have their full widths, so saturation and the
+shift limits of ±127 are included. The induction step alone passes at depth 2 for
+``track_samples`` and at depth 4 for ``track_values``. Both run to depth 10 all the same, because a
+sample takes five cycles from its entry to its event. A fault between two samples of one group
+that enter three cycles apart then ends in a counterexample from reset instead of a failed
+induction step.
 
 The pass proof runs with soft lists of at most 16 circulants and layers closed at 4 circulants. The
 package copies of the proof set ``MAX_CIRC`` and ``MAX_LAYER_EDGES`` to these values
@@ -154,6 +180,13 @@ them.
    * - ``soft_pass``
      - the soft count is 1 to ``MAX_CIRC``
      - Kyllini-LDPC soft core, section Hazards
+   * - tracking proofs
+     - the window is 1 or more, the fraction 16 or less and the step 1 or more, and the lower
+       limit is not above the upper one
+     - Kyllini-LDPC interface, section Registers
+   * - tracking proofs
+     - samples, firmware writes and window reads name one of the 4 groups
+     - the size of the proof
 
 The payload and totals RAMs of the job table are replaced in these proofs by a model whose read
 data is chosen freely at every read, except for the profile, binding and rejected fields of the
@@ -170,6 +203,24 @@ include the completion record in stage 3, which fits the done state, and the abo
 front of the abort queue, which fits the aborting state. Without these two places the induction
 step of both job table proofs fails from a state that the design reaches, and a bounded run from
 reset fails the helper itself.
+
+The tracking registers, firmware writes, window reads and ``lvl_ready`` are otherwise free in every
+cycle, so the tracking proofs include registers that change in every cycle and firmware writes in
+consecutive cycles, which the register file never makes. A register write is ordered only against
+samples that enter four or more cycles after it. The checks of a move and of a restart therefore
+accept the largest step, the widest limits and any window held in a cycle from three before the
+sample's entry to its decision.
+
+The tracking harness follows each sample through the cycles e + 1 to e + 5 of the rules and takes
+the changes of a shift from ``group_shift`` and the firmware writes, so whether a sample is stale
+is decided without the engine. ``track_samples`` replaces the accumulator memory by a model whose
+read data is free at every read, so any add can end in a decision in either direction.
+``track_values`` keeps the memory of ``kyl_track``, which is held in flops at 4 groups, from a free
+initial content, and follows each group's values in the harness, cleared by every firmware write
+and by every restart. Its helper invariants are that a fresh group holds zero and that the memory
+holds the values of every other group. Both tracking proofs also need the invariants that each
+stage of the engine holds the sample that the rules place there, with the same staleness, and that
+a sample that is not stale is at its group's shift.
 
 The pass proof takes the issue stage as it is, with its scoreboard and layer-close rule, and
 replaces the check and update stages by a model of their depths that returns the column of every
@@ -197,6 +248,12 @@ simulation. The drain of d + 10 cycles is measured there, and no assertion check
 part covers it. The bound of the production profile, 1,314 cycles to ``iteration_done``, holds for
 the design but exceeds the 760 cycles that the start bound of the soft pool takes for the iteration
 length, so that start bound still rests on the measured iteration of the production list.
+
+The tracking proofs do not cover the decision rule itself (fraction, floor and polarity), the
+window read, the level-update port, the binding of shifts at submission, nor 256 groups. The
+count of samples per group reads the engine's stages. The concurrent assertions in ``kyl_track``
+count the samples in flight over all groups only, hold the step of a move to the step register of
+the decision cycle, and check neither the limits of a move nor the restart at the window.
 
 The scheduler proof reads the scheduler's own records (context taken, host or background) and its
 core credits. The core credit after the running pass is computed in the harness from the share of
@@ -245,6 +302,14 @@ of ``job_completion`` took 760 s and that of ``bank_references_table`` 994 s, wi
 33 s and 28 s. The ``job_completion`` prove task of the code before the totals stage took 598 s in
 the same period, so the load accounts for most of the increase over the table above. The full ``make formal`` has not been run on the
 current code.
+
+The four tracking tasks were run on their own, two at a time, in 77 s of wall time on a machine
+shared with other work, ``track_samples`` in 40 s (cover 4 s) and ``track_values`` in 73 s (cover
+7 s). Both prove
+tasks ended in a proof by k-induction. The cover tasks reach a sample made stale by each rule, a
+move, a burst of one group in which the second sample is stale by the move of the first, an
+ignored sample, adds one, two and three cycles after an add of the same group, a saturated
+accumulator and a restart.
 
 The cover task of ``soft_pass`` reaches an ``iteration_done`` exactly at the bound, 23 cycles after
 the start of a pass of two layers of one circulant each, the second reading the column of the
