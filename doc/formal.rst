@@ -252,8 +252,8 @@ length, so that start bound still rests on the measured iteration of the product
 The tracking proofs do not cover the decision rule itself (fraction, floor and polarity), the
 window read, the level-update port, the binding of shifts at submission, nor 256 groups. The
 count of samples per group reads the engine's stages. The concurrent assertions in ``kyl_track``
-count the samples in flight over all groups only, hold the step of a move to the step register of
-the decision cycle, and check neither the limits of a move nor the restart at the window.
+count the samples in flight over all groups only, and check neither the limits of a move nor the
+restart at the window.
 
 The scheduler proof reads the scheduler's own records (context taken, host or background) and its
 core credits. The core credit after the running pass is computed in the harness from the share of
@@ -303,9 +303,9 @@ of ``job_completion`` took 760 s and that of ``bank_references_table`` 994 s, wi
 the same period, so the load accounts for most of the increase over the table above. The full ``make formal`` has not been run on the
 current code.
 
-The four tracking tasks were run on their own, two at a time, in 77 s of wall time on a machine
-shared with other work, ``track_samples`` in 40 s (cover 4 s) and ``track_values`` in 73 s (cover
-7 s). Both prove
+The four tracking tasks were run on their own, two at a time, in 81 s of wall time on a machine
+shared with other work, ``track_samples`` in 35 s (cover 4 s) and ``track_values`` in 77 s (cover
+8 s). Both prove
 tasks ended in a proof by k-induction. The cover tasks reach a sample made stale by each rule, a
 move, a burst of one group in which the second sample is stale by the move of the first, an
 ignored sample, adds one, two and three cycles after an add of the same group, a saturated
