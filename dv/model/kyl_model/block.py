@@ -682,10 +682,7 @@ class BlockModel:
         if address in TRACK_COUNTERS:
             counter = TRACK_COUNTERS[address]
             low, high = self.track.counter_window(counter, self.track.now)
-            if seen is not None:
-                self.track.counter_taken(counter, seen, self.track.now)
-            elif low == high:
-                del self.track.events[counter][:low]
+            self.track.counter_taken(counter, low if seen is None else seen, self.track.now)
             return (Value(low) if low == high else
                     Value(choices=set(range(low, high + 1)), reason="events of the last cycles")), None
         if address == REG_TRACK_SHIFT:
@@ -1298,9 +1295,11 @@ def predict_core_status(model, drains, address, cycle):
     if address == REG_IRQ_STATUS:
         base = model.regs[REG_IRQ_STATUS] & ~DRAIN_BIT & 0xF
         values = {base | (bit << 2) for bit in drains.drain_bit(cycle)}
+        if model.track.recent_change(model.track.now):
+            values |= {value & ~IRQ_TRACK for value in values}
         if len(values) == 1:
             return Value(values.pop())
-        return Value(choices=values, reason="a drain may have ended")
+        return Value(choices=values, reason="a drain may have ended or a shift changed")
     return None
 
 
