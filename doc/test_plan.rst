@@ -351,10 +351,10 @@ names that hit each one, and fails when a point is not hit.
      - preemption at an iteration boundary and at the start of the count pass (iteration pulses
        of the context against the job's budget), a cancelled background load, the slot quota
    * - read-level tracking
-     - 5
+     - 6
      - a submission admitted in the cycle of a shift change, a shift clamped at both limits, a
-       window of 255, the level-update port held while groups change, and changes merged while
-       they wait for the port
+       window of 255, the level-update port held while groups change, changes merged while they
+       wait for the port, and a first read corrected by its one-sense soft decode as a sample
    * - earlier points of this plan
      - 17
      - bursts split at 4 KB and 16 beats, a write error after the first burst, the tail of a long
@@ -877,8 +877,8 @@ only.
        of their window, groups without samples read zero and the first sample of a group reads
        back as exactly its own counts
    * - ``test_reset_with_shifts_in_traffic``
-     - T3. Reset while groups hold shifts from -100 to 12, jobs run and 40 level updates wait
-       behind a random ``lvl_ready``. A ``TRACK_SHIFT`` write and a submission land in the first
+     - T3. Reset while groups hold shifts from -100 to 12, jobs run and level updates wait
+       behind a held ``lvl_ready``, which is random after the reset. A ``TRACK_SHIFT`` write and a submission land in the first
        cycle after release. Groups 0 to 255 are then sent in order with shift 0, group 0 again
        with the written shift unless its first offer was chosen after the write, and samples at
        shift 0 move the groups that held other shifts before the reset
@@ -928,6 +928,9 @@ only.
        aborted, read-error and DMA-error completion, one with ``track_en`` clear, and two with
        ``ENABLE`` clear, one of them sensed at another shift. None changes a count, a counter or a
        shift, or sends an update; a sample afterwards moves the shift
+   * - ``test_soft_decode_of_first_read``
+     - two first reads that the hard decoder fails and the one-sense soft decode corrects: they
+       complete at step 0 with the soft decoder and are added with their own counts
 
 The accumulators saturate at 65,535 only after at least 257 corrections a sample over a whole
 window, more than the decoders correct in any code of the tests, so saturation is checked in the
