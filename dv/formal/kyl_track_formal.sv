@@ -331,6 +331,84 @@ module kyl_track_formal
     end
   end
 
+`ifdef KYL_PROVE_DECISIONS
+  // The decision of the rules, checked for a sample whose registers held still from three cycles
+  // before its entry to its decision, so that no order of a register write is in question.
+  localparam int unsigned SCALED_W = TRACK_ACC_W + 8;
+
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+
+  kyl_track_cfg_t [HISTORY-1:0] cfg_history;
+  kyl_track_cfg_t               settings;
+  logic                         steady;
+  scaled_t                      excess;
+  scaled_t                      product;
+  logic                         floor_met;
+  logic                         rule_restart;
+  logic                         rule_up;
+  logic                         rule_down;
+  wide_level_t                  rule_raised;
+  wide_level_t                  rule_lowered;
+  level_t                       rule_shift;
+  logic                         rule_steady;
+  level_t                       rule_next;
+
+  always_comb begin
+    settings = cfg;
+    settings.enable = 1'b0;
+    steady = 1'b1;
+    for (int cycle = 0; cycle < int'(HISTORY) - 1; cycle++) begin
+      if (cfg_history[cycle] != settings) steady = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) cfg_history <= {cfg_history[HISTORY-2:0], settings};
+
+  assign excess = settings.polarity ?
+      (scaled_t'(sum.acc_1to0) - scaled_t'(sum.acc_0to1)) <<< 4 :
+      (scaled_t'(sum.acc_0to1) - scaled_t'(sum.acc_1to0)) <<< 4;
+  assign product = scaled_t'(settings.fraction) *
+      (scaled_t'(sum.acc_0to1) + scaled_t'(sum.acc_1to0));
+  assign floor_met = (scaled_t'(sum.acc_0to1) + scaled_t'(sum.acc_1to0) >=
+      scaled_t'(settings.floor_bits));
+  assign rule_restart = (sum.count >= settings.window);
+  assign rule_up = rule_restart && floor_met && (excess > product);
+  assign rule_down = rule_restart && floor_met && (-excess > product);
+  assign rule_raised = wide_level_t'(flight_shift[4]) + wide_level_t'({1'b0, settings.step});
+  assign rule_lowered = wide_level_t'(flight_shift[4]) - wide_level_t'({1'b0, settings.step});
+
+  always_comb begin
+    rule_shift = flight_shift[4];
+    if (rule_up && ($signed(flight_shift[4]) < $signed(settings.upper))) begin
+      rule_shift = (rule_raised > wide_level_t'($signed(settings.upper))) ? settings.upper :
+          level_t'(rule_raised);
+    end else if (rule_down && ($signed(flight_shift[4]) > $signed(settings.lower))) begin
+      rule_shift = (rule_lowered < wide_level_t'($signed(settings.lower))) ? settings.lower :
+          level_t'(rule_lowered);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rule_steady <= steady;
+    rule_next   <= rule_shift;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (expect_add && steady) begin
+        assert (u_track.decide_restart == rule_restart);
+      end
+      if (flight_valid[5] && flight_added && rule_steady) begin
+        assert (group_shift[flight_group[5]] == rule_next);
+      end
+      cover (expect_add && steady && rule_up && settings.polarity && (settings.fraction == 5'd15));
+      cover (expect_add && steady && rule_restart && !rule_up && !rule_down && floor_met);
+      cover (expect_add && steady && rule_down && (rule_shift == settings.lower) &&
+             (settings.step > 4'd1));
+    end
+  end
+
+`endif
   // adds one, two and three cycles after one of the same group, saturation and a restart
   logic   [3:1] added_before;
   index_t [3:1] added_group;

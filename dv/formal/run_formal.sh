@@ -13,6 +13,7 @@ job_count=${KYL_FORMAL_JOB_COUNT:-4}
 circulant_count=${KYL_FORMAL_CIRCULANT_COUNT:-16}
 layer_edges=${KYL_FORMAL_LAYER_EDGES:-4}
 column_bits=${KYL_FORMAL_COLUMN_BITS:-4}
+track_bits=${KYL_FORMAL_TRACK_BITS:-6}
 
 for tool in sby yosys yosys-smtbmc yices-smt2; do
   command -v $tool >/dev/null || { echo "formal: $tool is not installed"; exit 1; }
@@ -35,6 +36,12 @@ grep -Eq "COL_W += $column_bits;" "$out/kyl_pkg_soft.sv" ||
   { echo "formal: COL_W not found in rtl/kyl_pkg.sv"; exit 1; }
 grep -Eq "MAX_LAYER_EDGES += $layer_edges;" "$out/kyl_soft_pkg.sv" ||
   { echo "formal: MAX_LAYER_EDGES not found in rtl/kyl_soft_pkg.sv"; exit 1; }
+
+# the decision proof of the tracking engine runs with narrow accumulators, set in a copy of the
+# package
+sed -E "s/(TRACK_ACC_W +=) 16;/\1 $track_bits;/" "$root/rtl/kyl_pkg.sv" >"$out/kyl_pkg_track.sv"
+grep -Eq "TRACK_ACC_W += $track_bits;" "$out/kyl_pkg_track.sv" ||
+  { echo "formal: TRACK_ACC_W not found in rtl/kyl_pkg.sv"; exit 1; }
 
 # every proof runs its prove task, and its cover task to show that the assumptions leave the
 # checked events reachable
