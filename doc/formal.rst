@@ -5,12 +5,12 @@ Five properties of the block are proved with SymbiYosys on small harnesses in ``
 completion per job, the bank reference counts (in two proofs, one per side of the reference ports),
 the preemption rules of the soft pool (in two proofs, the switch requests of the scheduler and the
 spending of a protected core's credit), the cycle bound of a soft core's pass, and the handling of
-read-level tracking samples (in two proofs, the outcome of each sample with the shift moves, and the
-accumulated values). Every proof is complete. It runs k-induction with the ``smtbmc`` engine and
-Yices, and passes only when both the base case and the induction step pass. Each proof also has a
-cover task, which must reach the events that its assertions check, so that assumptions which exclude
-every run cannot pass unnoticed. ``make formal`` runs the prove and cover task of every proof, two
-at a time, and fails unless all of them end in a pass.
+read-level tracking samples (in three proofs, of the outcome of each sample with the shift moves, of
+the accumulated values and of the decisions). Every proof is complete. It runs k-induction with the
+``smtbmc`` engine and Yices, and passes only when both the base case and the induction step pass.
+Each proof also has a cover task, which must reach the events that its assertions check, so that
+assumptions which exclude every run cannot pass unnoticed. ``make formal`` runs the prove and cover
+task of every proof, two at a time, and fails unless all of them end in a pass.
 
 The prover takes immediate assertions and clocked assertions of a single expression, but no
 implications or sequences, so the harnesses state each property as immediate assertions. The same
@@ -85,6 +85,13 @@ where every simulation checks them.
        saturates as the rules say, the group restarts only when its count reaches the window, a
        fresh group holds zero and the memory holds the values of every other group
      - 10
+   * - ``track_decisions``
+     - ``kyl_track``
+     - as ``track_values``, and while the tracking registers hold still from three cycles before a
+       sample's entry to its decision, the group restarts exactly when the count reaches the
+       window and the shift takes the value that the rules give (a move up or down by the
+       fraction, floor and polarity, by one step and clamped at the limits, or no move)
+     - 10
 
 Sizes
 -----
@@ -108,8 +115,12 @@ The scheduler proofs run at full size, with 128 jobs.
 The tracking proofs run with 4 groups, set by the ``GROUPS`` parameter of ``kyl_track``, and the
 package is not copied. Samples, firmware writes and window reads name groups 0 to 3 only. Shifts,
 accumulators, counts and the tracking registers have their full widths, so saturation and the
-shift limits of ±127 are included. The induction step alone passes at depth 2 for
-``track_samples`` and at depth 4 for ``track_values``. Both run to depth 10 all the same, because a
+shift limits of ±127 are included, except in ``track_decisions``. That proof runs with
+accumulators of 6 bits, set in a copy of the package (``KYL_FORMAL_TRACK_BITS`` changes it),
+because with 16 bits its prove task had not finished after 6 minutes with Yices, Bitwuzla or
+Boolector and was stopped. The rule uses the accumulator width only in its sums, products and
+comparisons, which keep their form at 6 bits, and saturation then happens at 63. The induction
+step alone passes at depth 2 for ``track_samples`` and at depth 4 for ``track_values``. Both run to depth 10 all the same, because a
 sample takes five cycles from its entry to its event. A fault between two samples of one group
 that enter three cycles apart then ends in a counterexample from reset instead of a failed
 induction step.
@@ -215,9 +226,9 @@ The tracking harness follows each sample through the cycles e + 1 to e + 5 of th
 the changes of a shift from ``group_shift`` and the firmware writes, so whether a sample is stale
 is decided without the engine. ``track_samples`` replaces the accumulator memory by a model whose
 read data is free at every read, so any add can end in a decision in either direction.
-``track_values`` keeps the memory of ``kyl_track``, which is held in flops at 4 groups, from a free
+``track_values`` and ``track_decisions`` keep the memory of ``kyl_track``, which is held in flops at 4 groups, from a free
 initial content, and follows each group's values in the harness, cleared by every firmware write
-and by every restart. Its helper invariants are that a fresh group holds zero and that the memory
+and by every restart. Their helper invariants are that a fresh group holds zero and that the memory
 holds the values of every other group. Both tracking proofs also need the invariants that each
 stage of the engine holds the sample that the rules place there, with the same staleness, and that
 a sample that is not stale is at its group's shift.
@@ -248,8 +259,9 @@ stall and raises no ``iteration_done``, so only the issue part covers it. The bo
 the design but exceeds the 760 cycles that the start bound of the soft pool takes for the iteration
 length, so that start bound still rests on the measured iteration of the production list.
 
-The tracking proofs do not cover the decision rule itself (fraction, floor and polarity), the
-window read, the level-update port, the binding of shifts at submission, nor 256 groups. The
+The decision rule is proved only with 6-bit accumulators, and only for samples whose registers
+held still. A decision made while a register write is in flight is held to the bounds of
+``track_samples`` alone. The tracking proofs do not cover the window read, the level-update port, the binding of shifts at submission, nor 256 groups. The
 count of samples per group reads the engine's stages. The concurrent assertions in ``kyl_track``
 count the samples in flight over all groups only, and check neither the limits of a move nor the
 restart at the window.
