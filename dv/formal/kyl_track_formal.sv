@@ -284,7 +284,7 @@ module kyl_track_formal
   always_comb begin
     window_most  = cfg.window;
     window_least = cfg.window;
-    for (int cycle = 0; cycle < int'(HISTORY); cycle++) begin
+    for (int cycle = 0; cycle < int'(HISTORY) - 1; cycle++) begin
       if (window_history[cycle] > window_most) window_most = window_history[cycle];
       if (window_history[cycle] < window_least) window_least = window_history[cycle];
     end
