@@ -314,10 +314,10 @@ of ``job_completion`` took 760 s and that of ``bank_references_table`` 994 s, wi
 the same period, so the load accounts for most of the increase over the table above. The full ``make formal`` has not been run on the
 current code.
 
-The six tracking tasks were run on their own with ``host_progress``, two at a time, in 2 min 38 s
-of wall time on a machine shared with other work. The prove tasks took 41 s (``track_samples``),
-118 s (``track_values``) and 111 s (``track_decisions``), and the cover tasks 4 s, 6 s and 5 s. All
-three prove tasks ended in a proof by k-induction. The cover tasks reach a sample made stale by each
+The six tracking tasks were run on their own, two at a time, in 3 min 11 s of wall time on an
+eight-core machine under a load of about 32 runnable processes. The prove tasks took 44 s
+(``track_samples``), 163 s (``track_values``) and 140 s (``track_decisions``), and the cover tasks
+5 s, 7 s and 7 s. All three prove tasks ended in a proof by k-induction. The cover tasks reach a sample made stale by each
 rule, a move, a burst of one group in which the second sample is stale by the move of the first,
 an ignored sample, adds one, two and three cycles after an add of the same group, a saturated
 accumulator, a restart, a move up with the polarity set at a fraction of 15, a restart without a
