@@ -317,7 +317,9 @@ current code.
 The six tracking tasks were run on their own, two at a time, in 3 min 11 s of wall time on an
 eight-core machine under a load of about 32 runnable processes. The prove tasks took 44 s
 (``track_samples``), 163 s (``track_values``) and 140 s (``track_decisions``), and the cover tasks
-5 s, 7 s and 7 s. All three prove tasks ended in a proof by k-induction. The cover tasks reach a sample made stale by each
+5 s, 7 s and 7 s. All three prove tasks ended in a proof by k-induction. After ``kyl_track`` began
+to refuse a step of 0, the three proofs passed again, with the ``top_track`` suite running beside
+them, in 85 s, 331 s and 284 s. The cover tasks reach a sample made stale by each
 rule, a move, a burst of one group in which the second sample is stale by the move of the first,
 an ignored sample, adds one, two and three cycles after an add of the same group, a saturated
 accumulator, a restart, a move up with the polarity set at a fraction of 15, a restart without a
