@@ -30,6 +30,10 @@ Testbench
      - sequencer model
      - random ``sreq_ready``; each request is checked against the next step of its job and
        answered with one packet
+   * - level update
+     - level-update monitor
+     - ``lvl_ready`` high, random or held low; every offer is checked against the tracking
+       model and every transfer is kept as the sequencers' shift of its group
    * - AXI4-Stream
      - stream source
      - one beat per frame, so packets of up to 16 channels interleave beat by beat; ``tuser`` is
@@ -48,13 +52,59 @@ until a test releases it and can send it short, long, with ``read_fail``, preced
 wrong epoch or sequence number, or followed by a duplicate. A transfer model of 16 channels, one
 beat per 16 cycles each, sets the arrival times in the throughput test.
 
+The threshold-voltage channel stores a codeword on one page of a TLC word line whose eight states
+are Gray-coded. State means lie 1 V apart, every state has the same sigma except the erased state,
+which is 1.5 times wider, and the default read levels lie midway between the states where the
+page's bit changes. An offset index of the retry list moves every read level of the page by 20 mV
+a step. The sequencer's level step is 25 mV. A request is sensed at the levels of its offset index
+moved by ``level_shift`` level steps, and a transfer-only first read at the shift that the
+level-update port last delivered for the job's group. Retention drift is given per tracking group
+as a signed whole number of level steps by which every state of the group's word lines has moved.
+
+The tracking tests store their codewords on the upper page, which has one read level with bit 1
+below it, as the sign convention of the interface document assumes. The middle and lower pages
+have read levels with bit 1 on either side, so a drift of every state moves their corrections in
+both directions alike. The sigma is 0.1885 V, which gives a raw bit error rate of 1e-3 at the best
+level. From the Gaussian tails the channel model gives, for every drift and shift, the rate of 1
+read as 0 and of 0 read as 1, the shift with the fewest expected raw errors and the mean
+``corr_0to1`` and ``corr_1to0`` of a successful decode. For the production profile (38,912 bits)
+these figures are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Drift (level steps)
+     - Best shift
+     - Corrections of a read at shift 0 (0-to-1, 1-to-0)
+     - Corrections at the best shift
+   * - 0
+     - 0
+     - 38.9 (19.5, 19.5)
+     - 38.9
+   * - +1
+     - +1
+     - 41.6 (28.6, 13.0)
+     - 38.9
+   * - +2
+     - +2
+     - 49.9 (41.3, 8.6)
+     - 38.9
+   * - +3
+     - +3
+     - 64.4 (58.8, 5.6)
+     - 38.9
+
+A negative drift gives the same figures with the two directions exchanged and the sign of the
+best shift inverted. ``python3 dv/model/runs/self_check.py`` checks the best shifts and compares
+the directed error counts of 400,000 cells at four shifts with these rates.
+
 Every test also checks the following, on every transfer.
 
 * Each admitted job completes exactly once and every field of its record matches the model. Wait
   and execution cycles are checked against bounds from the testbench's own event times (below).
-* Every sense request carries the job's die, page, offset of its current step, sense index 0,
-  ``transfer_only`` on the first read only, the packet length of the bound profile and the current
-  epoch. The soft attempt asks for sense indices 0, 1 and 2 at offset 0, in any order, into three
+* Every sense request carries the job's die, page, offset of its current step, bound level shift,
+  sense index 0, ``transfer_only`` on the first read only, the packet length of the bound profile
+  and the current epoch. The soft attempt asks for sense indices 0, 1 and 2 at offset 0, in any order, into three
   different slots. A job's re-reads use its slot, a slot is never armed while a packet into it is
   open or while another live job whose completion the model has not decided holds it, and the
   sequence number of a slot grows by one per request. A job at the soft attempt holds no slot of
@@ -328,7 +378,7 @@ names that hit each one, and fails when a point is not hit.
        successful decodes, Z of consecutive loads on one core (hard-core suite and soft-core
        probes), ``test_soft_host_burst_at_limit``
    * - design review findings
-     - 19, one per row of the first and second reviews
+     - 22, one per row of the first and second reviews and of T1 to T3 of the third
      - the scene of the covering test or bench check, as named in the list. The rows of the later
        reviews (P1 to P3 and C1 to C4) have no cover point
    * - job class and ladder step
@@ -346,6 +396,11 @@ names that hit each one, and fails when a point is not hit.
      - 4
      - preemption at an iteration boundary and at the start of the count pass (iteration pulses
        of the context against the job's budget), a cancelled background load, the slot quota
+   * - read-level tracking
+     - 6
+     - a submission admitted in the cycle of a shift change, a shift clamped at both limits, a
+       window of 255, the level-update port held while groups change, changes merged while they
+       wait for the port, and a first read corrected by its one-sense soft decode as a sample
    * - earlier points of this plan
      - 17
      - bursts split at 4 KB and 16 beats, a write error after the first burst, the tail of a long
@@ -801,6 +856,212 @@ t of a share of 192 change under traffic.
 
 An abort that meets a soft attempt gathering its slots completes the job once every sensing it
 requested has ended, at once when none was.
+
+Read-level tracking at the ports
+--------------------------------
+
+The tracking model steps once a cycle beside the testbench. It takes each sample at the cycle e
+in which its record entered the completion queue, checks it in cycle e + 1, adds it at the end of
+cycle e + 4, and applies firmware ``TRACK_SHIFT`` writes at the end of the cycle in which they
+complete, all as the interface document gives them. The entry cycle is known only when the
+completion port takes every record in the cycle it is offered and the ring is off, because a
+record that enters an empty queue is offered from cycle e + 1. The ``top_track`` suite runs on
+such a testbench, with every other port always ready, and a sample whose entry cycle is not known
+fails the test. A register write that lands where the interface document leaves the order free
+against a sample fails the test as a testbench fault.
+
+The model binds each submission to the shift its group holds in the cycle of the transfer, and
+every sense request must carry it. The sequencer model senses a transfer-only first read at the
+shift that the level-update port last delivered for the job's group, and every other read at the
+request's ``level_shift``. Those delivered shifts outlive a reset of the block.
+
+The level-update monitor checks each offer in the cycle it first appears. It must carry the first
+dirty group after the last offered one, with the shift that group held in the cycle before, and
+must stay unchanged until ``lvl_ready`` takes it. The port may not stay idle for 16 cycles while a
+group is dirty, and at the end of a test every dirty group must have been sent.
+
+Reads of ``TRACK_SHIFT`` may show the shift of any of the last four cycles of the access. Reads of
+``TRACK_ACC`` and ``TRACK_COUNT`` are judged five cycles after they complete, against the values
+the group held in any cycle from the read's completion to four cycles later. The tracking counters
+must show every event older than two cycles and no event of the read's own cycle, and a read
+takes off the events it showed. ``IRQ_STATUS.TRACK`` may lag an engine change by up to three
+cycles.
+
+First reads are stored with chosen errors, 0-to-1 and 1-to-0 separately, which the hard decoder
+model corrects in full, so each sample's correction counts are known before it is submitted.
+Records of jobs that write data enter the queue at most every second cycle, because the write
+master takes the responses of one step at a time. A burst that enters in consecutive cycles is
+therefore led by one job whose write response is held, followed by jobs of the same code without
+user data or metadata (profile 1). Their steps make no write and complete one a cycle behind the
+lead once its response is released. Their codeword is all zeros, so they carry 1-to-0 corrections
+only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``test_burst_window_one``
+     - T1. Window 1, bursts of six samples of one group at the group's shift, up and down: one
+       sample is added and five are stale, so the shift moves one step per burst. A burst sensed
+       at an older shift is stale throughout. At least ten pairs of samples enter in consecutive
+       cycles
+   * - ``test_burst_larger_window``
+     - T1 at window 4: bursts of ten add four samples, decide once and leave six stale. Two more
+       samples leave the group part-filled, and at window 3 a burst of six then decides twice
+       without a move, every sample added
+   * - ``test_firmware_write_around_decision``
+     - T1. A window-1 sample that moves the shift, and a ``TRACK_SHIFT`` write that completes in
+       each cycle from three before to six after the sample's entry, with the value the group
+       holds and with another. The write is timed from the measured delays of the release and of
+       an APB write, and each of the 20 offsets must be reached. The model's outcome must match
+       the rules of the interface document for each offset, and every shift, count and level
+       update must match the model
+   * - ``test_setting_written_four_cycles_ahead``
+     - writes of ``TRACK_WINDOW`` (16 to 1) and of ``TRACK_CTRL.ENABLE`` (both ways) that complete
+       4, 5 or 6 cycles before a sample's entry apply to it, and writes 5 or 6 cycles after its
+       entry do not, timed as in the test above
+   * - ``test_window_read_during_burst``
+     - reads of ``TRACK_ACC`` and ``TRACK_COUNT`` started in each of 24 cycles from the release
+       of a burst of eight samples of the group: each shows the group with or without the
+       samples in flight, and completes within 4 cycles of the first cycle of its access phase
+       or later in which no sample is checked. Some reads must meet a checked sample in every
+       cycle of their access
+   * - ``test_first_sample_after_reset``
+     - T2. From the random start state, and after a reset in which seven groups held counts short
+       of their window, groups without samples read zero and the first sample of a group reads
+       back as exactly its own counts
+   * - ``test_reset_with_shifts_in_traffic``
+     - T3. A reset of one cycle while groups hold shifts from -100 to 12, jobs run, level
+       updates wait behind a held ``lvl_ready`` (random after the reset) and a sample that would
+       move group 50 is in the engine's pipeline; group 50 then reads zero. A ``TRACK_SHIFT`` write and a submission land in the first
+       cycle after release. Groups 0 to 255 are then sent in order with shift 0, group 0 again
+       with the written shift unless its first offer was chosen after the write, and samples at
+       shift 0 move the groups that held other shifts before the reset
+   * - ``test_admission_at_engine_change``
+     - Submissions of one group in each cycle from e + 2 to e + 7 around a decision of a sample
+       that entered in cycle e: those admitted up to e + 4 bind the old shift and later ones the
+       new one, on every sense request, and the samples sensed at the old shift are stale
+   * - ``test_admission_at_firmware_write``
+     - Submissions of one group in eight consecutive cycles around a ``TRACK_SHIFT`` write,
+       three times, also with a write of the value the group holds: the job admitted in the cycle
+       in which the write completes binds the old shift, the next one the new
+   * - ``test_bound_shift_on_every_request``
+     - Jobs through three re-reads, through a re-read, the soft attempt and an uncorrectable end,
+       from the soft attempt, with ``track_en`` clear, and in groups at -128 and 127. Every packet
+       is held and the group's shift is written before its release. Every sense request carries
+       the shift that its job bound
+   * - ``test_port_held_not_ready``
+     - ``lvl_ready`` held low for 4,000 cycles while 32 samples move eight groups and firmware
+       writes 30 more, some twice, and the group on offer again. No transfer happens, the dirty
+       groups are those changed, and on release the waiting offer goes first, then each dirty
+       group once with its last shift and the group that changed on offer a second time. The same
+       traffic after a reset with the port always ready must give every completion in the same
+       cycle
+   * - ``test_port_random_ready``
+     - ``lvl_ready`` high with probability 0.15 under samples of six groups and random firmware
+       writes; changes must be merged while they wait
+   * - ``test_clamp_at_limits``
+     - window 1, steps of 2 and 15 against limits -2 and 3, -128 and 127, and 4 and 4. A decision
+       at a limit changes nothing and sends nothing, and a shift that firmware set beyond a limit
+       moves only back towards the range. ``IRQ_STATUS.TRACK`` and ``irq`` follow engine changes,
+       and neither a firmware write nor a decision at a limit raises them
+   * - ``test_floor_fraction_polarity``
+     - 18 single samples at both sides of the floor (also 0 and 65,535) and of the fraction (also
+       0 and 16), and with the polarity set; each move is also worked out by hand in the test
+   * - ``test_window_of_255``
+     - 254 samples read back as the sums of their counts with no decision, and the 255th moves
+       the shift
+   * - ``test_register_refusals``
+     - refused and accepted values of every tracking register, with bits outside the field set,
+       and writes to the window's read-only registers and the tracking counters
+   * - ``test_interleaved_bursts``
+     - 30 bursts (300 with ``KYL_LONG=1``) of four to nine records in consecutive cycles from four
+       groups interleaved at random, sensed at the current, an old or a random shift. A
+       ``TRACK_SHIFT`` write of one of the groups, or reads of its ``TRACK_ACC`` and
+       ``TRACK_COUNT``, start from four cycles before to fifteen after the release. New settings
+       come every five bursts, and ``lvl_ready`` is high half the time
+   * - ``test_completions_that_are_not_samples``
+     - window 1: an ok completion at a re-read and at the soft attempt, a rejected, uncorrectable,
+       aborted, read-error and DMA-error completion, one with ``track_en`` clear, and two with
+       ``ENABLE`` clear, one of them sensed at another shift. None changes a count, a counter or a
+       shift, or sends an update; a sample afterwards moves the shift
+   * - ``test_soft_decode_of_first_read``
+     - two first reads that the hard decoder fails and the one-sense soft decode corrects: they
+       complete at step 0 with the soft decoder and are added with their own counts
+
+The accumulators saturate at 65,535 only after at least 257 corrections a sample over a whole
+window, more than the decoders correct in any code of the tests, so saturation is checked in the
+model alone. The interface document does not say whether a group whose count already lies above
+a lowered ``TRACK_WINDOW`` decides at its next sample. The model decides, and no test lowers the
+window below a group's count.
+
+Tracking on drifted channels
+----------------------------
+
+The ``test_track_convergence`` and ``test_track_throughput`` modules of the ``top_track`` suite
+run production codewords through groups whose word lines drifted, with the engine on. Each first
+read is sensed by the channel described under Testbench. A tracked submission carries its group,
+``track_en`` and, as ``read_shift``, the shift that the level-update port last delivered for the
+group, and the testbench keeps the shift at which each transfer-only read was actually sensed.
+The tracking model judges every sample, level update, window read and counter as in the directed
+tests above, so the completion port takes every record at once. The figures that these tests
+check come from the channel model alone.
+
+A group has reached its best shift when the level-update port delivers it. From then on every
+shift delivered for the group, and ``TRACK_SHIFT`` at the end of the test, must lie within one
+step of it. Before that, a delivered shift more than one step farther from the best shift than
+the group's first shift fails the group at once, so a sign error that the model shares with the
+design (the model follows ``POLARITY``) ends the test within a few windows. The mean of the correction counts (``corr_0to1`` plus ``corr_1to0``) of the first
+reads decoded at step 0 is compared, for every shift at which a group had at least four of them,
+with the channel's expectation m at that shift. For n reads the mean must lie within
+4.5 · sqrt(m / n) + 0.5 corrections of m, since the corrections of one read are close to a
+Poisson count. The mean at the best shift, over the reads submitted after the group reached it,
+is the figure to which the corrections must fall. Its ratio to the mean at shift 0 may exceed the
+channel's ratio by at most 4.5 times the spread of the two means (the root of the sum of 1 / (m n)
+over both), and the test reports both ratios.
+
+With a window of 4 and a fraction of 3, a group at its best shift moves at a decision with a
+probability of about 1 % either way, and a group one step off returns with about 99.4 % (Poisson
+counts at the rates of the channel), so a second step away is not expected in any run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``test_track_convergence``
+     - groups 3, 77, 140 and 255 drifted by -3, -1, +2 and +3 level steps, three reads of each in
+       flight, window 4, fraction 3, floor 8, step 1, limits -16 and 16, ``POLARITY`` clear,
+       ``lvl_ready`` high in half the cycles, and stalls on the submission, sense request, stream
+       and write ports. Each group runs until it has had 12 first reads within one step of its
+       best shift after reaching it, and fails after a budget of reads. Every group must reach
+       the channel's best shift and stay within one step of it, and its corrections must match
+       the channel at every shift and fall to the figure of the best shift
+   * - ``test_throughput_with_tracking``
+     - the throughput test's 200 production codewords, transfer model and ports, with tracking
+       on. Firmware writes the best shift of eight groups drifted by -3 to +3 through
+       ``TRACK_SHIFT`` before the traffic, so every read starts at a raw bit error rate of 1e-3,
+       and the engine runs with a window of 4 and the reset fraction of 2 under the load, with
+       ``lvl_ready`` high in half the cycles. The hard pool must sustain 36 user bytes per cycle
+       between the first and last completion, and every delivered shift must stay within one step
+       of its group's best
+
+With ``KYL_LONG=1`` the convergence test runs seven groups drifted by -3 to +3, with a window of
+8, a fraction of 2 and 48 first reads near the best shift after convergence. The short form takes
+about 20,000 cycles and two to three minutes, the long form about 51,000 cycles and ten minutes,
+and the throughput test about 27,000 cycles and three minutes.
+
+The drain and swap acceptance run of the ``top_drain`` suite tracks part of its traffic. Two
+groups of the static ``mid`` code are stored on word lines drifted by -3 and +2 level steps, and a
+third group takes pages of the swapped codes, whose data does not follow the shift. 40 % of the
+jobs are tracked and 10 % more name a group with ``track_en`` clear. The engine runs with a
+window of 4 and a fraction of 4, and ``lvl_ready`` is high in 30 % of the cycles. The completion
+port takes every record at once in this run, so that the tracking model knows when each sample
+entered the queue. The run fails when either drifted group never had a shift change delivered.
+Every other check of the run is unchanged.
 
 Soft-core contexts
 ------------------

@@ -4,6 +4,7 @@ module kyl_top
     parameter type sub_t = kyl_sub_t,
     parameter type cpl_t = kyl_cpl_t,
     parameter type sreq_t = kyl_sense_req_t,
+    parameter type lvl_t = kyl_level_update_t,
     parameter kyl_cfg_t CFG = KYL_CFG_DEFAULT
 ) (
     input  logic                           clk,
@@ -27,6 +28,9 @@ module kyl_top
     output logic                           sreq_valid,
     input  logic                           sreq_ready,
     output sreq_t                          sreq_data,
+    output logic                           lvl_valid,
+    input  logic                           lvl_ready,
+    output lvl_t                           lvl_data,
     input  logic                           s_axis_tvalid,
     output logic                           s_axis_tready,
     input  beat_t                          s_axis_tdata,
@@ -110,6 +114,22 @@ module kyl_top
   logic             [       NUM_HARD-1:0]                   evt_hard_decode;
   logic             [       NUM_HARD-1:0]                   evt_hard_fail;
   logic                                                     evt_sense_req;
+  logic                                                     evt_track_sample;
+  logic                                                     evt_track_stale;
+  logic                                                     evt_shift_change;
+
+  // read-level tracking
+  level_t           [     NUM_GROUPS-1:0]                   group_shift;
+  kyl_track_cfg_t                                           track_cfg;
+  logic                                                     track_sample_valid;
+  kyl_track_sample_t                                        track_sample;
+  logic                                                     shift_wr_valid;
+  group_t                                                   shift_wr_group;
+  level_t                                                   shift_wr_shift;
+  logic                                                     acc_rd_valid;
+  group_t                                                   acc_rd_group;
+  logic                                                     acc_rd_done;
+  kyl_track_acc_t                                           acc_rd_data;
 
   // configuration manager and profile store
   logic             [     NUM_TABLES-1:0]                   cur_bank;
@@ -322,6 +342,15 @@ module kyl_top
       .core_online       (core_online),
       .core_draining     (core_draining),
       .drain_done        (drain_done),
+      .track_cfg         (track_cfg),
+      .group_shift       (group_shift),
+      .shift_wr_valid    (shift_wr_valid),
+      .shift_wr_group    (shift_wr_group),
+      .shift_wr_shift    (shift_wr_shift),
+      .acc_rd_valid      (acc_rd_valid),
+      .acc_rd_group      (acc_rd_group),
+      .acc_rd_done       (acc_rd_done),
+      .acc_rd_data       (acc_rd_data),
       .evt_completion    (evt_completion),
       .evt_rejected      (evt_rejected),
       .evt_dup           (evt_dup),
@@ -334,6 +363,9 @@ module kyl_top
       .evt_hard_decode   (evt_hard_decode),
       .evt_hard_fail     (evt_hard_fail),
       .evt_sense_req     (evt_sense_req),
+      .evt_track_sample  (evt_track_sample),
+      .evt_track_stale   (evt_track_stale),
+      .evt_shift_change  (evt_shift_change),
       .irq               (irq)
   );
 
@@ -474,6 +506,9 @@ module kyl_top
       .cpl_valid          (entry_valid),
       .cpl_ready          (entry_ready),
       .cpl_data           (entry_data),
+      .group_shift        (group_shift),
+      .sample_valid       (track_sample_valid),
+      .sample             (track_sample),
       .abort_valid        (abort_valid),
       .abort_job          (abort_job),
       .abort_ack          (abort_ack),
@@ -528,6 +563,31 @@ module kyl_top
       .cancel_req_core    (cancel_req_core),
       .cancel_req_ctx     (cancel_req_ctx),
       .dispatch_pending   (dispatch_pending)
+  );
+
+  // read-level tracking
+  kyl_track #(
+      .lvl_t(lvl_t)
+  ) u_track (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sample_valid  (track_sample_valid),
+      .sample        (track_sample),
+      .group_shift   (group_shift),
+      .cfg           (track_cfg),
+      .shift_wr_valid(shift_wr_valid),
+      .shift_wr_group(shift_wr_group),
+      .shift_wr_shift(shift_wr_shift),
+      .acc_rd_valid  (acc_rd_valid),
+      .acc_rd_group  (acc_rd_group),
+      .acc_rd_done   (acc_rd_done),
+      .acc_rd_data   (acc_rd_data),
+      .evt_sample    (evt_track_sample),
+      .evt_stale     (evt_track_stale),
+      .evt_change    (evt_shift_change),
+      .lvl_valid     (lvl_valid),
+      .lvl_ready     (lvl_ready),
+      .lvl_data      (lvl_data)
   );
 
   // reads and sense data
@@ -864,6 +924,15 @@ module kyl_top
   else $error("kyl_top: axi valid or ready in reset");
   assert property (@(posedge clk) !rst_n |-> !apb_pready)
   else $error("kyl_top: apb ready in reset");
+  assert property (@(posedge clk) !rst_n |-> !lvl_valid)
+  else $error("kyl_top: level update offered in reset");
+
+  // a level update is held until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lvl_valid && !lvl_ready |=> lvl_valid && $stable(
+      lvl_data
+  ))
+  else $error("kyl_top: level update changed before it was taken");
 
   // Outstanding runs from the arm of a slot, where its sense request enters the request queue, to
   // the end of its packet. The arm comes before the request is accepted at the port.
@@ -891,6 +960,104 @@ module kyl_top
       $error(
           "kyl_top: slot %0d released while a packet into it is outstanding", slot_release_slots[k]
       );
+  end
+
+  // Bank references against the jobs that hold them. A job is bound to the banks current at its
+  // submission and holds them from its admission in stage 1 until its record leaves for the
+  // completion queue. Stage 1 takes submissions in order, so a list of the submitted ids tells
+  // which job an admission or a rejection belongs to.
+  logic                        submit_taken;
+  logic                        admission_end;
+  job_id_t                     admission_order [NUM_JOBS];
+  job_id_t                     admission_head;
+  job_id_t                     admission_tail;
+  job_id_t                     admitted;
+  int                          admissions_waiting;
+  prof_idx_t    [NUM_JOBS-1:0] submitted_profile;
+  kyl_binding_t [NUM_JOBS-1:0] submitted_binding;
+  logic         [NUM_JOBS-1:0] bound;
+  prof_idx_t    [NUM_JOBS-1:0] bound_profile;
+  kyl_binding_t [NUM_JOBS-1:0] bound_binding;
+  int                          profile_jobs    [NUM_PROFILES][NUM_BANKS];
+  int                          llr_jobs        [NUM_BANKS];
+  int                          retry_jobs      [NUM_BANKS];
+
+  assign submit_taken = sub_valid && sub_ready && !u_job_table.job_live[sub_data.job];
+  assign admission_end = ref_inc_valid || evt_rejected;
+  assign admitted = admission_order[admission_head];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admission_head     <= '0;
+      admission_tail     <= '0;
+      admissions_waiting <= 0;
+      bound              <= '0;
+    end else begin
+      if (submit_taken) begin
+        admission_order[admission_tail] <= sub_data.job;
+        admission_tail <= admission_tail + 1'b1;
+        submitted_profile[sub_data.job] <= sub_data.profile;
+        submitted_binding[sub_data.job] <= '{
+            profile_bank: cur_bank[TABLE_ID_W'(sub_data.profile)],
+            profile_gen: cur_gen[sub_data.profile],
+            llr_bank: cur_bank[TABLE_LLR],
+            retry_bank: cur_bank[TABLE_RETRY]
+        };
+      end
+      if (admission_end) begin
+        admission_head <= admission_head + 1'b1;
+      end
+      admissions_waiting <= admissions_waiting + int'(submit_taken) - int'(admission_end);
+      if (entry_valid && entry_ready) begin
+        bound[entry_data.job] <= 1'b0;
+      end
+      if (ref_inc_valid) begin
+        bound[admitted]         <= 1'b1;
+        bound_profile[admitted] <= submitted_profile[admitted];
+        bound_binding[admitted] <= submitted_binding[admitted];
+      end
+    end
+  end
+
+  always_comb begin
+    profile_jobs = '{default: '{default: 0}};
+    llr_jobs     = '{default: 0};
+    retry_jobs   = '{default: 0};
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      if (bound[job]) begin
+        profile_jobs[bound_profile[job]][bound_binding[job].profile_bank] += 1;
+        llr_jobs[bound_binding[job].llr_bank] += 1;
+        retry_jobs[bound_binding[job].retry_bank] += 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) admission_end |-> admissions_waiting > 0)
+  else $error("kyl_top: admission in stage 1 without a submission");
+  assert property (@(posedge clk) disable iff (!rst_n) (bound & ~u_job_table.job_live) == '0)
+  else $error("kyl_top: job bound to banks after it was freed");
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_reference_checks
+    for (genvar p = 0; p < NUM_PROFILES; p++) begin : g_profiles
+      a_profile_references :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        int'(u_cfg_mgr.prof_refs[p][b]) == profile_jobs[p][b])
+      else
+        $error("kyl_top: profile %0d bank %0d counts %0d references for %0d bound jobs", p, b,
+               $sampled(u_cfg_mgr.prof_refs[p][b]), $sampled(profile_jobs[p][b]));
+    end
+    a_llr_references :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(u_cfg_mgr.llr_refs[b]) == llr_jobs[b])
+    else
+      $error("kyl_top: llr bank %0d counts %0d references for %0d bound jobs", b,
+             $sampled(u_cfg_mgr.llr_refs[b]), $sampled(llr_jobs[b]));
+    a_retry_references :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(u_cfg_mgr.retry_refs[b]) == retry_jobs[b])
+    else
+      $error("kyl_top: retry bank %0d counts %0d references for %0d bound jobs", b,
+             $sampled(u_cfg_mgr.retry_refs[b]), $sampled(retry_jobs[b]));
   end
 `endif
 
