@@ -1193,6 +1193,21 @@ the next ring write is offered, is hit once in the simulation of ``test_top_erro
 counted per simulation, and the test of that module written for the branch,
 ``test_ring_offered_write_at_error``, is the one that notes the condition at the ports.
 
+The tracking engine was measured with its own suite alone, by ``make coverage
+COVERAGE_SUITES=top_track`` at commit ``0f3b1e8``, with seed 1 and three jobs at a time. Its 21
+tests passed on Verilator. Every line of ``kyl_track`` (56) and ``kyl_track_update`` (31) was hit,
+as were the 20 branches of ``kyl_track_update`` and 79 of the 82 branches of ``kyl_track``
+(96.3 %). One of the three is excluded, the saturation of a group's sample count, which leaves 79
+of 81 (97.5 %). The other two are the saturation of the 0-to-1 and 1-to-0 accumulators. They can be
+reached at the ports and are not excluded. A code of rate one half (Z = 256, 20 block rows, 40
+block columns) whose first reads carry 300 errors of one kind, which the hard decoder fails and the
+one-sense soft decode corrects in the model, saturates the accumulator at the 219th sample of a
+window of 255. Verilator counts these conditional operators in every evaluation of the add path,
+also while the sample register still holds its start value, so a hit there does not show a
+saturation. With seed 3, ``test_register_refusals`` alone, which sends no sample, hit the 0-to-1
+arm. The six tracking cover points were hit. The other rows of that run's table and its verdict do
+not apply, because only the tracking suite ran.
+
 Simulators
 ----------
 
