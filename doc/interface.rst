@@ -792,7 +792,9 @@ Abort
 -----
 
 A write of ``ABORT`` marks a live job. The job completes with status aborted at its next step
-boundary: when it is eligible and waiting for a core it completes at once; when a read of it is
+boundary: when it is eligible and waiting for a core it completes at once, unless a dispatch of it
+made before the abort reaches the job table in the next cycle, in which case it completes when that
+decode is done; when a read of it is
 outstanding it completes once every packet it requested has ended, and a soft attempt that is still
 gathering its three slots requests no further sensing; when a core holds it, it
 completes when that core's decode, and any output of it, is done. A job whose completion is already

@@ -56,7 +56,8 @@ Ports
    * - ``hard_eligible``, ``soft_eligible``
      - out
      - [128] each
-     - the job waits for a hard or a soft decode and is on no core
+     - the job waits for a hard or a soft decode and is on no core; flops written with the job
+       state
    * - ``job_abort_mark``
      - out
      - [128]
@@ -288,9 +289,10 @@ keeps a nonzero reference count while the job is live.
 Event pipeline
 --------------
 
-Stage 0 takes one event and reads its payload entry and totals. A submission that is not a
-duplicate takes the stage in its cycle, so ``sub_ready`` is high out of reset. In any other cycle
-the sources below are served in rotation.
+Stage 0 takes one event and reads its payload entry and totals. A submission takes the stage in
+its cycle, so ``sub_ready`` is high out of reset. A duplicate also holds the stage for that cycle
+and issues nothing, which keeps the duplicate check off the path from the submission port to the
+event queues. In any other cycle the sources below are served in rotation.
 
 .. list-table::
    :header-rows: 1
@@ -532,7 +534,8 @@ saturated.
 
 A hard or soft dispatch carries its cycle through the dispatch queue to its event. An abort of a
 ready or soft-ready job writes the abort cycle to ``job_since`` at once, also when a dispatch of the
-same cycle stands, since the two cycles are the same. Nothing else writes the field while the job
+same cycle stands, since the two cycles are the same. A dispatch that stands in the cycle after the
+abort carries its own cycle, and the field is not read again before the job completes. Nothing else writes the field while the job
 is aborting, so the abort event takes its cycle from ``job_since`` at the head of the abort queue.
 No event looks up ``job_since`` in stage 1, and a dispatch leaves the field as it was.
 
@@ -541,8 +544,17 @@ Abort
 
 ``abort_ack`` is high in every cycle in which ``abort_valid`` is high. ``abort_refused`` is high
 when the id is not live. A live job is marked, and the mark is exported on ``job_abort_mark``. If
-the job is ready or soft-ready and not dispatched in that cycle, it leaves that state at once and
-its completion goes through the abort queue, which it enters one cycle later from a register.
+the job is ready or soft-ready and not dispatched in that cycle, it leaves that state at once, so
+its eligibility bit is low from the next cycle, and its completion waits one cycle in a register.
+
+The scheduler picks from the eligibility of the current cycle and registers its dispatch, so a
+dispatch reaches the table exactly one cycle after the eligibility it was picked from. An abort in
+cycle a can therefore still meet a dispatch of the job in cycle a + 1. Such a dispatch stands: the
+job goes to its core or context with the mark set, the register is cleared and the job completes at
+the end of that decode, or at its return. When no dispatch of the job arrives in cycle a + 1, the
+register pushes the job into the abort queue at the end of that cycle. Assertions check that no job
+is dispatched once its abort has been queued and that every job completes once.
+
 Otherwise the mark is read at the next step boundary: the read event, the read-done event, or the
 result, return or out-done event. There the job completes with status aborted, unless its status
 was already decided (rejected, uncorrectable, read error, DMA error or ok). The scheduler yields or
@@ -563,7 +575,7 @@ Meetings
      - the submission is a duplicate
    * - submission and abort of the same id
      - the abort is refused
-   * - abort and a hard or soft dispatch of the same job
+   * - abort and a hard or soft dispatch of the same job, in that cycle or the next
      - the dispatch stands and the job completes at the end of its decode, or at its return
    * - abort and the stage-2 write of the same job
      - the abort counts at that boundary
@@ -578,7 +590,9 @@ Scheduler
 The scheduler runs two elections every cycle, one over ``hard_eligible`` for the hard pool and one
 over ``soft_eligible`` for the soft pool, each in its own ``kyl_sched_elect``. Each class has its
 own tournament tree over the 128 entries, two levels per pipeline stage, so a winner leaves the
-tree four cycles after the eligibility it was elected from. A stage compares all six pairs of each
+tree four cycles after the eligibility it was elected from. A job whose dispatch is still in the
+scheduler's output register is taken out of the trees' inputs, so the trees see a dispatched job
+leave in the cycle after its pick, one cycle before its eligibility bit falls. A stage compares all six pairs of each
 group of four entries at once and selects once, which gives the same winner as two levels in
 series. Each select is built once for every eight bits of the candidate that it moves, so that no
 select drives more than about 16 loads. The host tree prefers the earlier deadline as a signed
@@ -589,37 +603,66 @@ background winners are ordered by key, then lower id, in stage 6. The weight ter
 stage 3 and added to ``now`` in stage 4, so it comes from the scheduling table of two cycles before.
 Stage 5 keeps a key above 2^32 − 1 as its low 32 bits and a flag, and stage 6 orders it as 2^32 − 1.
 
-The pick is made from the current eligibility. A winner that is no longer eligible, or whose id now
-holds a job of another class, is dropped. Each pool makes at most one dispatch per cycle, and the
-hard and soft dispatch of one cycle never name the same job, because the job table makes a job
-eligible for one pool at a time.
+The pick is made from the current eligibility and registered, and the dispatch reaches the job
+table in the next cycle. A winner that is no longer eligible, whose id now holds a job of another
+class, or whose dispatch is in the output register, is dropped. Each pool makes at most one
+dispatch per cycle, and the hard and soft dispatch of one cycle never name the same job, because
+the job table makes a job eligible for one pool at a time.
+
+The election latency is counted from the later of the cycle in which the job's eligibility bit
+rises and the cycle in which the core or context becomes free, to the cycle in which the dispatch
+is seen at the job table, with no other dispatch of the pool in between.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Election
+     - Cycles to the dispatch at the job table
+     - Cycles after a dispatch in which the pool may make none
+   * - hard pool, host job
+     - 5
+     - 4
+   * - hard pool, background job
+     - 7
+     - 6
+   * - soft pool, idle core
+     - 7
+     - 6
+
+The bound of the second column holds when the pool has made no dispatch in the number of cycles
+of the third column before, because the stale winners of a dispatch leave the trees first.
 
 Hard pool
 ~~~~~~~~~
 
 A core may take a job when ``core_free`` and ``core_enabled`` are high and it has no dispatch of
-its own in flight. The lowest such core that has a choice is dispatched. A core whose mask allows
+its own in flight. The dispatch reaches the core's status through the job table, the loader and the
+core's registers several cycles after the pick, so the scheduler marks the core as taken in its own
+flops from the pick until the core shows the load. The lowest such core that has a choice is dispatched. A core whose mask allows
 host work takes the host winner while any host job is ready, and nothing if that winner was
 dropped. Any other core takes the allowed background winner that comes first by key. Whether a host
 job is ready is the OR of ``hard_eligible`` over the host jobs of that cycle, so a stale winner can
 never hide waiting host work.
 
-A core is pending from its dispatch to its ``core_load_start``, and ``dispatch_pending`` shows it.
+A core is pending from its pick to its ``core_load_start``, and ``dispatch_pending`` shows it from
+the cycle in which the dispatch reaches the job table.
 If ``core_free`` is still high in the load-start cycle, the core stays blocked until ``core_free``
 is seen low, so that a core that shows the load late is not dispatched twice for one buffer.
 
-Stale winners cost cycles but not throughput. After a dispatch the trees may offer the same job for
-up to six more cycles, and it is dropped each time, but one loader serves all hard cores at about
-76 cycles per codeword.
+Stale winners cost cycles but not throughput. After a pick the trees may offer the same job for up
+to six more cycles, and it is dropped each time, but one loader serves all hard cores at about 76
+cycles per codeword.
 
 Soft pool
 ~~~~~~~~~
 
 The soft pool follows the rules of Kyllini-LDPC soft pool, sections Contexts, Share credit,
-Placement and Drains. The soft dispatch names the job, the core and the free context that it takes,
-and is made in the cycle in which the winner leaves the trees. A winner is also dropped while the
-scheduler still holds the record of its dispatch, so a job is never dispatched twice even if
-``soft_eligible`` falls late. The host and background waiting flags are the OR of
+Placement and Drains. The soft dispatch names the job, the core and the free context that it takes.
+It is picked in the cycle in which the winner leaves the trees and reaches the job table in the
+next cycle. The record of a dispatch is made at the pick, and the context counts as taken from
+then on. A winner is also dropped while the scheduler still holds the record of its dispatch, and
+such a job is taken out of the trees' inputs, so a job is never dispatched twice even though
+``soft_eligible`` falls two cycles after the pick. The host and background waiting flags are the OR of
 ``soft_eligible`` over the jobs of each kind without such a record, so a stale winner never lets
 background work past a waiting host job while the credit is not positive.
 

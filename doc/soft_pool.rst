@@ -18,8 +18,8 @@ a context, or suspended in one, belongs to that core and context. It takes part 
 only its own core resumes it. Class masks apply to elections only, so a mask swap never strands a
 suspended job.
 
-The scheduler counts a context as taken from the cycle after its dispatch until the context is free
-again. Three signals cover that time without a gap: the scheduler's own record of the dispatch,
+The scheduler counts a context as taken from the cycle after its pick until the context is free
+again. The dispatch reaches the job table one cycle after the pick. Three signals cover that time without a gap: the scheduler's own record of the dispatch,
 kept until the generator's ``pending`` or the core's ``ctx_state`` shows the job, then the
 generator's ``pending`` until the load's last beat, then ``ctx_state`` until it returns to free.
 The record also holds the job and whether it is host work. Once the core shows the context, its
@@ -538,10 +538,11 @@ read per cycle on the generator's sense-buffer port, and every cycle that a soft
 for its bank adds one.
 
 E counts from the cycle in which the job becomes soft-eligible to the cycle in which its launch
-reaches the generator. The election trees take 4 cycles and the placement is made in the cycle in
-which the winner leaves them. Each host dispatch ahead of the job adds at most 5 cycles, because
-the dispatched job leaves the trees 4 cycles after its eligibility falls, and each background
-dispatch ahead of it adds 1. With positive credit or an aged background winner at most one
+reaches the generator. The election trees take 4 cycles, the placement is made in the cycle in
+which the winner leaves them, and the dispatch reaches the job table one cycle later. Each host
+dispatch ahead of the job adds at most 5 cycles, because the dispatched job leaves the trees'
+inputs in the cycle after its pick and the next winner leaves the trees 4 cycles later, and each
+background dispatch ahead of it adds 1. With positive credit or an aged background winner at most one
 background dispatch per core goes ahead, because a core holds at most one background context. The
 rest of E is the job table's dispatch queue and launch.
 

@@ -165,10 +165,10 @@ the current scheduling table from ``kyl_cfg_mgr`` (class weights, aging shift, c
 share and credit window), ``core_enabled`` and ``core_draining`` of every core, per hard core
 ``core_free`` (a buffer can take a load) and ``core_load_start`` (the loader began a load into it),
 and the soft-pool inputs of the section Soft pool below. It keeps a per-core pending bit from
-dispatch to load start, so that a hard core is not dispatched twice for one buffer, and a record of
+the pick to load start, so that a hard core is not dispatched twice for one buffer, and a record of
 every soft dispatch until the generator or the core shows it. Output is one dispatch per cycle per
-pool at most, each of a job that is eligible in that cycle, the control of the soft cores and the
-generator, and ``dispatch_pending[8]``.
+pool at most, from a register, each of a job that was eligible in the cycle before, the control of
+the soft cores and the generator, and ``dispatch_pending[8]``.
 
 Recovery, ingest and sense buffer
 ---------------------------------
