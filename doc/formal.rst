@@ -114,7 +114,8 @@ them.
      - Assumption
      - Source
    * - job table proofs
-     - the scheduler dispatches only an eligible job, and never one job to both pools in a cycle
+     - the scheduler dispatches only a job that was eligible in the cycle before and that it did
+       not dispatch in that cycle, and never one job to both pools in a cycle
      - Job table and hard-pool scheduler, section Scheduler
    * - job table proofs
      - recovery answers each read request once, for the job that it names
@@ -167,7 +168,9 @@ every outcome of stage 2 moves the job to exactly one place; each queue's level 
 pointers; the registered room of the completion queue is set only while the queue has a free
 entry; and the followed fields of every live job match what its admission counted. The places
 include the completion record in stage 3, which fits the done state, and the abort register in
-front of the abort queue, which fits the aborting state. Without these two places the induction
+front of the abort queue, which fits the aborting state. A job that was eligible in the cycle
+before and not dispatched then is still eligible or waits in that register, and the eligibility
+flops agree with the state. Without these two places the induction
 step of both job table proofs fails from a state that the design reaches, and a bounded run from
 reset fails the helper itself.
 

@@ -5,7 +5,7 @@ module kyl_job_source
     input  logic                            clk,
     input  logic                            rst_n,
     input  stamp_t                          now,
-    input  logic                            submit_take,
+    input  logic                            submit_hold,
     // room in the output queues
     input  logic                            cpl_room,
     input  logic                            read_room,
@@ -141,13 +141,16 @@ module kyl_job_source
       .level     (soft_dispatch_level)
   );
 
-  // Aborted eligible jobs, each at most once. An abort is registered once before its queue,
-  // because whether it wakes depends on the dispatches of its cycle, which are decided late.
+  // Aborted eligible jobs, each at most once. An abort waits a cycle in a register before its
+  // queue, because the scheduler may have picked the job in the abort's cycle, and that dispatch
+  // arrives here one cycle later. Such a dispatch stands and the abort leaves the register.
   logic    abort_valid;
   logic    abort_ready;
   job_id_t abort_head;
   logic    staged_wake;
   job_id_t staged_job;
+  logic    staged_dispatched;
+  logic    staged_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,13 +166,17 @@ module kyl_job_source
     end
   end
 
+  assign staged_dispatched = (hard_dispatch_valid && (hard_dispatch_job == staged_job)) ||
+      (soft_dispatch_valid && (soft_dispatch_job == staged_job));
+  assign staged_push = staged_wake && !staged_dispatched;
+
   kyl_fifo #(
       .T    (job_id_t),
       .DEPTH(NUM_JOBS)
   ) u_abort_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(staged_wake),
+      .push_valid(staged_push),
       .push_ready(abort_push_ready),
       .push_data (staged_job),
       .pop_valid (abort_valid),
@@ -282,10 +289,10 @@ module kyl_job_source
       .grant_valid(elected_valid)
   );
 
-  // an admission withholds the grant after the election rather than masking the requests, to
-  // keep the submission port's duplicate check off the arbiter's path; the pointer holds as before
-  assign grant = elected & {NUM_SOURCES{!submit_take}};
-  assign issue = elected_valid && rst_n && !submit_take;
+  // A submission withholds the grant after the election rather than masking the requests, and a
+  // duplicate does so too, which keeps the duplicate check off the paths into the queues.
+  assign grant = elected & {NUM_SOURCES{!submit_hold}};
+  assign issue = elected_valid && rst_n && !submit_hold;
 
   assign dispatch_ready = issue && grant[SRC_DISPATCH];
   assign soft_dispatch_pop_ready = issue && grant[SRC_SOFT_DISPATCH];
@@ -412,7 +419,7 @@ module kyl_job_source
   assert property (@(posedge clk) disable iff (!rst_n)
     soft_dispatch_valid |-> soft_dispatch_push_ready)
   else $error("kyl_job_source: soft dispatch queue full");
-  assert property (@(posedge clk) disable iff (!rst_n) staged_wake |-> abort_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) staged_push |-> abort_push_ready)
   else $error("kyl_job_source: abort queue full");
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_push_ready)
   else $error("kyl_job_source: read queue full");

@@ -76,28 +76,40 @@ module kyl_job_state
     assign free_hit = free_valid && (free_job == job_id_t'(job));
 
     assign job_live[job] = (job_state[job] != JOB_FREE);
-    assign hard_eligible[job] = (job_state[job] == JOB_READY);
-    assign soft_eligible[job] = (job_state[job] == JOB_SOFT_READY);
 
-    // state and abort mark
+    // A dispatch may also reach a job that an abort of the cycle before took out of its ready
+    // state, and it stands. The eligibility bits are flops written with the state, so the
+    // scheduler reads them with no logic in front.
+    job_state_e state_next;
+
+    always_comb begin
+      state_next = job_state[job];
+      if (free_hit) begin
+        state_next = JOB_FREE;
+      end else if (submit_hit) begin
+        state_next = JOB_QUEUED;
+      end else if (update_hit) begin
+        state_next = update_state;
+      end else if (dispatch_hit) begin
+        state_next = JOB_CORE;
+      end else if (soft_dispatch_hit) begin
+        state_next = JOB_SOFT;
+      end else if (wake_hit) begin
+        state_next = JOB_ABORTING;
+      end
+    end
+
+    // state, eligibility and abort mark
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        job_state[job]   <= JOB_FREE;
-        job_aborted[job] <= 1'b0;
+        job_state[job]     <= JOB_FREE;
+        hard_eligible[job] <= 1'b0;
+        soft_eligible[job] <= 1'b0;
+        job_aborted[job]   <= 1'b0;
       end else begin
-        if (free_hit) begin
-          job_state[job] <= JOB_FREE;
-        end else if (submit_hit) begin
-          job_state[job] <= JOB_QUEUED;
-        end else if (update_hit) begin
-          job_state[job] <= update_state;
-        end else if (dispatch_hit) begin
-          job_state[job] <= JOB_CORE;
-        end else if (soft_dispatch_hit) begin
-          job_state[job] <= JOB_SOFT;
-        end else if (wake_hit) begin
-          job_state[job] <= JOB_ABORTING;
-        end
+        job_state[job]     <= state_next;
+        hard_eligible[job] <= (state_next == JOB_READY);
+        soft_eligible[job] <= (state_next == JOB_SOFT_READY);
 
         if (free_hit || submit_hit) begin
           job_aborted[job] <= 1'b0;
@@ -144,13 +156,39 @@ module kyl_job_state
     submit_valid |-> job_state[submit_job] == JOB_FREE)
   else $error("kyl_job_state: submission of live job %0d", submit_job);
 
+  // a dispatch finds its job ready, or aborting since the cycle before
+  logic    woken;
+  job_id_t woken_job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      woken <= 1'b0;
+    end else begin
+      woken <= abort_wake;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    woken_job <= abort_job;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-    dispatch_valid |-> job_state[dispatch_job] == JOB_READY)
+    dispatch_valid |-> (job_state[dispatch_job] == JOB_READY) ||
+    ((job_state[dispatch_job] == JOB_ABORTING) && woken && (woken_job == dispatch_job)))
   else $error("kyl_job_state: dispatch of job %0d that is not ready", dispatch_job);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    soft_dispatch_valid |-> job_state[soft_dispatch_job] == JOB_SOFT_READY)
+    soft_dispatch_valid |-> (job_state[soft_dispatch_job] == JOB_SOFT_READY) ||
+    ((job_state[soft_dispatch_job] == JOB_ABORTING) && woken && (woken_job == soft_dispatch_job)))
   else $error("kyl_job_state: soft dispatch of job %0d that is not soft-ready", soft_dispatch_job);
+
+  // the eligibility flops follow the state
+  for (genvar job = 0; job < NUM_JOBS; job++) begin : g_eligible_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (hard_eligible[job] == (job_state[job] == JOB_READY)) &&
+      (soft_eligible[job] == (job_state[job] == JOB_SOFT_READY)))
+    else $error("kyl_job_state: eligibility of job %0d out of step with its state", job);
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
     dispatch_valid && soft_dispatch_valid |-> dispatch_job != soft_dispatch_job)

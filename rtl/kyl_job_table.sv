@@ -175,8 +175,10 @@ module kyl_job_table
 
   // submission and duplicate check
   logic submit_dup;
+  logic submit_hold;
 
   assign sub_ready   = rst_n;
+  assign submit_hold = sub_valid && rst_n;
   assign submit_dup  = sub_valid && job_live[sub_data.job];
   assign submit_take = sub_valid && rst_n && !submit_dup;
 
@@ -205,7 +207,7 @@ module kyl_job_table
       .clk                (clk),
       .rst_n              (rst_n),
       .now                (now),
-      .submit_take        (submit_take),
+      .submit_hold        (submit_hold),
       .cpl_room           (cpl_room),
       .read_room          (read_room),
       .launch_room        (launch_room),
@@ -254,7 +256,7 @@ module kyl_job_table
         retry_bank: cur_retry_bank
     };
     s0_event.prof_valid = prof_valid[sub_data.profile];
-    if (submit_take) begin
+    if (submit_hold) begin
       s0_event.kind  = EVENT_SUBMIT;
       s0_event.job   = sub_data.job;
       s0_event.taken = now;
@@ -283,7 +285,7 @@ module kyl_job_table
       .write_enable (s2_valid && s2_outcome.write),
       .write_address(s2_job),
       .write_data   (write_entry),
-      .read_enable  (issue && !submit_take),
+      .read_enable  (issue),
       .read_address (s0_event.job),
       .read_data    (stored)
   );
@@ -311,7 +313,7 @@ module kyl_job_table
       .write_enable (totals_write),
       .write_address(totals_job),
       .write_data   (totals_written),
-      .read_enable  (issue && !submit_take && !totals_collide),
+      .read_enable  (issue && !totals_collide),
       .read_address (s0_event.job),
       .read_data    (totals_read)
   );
@@ -320,7 +322,7 @@ module kyl_job_table
     if (!rst_n) begin
       totals_forward <= 1'b0;
     end else begin
-      totals_forward <= issue && !submit_take && totals_collide;
+      totals_forward <= issue && totals_collide;
     end
   end
 
@@ -340,11 +342,12 @@ module kyl_job_table
     end
   end
 
+  // a duplicate loads stage 1 too, with its valid bit low
   always_ff @(posedge clk) begin
-    if (submit_take || issue) begin
+    if (submit_hold || issue) begin
       s1_event <= s0_event;
     end
-    if (submit_take) begin
+    if (submit_hold) begin
       s1_sub <= sub_data;
     end
   end
@@ -594,7 +597,7 @@ module kyl_job_table
   else $error("kyl_job_table: abort of job %0d timed from another cycle", s1_event.job);
 
   // one payload event per cycle, never two of one job in flight
-  assert property (@(posedge clk) disable iff (!rst_n) !(submit_take && issue))
+  assert property (@(posedge clk) disable iff (!rst_n) !(submit_hold && issue))
   else $error("kyl_job_table: submission and event issued together");
   assert property (@(posedge clk) disable iff (!rst_n)
     s1_valid && s2_valid |-> s1_event.job != s2_job)
@@ -728,6 +731,14 @@ module kyl_job_table
   else $error("kyl_job_table: second record, or record of a job not admitted, for job %0d", s2_job);
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> record_queued[cpl_data.job])
   else $error("kyl_job_table: job %0d freed without its record", cpl_data.job);
+
+  // no dispatch reaches a job whose record, of an abort or any other end, is already queued
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hard_dispatch_valid |-> record_owed[hard_dispatch_job] && !record_queued[hard_dispatch_job])
+  else $error("kyl_job_table: dispatch of job %0d after its completion", hard_dispatch_job);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_dispatch_valid |-> record_owed[soft_dispatch_job] && !record_queued[soft_dispatch_job])
+  else $error("kyl_job_table: soft dispatch of job %0d after its completion", soft_dispatch_job);
   assert property (@(posedge clk) disable iff (!rst_n) ref_inc_valid |-> !refs_held[s1_event.job])
   else $error("kyl_job_table: references of job %0d raised twice", s1_event.job);
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -82,12 +82,42 @@ module kyl_job_env
     end
   end
 
-  // the scheduler dispatches an eligible job, to one pool at a time
+  // The scheduler's dispatch leaves a register, so it names a job that was eligible in the cycle
+  // before and that it did not dispatch in that cycle.
+  logic [NUM_JOBS-1:0] hard_eligible_last;
+  logic [NUM_JOBS-1:0] soft_eligible_last;
+  logic                hard_dispatch_last;
+  job_id_t             hard_dispatch_last_job;
+  logic                soft_dispatch_last;
+  job_id_t             soft_dispatch_last_job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hard_eligible_last <= '0;
+      soft_eligible_last <= '0;
+      hard_dispatch_last <= 1'b0;
+      soft_dispatch_last <= 1'b0;
+    end else begin
+      hard_eligible_last <= hard_eligible;
+      soft_eligible_last <= soft_eligible;
+      hard_dispatch_last <= hard_dispatch_valid;
+      soft_dispatch_last <= soft_dispatch_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hard_dispatch_last_job <= hard_dispatch_job;
+    soft_dispatch_last_job <= soft_dispatch_job;
+  end
+
+  // the scheduler dispatches a job eligible a cycle before, to one pool at a time
   // recovery answers each read once, a core or the generator ends each launch once
   always_comb begin
     if (rst_n) begin
-      assume (!hard_dispatch_valid || hard_eligible[hard_dispatch_job]);
-      assume (!soft_dispatch_valid || soft_eligible[soft_dispatch_job]);
+      assume (!hard_dispatch_valid || (hard_eligible_last[hard_dispatch_job] &&
+              !(hard_dispatch_last && (hard_dispatch_last_job == hard_dispatch_job))));
+      assume (!soft_dispatch_valid || (soft_eligible_last[soft_dispatch_job] &&
+              !(soft_dispatch_last && (soft_dispatch_last_job == soft_dispatch_job))));
       assume (!(hard_dispatch_valid && soft_dispatch_valid &&
                 (hard_dispatch_job == soft_dispatch_job)));
       assume (!read_done_valid || read_out[read_done.job]);

@@ -372,7 +372,22 @@ module kyl_job_table_formal
         assert (!(abort_staged && (abort_staged_job == job_id_t'(job))) ||
                 (state[job] == JOB_ABORTING));
         assert (state[job] <= JOB_SOFT);
+        // a job eligible in the cycle before and not dispatched then is still eligible, or its
+        // abort waits in the register for a dispatch of the cycle
+        assert (!u_env.hard_eligible_last[job] ||
+                (u_env.hard_dispatch_last && (u_env.hard_dispatch_last_job == job_id_t'(job))) ||
+                (state[job] == JOB_READY) ||
+                (abort_staged && (abort_staged_job == job_id_t'(job))));
+        assert (!u_env.soft_eligible_last[job] ||
+                (u_env.soft_dispatch_last && (u_env.soft_dispatch_last_job == job_id_t'(job))) ||
+                (state[job] == JOB_SOFT_READY) ||
+                (abort_staged && (abort_staged_job == job_id_t'(job))));
+        assert (!(u_env.hard_eligible_last[job] && u_env.soft_eligible_last[job]));
+        assert (u_table.hard_eligible[job] == (state[job] == JOB_READY));
+        assert (u_table.soft_eligible[job] == (state[job] == JOB_SOFT_READY));
       end
+      assert (!u_env.hard_dispatch_last || (state[u_env.hard_dispatch_last_job] == JOB_CORE));
+      assert (!u_env.soft_dispatch_last || (state[u_env.soft_dispatch_last_job] == JOB_SOFT));
       assert (!s1_valid || (state[s1_event.job] == s1_state));
       // each outcome of stage 2 moves the job to exactly one place or makes it eligible
       if (s2_valid) begin
