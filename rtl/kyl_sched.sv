@@ -71,11 +71,19 @@ module kyl_sched
   logic    [NUM_CLASSES-1:0]                  winner_aged;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The dispatch leaves a register and reaches the job table a cycle after the pick, so the
+  // eligibility bit of a picked job falls two cycles after it. The job of the register is kept out
+  // of the trees and the pick in between.
+  logic [NUM_JOBS-1:0] in_flight;
+  logic [NUM_JOBS-1:0] hard_open;
+
+  assign hard_open = hard_eligible & ~in_flight;
+
   kyl_sched_elect u_hard_elect (
       .clk            (clk),
       .rst_n          (rst_n),
       .now            (now),
-      .eligible       (hard_eligible),
+      .eligible       (hard_open),
       .job_class      (job_class),
       .job_deadline   (job_deadline),
       .job_since      (job_since),
@@ -95,7 +103,7 @@ module kyl_sched
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       fresh[class_index] = winner_valid[class_index] &&
-          ((hard_eligible & winner_onehot[class_index]) != '0) && winner_in_class[class_index];
+          ((hard_open & winner_onehot[class_index]) != '0) && winner_in_class[class_index];
     end
   end
 
@@ -105,7 +113,7 @@ module kyl_sched
 
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
-      host_member[job] = hard_eligible[job] && (job_class[job] == CLASS_HOST);
+      host_member[job] = hard_open[job] && (job_class[job] == CLASS_HOST);
     end
   end
 
@@ -142,30 +150,57 @@ module kyl_sched
     end
   end
 
-  // lowest free core first, one dispatch per cycle
+  // lowest free core first, one pick per cycle
+  logic                   pick_valid;
+  hcore_id_t              pick_core;
+  job_id_t                pick_job;
+  logic [NUM_CLASSES-1:0] pick_class;
+
   always_comb begin
-    hard_dispatch_valid = 1'b0;
-    hard_dispatch_core  = '0;
-    hard_dispatch_job   = '0;
+    pick_valid = 1'b0;
+    pick_core  = '0;
+    pick_class = '0;
     for (int core = NUM_HARD - 1; core >= 0; core--) begin
       if (core_takes[core]) begin
-        hard_dispatch_valid = 1'b1;
-        hard_dispatch_core  = hcore_id_t'(core);
-        hard_dispatch_job   = '0;
-        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          if (pick[core][class_index]) begin
-            hard_dispatch_job = winner_job[class_index];
-          end
+        pick_valid = 1'b1;
+        pick_core  = hcore_id_t'(core);
+        pick_class = pick[core];
+      end
+    end
+    pick_job = '0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (pick_class[class_index]) begin
+        pick_job = winner_job[class_index];
+      end
+    end
+  end
+
+  // dispatch register and the picked job's one-hot bit beside it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hard_dispatch_valid <= 1'b0;
+      in_flight           <= '0;
+    end else begin
+      hard_dispatch_valid <= pick_valid;
+      in_flight           <= '0;
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (pick_class[class_index]) begin
+          in_flight <= winner_onehot[class_index];
         end
       end
     end
   end
 
-  // pending from dispatch to load start, then until the core shows the load
+  always_ff @(posedge clk) begin
+    hard_dispatch_core <= pick_core;
+    hard_dispatch_job  <= pick_job;
+  end
+
+  // taken from the pick to load start, then until the core shows the load
   for (genvar core = 0; core < NUM_HARD; core++) begin : g_core
     logic dispatched;
 
-    assign dispatched = hard_dispatch_valid && (hard_dispatch_core == hcore_id_t'(core));
+    assign dispatched = pick_valid && (pick_core == hcore_id_t'(core));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -244,31 +279,34 @@ module kyl_sched
 `ifndef SYNTHESIS
   // host work has strict priority on every core that may take it
   assert property (@(posedge clk) disable iff (!rst_n)
-    hard_dispatch_valid && (job_class[hard_dispatch_job] != CLASS_HOST) &&
-    class_mask[hard_dispatch_core][CLASS_HOST] |-> !host_waiting)
-  else
-    $error(
-        "kyl_sched: background job %0d dispatched to core %0d while host work waits",
-        hard_dispatch_job,
-        hard_dispatch_core
-    );
+    pick_valid && (job_class[pick_job] != CLASS_HOST) && class_mask[pick_core][CLASS_HOST] |->
+    !host_waiting)
+  else $error("kyl_sched: background job %0d picked for core %0d while host work waits", pick_job,
+              pick_core);
 
-  // a dispatch names an eligible job, an allowed class and a free core
+  // a pick names an eligible job not yet dispatched, an allowed class and a free core
   assert property (@(posedge clk) disable iff (!rst_n)
-    hard_dispatch_valid |-> hard_eligible[hard_dispatch_job] &&
-    class_mask[hard_dispatch_core][job_class[hard_dispatch_job]] &&
-    core_available[hard_dispatch_core])
+    pick_valid |-> hard_eligible[pick_job] && !in_flight[pick_job] &&
+    class_mask[pick_core][job_class[pick_job]] && core_available[pick_core])
   else
     $error(
-        "kyl_sched: dispatch of job %0d to core %0d breaks eligibility, mask or freedom",
-        hard_dispatch_job,
-        hard_dispatch_core
+        "kyl_sched: pick of job %0d for core %0d breaks eligibility, mask or freedom",
+        pick_job,
+        pick_core
     );
 
   // the lowest free core that can take work is served
   assert property (@(posedge clk) disable iff (!rst_n)
-    hard_dispatch_valid |-> (core_takes & ((NUM_HARD)'(1) << hard_dispatch_core) - 1'b1) == '0)
-  else $error("kyl_sched: core %0d served ahead of a lower free core", hard_dispatch_core);
+    pick_valid |-> (core_takes & ((NUM_HARD)'(1) << pick_core) - 1'b1) == '0)
+  else $error("kyl_sched: core %0d served ahead of a lower free core", pick_core);
+
+  // the register holds the pick of the cycle before, and its job is kept out of the next pick
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hard_dispatch_valid |-> in_flight == (NUM_JOBS'(1) << hard_dispatch_job))
+  else $error("kyl_sched: dispatch of job %0d out of step with its in-flight bit",
+              hard_dispatch_job);
+  assert property (@(posedge clk) disable iff (!rst_n) !hard_dispatch_valid |-> in_flight == '0)
+  else $error("kyl_sched: in-flight bit with no dispatch");
 
   // a job is never dispatched in two consecutive cycles
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -277,8 +315,37 @@ module kyl_sched
   ))
   else $error("kyl_sched: job %0d dispatched twice", hard_dispatch_job);
 
-  // load starts only follow a dispatch
+  // A buffer gets no second dispatch before the core shows the first load. Counted from the
+  // dispatch at the port to the fall of core_free after its load start, apart from the state.
   for (genvar core = 0; core < NUM_HARD; core++) begin : g_core_checks
+    logic awaiting;
+    logic started;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        awaiting <= 1'b0;
+        started  <= 1'b0;
+      end else begin
+        if (hard_dispatch_valid && (hard_dispatch_core == hcore_id_t'(core))) begin
+          awaiting <= 1'b1;
+          started  <= 1'b0;
+        end else if (awaiting && core_load_start[core]) begin
+          started <= 1'b1;
+          if (!core_free[core]) begin
+            awaiting <= 1'b0;
+          end
+        end else if (started && !core_free[core]) begin
+          awaiting <= 1'b0;
+          started  <= 1'b0;
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hard_dispatch_valid && (hard_dispatch_core == hcore_id_t'(core)) |-> !awaiting)
+    else $error("kyl_sched: second dispatch to core %0d before its first load is seen", core);
+
+    // load starts only follow a dispatch
     assert property (@(posedge clk) disable iff (!rst_n)
       core_load_start[core] |-> core_state[core] == CORE_PENDING)
     else $error("kyl_sched: load start on core %0d with no dispatch pending", core);

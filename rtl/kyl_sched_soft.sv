@@ -56,11 +56,21 @@ module kyl_sched_soft
   logic    [NUM_CLASSES-1:0][NUM_CLASSES-1:0] beats;
   logic    [NUM_CLASSES-1:0]                  winner_aged;
 
+  // jobs picked and not yet shown by the generator or a core, out of the trees and the pick
+  logic      [NUM_JOBS-1:0] in_flight;
+  logic      [NUM_JOBS-1:0] soft_open;
+  logic                     pick_valid;
+  job_id_t                  pick_job;
+  soft_idx_t                pick_core;
+  ctx_idx_t                 pick_ctx;
+
+  assign soft_open = soft_eligible & ~in_flight;
+
   kyl_sched_elect u_soft_elect (
       .clk            (clk),
       .rst_n          (rst_n),
       .now            (now),
-      .eligible       (soft_eligible),
+      .eligible       (soft_open),
       .job_class      (job_class),
       .job_deadline   (job_deadline),
       .job_since      (job_since),
@@ -95,10 +105,8 @@ module kyl_sched_soft
     end
   end
 
-  // jobs dispatched and not yet seen downstream
-  // The vector is kept in flops, set by the dispatch and cleared with its record, so the decode
-  // of the recorded ids stays off the path from the pick to the job table.
-  logic [NUM_JOBS-1:0] in_flight;
+  // The vector is kept in flops, set by the pick and cleared with its record, so the decode of the
+  // recorded ids stays off the path of the pick.
   logic [NUM_JOBS-1:0] in_flight_clear;
   logic [NUM_JOBS-1:0] in_flight_set;
 
@@ -112,8 +120,8 @@ module kyl_sched_soft
       end
     end
     in_flight_set = '0;
-    if (soft_dispatch_valid) begin
-      in_flight_set[soft_dispatch_job] = 1'b1;
+    if (pick_valid) begin
+      in_flight_set[pick_job] = 1'b1;
     end
   end
 
@@ -131,7 +139,7 @@ module kyl_sched_soft
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       fresh[class_index] = winner_valid[class_index] &&
-          ((soft_eligible & ~in_flight & winner_onehot[class_index]) != '0) &&
+          ((soft_open & winner_onehot[class_index]) != '0) &&
           winner_in_class[class_index];
     end
   end
@@ -144,9 +152,8 @@ module kyl_sched_soft
 
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
-      host_member[job] = soft_eligible[job] && !in_flight[job] && (job_class[job] == CLASS_HOST);
-      background_member[job] = soft_eligible[job] && !in_flight[job] &&
-          (job_class[job] != CLASS_HOST);
+      host_member[job] = soft_open[job] && (job_class[job] == CLASS_HOST);
+      background_member[job] = soft_open[job] && (job_class[job] != CLASS_HOST);
     end
   end
 
@@ -382,7 +389,7 @@ module kyl_sched_soft
     background_class = background_pick[background_core];
   end
 
-  // one dispatch per cycle; positive credit or an aged winner puts background work first
+  // one pick per cycle; positive credit or an aged winner puts background work first
   logic host_go;
   logic background_go;
 
@@ -391,21 +398,36 @@ module kyl_sched_soft
   assign background_go = background_core_valid && !host_go;
 
   always_comb begin
-    soft_dispatch_valid = host_go || background_go;
-    soft_dispatch_core  = host_go ? host_core : background_core;
-    soft_dispatch_ctx   = free_ctx[soft_dispatch_core];
-    soft_dispatch_job   = winner_job[CLASS_HOST];
+    pick_valid = host_go || background_go;
+    pick_core  = host_go ? host_core : background_core;
+    pick_ctx   = free_ctx[pick_core];
+    pick_job   = winner_job[CLASS_HOST];
     if (!host_go) begin
-      soft_dispatch_job = '0;
+      pick_job = '0;
       for (int class_index = 1; class_index < NUM_CLASSES; class_index++) begin
         if (background_class[class_index]) begin
-          soft_dispatch_job = winner_job[class_index];
+          pick_job = winner_job[class_index];
         end
       end
     end
   end
 
-  // records of dispatched contexts
+  // the dispatch leaves a register, a cycle after the pick and its record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_dispatch_valid <= 1'b0;
+    end else begin
+      soft_dispatch_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    soft_dispatch_job  <= pick_job;
+    soft_dispatch_core <= pick_core;
+    soft_dispatch_ctx  <= pick_ctx;
+  end
+
+  // records of picked contexts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       placed      <= '0;
@@ -414,10 +436,10 @@ module kyl_sched_soft
     end else begin
       for (int core = 0; core < NUM_SOFT; core++) begin
         for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-          if (soft_dispatch_valid && (soft_dispatch_core == soft_idx_t'(core)) &&
-              (soft_dispatch_ctx == ctx_idx_t'(ctx))) begin
+          if (pick_valid && (pick_core == soft_idx_t'(core)) && (pick_ctx == ctx_idx_t'(ctx)))
+          begin
             placed[core][ctx]      <= 1'b1;
-            placed_job[core][ctx]  <= soft_dispatch_job;
+            placed_job[core][ctx]  <= pick_job;
             placed_host[core][ctx] <= host_go;
           end else if (llr_pending[core][ctx] || loaded[core][ctx]) begin
             placed[core][ctx] <= 1'b0;
@@ -480,10 +502,10 @@ module kyl_sched_soft
     end
   endfunction
 
-  assert property (@(posedge clk) disable iff (!rst_n) soft_dispatch_valid |-> !held_by_core(
-      soft_dispatch_job
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !held_by_core(
+      pick_job
   ))
-  else $error("kyl_sched_soft: job %0d dispatched while a context holds it", soft_dispatch_job);
+  else $error("kyl_sched_soft: job %0d picked while a context holds it", pick_job);
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class_checks
     assert property (@(posedge clk) disable iff (!rst_n) fresh[class_index] |-> !held_by_core(
@@ -512,28 +534,28 @@ module kyl_sched_soft
 
   // a dispatch names an eligible job of an allowed class, a free context and an open core
   assert property (@(posedge clk) disable iff (!rst_n)
-    soft_dispatch_valid |-> soft_eligible[soft_dispatch_job] && !in_flight[soft_dispatch_job] &&
-    class_mask[soft_dispatch_core][job_class[soft_dispatch_job]] && open[soft_dispatch_core] &&
-    !taken[soft_dispatch_core][soft_dispatch_ctx])
+    pick_valid |-> soft_eligible[pick_job] && !in_flight[pick_job] &&
+    class_mask[pick_core][job_class[pick_job]] && open[pick_core] &&
+    !taken[pick_core][pick_ctx])
   else
     $error(
-        "kyl_sched_soft: dispatch of job %0d to core %0d context %0d breaks a placement rule",
-        soft_dispatch_job,
-        soft_dispatch_core,
-        soft_dispatch_ctx
+        "kyl_sched_soft: pick of job %0d for core %0d context %0d breaks a placement rule",
+        pick_job,
+        pick_core,
+        pick_ctx
     );
 
   // host work first on every core that may take it while the credit is not positive, unless the
   // background winner is aged
   assert property (@(posedge clk) disable iff (!rst_n)
-    soft_dispatch_valid && (job_class[soft_dispatch_job] != CLASS_HOST) && !credit_positive &&
-    class_mask[soft_dispatch_core][CLASS_HOST] |-> !host_waiting ||
+    pick_valid && (job_class[pick_job] != CLASS_HOST) && !credit_positive &&
+    class_mask[pick_core][CLASS_HOST] |-> !host_waiting ||
     ((background_class & winner_aged) != '0))
   else
     $error(
         "kyl_sched_soft: background job %0d placed on core %0d while host work waits",
-        soft_dispatch_job,
-        soft_dispatch_core
+        pick_job,
+        pick_core
     );
 
   // host contexts of a core run in the order of their placement
@@ -543,8 +565,8 @@ module kyl_sched_soft
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       placed_first <= '0;
-    end else if (soft_dispatch_valid) begin
-      placed_first[soft_dispatch_core] <= ctx_idx_t'(NUM_CTX - 1 - int'(soft_dispatch_ctx));
+    end else if (pick_valid) begin
+      placed_first[pick_core] <= ctx_idx_t'(NUM_CTX - 1 - int'(pick_ctx));
     end
   end
 
@@ -572,8 +594,8 @@ module kyl_sched_soft
 
   // an aged winner that fits a core is placed ahead of host work
   assert property (@(posedge clk) disable iff (!rst_n) (aged_fit != '0) |->
-    soft_dispatch_valid && (job_class[soft_dispatch_job] != CLASS_HOST) &&
-    (credit_positive ? background_fit[soft_dispatch_core] : aged_fit[soft_dispatch_core]))
+    pick_valid && (job_class[pick_job] != CLASS_HOST) &&
+    (credit_positive ? background_fit[pick_core] : aged_fit[pick_core]))
   else $error("kyl_sched_soft: aged background winner not placed");
 
   assert property (@(posedge clk) disable iff (!rst_n) (protect != '0) |-> credit_positive || $past(
@@ -651,6 +673,36 @@ module kyl_sched_soft
       !(credit_positive && !core_draining[core] && background_runnable[core]) |=> !protect[core])
     else $error("kyl_sched_soft: core %0d protected without credit or runnable background", core);
   end
+  // A context gets no second dispatch before the generator or the core shows the first. Counted
+  // from the dispatch at the port, apart from the records.
+  for (genvar core = 0; core < NUM_SOFT; core++) begin : g_context_checks
+    for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+      logic awaiting;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          awaiting <= 1'b0;
+        end else if (soft_dispatch_valid && (soft_dispatch_core == soft_idx_t'(core)) &&
+                     (soft_dispatch_ctx == ctx_idx_t'(ctx))) begin
+          awaiting <= 1'b1;
+        end else if (llr_pending[core][ctx] || (ctx_state[core][ctx] != CTX_FREE)) begin
+          awaiting <= 1'b0;
+        end
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+        soft_dispatch_valid && (soft_dispatch_core == soft_idx_t'(core)) &&
+        (soft_dispatch_ctx == ctx_idx_t'(ctx)) |-> !awaiting)
+      else
+        $error("kyl_sched_soft: second dispatch to core %0d context %0d before its first load",
+               core, ctx);
+    end
+  end
+
+  // the register holds the pick of the cycle before
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_dispatch_valid |-> in_flight[soft_dispatch_job])
+  else $error("kyl_sched_soft: dispatch of job %0d with no record", soft_dispatch_job);
 `endif
 
 endmodule

@@ -17,6 +17,9 @@ STATE_NAMES = ["free", "loading", "loaded", "running", "suspended", "unloading"]
 # job table: dispatch to the launch reaching the generator, and a hand-back to eligibility
 LAUNCH_DELAY = 3
 RETURN_DELAY = 3
+# the dispatch leaves a register a cycle after the pick, and the job table drops the job's
+# eligibility in the cycle after it sees the dispatch
+DISPATCH_DELAY = 1
 
 # the credit takes an iteration two cycles after its pulse
 CREDIT_LATENCY = 2
@@ -272,7 +275,7 @@ class TableModel:
         assert job.state == "eligible", f"job {job.job} dispatched while {job.state}"
         job.state = "placed"
         job.placements.append((cycle, core, ctx))
-        self.bench.generator.launch(job, core, ctx, cycle)
+        self.bench.generator.launch(job, core, ctx, cycle + DISPATCH_DELAY)
 
     def hand_back(self, job, cycle):
         assert job.state == "placed", f"job {job.job} handed back while {job.state}"
@@ -342,7 +345,8 @@ class Bench:
         self.leave_since = {}
         self.background_waited = False
         # cycles that soft_eligible stays high after a dispatch, as a late job table would
-        self.eligible_lag = 0
+        self.eligible_lag = DISPATCH_DELAY
+        self.last_pick = None
 
     # ports
 
@@ -705,11 +709,20 @@ class Bench:
         protected_next = self.next_protection(view)
         self.protected_seen = protected_next
 
-        dispatch = None
+        # the placement rules judge the pick; the port carries the pick of the cycle before
+        port = None
         if int(dut.soft_dispatch_valid.value):
-            job_id = int(dut.soft_dispatch_job.value)
-            core = int(dut.soft_dispatch_core.value)
-            ctx = int(dut.soft_dispatch_ctx.value)
+            port = (int(dut.soft_dispatch_job.value), int(dut.soft_dispatch_core.value),
+                    int(dut.soft_dispatch_ctx.value))
+        if port != self.last_pick:
+            self.error(f"soft dispatch {port} at the port, picked {self.last_pick}")
+        self.last_pick = None
+        dispatch = None
+        if int(dut.u_soft.pick_valid.value):
+            job_id = int(dut.u_soft.pick_job.value)
+            core = int(dut.u_soft.pick_core.value)
+            ctx = int(dut.u_soft.pick_ctx.value)
+            self.last_pick = (job_id, core, ctx)
             job = self.check_dispatch(view, job_id, core, ctx)
             if job is not None:
                 dispatch = (job, core, ctx)
