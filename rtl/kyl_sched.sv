@@ -197,6 +197,8 @@ module kyl_sched
   end
 
   // taken from the pick to load start, then until the core shows the load
+  logic [NUM_HARD-1:0] hard_pending;
+
   for (genvar core = 0; core < NUM_HARD; core++) begin : g_core
     logic dispatched;
 
@@ -226,6 +228,17 @@ module kyl_sched
             core_state[core] <= CORE_IDLE;
           end
         endcase
+      end
+    end
+
+    // dispatch_pending leaves a flop written with the state
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hard_pending[core] <= 1'b0;
+      end else if (core_state[core] == CORE_IDLE) begin
+        hard_pending[core] <= dispatched;
+      end else begin
+        hard_pending[core] <= (core_state[core] == CORE_PENDING) && !core_load_start[core];
       end
     end
   end
@@ -270,9 +283,7 @@ module kyl_sched
   );
 
   always_comb begin
-    for (int core = 0; core < NUM_HARD; core++) begin
-      dispatch_pending[core] = (core_state[core] == CORE_PENDING);
-    end
+    dispatch_pending[NUM_HARD-1:0] = hard_pending;
     dispatch_pending[NUM_CORES-1:NUM_HARD] = soft_pending;
   end
 
@@ -344,6 +355,10 @@ module kyl_sched
     assert property (@(posedge clk) disable iff (!rst_n)
       hard_dispatch_valid && (hard_dispatch_core == hcore_id_t'(core)) |-> !awaiting)
     else $error("kyl_sched: second dispatch to core %0d before its first load is seen", core);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hard_pending[core] == (core_state[core] == CORE_PENDING))
+    else $error("kyl_sched: dispatch_pending of core %0d out of step with its state", core);
 
     // load starts only follow a dispatch
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -427,31 +427,40 @@ module kyl_sched_soft
     soft_dispatch_ctx  <= pick_ctx;
   end
 
-  // records of picked contexts
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      placed      <= '0;
-      placed_job  <= '0;
-      placed_host <= '0;
-    end else begin
-      for (int core = 0; core < NUM_SOFT; core++) begin
-        for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-          if (pick_valid && (pick_core == soft_idx_t'(core)) && (pick_ctx == ctx_idx_t'(ctx)))
-          begin
-            placed[core][ctx]      <= 1'b1;
-            placed_job[core][ctx]  <= pick_job;
-            placed_host[core][ctx] <= host_go;
-          end else if (llr_pending[core][ctx] || loaded[core][ctx]) begin
-            placed[core][ctx] <= 1'b0;
-          end
+  // records of picked contexts, and dispatch_pending from a flop written with them
+  logic [NUM_SOFT-1:0][NUM_CTX-1:0] placed_next;
+
+  always_comb begin
+    placed_next = placed;
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (pick_valid && (pick_core == soft_idx_t'(core)) && (pick_ctx == ctx_idx_t'(ctx))) begin
+          placed_next[core][ctx] = 1'b1;
+        end else if (llr_pending[core][ctx] || loaded[core][ctx]) begin
+          placed_next[core][ctx] = 1'b0;
         end
       end
     end
   end
 
-  always_comb begin
-    for (int core = 0; core < NUM_SOFT; core++) begin
-      dispatch_pending[core] = (placed[core] != '0);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed           <= '0;
+      placed_job       <= '0;
+      placed_host      <= '0;
+      dispatch_pending <= '0;
+    end else begin
+      placed <= placed_next;
+      for (int core = 0; core < NUM_SOFT; core++) begin
+        dispatch_pending[core] <= (placed_next[core] != '0);
+        for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+          if (pick_valid && (pick_core == soft_idx_t'(core)) && (pick_ctx == ctx_idx_t'(ctx)))
+          begin
+            placed_job[core][ctx]  <= pick_job;
+            placed_host[core][ctx] <= host_go;
+          end
+        end
+      end
     end
   end
 
@@ -697,6 +706,12 @@ module kyl_sched_soft
         $error("kyl_sched_soft: second dispatch to core %0d context %0d before its first load",
                core, ctx);
     end
+  end
+
+  for (genvar core = 0; core < NUM_SOFT; core++) begin : g_pending_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_pending[core] == (placed[core] != '0))
+    else $error("kyl_sched_soft: dispatch_pending of core %0d out of step with its records", core);
   end
 
   // the register holds the pick of the cycle before
