@@ -448,6 +448,838 @@ binds a job's shift from ``group_shift`` in the cycle of its submission, keeps t
 group, ``track_en`` and ``read_shift`` with the job, and passes the bound shift in ``kyl_read_req_t``
 to ``kyl_recovery``, which copies it into every sense request.
 
+Unit boundaries
+---------------
+
+Every signal between two units should leave a register of the driving unit or enter a register of
+the receiving unit with no logic in front of it, so that each unit closes on its own with a fifth
+of the period outside every port. The table names, for each net of ``kyl_top`` between two units,
+the side whose port is a register: the driver when every bit of the output comes from a flop or a
+RAM read register, the receiver when every bit of the input goes only to flop data pins. A signal
+marked neither passes logic in both units, and the boundary check of the layouts fails on it.
+
+Between the job table and the scheduler, the eligibility vectors, the election fields and ``now``
+leave flops of the job table, and the dispatches leave flops of the scheduler. The dispatch reaches
+the job table one cycle after the pick, and the scheduler covers that cycle as Job table and
+hard-pool scheduler, section Scheduler, describes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Registered in
+   * - ``aging_shift``
+     - ``kyl_cfg_mgr``
+     - ``kyl_sched``
+     - neither
+   * - ``class_mask``
+     - ``kyl_cfg_mgr``
+     - ``kyl_sched``
+     - neither
+   * - ``class_weight``
+     - ``kyl_cfg_mgr``
+     - ``kyl_sched``
+     - neither
+   * - ``commit_bank``
+     - ``kyl_cfg_mgr``
+     - ``kyl_hard_core``, ``kyl_soft_core``
+     - driver
+   * - ``commit_profile``
+     - ``kyl_cfg_mgr``
+     - ``kyl_hard_core``, ``kyl_soft_core``
+     - driver
+   * - ``commit_req_ack``
+     - ``kyl_cfg_mgr``
+     - ``kyl_regs``
+     - neither
+   * - ``commit_req_refused``
+     - ``kyl_cfg_mgr``
+     - ``kyl_regs``
+     - neither
+   * - ``commit_valid``
+     - ``kyl_cfg_mgr``
+     - ``kyl_hard_core``, ``kyl_soft_core``
+     - driver
+   * - ``core_draining``
+     - ``kyl_cfg_mgr``
+     - ``kyl_regs``, ``kyl_sched``
+     - driver
+   * - ``core_enabled``
+     - ``kyl_cfg_mgr``
+     - ``kyl_sched``
+     - neither
+   * - ``core_online``
+     - ``kyl_cfg_mgr``
+     - ``kyl_regs``
+     - driver
+   * - ``credit_window``
+     - ``kyl_cfg_mgr``
+     - ``kyl_sched``
+     - neither
+   * - ``cur_bank``
+     - ``kyl_cfg_mgr``
+     - ``kyl_job_table``, ``kyl_regs``
+     - driver
+   * - ``cur_gen``
+     - ``kyl_cfg_mgr``
+     - ``kyl_job_table``
+     - neither
+   * - ``drain_done``
+     - ``kyl_cfg_mgr``
+     - ``kyl_regs``
+     - driver
+   * - ``prof_valid``
+     - ``kyl_cfg_mgr``
+     - ``kyl_job_table``, ``kyl_regs``
+     - neither
+   * - ``refcount_value``
+     - ``kyl_cfg_mgr``
+     - ``kyl_regs``
+     - driver
+   * - ``soft_share``
+     - ``kyl_cfg_mgr``
+     - ``kyl_sched``
+     - neither
+   * - ``store``
+     - ``kyl_cfg_mgr``
+     - ``kyl_profile_store``
+     - driver
+   * - ``store_valid``
+     - ``kyl_cfg_mgr``
+     - ``kyl_profile_store``
+     - driver
+   * - ``tbl_req_ack``
+     - ``kyl_cfg_mgr``
+     - ``kyl_regs``
+     - neither
+   * - ``tbl_req_refused``
+     - ``kyl_cfg_mgr``
+     - ``kyl_regs``
+     - neither
+   * - ``entry_ready``
+     - ``kyl_cpl``
+     - ``kyl_job_table``
+     - driver
+   * - ``evt_completion``
+     - ``kyl_cpl``
+     - ``kyl_regs``
+     - neither
+   * - ``ring_error``
+     - ``kyl_cpl``
+     - ``kyl_regs``
+     - driver
+   * - ``ring_error_entry``
+     - ``kyl_cpl``
+     - ``kyl_regs``
+     - driver
+   * - ``ring_stopped``
+     - ``kyl_cpl``
+     - ``kyl_regs``
+     - driver
+   * - ``ring_tail``
+     - ``kyl_cpl``
+     - ``kyl_regs``
+     - driver
+   * - ``ring_wr_addr``
+     - ``kyl_cpl``
+     - ``kyl_dma``
+     - driver
+   * - ``ring_wr_data``
+     - ``kyl_cpl``
+     - ``kyl_dma``
+     - driver
+   * - ``ring_wr_valid``
+     - ``kyl_cpl``
+     - ``kyl_dma``
+     - driver
+   * - ``check_ready``
+     - ``kyl_dma``
+     - ``kyl_post_check``
+     - neither
+   * - ``evt_dma_error``
+     - ``kyl_dma``
+     - ``kyl_regs``
+     - receiver
+   * - ``out_done``
+     - ``kyl_dma``
+     - ``kyl_job_table``
+     - neither
+   * - ``out_done_valid``
+     - ``kyl_dma``
+     - ``kyl_job_table``
+     - neither
+   * - ``ring_rsp_error``
+     - ``kyl_dma``
+     - ``kyl_cpl``
+     - neither
+   * - ``ring_rsp_valid``
+     - ``kyl_dma``
+     - ``kyl_cpl``
+     - neither
+   * - ``ring_wr_ready``
+     - ``kyl_dma``
+     - ``kyl_cpl``
+     - neither
+   * - ``wr_ready``
+     - ``kyl_dma``
+     - ``kyl_post_check``
+     - neither
+   * - ``core_free``
+     - ``kyl_hard_core``
+     - ``kyl_sched``
+     - neither
+   * - ``core_out_data``
+     - ``kyl_hard_core``
+     - ``kyl_out_arb``
+     - driver
+   * - ``core_out_hdr``
+     - ``kyl_hard_core``
+     - ``kyl_out_arb``
+     - neither
+   * - ``core_out_last``
+     - ``kyl_hard_core``
+     - ``kyl_out_arb``
+     - driver
+   * - ``core_out_valid``
+     - ``kyl_hard_core``
+     - ``kyl_out_arb``
+     - driver
+   * - ``fill_req``
+     - ``kyl_hard_core``
+     - ``kyl_profile_store``
+     - neither
+   * - ``fill_req_valid``
+     - ``kyl_hard_core``
+     - ``kyl_profile_store``
+     - driver
+   * - ``hard_result``
+     - ``kyl_hard_core``
+     - ``kyl_job_table``
+     - neither
+   * - ``hard_result_valid``
+     - ``kyl_hard_core``
+     - ``kyl_job_table``
+     - driver
+   * - ``load_ready``
+     - ``kyl_hard_core``
+     - ``kyl_hard_loader``
+     - neither
+   * - ``core_load_start``
+     - ``kyl_hard_loader``
+     - ``kyl_sched``
+     - driver
+   * - ``launch_ready``
+     - ``kyl_hard_loader``
+     - ``kyl_job_table``
+     - neither
+   * - ``load_data``
+     - ``kyl_hard_loader``
+     - ``kyl_hard_core``
+     - driver
+   * - ``load_desc``
+     - ``kyl_hard_loader``
+     - ``kyl_hard_core``
+     - driver
+   * - ``load_last``
+     - ``kyl_hard_loader``
+     - ``kyl_hard_core``
+     - neither
+   * - ``load_valid``
+     - ``kyl_hard_loader``
+     - ``kyl_hard_core``
+     - neither
+   * - ``sb_req``
+     - ``kyl_hard_loader``
+     - ``kyl_sense_buf``
+     - driver
+   * - ``sb_req_valid``
+     - ``kyl_hard_loader``
+     - ``kyl_sense_buf``
+     - neither
+   * - ``evt_read_error``
+     - ``kyl_ingest``
+     - ``kyl_regs``
+     - receiver
+   * - ``evt_tag_drop``
+     - ``kyl_ingest``
+     - ``kyl_regs``
+     - receiver
+   * - ``sb_req``
+     - ``kyl_ingest``
+     - ``kyl_sense_buf``
+     - driver
+   * - ``sb_req_valid``
+     - ``kyl_ingest``
+     - ``kyl_sense_buf``
+     - driver
+   * - ``slot_done``
+     - ``kyl_ingest``
+     - ``kyl_recovery``
+     - driver
+   * - ``slot_done_valid``
+     - ``kyl_ingest``
+     - ``kyl_recovery``
+     - neither
+   * - ``abort_ack``
+     - ``kyl_job_table``
+     - ``kyl_regs``
+     - neither
+   * - ``abort_refused``
+     - ``kyl_job_table``
+     - ``kyl_regs``
+     - neither
+   * - ``dup_job``
+     - ``kyl_job_table``
+     - ``kyl_regs``
+     - driver
+   * - ``entry_data``
+     - ``kyl_job_table``
+     - ``kyl_cpl``
+     - driver
+   * - ``entry_valid``
+     - ``kyl_job_table``
+     - ``kyl_cpl``
+     - driver
+   * - ``evt_dup``
+     - ``kyl_job_table``
+     - ``kyl_regs``
+     - driver
+   * - ``evt_hard_decode``
+     - ``kyl_job_table``
+     - ``kyl_regs``
+     - driver
+   * - ``evt_hard_fail``
+     - ``kyl_job_table``
+     - ``kyl_regs``
+     - driver
+   * - ``evt_miscorrection``
+     - ``kyl_job_table``
+     - ``kyl_regs``
+     - both
+   * - ``evt_rejected``
+     - ``kyl_job_table``
+     - ``kyl_regs``
+     - receiver
+   * - ``evt_uncorrectable``
+     - ``kyl_job_table``
+     - ``kyl_regs``
+     - both
+   * - ``hard_eligible``
+     - ``kyl_job_table``
+     - ``kyl_sched``
+     - driver
+   * - ``hard_result_ready``
+     - ``kyl_job_table``
+     - ``kyl_hard_core``
+     - neither
+   * - ``job_abort_mark``
+     - ``kyl_job_table``
+     - ``kyl_recovery``, ``kyl_sched``
+     - driver
+   * - ``job_class``
+     - ``kyl_job_table``
+     - ``kyl_sched``
+     - driver
+   * - ``job_deadline``
+     - ``kyl_job_table``
+     - ``kyl_sched``
+     - driver
+   * - ``job_since``
+     - ``kyl_job_table``
+     - ``kyl_sched``
+     - driver
+   * - ``launch_data``
+     - ``kyl_job_table``
+     - ``kyl_hard_loader``
+     - driver
+   * - ``launch_valid``
+     - ``kyl_job_table``
+     - ``kyl_hard_loader``
+     - driver
+   * - ``llr_return_ready``
+     - ``kyl_job_table``
+     - ``kyl_llr_gen``
+     - neither
+   * - ``now``
+     - ``kyl_job_table``
+     - ``kyl_recovery``, ``kyl_regs``, ``kyl_sched``
+     - driver
+   * - ``out_done_ready``
+     - ``kyl_job_table``
+     - ``kyl_dma``
+     - neither
+   * - ``read_done_ready``
+     - ``kyl_job_table``
+     - ``kyl_recovery``
+     - neither
+   * - ``read_req``
+     - ``kyl_job_table``
+     - ``kyl_recovery``
+     - driver
+   * - ``read_req_valid``
+     - ``kyl_job_table``
+     - ``kyl_recovery``
+     - driver
+   * - ``ref_dec_binding``
+     - ``kyl_job_table``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``ref_dec_profile``
+     - ``kyl_job_table``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``ref_dec_valid``
+     - ``kyl_job_table``
+     - ``kyl_cfg_mgr``
+     - neither
+   * - ``ref_inc_binding``
+     - ``kyl_job_table``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``ref_inc_profile``
+     - ``kyl_job_table``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``ref_inc_valid``
+     - ``kyl_job_table``
+     - ``kyl_cfg_mgr``
+     - neither
+   * - ``retry_bank``
+     - ``kyl_job_table``
+     - ``kyl_profile_store``
+     - neither
+   * - ``retry_index``
+     - ``kyl_job_table``
+     - ``kyl_profile_store``
+     - neither
+   * - ``retry_list``
+     - ``kyl_job_table``
+     - ``kyl_profile_store``
+     - neither
+   * - ``slot_release_count``
+     - ``kyl_job_table``
+     - ``kyl_recovery``
+     - driver
+   * - ``slot_release_slots``
+     - ``kyl_job_table``
+     - ``kyl_recovery``
+     - driver
+   * - ``slot_release_valid``
+     - ``kyl_job_table``
+     - ``kyl_recovery``
+     - driver
+   * - ``soft_eligible``
+     - ``kyl_job_table``
+     - ``kyl_sched``
+     - driver
+   * - ``soft_launch``
+     - ``kyl_job_table``
+     - ``kyl_llr_gen``
+     - driver
+   * - ``soft_launch_valid``
+     - ``kyl_job_table``
+     - ``kyl_llr_gen``
+     - driver
+   * - ``soft_result_ready``
+     - ``kyl_job_table``
+     - ``kyl_soft_core``
+     - neither
+   * - ``soft_return_ready``
+     - ``kyl_job_table``
+     - ``kyl_soft_core``
+     - neither
+   * - ``llr_core_pending`` (OR of the top)
+     - ``kyl_llr_gen``
+     - ``kyl_cfg_mgr``
+     - neither
+   * - ``llr_pending``
+     - ``kyl_llr_gen``
+     - ``kyl_sched``
+     - neither
+   * - ``llr_return``
+     - ``kyl_llr_gen``
+     - ``kyl_job_table``
+     - neither
+   * - ``llr_return_valid``
+     - ``kyl_llr_gen``
+     - ``kyl_job_table``
+     - driver
+   * - ``sb_req``
+     - ``kyl_llr_gen``
+     - ``kyl_sense_buf``
+     - neither
+   * - ``sb_req_valid``
+     - ``kyl_llr_gen``
+     - ``kyl_sense_buf``
+     - neither
+   * - ``soft_cancel_ctx``
+     - ``kyl_llr_gen``
+     - ``kyl_soft_core``
+     - driver
+   * - ``soft_cancel_valid``
+     - ``kyl_llr_gen``
+     - ``kyl_soft_core``
+     - driver
+   * - ``soft_launch_ready``
+     - ``kyl_llr_gen``
+     - ``kyl_job_table``
+     - neither
+   * - ``soft_load_column``
+     - ``kyl_llr_gen``
+     - ``kyl_soft_core``
+     - driver
+   * - ``soft_load_ctx``
+     - ``kyl_llr_gen``
+     - ``kyl_soft_core``
+     - driver
+   * - ``soft_load_desc``
+     - ``kyl_llr_gen``
+     - ``kyl_soft_core``
+     - driver
+   * - ``soft_load_last``
+     - ``kyl_llr_gen``
+     - ``kyl_soft_core``
+     - driver
+   * - ``soft_load_llr``
+     - ``kyl_llr_gen``
+     - ``kyl_soft_core``
+     - both
+   * - ``soft_load_valid``
+     - ``kyl_llr_gen``
+     - ``kyl_soft_core``
+     - neither
+   * - ``core_out_ready``
+     - ``kyl_out_arb``
+     - ``kyl_hard_core``, ``kyl_soft_core``
+     - neither
+   * - ``stream_data``
+     - ``kyl_out_arb``
+     - ``kyl_post_check``
+     - driver
+   * - ``stream_hdr``
+     - ``kyl_out_arb``
+     - ``kyl_post_check``
+     - driver
+   * - ``stream_last``
+     - ``kyl_out_arb``
+     - ``kyl_post_check``
+     - driver
+   * - ``stream_valid``
+     - ``kyl_out_arb``
+     - ``kyl_post_check``
+     - driver
+   * - ``check_data``
+     - ``kyl_post_check``
+     - ``kyl_dma``
+     - driver
+   * - ``check_valid``
+     - ``kyl_post_check``
+     - ``kyl_dma``
+     - driver
+   * - ``sb_req``
+     - ``kyl_post_check``
+     - ``kyl_sense_buf``
+     - driver
+   * - ``sb_req_valid``
+     - ``kyl_post_check``
+     - ``kyl_sense_buf``
+     - neither
+   * - ``stream_ready``
+     - ``kyl_post_check``
+     - ``kyl_out_arb``
+     - neither
+   * - ``wr_beats``
+     - ``kyl_post_check``
+     - ``kyl_dma``
+     - driver
+   * - ``wr_data``
+     - ``kyl_post_check``
+     - ``kyl_dma``
+     - driver
+   * - ``wr_hdr``
+     - ``kyl_post_check``
+     - ``kyl_dma``
+     - driver
+   * - ``wr_last``
+     - ``kyl_post_check``
+     - ``kyl_dma``
+     - driver
+   * - ``wr_strb``
+     - ``kyl_post_check``
+     - ``kyl_dma``
+     - driver
+   * - ``wr_valid``
+     - ``kyl_post_check``
+     - ``kyl_dma``
+     - driver
+   * - ``fill_req_ready``
+     - ``kyl_profile_store``
+     - ``kyl_hard_core``, ``kyl_soft_core``
+     - neither
+   * - ``fill_word``
+     - ``kyl_profile_store``
+     - ``kyl_hard_core``, ``kyl_soft_core``
+     - driver
+   * - ``fill_word_valid``
+     - ``kyl_profile_store``
+     - ``kyl_hard_core``, ``kyl_soft_core``
+     - driver
+   * - ``llr_map``
+     - ``kyl_profile_store``
+     - ``kyl_llr_gen``
+     - driver
+   * - ``prof_hdr``
+     - ``kyl_profile_store``
+     - ``kyl_cfg_mgr``, ``kyl_hard_loader``, ``kyl_job_table``, ``kyl_llr_gen``, ``kyl_post_check``
+     - driver
+   * - ``retry_length``
+     - ``kyl_profile_store``
+     - ``kyl_job_table``
+     - neither
+   * - ``retry_offset``
+     - ``kyl_profile_store``
+     - ``kyl_job_table``
+     - neither
+   * - ``arm``
+     - ``kyl_recovery``
+     - ``kyl_ingest``
+     - neither
+   * - ``arm_valid``
+     - ``kyl_recovery``
+     - ``kyl_ingest``
+     - driver
+   * - ``background_slots``
+     - ``kyl_recovery``
+     - ``kyl_regs``
+     - driver
+   * - ``evt_sense_req``
+     - ``kyl_recovery``
+     - ``kyl_regs``
+     - receiver
+   * - ``free_slots``
+     - ``kyl_recovery``
+     - ``kyl_regs``
+     - driver
+   * - ``read_done``
+     - ``kyl_recovery``
+     - ``kyl_job_table``
+     - driver
+   * - ``read_done_valid``
+     - ``kyl_recovery``
+     - ``kyl_job_table``
+     - driver
+   * - ``read_req_ready``
+     - ``kyl_recovery``
+     - ``kyl_job_table``
+     - neither
+   * - ``abort_job``
+     - ``kyl_regs``
+     - ``kyl_job_table``
+     - driver
+   * - ``abort_valid``
+     - ``kyl_regs``
+     - ``kyl_job_table``
+     - driver
+   * - ``commit_req_table``
+     - ``kyl_regs``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``commit_req_valid``
+     - ``kyl_regs``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``core_enable``
+     - ``kyl_regs``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``epoch``
+     - ``kyl_regs``
+     - ``kyl_recovery``
+     - driver
+   * - ``refcount_bank``
+     - ``kyl_regs``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``refcount_table``
+     - ``kyl_regs``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``ring_base``
+     - ``kyl_regs``
+     - ``kyl_cpl``
+     - driver
+   * - ``ring_en``
+     - ``kyl_regs``
+     - ``kyl_cpl``
+     - driver
+   * - ``ring_head``
+     - ``kyl_regs``
+     - ``kyl_cpl``
+     - driver
+   * - ``ring_size``
+     - ``kyl_regs``
+     - ``kyl_cpl``
+     - driver
+   * - ``slot_quota``
+     - ``kyl_regs``
+     - ``kyl_recovery``
+     - driver
+   * - ``tbl_req``
+     - ``kyl_regs``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``tbl_req_valid``
+     - ``kyl_regs``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``cancel_req_core``
+     - ``kyl_sched``
+     - ``kyl_llr_gen``
+     - driver
+   * - ``cancel_req_ctx``
+     - ``kyl_sched``
+     - ``kyl_llr_gen``
+     - driver
+   * - ``cancel_req_valid``
+     - ``kyl_sched``
+     - ``kyl_llr_gen``
+     - driver
+   * - ``dispatch_pending``
+     - ``kyl_sched``
+     - ``kyl_cfg_mgr``
+     - driver
+   * - ``hard_dispatch_core``
+     - ``kyl_sched``
+     - ``kyl_job_table``
+     - driver
+   * - ``hard_dispatch_job``
+     - ``kyl_sched``
+     - ``kyl_job_table``
+     - driver
+   * - ``hard_dispatch_valid``
+     - ``kyl_sched``
+     - ``kyl_job_table``
+     - driver
+   * - ``soft_dispatch_core``
+     - ``kyl_sched``
+     - ``kyl_job_table``
+     - driver
+   * - ``soft_dispatch_ctx``
+     - ``kyl_sched``
+     - ``kyl_job_table``
+     - driver
+   * - ``soft_dispatch_job``
+     - ``kyl_sched``
+     - ``kyl_job_table``
+     - driver
+   * - ``soft_dispatch_valid``
+     - ``kyl_sched``
+     - ``kyl_job_table``
+     - driver
+   * - ``switch_ctx``
+     - ``kyl_sched``
+     - ``kyl_soft_core``
+     - driver
+   * - ``switch_valid``
+     - ``kyl_sched``
+     - ``kyl_soft_core``
+     - driver
+   * - ``yield_ctx``
+     - ``kyl_sched``
+     - ``kyl_soft_core``
+     - driver
+   * - ``yield_valid``
+     - ``kyl_sched``
+     - ``kyl_soft_core``
+     - driver
+   * - ``sb_req_ready``
+     - ``kyl_sense_buf``
+     - ``kyl_hard_loader``, ``kyl_ingest``, ``kyl_llr_gen``, ``kyl_post_check``
+     - neither
+   * - ``sb_rsp_data``
+     - ``kyl_sense_buf``
+     - ``kyl_hard_loader``, ``kyl_llr_gen``
+     - driver
+   * - ``sb_rsp_data``
+     - ``kyl_sense_buf``
+     - ``kyl_post_check``
+     - both
+   * - ``sb_rsp_valid``
+     - ``kyl_sense_buf``
+     - ``kyl_hard_loader``, ``kyl_llr_gen``, ``kyl_post_check``
+     - driver
+   * - ``core_out_data``
+     - ``kyl_soft_core``
+     - ``kyl_out_arb``
+     - driver
+   * - ``core_out_hdr``
+     - ``kyl_soft_core``
+     - ``kyl_out_arb``
+     - neither
+   * - ``core_out_last``
+     - ``kyl_soft_core``
+     - ``kyl_out_arb``
+     - driver
+   * - ``core_out_valid``
+     - ``kyl_soft_core``
+     - ``kyl_out_arb``
+     - driver
+   * - ``ctx_host``
+     - ``kyl_soft_core``
+     - ``kyl_sched``
+     - driver
+   * - ``ctx_job``
+     - ``kyl_soft_core``
+     - ``kyl_sched``
+     - driver
+   * - ``ctx_state``
+     - ``kyl_soft_core``
+     - ``kyl_sched``
+     - driver
+   * - ``fill_req``
+     - ``kyl_soft_core``
+     - ``kyl_profile_store``
+     - neither
+   * - ``fill_req_valid``
+     - ``kyl_soft_core``
+     - ``kyl_profile_store``
+     - driver
+   * - ``iteration_done``
+     - ``kyl_soft_core``
+     - ``kyl_sched``
+     - driver
+   * - ``iteration_host``
+     - ``kyl_soft_core``
+     - ``kyl_sched``
+     - driver
+   * - ``soft_idle``
+     - ``kyl_soft_core``
+     - ``kyl_cfg_mgr``
+     - neither
+   * - ``soft_load_ready``
+     - ``kyl_soft_core``
+     - ``kyl_llr_gen``
+     - neither
+   * - ``soft_result``
+     - ``kyl_soft_core``
+     - ``kyl_job_table``
+     - neither
+   * - ``soft_result_valid``
+     - ``kyl_soft_core``
+     - ``kyl_job_table``
+     - driver
+   * - ``soft_return``
+     - ``kyl_soft_core``
+     - ``kyl_job_table``
+     - neither
+   * - ``soft_return_valid``
+     - ``kyl_soft_core``
+     - ``kyl_job_table``
+     - driver
+
+
 Event counters
 --------------
 
