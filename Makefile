@@ -367,15 +367,12 @@ pnr-unit:
 pnr-run:
 	$(call pnr_command,$(PNR_UNIT),$(PNR_FILELIST),$(BUILD)/pnr/$(PNR_UNIT),$(BUILD)/synth/$(PNR_UNIT),syn/pnr/$(PNR_UNIT)/config.mk)
 
-# every signal between two laid-out units against one period, from their port figures; the ports
-# whose constraint.sdc splits a budget of its own are listed with that budget
-PNR_PORT_BUDGETS := $(foreach port,hard_dispatch_valid hard_dispatch_job hard_dispatch_core \
-  soft_dispatch_valid soft_dispatch_job soft_dispatch_core soft_dispatch_ctx,kyl_sched.$(port)=1000 \
-  kyl_job_table.$(port)=1550) kyl_sched.now=850 kyl_job_table.now=1700
+# every signal between two laid-out units against one period, and registered on one side at least,
+# from their port figures
 .PHONY: pnr-boundaries
 pnr-boundaries:
 	$(PYTHON) syn/pnr/boundaries.py --top rtl/kyl_top.sv --flow $(BUILD)/pnr --period 2500 \
-	  --uncertainty 50 --budget 500 $(addprefix --port-budget ,$(PNR_PORT_BUDGETS)) \
+	  --uncertainty 50 --budget 500 \
 	  --out $(BUILD)/pnr/boundaries.txt
 
 # the layout configs and SDCs parse, checked with lint

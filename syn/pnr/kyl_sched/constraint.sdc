@@ -19,11 +19,3 @@ set_output_delay -clock clk -reference_pin $port_reference -min 20 [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 set_load 2 [all_outputs]
-
-# Budgets of the paths shared with the job table, whose two halves overran the period under the
-# common budget (see the layout document, Boundaries). Each half gets its share of 2,350 ps, and
-# 100 ps are left for the wires between the units.
-set dispatch_outputs [get_ports -quiet {hard_dispatch_valid hard_dispatch_job* hard_dispatch_core*
-  soft_dispatch_valid soft_dispatch_job* soft_dispatch_core* soft_dispatch_ctx*}]
-set_output_delay -clock clk -reference_pin $port_reference -max 1000 $dispatch_outputs
-set_input_delay -clock clk -reference_pin $port_reference -max 850 [get_ports -quiet now*]
