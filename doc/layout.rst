@@ -116,17 +116,17 @@ settings that every unit shares are in ``syn/pnr/common.mk``, which each ``confi
      - clock and port delays
    * - ``syn/pnr/reset_delay.tcl``
      - port delays of ``rst_n``, added from placement on
-   * - ``syn/pnr/kyl_sched/pins.tcl``
-     - edge and span of the scheduler's ``soft_eligible`` inputs, read before pin placement
    * - ``syn/pnr/figures_report.tcl``
-     - timing at each corner, the worst setup slack at WC of each port, area, cell usage and
-       antenna check after the final extraction, into ``6_figures.rpt``
+     - timing at each corner, the worst setup slack at WC of each port, whether each port reaches
+       the unit's registers through logic, area, cell usage and antenna check after the final
+       extraction, into ``6_figures.rpt``
    * - ``syn/pnr/check_reports.py``
      - reads the figures, the router's DRC report and the run's wall time and peak memory, writes
        ``build/pnr/<unit>/summary.txt`` and checks the targets
    * - ``syn/pnr/boundaries.py``
      - reads the port figures of every unit and the instances of ``kyl_top``, writes
-       ``build/pnr/boundaries.txt`` and checks every signal between two units
+       ``build/pnr/boundaries.txt`` and checks every signal between two units against the period and
+       for a register on one side
    * - ``syn/pnr/parse_check.tcl``
      - reads a unit's settings and SDC against a stand-in netlist
 

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Checks that every signal between two laid-out units of the top fits in one clock period."""
+"""Checks that every signal between two laid-out units of the top fits in one clock period and is
+registered in one of the two units at least."""
 
 import argparse
 import re
@@ -12,6 +13,9 @@ CONNECTION = re.compile(r"^\s*\.(\w+)\s*\((.*)\),?\s*$")
 ASSIGN = re.compile(r"^\s*assign\s+(\w+)\b.*?=(.*);")
 IDENTIFIER = re.compile(r"\b([a-z_]\w*)\b")
 PORT_LINE = re.compile(r"port (\S+) (input|output) (\d+) (-?[\d.]+|none)$")
+KIND_LINE = re.compile(r"port (\S+) (input|output) (\d+) (register|logic|through|none)$")
+# a port whose path to the unit's registers passes other cells than buffers and inverters
+COMBINATIONAL = ("logic", "through")
 
 
 def top_connections(path):
@@ -48,22 +52,35 @@ def top_connections(path):
 
 
 def port_slacks(flow, unit):
+    """direction, worst setup slack at WC and what lies between the port and the registers, by port"""
     report = flow / unit / "reports" / "asap7" / unit / "base" / "6_figures.rpt"
     if not report.is_file():
         raise SystemExit(f"boundaries: {report} is missing, so {unit} has no port figures")
-    ports = {}
-    inside = False
+    slacks = {}
+    kinds = {}
+    section = None
     for line in report.read_text().splitlines():
         if line.startswith("== "):
-            inside = line[3:].strip() == "port_slacks"
+            section = line[3:].strip()
             continue
-        match = PORT_LINE.match(line) if inside else None
-        if match:
-            name, direction, _, slack = match.groups()
-            ports[name] = (direction, None if slack == "none" else float(slack))
-    if not ports:
+        if section == "port_slacks":
+            match = PORT_LINE.match(line)
+            if match:
+                name, direction, _, slack = match.groups()
+                slacks[name] = (direction, None if slack == "none" else float(slack))
+        elif section == "port_logic":
+            match = KIND_LINE.match(line)
+            if match:
+                name, _, _, kind = match.groups()
+                kinds[name] = kind
+    if not slacks:
         raise SystemExit(f"boundaries: {report} has no port_slacks section")
-    return ports
+    if not kinds:
+        raise SystemExit(f"boundaries: {report} has no port_logic section")
+    missing = sorted(set(slacks) - set(kinds))
+    if missing:
+        raise SystemExit(f"boundaries: {report} has no port_logic line for {', '.join(missing)}")
+    return {name: (direction, slack, kinds[name]) for name, (direction, slack) in slacks.items()}
 
 
 def main():
@@ -74,8 +91,6 @@ def main():
     parser.add_argument("--uncertainty", required=True, type=float)
     parser.add_argument("--budget", required=True, type=float,
                         help="port delay outside a unit, in ps")
-    parser.add_argument("--port-budget", action="append", default=[], metavar="UNIT.PORT=PS",
-                        help="a port whose SDC gives it a budget of its own")
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
 
@@ -90,9 +105,9 @@ def main():
             continue
         if port not in figures[unit]:
             raise SystemExit(f"boundaries: {unit} has no figure for port {port}")
-        direction, slack = figures[unit][port]
+        direction, slack, kind = figures[unit][port]
         side = drivers if direction == "output" else receivers
-        side.setdefault(signal, set()).add((unit, port, slack))
+        side.setdefault(signal, set()).add((unit, port, slack, kind))
 
     # a signal of the top's own logic is driven by the units that drive its inputs
     for signal, sources in assigns.items():
@@ -102,13 +117,7 @@ def main():
 
     # the two internal delays and the top's wire must fit in the period less its uncertainty
     allowed = args.period - args.uncertainty
-    budgets = {}
-    for item in args.port_budget:
-        name, value = item.split("=")
-        budgets[tuple(name.split("."))] = float(value)
-
-    def inside(unit, port):
-        return allowed - budgets.get((unit, port), args.budget)
+    inside = allowed - args.budget
 
     rows = []
     for signal in sorted(receivers):
@@ -118,20 +127,21 @@ def main():
                 if out_slack is None or in_slack is None:
                     left = None
                 else:
-                    left = (allowed - (inside(driver[0], driver[1]) - out_slack)
-                            - (inside(receiver[0], receiver[1]) - in_slack))
+                    left = allowed - (inside - out_slack) - (inside - in_slack)
                 rows.append((driver[0], driver[1], receiver[0], receiver[1], signal, out_slack,
-                             in_slack, left, len(driver) > 3))
+                             in_slack, left, len(driver) > 4, driver[3], receiver[3]))
 
-    lines = ["driver port receiver port signal out_slack_ps in_slack_ps left_for_wires_ps via"]
+    lines = ["driver port receiver port signal out_slack_ps in_slack_ps left_for_wires_ps via "
+             "driver_side receiver_side"]
     worst = {}
     for row in rows:
-        driver, out_port, receiver, in_port, signal, out_slack, in_slack, left, glue = row
+        driver, out_port, receiver, in_port, signal, out_slack, in_slack, left, glue = row[:9]
         lines.append(" ".join(str(value) for value in (
             driver, out_port, receiver, in_port, signal,
             "none" if out_slack is None else f"{out_slack:.1f}",
             "none" if in_slack is None else f"{in_slack:.1f}",
-            "none" if left is None else f"{left:.1f}", "top_logic" if glue else "wire")))
+            "none" if left is None else f"{left:.1f}", "top_logic" if glue else "wire",
+            row[9], row[10])))
         if left is not None:
             key = (driver, receiver)
             if key not in worst or left < worst[key][-2]:
@@ -147,7 +157,11 @@ def main():
     for row in short:
         print(f"boundaries: {row[0]}.{row[1]} to {row[2]}.{row[3]} ({row[4]}) is "
               f"{-row[7]:.1f} ps over the period", file=sys.stderr)
-    return 1 if short else 0
+    unregistered = [row for row in rows if row[9] in COMBINATIONAL and row[10] in COMBINATIONAL]
+    for row in unregistered:
+        print(f"boundaries: {row[0]}.{row[1]} to {row[2]}.{row[3]} ({row[4]}) passes logic in "
+              f"both units ({row[9]}, {row[10]})", file=sys.stderr)
+    return 1 if short or unregistered else 0
 
 
 if __name__ == "__main__":

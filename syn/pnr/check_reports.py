@@ -8,9 +8,10 @@ from pathlib import Path
 
 SLACK_LINE = re.compile(r"\s(-?\d+\.\d+) \((MET|VIOLATED)\)$")
 SECTIONS = ("setup_WC_worst", "setup_WC_violators", "hold_BC_worst", "hold_BC_violators",
-           "setup_BC_worst", "hold_WC_worst", "port_slacks", "design_area", "cell_usage",
-           "antennas")
+           "setup_BC_worst", "hold_WC_worst", "port_slacks", "port_logic", "design_area",
+           "cell_usage", "antennas")
 PORT_LINE = re.compile(r"port (\S+) (input|output) (\d+) (-?[\d.]+|none)$")
+KIND_LINE = re.compile(r"port (\S+) (input|output) (\d+) (register|logic|through|none)$")
 
 
 class ReportError(Exception):
@@ -91,6 +92,13 @@ def port_slacks(lines):
     return len(ports)
 
 
+def port_logic(lines, count):
+    ports = [KIND_LINE.match(line) for line in lines if line.strip()]
+    if len(ports) != count or not all(ports):
+        raise ReportError("section port_logic has a line that does not parse, or not one line "
+                          "for each port of port_slacks")
+
+
 def run_time(path):
     """wall time in seconds and peak resident memory in GB from /usr/bin/time -v"""
     text = read(path)
@@ -124,6 +132,7 @@ def main():
         design_area, utilisation = area(found["design_area"])
         antenna_nets, antenna_pins = antenna_violations(found["antennas"])
         ports = port_slacks(found["port_slacks"])
+        port_logic(found["port_logic"], ports)
         wall_seconds, peak_gb = run_time(args.time)
         for name in ("6_final.v", "6_final.def", "6_final.gds"):
             if not (results / name).is_file():

@@ -50,6 +50,54 @@ dict for {bus bits} $buses {
 }
 close $channel
 
+# What lies between each port bus and the registers of the unit: only buffers and inverters
+# (register), other cells on some bit (logic), or a path to a port on the other side (through).
+# The top's check fails a signal whose ports are logic or through in both units.
+begin_section $report port_logic
+set registers {}
+foreach cell [all_registers -cells] {
+  dict set registers [get_full_name $cell] 1
+}
+set channel [open $report a]
+dict for {bus bits} $buses {
+  set direction [get_property [lindex $bits 0] direction]
+  if {$direction ni {input output}} {
+    continue
+  }
+  if {$direction eq "input"} {
+    set cells [sta::get_fanout -from $bits -flat -only_cells]
+    set ends [sta::get_fanout -from $bits -flat -endpoints_only]
+  } else {
+    set cells [sta::get_fanin -to $bits -flat -only_cells]
+    set ends [sta::get_fanin -to $bits -flat -startpoints_only]
+  }
+  set names {}
+  foreach bit $bits {
+    lappend names [get_full_name $bit]
+  }
+  set kind none
+  foreach cell $cells {
+    set name [get_full_name $cell]
+    if {$name eq ""} {
+      continue
+    }
+    if {[dict exists $registers $name] || [get_property $cell is_macro]} {
+      set kind [expr {$kind eq "none" ? "register" : $kind}]
+    } elseif {[get_property $cell is_buffer] || [get_property $cell is_inverter]} {
+      continue
+    } else {
+      set kind logic
+    }
+  }
+  foreach end $ends {
+    if {[string first / [get_full_name $end]] < 0 && [get_full_name $end] ni $names} {
+      set kind through
+    }
+  }
+  puts $channel "port $bus $direction [llength $bits] $kind"
+}
+close $channel
+
 begin_section $report design_area
 tee -file $report -append {report_design_area}
 
