@@ -265,10 +265,16 @@ sides, the time left for the wires of the top is
 which must not be negative. The script takes the connections from the instances of ``kyl_top``, and
 a signal that passes one of the top's OR gates counts as driven by the unit before the gate. The
 gates themselves and the wires of the top are outside every layout, so the time left must hold
-them. The sum is also how a path that is combinational in both units is timed: neither layout sees the whole
-path, and only the sum of their two parts is checked. Each part is counted from the clock at the
-reference pin of its own unit, so the check holds only if the top's clock tree reaches both
-reference pins at the same time (see Known limits).
+them. Each part is counted from the clock at the reference pin of its own unit, so the check holds
+only if the top's clock tree reaches both reference pins at the same time (see Known limits).
+
+A signal must also be registered in one of its two units (Kyllini-LDPC units, section Unit
+boundaries), because neither layout sees the whole of a path that passes logic in both, and a sum
+of two worst parts need not be a path. The figures of each layout therefore say, for every port
+bus, what lies between the port and the unit's registers: only buffers and inverters (register),
+some other cell on one bit at least (logic), or a path to a port on the other side (through). The
+check fails every signal that is logic or through in both units. Every unit is laid out under the
+same budget of 500 ps at every port, which is also the budget of synthesis.
 
 Hold needs no such sum. Each unit meets hold with its ports at 20 ps outside, so the two parts of a
 path between units are each at least 30 ps long at both corners, and together they are longer than
@@ -527,7 +533,12 @@ is more than the clock-to-output delay and logic of short register paths give at
 Boundaries
 ^^^^^^^^^^
 
-``make pnr-boundaries`` checks 227 signals between 75 pairs of units, from the layouts above, all of
+The figures of this section come from the layouts of the RTL of commit ``e636d53``, made before
+the dispatch between the scheduler and the job table was registered. The split budgets that they
+describe are no longer in the constraints, and those layouts have no port_logic figures, so the
+check as it stands cannot run on them.
+
+``make pnr-boundaries`` checked 227 signals between 75 pairs of units, from the layouts above, all of
 the RTL of commit ``e636d53``. Under the common budget of 500 ps at every port, five signals between
 the scheduler and the job table overran the period, by up to 591 ps in layouts of the RTL of commit
 ``8fa1433``: the time stamp ``now`` (job table to scheduler) and the four dispatch signals
