@@ -555,7 +555,8 @@ the end of that decode, or at its return. When no dispatch of the job arrives in
 register pushes the job into the abort queue at the end of that cycle. Assertions check that no job
 is dispatched once its abort has been queued and that every job completes once.
 
-Otherwise the mark is read at the next step boundary: the read event, the read-done event, or the
+For any other live job, and for a job whose dispatch stands, the mark is read at the next step
+boundary: the read event, the read-done event, or the
 result, return or out-done event. There the job completes with status aborted, unless its status
 was already decided (rejected, uncorrectable, read error, DMA error or ok). The scheduler yields or
 cancels a soft context that holds a marked job, so the job reaches its boundary without finishing
