@@ -109,13 +109,23 @@ module kyl_job_table
   } cpl_entry_t;
 
   // time base
+  // The port takes a copy of the count that drives nothing else, so the path out of the unit
+  // starts at flops beside the port and not at the ones that every stamp of the table loads.
+  stamp_t count;
+  (* dont_touch = "true" *)
+  stamp_t count_port;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now <= '0;
+      count      <= '0;
+      count_port <= '0;
     end else begin
-      now <= now + 1'b1;
+      count      <= count + 1'b1;
+      count_port <= count_port + 1'b1;
     end
   end
+
+  assign now = count_port;
 
   // per-job state, the full state vector for the assertions
   /* verilator lint_off UNUSEDSIGNAL */
@@ -140,7 +150,7 @@ module kyl_job_table
   kyl_job_state u_state (
       .clk                (clk),
       .rst_n              (rst_n),
-      .now                (now),
+      .now                (count),
       .submit_valid       (submit_take),
       .submit_job         (sub_data.job),
       .submit_class       (sub_data.job_class),
@@ -206,7 +216,7 @@ module kyl_job_table
   kyl_job_source u_source (
       .clk                (clk),
       .rst_n              (rst_n),
-      .now                (now),
+      .now                (count),
       .submit_hold        (submit_hold),
       .cpl_room           (cpl_room),
       .read_room          (read_room),
@@ -259,7 +269,7 @@ module kyl_job_table
     if (submit_hold) begin
       s0_event.kind  = EVENT_SUBMIT;
       s0_event.job   = sub_data.job;
-      s0_event.taken = now;
+      s0_event.taken = count;
     end
   end
 
@@ -557,6 +567,10 @@ module kyl_job_table
   end
 
 `ifndef SYNTHESIS
+  // the two counts agree
+  assert property (@(posedge clk) disable iff (!rst_n) now == count)
+  else $error("kyl_job_table: the port's time base differs from the table's");
+
   // an abort request holds while waiting
   assert property (@(posedge clk) disable iff (!rst_n)
     abort_valid && !abort_ack |=> abort_valid && $stable(
