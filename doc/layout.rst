@@ -538,6 +538,17 @@ the dispatch between the scheduler and the job table was registered. The split b
 describe are no longer in the constraints, and those layouts have no port_logic figures, so the
 check as it stands cannot run on them.
 
+The scheduler (RTL of commit ``e637dea``) and the job table (commit ``783fdf9``) were laid out again
+under the common budget, without the pin placement. The scheduler meets setup at WC by 130.5 ps and
+hold by 5.6 ps at BC and 37.8 ps at WC, with 198,956 cells and 23,329 µm² in 11 min 27 s. The job
+table meets setup at WC by 525.7 ps and hold by 13.8 ps at BC and 31.0 ps at WC, with 108,363
+cells and 14,780 µm². Both have no DRC or antenna violation. Between the two units every one of
+the 14 signals is registered in the driver, and the sum of the two inner parts leaves 74.1 ps
+(``job_since``) to 1,767.2 ps for the wires of the top. The job table's first layout on this RTL
+left −277.0 ps on ``now``, because the port took the count that every stamp of the table loads
+and the path out of the unit took 1,127 ps. The port now has a copy of the count of its own.
+``make pnr-boundaries`` needs the figures of all 16 units, so it was not run on these two alone.
+
 ``make pnr-boundaries`` checked 227 signals between 75 pairs of units, from the layouts above, all of
 the RTL of commit ``e636d53``. Under the common budget of 500 ps at every port, five signals between
 the scheduler and the job table overran the period, by up to 591 ps in layouts of the RTL of commit
