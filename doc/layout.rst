@@ -116,17 +116,17 @@ settings that every unit shares are in ``syn/pnr/common.mk``, which each ``confi
      - clock and port delays
    * - ``syn/pnr/reset_delay.tcl``
      - port delays of ``rst_n``, added from placement on
-   * - ``syn/pnr/kyl_sched/pins.tcl``
-     - edge and span of the scheduler's ``soft_eligible`` inputs, read before pin placement
    * - ``syn/pnr/figures_report.tcl``
-     - timing at each corner, the worst setup slack at WC of each port, area, cell usage and
-       antenna check after the final extraction, into ``6_figures.rpt``
+     - timing at each corner, the worst setup slack at WC of each port, whether each port reaches
+       the unit's registers through logic, area, cell usage and antenna check after the final
+       extraction, into ``6_figures.rpt``
    * - ``syn/pnr/check_reports.py``
      - reads the figures, the router's DRC report and the run's wall time and peak memory, writes
        ``build/pnr/<unit>/summary.txt`` and checks the targets
    * - ``syn/pnr/boundaries.py``
      - reads the port figures of every unit and the instances of ``kyl_top``, writes
-       ``build/pnr/boundaries.txt`` and checks every signal between two units
+       ``build/pnr/boundaries.txt`` and checks every signal between two units against the period and
+       for a register on one side
    * - ``syn/pnr/parse_check.tcl``
      - reads a unit's settings and SDC against a stand-in netlist
 
@@ -265,10 +265,16 @@ sides, the time left for the wires of the top is
 which must not be negative. The script takes the connections from the instances of ``kyl_top``, and
 a signal that passes one of the top's OR gates counts as driven by the unit before the gate. The
 gates themselves and the wires of the top are outside every layout, so the time left must hold
-them. The sum is also how a path that is combinational in both units is timed: neither layout sees the whole
-path, and only the sum of their two parts is checked. Each part is counted from the clock at the
-reference pin of its own unit, so the check holds only if the top's clock tree reaches both
-reference pins at the same time (see Known limits).
+them. Each part is counted from the clock at the reference pin of its own unit, so the check holds
+only if the top's clock tree reaches both reference pins at the same time (see Known limits).
+
+A signal must also be registered in one of its two units (Kyllini-LDPC units, section Unit
+boundaries), because neither layout sees the whole of a path that passes logic in both, and a sum
+of two worst parts need not be a path. The figures of each layout therefore say, for every port
+bus, what lies between the port and the unit's registers: only buffers and inverters (register),
+some other cell on one bit at least (logic), or a path to a port on the other side (through). The
+check fails every signal that is logic or through in both units. Every unit is laid out under the
+same budget of 500 ps at every port, which is also the budget of synthesis.
 
 Hold needs no such sum. Each unit meets hold with its ports at 20 ps outside, so the two parts of a
 path between units are each at least 30 ps long at both corners, and together they are longer than
@@ -527,7 +533,23 @@ is more than the clock-to-output delay and logic of short register paths give at
 Boundaries
 ^^^^^^^^^^
 
-``make pnr-boundaries`` checks 227 signals between 75 pairs of units, from the layouts above, all of
+The figures of this section come from the layouts of the RTL of commit ``e636d53``, made before
+the dispatch between the scheduler and the job table was registered. The split budgets that they
+describe are no longer in the constraints, and those layouts have no port_logic figures, so the
+check as it stands cannot run on them.
+
+The scheduler (RTL of commit ``e637dea``) and the job table (commit ``783fdf9``) were laid out again
+under the common budget, without the pin placement. The scheduler meets setup at WC by 130.5 ps and
+hold by 5.6 ps at BC and 37.8 ps at WC, with 198,956 cells and 23,329 µm² in 11 min 27 s. The job
+table meets setup at WC by 525.7 ps and hold by 13.8 ps at BC and 31.0 ps at WC, with 108,363
+cells and 14,780 µm². Both have no DRC or antenna violation. Between the two units every one of
+the 14 signals is registered in the driver, and the sum of the two inner parts leaves 74.1 ps
+(``job_since``) to 1,767.2 ps for the wires of the top. The job table's first layout on this RTL
+left −277.0 ps on ``now``, because the port took the count that every stamp of the table loads
+and the path out of the unit took 1,127 ps. The port now has a copy of the count of its own.
+``make pnr-boundaries`` needs the figures of all 16 units, so it was not run on these two alone.
+
+``make pnr-boundaries`` checked 227 signals between 75 pairs of units, from the layouts above, all of
 the RTL of commit ``e636d53``. Under the common budget of 500 ps at every port, five signals between
 the scheduler and the job table overran the period, by up to 591 ps in layouts of the RTL of commit
 ``8fa1433``: the time stamp ``now`` (job table to scheduler) and the four dispatch signals

@@ -116,13 +116,23 @@ module kyl_job_table
   } cpl_entry_t;
 
   // time base
+  // The port takes a copy of the count that drives nothing else, so the path out of the unit
+  // starts at flops beside the port and not at the ones that every stamp of the table loads.
+  stamp_t count;
+  (* dont_touch = "true" *)
+  stamp_t count_port;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now <= '0;
+      count      <= '0;
+      count_port <= '0;
     end else begin
-      now <= now + 1'b1;
+      count      <= count + 1'b1;
+      count_port <= count_port + 1'b1;
     end
   end
+
+  assign now = count_port;
 
   // per-job state, the full state vector for the assertions
   /* verilator lint_off UNUSEDSIGNAL */
@@ -147,7 +157,7 @@ module kyl_job_table
   kyl_job_state u_state (
       .clk                (clk),
       .rst_n              (rst_n),
-      .now                (now),
+      .now                (count),
       .submit_valid       (submit_take),
       .submit_job         (sub_data.job),
       .submit_class       (sub_data.job_class),
@@ -182,8 +192,10 @@ module kyl_job_table
 
   // submission and duplicate check
   logic submit_dup;
+  logic submit_hold;
 
   assign sub_ready   = rst_n;
+  assign submit_hold = sub_valid && rst_n;
   assign submit_dup  = sub_valid && job_live[sub_data.job];
   assign submit_take = sub_valid && rst_n && !submit_dup;
 
@@ -211,8 +223,8 @@ module kyl_job_table
   kyl_job_source u_source (
       .clk                (clk),
       .rst_n              (rst_n),
-      .now                (now),
-      .submit_take        (submit_take),
+      .now                (count),
+      .submit_hold        (submit_hold),
       .cpl_room           (cpl_room),
       .read_room          (read_room),
       .launch_room        (launch_room),
@@ -261,10 +273,10 @@ module kyl_job_table
         retry_bank: cur_retry_bank
     };
     s0_event.prof_valid = prof_valid[sub_data.profile];
-    if (submit_take) begin
+    if (submit_hold) begin
       s0_event.kind  = EVENT_SUBMIT;
       s0_event.job   = sub_data.job;
-      s0_event.taken = now;
+      s0_event.taken = count;
     end
   end
 
@@ -290,7 +302,7 @@ module kyl_job_table
       .write_enable (s2_valid && s2_outcome.write),
       .write_address(s2_job),
       .write_data   (write_entry),
-      .read_enable  (issue && !submit_take),
+      .read_enable  (issue),
       .read_address (s0_event.job),
       .read_data    (stored)
   );
@@ -318,7 +330,7 @@ module kyl_job_table
       .write_enable (totals_write),
       .write_address(totals_job),
       .write_data   (totals_written),
-      .read_enable  (issue && !submit_take && !totals_collide),
+      .read_enable  (issue && !totals_collide),
       .read_address (s0_event.job),
       .read_data    (totals_read)
   );
@@ -327,7 +339,7 @@ module kyl_job_table
     if (!rst_n) begin
       totals_forward <= 1'b0;
     end else begin
-      totals_forward <= issue && !submit_take && totals_collide;
+      totals_forward <= issue && totals_collide;
     end
   end
 
@@ -347,11 +359,12 @@ module kyl_job_table
     end
   end
 
+  // a duplicate loads stage 1 too, with its valid bit low
   always_ff @(posedge clk) begin
-    if (submit_take || issue) begin
+    if (submit_hold || issue) begin
       s1_event <= s0_event;
     end
-    if (submit_take) begin
+    if (submit_hold) begin
       s1_sub <= sub_data;
     end
   end
@@ -587,6 +600,10 @@ module kyl_job_table
   end
 
 `ifndef SYNTHESIS
+  // the two counts agree
+  assert property (@(posedge clk) disable iff (!rst_n) now == count)
+  else $error("kyl_job_table: the port's time base differs from the table's");
+
   // an abort request holds while waiting
   assert property (@(posedge clk) disable iff (!rst_n)
     abort_valid && !abort_ack |=> abort_valid && $stable(
@@ -627,7 +644,7 @@ module kyl_job_table
   else $error("kyl_job_table: abort of job %0d timed from another cycle", s1_event.job);
 
   // one payload event per cycle, never two of one job in flight
-  assert property (@(posedge clk) disable iff (!rst_n) !(submit_take && issue))
+  assert property (@(posedge clk) disable iff (!rst_n) !(submit_hold && issue))
   else $error("kyl_job_table: submission and event issued together");
   assert property (@(posedge clk) disable iff (!rst_n)
     s1_valid && s2_valid |-> s1_event.job != s2_job)
@@ -761,6 +778,14 @@ module kyl_job_table
   else $error("kyl_job_table: second record, or record of a job not admitted, for job %0d", s2_job);
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> record_queued[cpl_data.job])
   else $error("kyl_job_table: job %0d freed without its record", cpl_data.job);
+
+  // no dispatch reaches a job whose record, of an abort or any other end, is already queued
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hard_dispatch_valid |-> record_owed[hard_dispatch_job] && !record_queued[hard_dispatch_job])
+  else $error("kyl_job_table: dispatch of job %0d after its completion", hard_dispatch_job);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_dispatch_valid |-> record_owed[soft_dispatch_job] && !record_queued[soft_dispatch_job])
+  else $error("kyl_job_table: soft dispatch of job %0d after its completion", soft_dispatch_job);
   assert property (@(posedge clk) disable iff (!rst_n) ref_inc_valid |-> !refs_held[s1_event.job])
   else $error("kyl_job_table: references of job %0d raised twice", s1_event.job);
   assert property (@(posedge clk) disable iff (!rst_n)
