@@ -34,6 +34,7 @@ module kyl_sched_elect
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
     logic [NUM_JOBS-1:0] member;
 
+    // the pick needs the winner's index and age, never its deadline
     /* verilator lint_off UNUSEDSIGNAL */
     stamp_t tree_deadline;
     /* verilator lint_on UNUSEDSIGNAL */

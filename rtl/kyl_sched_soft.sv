@@ -186,6 +186,7 @@ module kyl_sched_soft
     end
   end
 
+  // the choices take the sign of the credit alone, and its value is watched by the testbench
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [17:0] credit;
   /* verilator lint_on UNUSEDSIGNAL */
