@@ -425,6 +425,32 @@ job has an iteration budget of 1 unless a test gives another.
      - R3. Background reads stop at the quota while host reads complete
    * - ``test_acceptance_swaps_and_drains``
      - the acceptance criterion at reduced size: 20 profile swaps and 4 drains under mixed traffic
+   * - ``test_cores_freed_with_new_winners`` (module ``test_sched_boundaries``)
+     - B1. Twelve production decodes fill both buffers of every hard core, so the cores free one
+       at a time; whenever a core is free and no job is hard-eligible, the held reads of ten host
+       jobs of the tiny code are released one a cycle, each with a deadline 64 cycles earlier than
+       the one before. Three rounds of three bursts, then the same on the soft pool with four
+       host soft attempts of budgets 6 to 15 that never converge in the four contexts and bursts
+       of clean soft attempts. A hard core must take no dispatch between a dispatch to it and the
+       ``core_load_start`` of that dispatch, and a soft context none before it shows the job or
+       the LLR generator hands the job back. A scene is a dispatch of a host job after which the
+       election holds, in each of the next 4 cycles, a host job of earlier deadline that rose
+       after it and is not yet dispatched; the test fails with fewer than 6 scenes on a pool, or
+       fewer than 2 in which the dispatched core or context was the only one free
+   * - ``test_abort_around_election`` (module ``test_sched_boundaries``)
+     - B2. Job 17 alone, its read held and released, then ``ABORT`` written after a delay that
+       grows by one cycle a trial, 40 trials on each pool (a hard decode of the tiny code, then a
+       soft attempt). The id is submitted again in the cycle after the completion is seen. A job
+       that was dispatched must complete at the end of that step, with status ok after a hard
+       decode and ok or aborted after a soft one, and never while a context holds it. A job that
+       was never dispatched must complete aborted and name no decoder. The new job must complete
+       as the model decides, with its own data. The test fails unless each pool reached aborts at
+       every offset from 0 to 10 cycles after the rise of the job's eligibility, and trials
+       aborted before eligibility, aborted while eligible and with the dispatch standing
+   * - ``test_one_word_codewords`` (module ``test_sched_boundaries``)
+     - fourteen host jobs of a code of 512 bits (Z = 64, 4 × 8 blocks) one at a time, each
+       loading into a hard core as one word while both of its buffers are free; each must
+       complete within 4,000 cycles
 
 ``KYL_LONG=1 make test SUITES=top_sched`` adds ``test_acceptance_swaps_and_drains_long`` with 200
 profile swaps and 20 drains, about seven minutes.
