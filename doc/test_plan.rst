@@ -540,6 +540,14 @@ left undecided when a context changed state around it for another reason than th
 protection changed there, or when the sign of a credit that the choice needs is not known; a decode
 that ended at the point is not judged. Every test reports the judged and undecided points.
 
+Every bound of these tests that needs the iteration length T_it takes it from the rules of
+Kyllini-LDPC soft core, section Cycle counts, applied to the code's soft list: circulants issue in
+list order one a cycle from the cycle after the start of the pass, a circulant waits for the
+write-back of its column by an earlier layer, the last circulant of a layer waits for the close of
+the layer before, and the next pass starts d + 10 cycles after the last issue. These rules give the
+iterations of that section's table (659, 663 and 657 cycles) and 117 cycles on the Z = 128 code of
+the short forms. The lengths measured between iteration pulses are printed only.
+
 In every soft-pool test a monitor fails the test when:
 
 * a job is held by two contexts, or is soft-eligible for more than three cycles while a context
@@ -613,9 +621,10 @@ every background decode runs its whole budget, which the test checks in the mode
        iterations of both cores. The short form runs the Z = 128 code with 128 iterations of
        warm-up and N = 512. The tolerance is the bound of that section,
        g · (N / 30 + 4) + N / 120 + 5 + N / 1,024 over N, with g = 1 + floor((E + T_llr) / T_it)
-       from E = 240, the profile's soft-attempt load with a cancel and T_it the longest iteration
-       measured. On the Z = 128 code (T_llr = 38) that is g = 3 and 0.143 when the longest
-       iteration measured is at most 139 cycles, and g = 2 and 0.101 from 140 to 278 cycles. With
+       from E = 240, the profile's soft-attempt load with a cancel and T_it the iteration that
+       the rules of Kyllini-LDPC soft core, section Cycle counts, give for the profile's soft
+       list (117 cycles on the Z = 128 code, 659 on the production profile). On the Z = 128 code
+       (T_llr = 38) that is g = 3 and 0.143. With
        ``KYL_LONG=1`` each runs the section's measurement, the production profile with 512 and
        N = 2,048, where g = 1 and the tolerance is 0.047. The
        test fails when the steady load is broken in any cycle of the window, and when fewer than 20
@@ -657,7 +666,8 @@ every background decode runs its whole budget, which the test checks in the mode
        protected. Host jobs with a budget of 3 and the earliest deadline are submitted while soft
        core 1 holds host work in both contexts and soft core 0 has a context free beside its
        protected background job, so they are placed beside the protected context. Each must end within H of the section Host progress on a protected core
-       for four passes, with T_it the longest iteration measured; every second one is aborted
+       for four passes, with T_it = 117 cycles from the cycle-count rules; every second one is
+       aborted
        while it is loaded or suspended beside the protected context and must complete within an
        iteration, the election latency and 200 cycles. Each binds to a bank of its own profile,
        which is committed away after its admission; once the job has completed that bank must
@@ -677,7 +687,8 @@ every background decode runs its whole budget, which the test checks in the mode
        iterations have completed after its rise, and must be dispatched within A for a = r = 0.
        The test fails when the credit is not at its lower limit at the rise, a background
        context is held then, or no host job is soft-eligible in some cycle of the wait. Small
-       Z = 128 code with T_it the longest iteration measured, at a share of 1 with a window of 1
+       Z = 128 code with T_it = 117 cycles from the cycle-count rules, at a share of 1 with a
+       window of 1
        (257 host iterations) and at the default share of 64 with a window of 16 (65 host
        iterations)
    * - ``test_background_wait_age_limit``
@@ -709,8 +720,8 @@ every background decode runs its whole budget, which the test checks in the mode
 and each phase and each share reached at least three times. With ``KYL_LONG=1`` the share tests
 run the long form above, and ``test_background_wait_production_default_table``,
 ``test_background_wait_production_share_1`` and ``test_background_wait_production_share_192``
-repeat the background wait on the production profile with T_it = 760, where A is 40,169, 136,585
-and 18,074 cycles. At a share of 192 the credit is taken to its lower limit by four background
+repeat the background wait on the production profile with T_it = 659 cycles from the cycle-count
+rules, where A is 36,129, 122,849 and 16,256 cycles. At a share of 192 the credit is taken to its lower limit by four background
 jobs of 18 iterations, because one pair within the largest budget of 30 cannot do it.
 
 In the short form each share test runs about 40,000 cycles, ``test_soft_share_mask_swaps`` about

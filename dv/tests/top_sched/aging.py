@@ -26,6 +26,36 @@ def count_pass(profile):
     return profile.soft_count + 8
 
 
+def iteration_cycles(profile):
+    """Cycles from the start of a soft pass to the next, by the rules of Kyllini-LDPC soft core,
+    section Cycle counts. Circulants issue in list order, one a cycle from the cycle after the
+    start. A circulant waits for the write-back of its column by an earlier layer, which for
+    position p of a layer whose last circulant issued in L comes in W4 of cycle L + 9 + p. The
+    last circulant of a layer waits for the close of the layer before, d + 1 cycles after that
+    layer's last issue, and the next pass starts d + 10 cycles after the last issue of the pass.
+    This gives the iterations of the document's table (659, 663 and 657 cycles)."""
+    layers, layer = [], []
+    for (_, column, _), last in zip(profile.soft_list, profile.soft_last_flags()):
+        layer.append(column)
+        if last:
+            layers.append(layer)
+            layer = []
+    written = {}
+    issue = 1
+    closed = 0
+    for layer in layers:
+        for position, column in enumerate(layer):
+            issue = max(issue, written.get(column, 0))
+            if position == len(layer) - 1:
+                issue = max(issue, closed)
+            issue += 1
+        last = issue - 1
+        for position, column in enumerate(layer):
+            written[column] = last + 10 + position
+        closed = last + len(layer) + 1
+    return last + len(layers[-1]) + 10
+
+
 def aging_bound(profile, iteration, share, window, ahead, resident, budget, shortest, longest,
                 cores=block.NUM_SOFT):
     """Cycles from a background job becoming soft-eligible to its dispatch under steady host soft

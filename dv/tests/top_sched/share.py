@@ -6,7 +6,7 @@ import codes
 from sched_env import Traffic, sched_word0
 from pool_env import (CTX_LOADED, CTX_LOADING, DEFAULT_MAP, PRODUCTION_ITERATION, SETTINGS_SETTLE,
                       SoftBench, busy_page, median)
-from aging import ELECTION, Queue, age_bound, load_cycles, wait_bound
+from aging import ELECTION, Queue, age_bound, iteration_cycles, load_cycles, wait_bound
 
 HOST_LIVE = 8
 BACKGROUND_LIVE = 6
@@ -37,25 +37,6 @@ def share_tolerance(iterations, code, iteration, cores=block.NUM_SOFT):
     if cores >= block.NUM_SOFT:
         bound += iterations / 1024
     return bound / iterations
-
-
-def running_lengths(probes):
-    """Cycles between two iteration pulses of one context that stayed running in between. A
-    pair of pulses around a suspension spans the other context's pass, which may be a count
-    pass and so carries no pulse of its own, and is left out."""
-    changes = {}
-    for cycle, core, ctx, *_ in probes.transitions:
-        changes.setdefault((core, ctx), []).append(cycle)
-    last = {}
-    lengths = []
-    for cycle, core, ctx, job, _ in probes.iterations:
-        previous = last.get(core)
-        if previous is not None and previous[1:] == (ctx, job):
-            marks = changes.get((core, ctx), [])
-            if bisect.bisect_left(marks, previous[0]) == bisect.bisect_left(marks, cycle):
-                lengths.append(cycle - previous[0])
-        last[core] = (cycle, ctx, job)
-    return lengths
 
 
 def two_sided(share, cores, quick_hosts):
@@ -180,18 +161,19 @@ class ShareScene:
         measured = background_iterations / total if total else 0.0
         expected = block.expected_share(share, cores)
         lengths = probes.iteration_lengths()
-        tolerance = share_tolerance(total, self.code, max(lengths, default=iteration), cores)
+        tolerance = share_tolerance(total, self.code, iteration_cycles(self.code), cores)
         judged = {outcome: count - choices_before.get(outcome, 0)
                   for outcome, count in probes.choices.items()}
         alternations = judged.get("alternating", 0)
         bench.log.info("%s: share %d/256, %d soft cores allowed background work, %s hosts on the "
                        "%s code: %d background of %d iterations in cycles %d to %d, delivered "
                        "%.3f, expected e = %.3f, tolerance %.3f; steady load broken in %d "
-                       "(no host) and %d (no background) of %d cycles; iteration %d cycles; "
-                       "preemption points in the window %s", name, share, cores,
+                       "(no host) and %d (no background) of %d cycles; iteration %d cycles, "
+                       "median measured %d; preemption points in the window %s", name, share,
+                       cores,
                        "one-iteration" if self.quick_hosts else "busy", form["code"],
                        background_iterations, total, start, end, measured, expected, tolerance,
-                       no_host, no_background, end - start,
+                       no_host, no_background, end - start, iteration_cycles(self.code),
                        median(lengths, 0),
                        ", ".join(f"{k} {v}" for k, v in sorted(judged.items()) if v))
         error = measured - expected
@@ -240,7 +222,7 @@ class ShareScene:
         wait, else the age bound A_L. Every wait that began after the table took effect is judged
         when it ended by the window's end, or is past its bound then."""
         bench = self.bench
-        slowest = max(running_lengths(self.probes), default=self.probes.iteration_limit)
+        slowest = iteration_cycles(self.code)
         worst = None
         judged = still_waiting = unsteady = 0
         kinds = set()

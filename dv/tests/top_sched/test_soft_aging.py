@@ -7,7 +7,7 @@ from kyl_model import block
 import codes
 from sched_env import Traffic, sched_word0
 from pool_env import AGE_SLACK, CTX_RUNNING, HOLDING, PRODUCTION_ITERATION, SoftBench, busy_page
-from aging import Queue, credit_iterations, wait_bound
+from aging import Queue, credit_iterations, iteration_cycles, wait_bound
 
 LONG = os.environ.get("KYL_LONG") == "1"
 
@@ -80,11 +80,7 @@ async def aging_worst(dut, name, share, window, seed, max_cycles, weights=(0, 0,
     await bench.wait_for(lambda: not background.live, 10 * budget * PRODUCTION_ITERATION,
                          "the background jobs that took the credit down to complete")
 
-    # the soft-core document gives iteration lengths for the production profile only
-    def iteration():
-        if production:
-            return PRODUCTION_ITERATION
-        return max(probes.iteration_lengths(), default=probes.iteration_limit)
+    iteration = iteration_cycles(code)
 
     # host soft work on both cores, with more waiting
     running = [True]
@@ -114,7 +110,7 @@ async def aging_worst(dut, name, share, window, seed, max_cycles, weights=(0, 0,
     rise = wait()[0]
 
     def bound():
-        return wait_bound(code, iteration(), share, window, ahead=0, resident=0,
+        return wait_bound(code, iteration, share, window, ahead=0, resident=0,
                           budget=BACKGROUND_BUDGET, shortest=HOST_BUDGET, longest=HOST_BUDGET,
                           residual=residual)
     # the credit's lower bound holds while the job is not aged, and without credit the age
@@ -142,7 +138,7 @@ async def aging_worst(dut, name, share, window, seed, max_cycles, weights=(0, 0,
                    "eligible at %d with the credit at %d, dispatched at %d after %d cycles and %d "
                    "host iterations; expected at least %s and at most %d cycles (%s, iteration "
                    "%d)", name, share, window, residual, job, rise, high, dispatch, waited,
-                   host_iterations, least, limit_cycles, kind, iteration())
+                   host_iterations, least, limit_cycles, kind, iteration)
     gap = host_gap(queue, rise, dispatch)
     if gap is not None:
         bench.error(f"no host job was soft-eligible at cycle {gap}, so the host stream did not "

@@ -6,7 +6,7 @@ import codes
 from sched_env import Traffic, sched_word0
 from pool_env import (CTX_FREE, CTX_LOADED, CTX_SUSPENDED, HOLDING, RUNNABLE, START_BOUND,
                       SoftBench, busy_page)
-from aging import ELECTION, fill_cycles, load_cycles
+from aging import ELECTION, fill_cycles, iteration_cycles, load_cycles
 
 BACKGROUND_PROFILE = 0
 HOST_PROFILE = 1
@@ -97,7 +97,7 @@ async def protected_scene(dut, share, seed):
                          "the background job on soft core 0 to be protected")
 
     # a target host job goes beside the protected context when soft core 1 is full
-    iteration = max(probes.iteration_lengths(), default=probes.iteration_limit)
+    iteration = iteration_cycles(code)
     # a target that does not converge runs its budget and the count pass
     bound = host_progress_bound(code, iteration, share, TARGET_BUDGET + 1)
     bench.max_cycles = bench.cycle + TARGET_TRIES * (bound + 2_000) + 40_000
