@@ -555,10 +555,14 @@ In every soft-pool test a monitor fails the test when:
 * a dispatched job shows loaded in another context than the one its dispatch named;
 * a suspended job loads into any other context;
 * a core holds two background contexts;
+* a job is dispatched to a soft core that was disabled or draining (``core_enabled`` low or
+  ``core_draining`` high) in every cycle from 4 cycles before the dispatch;
 * a host job is placed on a core with a context taken while the other core, allowed host work by
   its mask, has none taken in the cycle of the dispatch and the two before it (S3). The same
   placement also fails when the other core has none taken from the fall of the job's
-  ``soft_eligible`` bit to its load, where only dispatches made before the job's own count;
+  ``soft_eligible`` bit to its load, where only dispatches made before the job's own count. The
+  other core counts only when it was enabled and not draining in every cycle from 4 cycles before
+  the start of that span to its end, because a disabled or draining core takes no job;
 * a background job is placed while the credit is not positive and a host job stays eligible from
   16 cycles before to 64 cycles after that placement, unless the job's key, counted from the rise
   of its ``soft_eligible`` bit less 16 cycles, may have reached the age limit;
@@ -659,6 +663,16 @@ every background decode runs its whole budget, which the test checks in the mode
        judged preemption points of a protected core, and every preemption point of the run must
        go as the model chooses. The swap keeps core 0's background job in its context, which
        then yields to host work beside it
+   * - ``test_soft_share_drains``
+     - Drains under share traffic. The traffic of the share tests at a share of 192, with soft
+       core 0 drained to offline and brought back, soft core 1 drained with the drain cancelled
+       after 400 cycles, then the same with the cores swapped, 120 iterations of both cores
+       between two changes of ``CORE_ENABLE``. The monitor holds every placement to the enable and
+       drain state of both cores, and the preemption points to the protection that follows them.
+       The test fails unless a host placement was made while the other core was disabled or
+       draining, a host placement was judged against an idle core, a job went back to the table
+       from a drained core and a preemption point of a protected core with both kinds of work was
+       judged
    * - ``test_host_beside_protected_128``, ``test_host_beside_protected_120``
      - P2. Z = 128 code, window 8. Soft core 1 takes host work only and is kept busy by two host
        jobs with a budget of 6, while soft core 0 is closed and four background jobs wait, until

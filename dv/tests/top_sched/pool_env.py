@@ -270,7 +270,8 @@ class Credit:
 
     def protectable(self):
         """Protectable soft cores: enabled, and allowed a background class by the class masks of
-        the current scheduling table. The tests that follow the protection drain no soft core."""
+        the current scheduling table. A core drains only while its CORE_ENABLE bit is clear, so
+        the bit stands for both conditions."""
         model = self.probes.bench.model
         table = model.tables[TABLE_SCHED]
         return frozenset(block.protectable_cores(table.words[table.current][1],
@@ -396,6 +397,9 @@ class SoftProbes:
                                  for name in ("valid", "job", "core", "ctx")}
         self.return_handles = {name: child(dut, name) for name in
                                ("llr_return_valid", "llr_return_ready", "llr_return")}
+        self.core_handles = [child(dut, name) for name in ("core_enabled", "core_draining")]
+        self.open_log = collections.deque(maxlen=400)
+        self.placements = collections.Counter()
         self.reservations = Reservations()
         self.reserved_log = collections.deque(maxlen=400)
         self.reserved_placements = []
@@ -481,7 +485,16 @@ class SoftProbes:
             return []
         return [value.to_unsigned() >> (len(value) - JOB_BITS)]
 
+    def read_open(self):
+        """Bits of the soft cores that are enabled and not draining, as the scheduler's inputs
+        show them."""
+        enabled, draining = (read_lanes(handle, 1) for handle in self.core_handles)
+        if enabled is None or draining is None:
+            return 0
+        return (enabled[0] & ~draining[0]) >> SOFT_CORE_BASE & ((1 << SOFT_CORES) - 1)
+
     def sample(self, cycle):
+        self.open_log.append((cycle, self.read_open()))
         dispatches = self.read_dispatches()
         self.reservations.step(cycle, dispatches, self.read_returns())
         vector = self.read_eligible()
@@ -541,6 +554,7 @@ class SoftProbes:
                                        for core in self.contexts]))
         self.reserved_log.append((cycle, self.reservations.by_core()))
         for core, ctx, job in dispatches:
+            self.check_open(cycle, core, job)
             if not self.background_mask >> job & 1:
                 self.host_dispatches[job] = (cycle, core)
                 self.check_dispatch(cycle, core, job)
@@ -853,6 +867,20 @@ class SoftProbes:
         masks = history_values(self.bench.mask_history, low, high)
         return all(mask[SOFT_CORE_BASE + core] & 1 for mask in masks)
 
+    def open_throughout(self, core, low, high):
+        """True when a soft core was enabled and not draining in every sample of [low, high]."""
+        found = [bits >> core & 1 for cycle, bits in self.open_log if low <= cycle <= high]
+        return bool(found) and all(found)
+
+    def check_open(self, cycle, core, job):
+        """A core that is disabled or draining takes no job (section Placement). The scheduler
+        may place from inputs up to SETTINGS_SETTLE cycles old."""
+        if not any(bits >> core & 1 for when, bits in self.open_log
+                   if cycle - SETTINGS_SETTLE <= when <= cycle):
+            self.violation("placement", f"job {job} dispatched to soft core {core}, which was "
+                                        f"disabled or draining since cycle "
+                                        f"{cycle - SETTINGS_SETTLE}")
+
     def soft_masks_allow_host(self):
         table = self.bench.model.tables[TABLE_SCHED]
         word1 = table.words[table.current][1]
@@ -869,6 +897,10 @@ class SoftProbes:
         for other in range(SOFT_CORES):
             if other == mine or not self.core_takes_host(other, low, high):
                 continue
+            if not self.open_throughout(other, low - SETTINGS_SETTLE, high):
+                self.placements["other core closed"] += 1
+                continue
+            self.placements["judged"] += 1
             if passed_over(window, mine, other, job, dispatched):
                 kind = "S3"
             elif passed_over(ports_only(window), mine, other, job, dispatched):
