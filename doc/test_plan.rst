@@ -66,7 +66,9 @@ Every test also checks the following, on every transfer.
   the data. A job with status ok has every beat written once and every response in before its
   completion, and the host buffer holds its user data and metadata.
 * Ring records hold the completion record, zero padding and the phase bit at the next entry, in the
-  same order as the completion port. At most four ring writes wait for their responses.
+  same order as the completion port. No ring write is valid on AW while four earlier ring writes
+  wait for their responses, a response returning in that cycle included, because a ring write is
+  not offered to the write master at the in-flight limit.
 * While ``rst_n`` is low every ready and valid output is low, and the testbench's own inputs never
   change while they wait for ready.
 * After the traffic of a test, every counter, ``SLOT_STATUS``, ``BANK_STATUS`` and the reference
@@ -246,12 +248,18 @@ Tests
    * - ``test_ring_write_error``
      - SLVERR on a ring write with three later ring writes in flight and the next record waiting,
        made by holding the port and then the write responses; the ring cleared and restarted
-     - R6, ring stop, stale ring writes (at most those in flight and the one offered), no job
-       completed twice, ``RING_STATUS.ENTRY``
+     - R6, ring stop, stale ring writes (exactly the three in flight, because the next record's
+       write is not offered at the in-flight limit), no job completed twice, ``RING_STATUS.ENTRY``
+   * - ``test_ring_error_while_disabled``
+     - SLVERR on a ring write whose response is held until ``CTRL.RING_EN`` has been cleared,
+       then ``RING_EN`` set again and four more jobs
+     - ``ERR_STATUS.RING``, the error interrupt and ``RING_STATUS.ENTRY`` set without
+       ``RING_STATUS.STOPPED``, ``RING_TAIL`` left at the failed entry, writing resumed there
    * - ``test_ring_offered_write_at_error``
      - SLVERR on the only ring write in flight while the next one waits behind a data burst held
        by the W channel
      - ring write error while the next ring write is offered, which goes out once as a stale write
+       to the entry after the failed one
    * - ``test_short_mixed``
      - twelve jobs of the four classes on a small and the production profile, one rejected and
        one that needs a re-read, the ring on, a 15,000-cycle watchdog
@@ -358,15 +366,16 @@ Interpretations
 
 The interface document now settles the final step, decoder, iterations and syndrome weight of every
 status, the correction counts (defined for status ok only), DMA error over a failed CRC, the ring
-writes in flight and ``RING_STATUS.ENTRY`` after a stop. The model still accepts these readings:
+writes in flight, the ring writes at the in-flight limit and in the cycle of a failing response,
+and ``RING_STATUS.ENTRY`` after a stop. The model still accepts these readings:
 
 * An abort that meets a decode in flight may complete with the status that decode decides. With
   soft cores the decoder, iterations, syndrome weight and final step of an aborted job may be those
   of any decode of its last read, hard or soft, because the testbench cannot see which boundary
   read the mark. The soft-pool abort test still requires status aborted.
 * Ring writes may run ahead of ``RING_TAIL``; each write goes to the entry after the previous
-  write. After a failed ring write a stale write may go to the entry after the previous write or,
-  for the write offered when the failure arrived, to the failed entry.
+  write, also a stale write after a failed one, because a write offered before the failing
+  response keeps its data while it waits.
 
 Long runs
 ---------

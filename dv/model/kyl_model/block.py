@@ -996,11 +996,10 @@ class BlockModel:
 
     def ring_indexes(self):
         """Issue indexes that the next ring write may take. While the ring is stopped a write is
-        stale: one accepted behind the failed write goes to the entry after the previous write,
-        and the one offered when the failure arrived may take the issue index, which was set back
-        to the tail."""
+        stale, accepted or offered before the failing response, and goes to the entry after the
+        previous write, because an offered write holds its data."""
         if self.ring_stopped:
-            return [self.ring_sent, self.ring_tail]
+            return [self.ring_sent]
         return [self.ring_issue]
 
     def ring_issued(self, index=None):

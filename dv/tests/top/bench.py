@@ -409,6 +409,8 @@ class Bench:
         if self.high("s_axis_tvalid") and self.high("s_axis_tready"):
             self.seq_model.beat_accepted(cycle)
 
+        if self.high("m_axi_awvalid") and self.word("m_axi_awid") == RING_ID:
+            self.ring_offer_seen()
         if self.high("m_axi_awvalid") and self.high("m_axi_awready"):
             self.aw_seen(Burst(self.word("m_axi_awid"), self.word("m_axi_awaddr"),
                                self.word("m_axi_awlen"), self.word("m_axi_awsize"),
@@ -625,6 +627,16 @@ class Bench:
                            f"{block.RING_IN_FLIGHT} may")
         while self.w_waiting and burst in self.bursts:
             self.w_seen(*self.w_waiting.popleft())
+
+    def ring_offer_seen(self):
+        """A ring write on AW while four earlier ones wait for their responses was taken by the
+        write master at the in-flight limit, where the interface document has it not offered.
+        Called before this cycle's AW and B transfers are counted, so a response in this cycle
+        still counts as in flight."""
+        in_flight = sum(b.awid == RING_ID for b in self.bursts) + len(self.b_waiting[RING_ID])
+        if in_flight >= block.RING_IN_FLIGHT:
+            self.error(f"ring write offered on AW while {in_flight} ring writes wait for their "
+                       f"responses")
 
     def burst_error_decision(self, burst):
         end = burst.addr + 64 * (burst.length + 1)

@@ -280,13 +280,14 @@ async def ring_error_in_flight(dut, seed):
 
 @cocotb.test()
 async def test_ring_write_error(dut):
-    """A ring write error with later ring writes in flight stops the ring at the failed entry. No
-    ring write follows but those in flight and the one offered, no job completes twice, and
-    clearing then setting RING_EN resumes writing at the failed entry."""
+    """A ring write error with three later ring writes in flight stops the ring at the failed
+    entry. The next record's ring write is not offered while four are in flight, nor in the
+    cycle of the failing response, so no ring write follows but the three in flight. No job
+    completes twice, and clearing then setting RING_EN resumes writing at the failed entry."""
     bench, behind, after = await ring_error_in_flight(dut, 503)
-    if after is not None and (after > behind + 1 or after > block.RING_IN_FLIGHT):
+    if after is not None and (after != behind or behind != block.RING_IN_FLIGHT - 1):
         bench.error(f"{after} ring writes after the failed one, {behind} of them in flight when "
-                    f"it failed")
+                    f"it failed; expected the {block.RING_IN_FLIGHT - 1} in flight alone")
     await bench.read(block.REG_RING_STATUS)
     await bench.read(block.REG_RING_TAIL, expect=FAILED_ENTRY)
     await bench.read(block.REG_ERR_STATUS)
@@ -307,6 +308,63 @@ async def test_ring_write_error(dut):
     if len(bench.ring_records) != before + 8:
         bench.error(f"{len(bench.ring_records) - before} ring records after the restart, "
                     f"expected 8")
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_ring_error_while_disabled(dut):
+    """A ring write fails after CTRL.RING_EN was cleared with it in flight. The error sets
+    ERR_STATUS.RING, the error interrupt and RING_STATUS.ENTRY but not RING_STATUS.STOPPED,
+    RING_TAIL stays at the failed entry, and once RING_EN is set again the next record is written
+    there."""
+    bench = Bench(dut, seed=508, max_cycles=100_000, cpl_ready=1.0)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile}, ring=True, ring_size=16)
+    bench.ring_consumer_on = False
+    await bench.write(block.REG_IRQ_ENABLE, 0x2)
+    subs = [bench.submit(job, bench.new_page(profile, rber=0.002)) for job in range(2)]
+    await bench.wait_subs(subs)
+    await bench.wait_for(lambda: len(bench.ring_responses) == len(subs) and not bench.bursts and
+                         not any(bench.b_waiting.values()), 5_000, "the first ring writes to end")
+
+    failed = len(subs)
+    bench.error_response(RING_BASE + failed * 64, RING_BASE + (failed + 1) * 64, AxiResp.SLVERR)
+    bench.cpl_hold = True
+    sub = bench.submit(failed, bench.new_page(profile, rber=0.002))
+    await bench.wait_for(lambda: written(bench, sub), 20_000, "the job's output to be written")
+    responses = bench.ram.b_channel
+    responses.clear_pause_generator()
+    responses.pause = True
+    bench.cpl_hold = False
+    await bench.wait_for(lambda: len(bench.ring_aw_cycles) == failed + 1 and sub.get("completed"),
+                         5_000, f"the ring write of entry {failed}")
+    await bench.write(block.REG_CTRL, 0)
+    responses.pause = False
+    await bench.wait_for(lambda: len(bench.ring_responses) == failed + 1, 2_000,
+                         "the failing ring response")
+    bench.set_axi_pause(bench.axi_pause)
+    if bench.ring_responses[-1][1] == 0:
+        bench.error(f"the ring write of entry {failed} had no error response")
+    bench.cover["ring write error while RING_EN is clear"] += 1
+    await bench.read(block.REG_ERR_STATUS)
+    await bench.read(block.REG_RING_STATUS, expect=failed << 16)
+    await bench.read(block.REG_RING_TAIL, expect=failed)
+    await bench.check_irq()
+
+    await bench.write(block.REG_ERR_STATUS, 2)
+    await bench.write(block.REG_IRQ_STATUS, 2)
+    await bench.check_irq()
+    await bench.write(block.REG_CTRL, 1)
+    bench.realign_ring()
+    before = len(bench.ring_records)
+    for job in range(failed + 1, failed + 5):
+        bench.submit(job, bench.new_page(profile, rber=0.002))
+    await bench.finish()
+    if len(bench.ring_records) != before + 4:
+        bench.error(f"{len(bench.ring_records) - before} ring records after RING_EN was set "
+                    f"again, expected 4")
+    await bench.read(block.REG_RING_TAIL, expect=failed + 4)
     bench.assert_clean()
 
 
