@@ -83,15 +83,17 @@ the first and ``test_random_traffic`` the second.
 * ``s_axis_tready`` is high in every cycle out of reset, as Kyllini-LDPC slots, ingest and sense
   buffer, section Ingest, states for the shipped build, so a stream offered with ``tvalid`` held
   high moves one 64-byte beat per cycle, the 25.6 GB/s of 16 channels at 1.6 GB/s.
-* A hard core that is free for an election (``core_free`` and its enable bit high, no dispatch
-  pending, ``core_free`` seen low since its last dispatch) gets a dispatch in every cycle in which
-  a job has been hard-eligible for at least 6 cycles, the tree latency of a background winner, and
-  no hard dispatch was made in the 6 cycles before, the time for which a dispatched job can still
-  be offered. While a host job is hard-eligible only host jobs count, with 4 cycles of each, and
-  no background job may be dispatched. An idle soft core (enabled, not draining, no dispatch
-  pending, both contexts free) gets a soft dispatch under the times of a background winner, a
-  host job first whenever one is soft-eligible. The latency from eligibility or a free core to
-  each dispatch is printed.
+* The election latencies of Job table and hard-pool scheduler, section Scheduler, hold at the
+  dispatch ports, which carry the dispatch as the job table sees it. When a hard core has been
+  free for an election (``core_free`` and its enable bit high, no dispatch pending, ``core_free``
+  seen low since its last dispatch) and a job hard-eligible for at least 7 cycles, and no hard
+  dispatch was made in the 6 cycles before, the cycle carries a dispatch. While a host job is
+  hard-eligible only host jobs count, with 5 and 4 cycles, and no background job may be
+  dispatched. An idle soft core (enabled, not draining, no dispatch pending, both contexts free)
+  gets a soft dispatch under the times of 7 and 6 cycles, a host job first whenever one is
+  soft-eligible. Every dispatch names a job that was eligible in the cycle before it, and a
+  background job only when no host job was. The latency from eligibility or a free core to each
+  dispatch is printed.
 * From the cycle a job's sense request is taken to the end of its last packet, no hard or soft
   dispatch names the job and it is in neither eligibility vector. No soft context holds the job
   in the cycle its request is taken, and a context can take it later only by a soft dispatch.

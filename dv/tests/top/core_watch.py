@@ -7,12 +7,10 @@ NUM_HARD = 6
 CLOCK_MHZ = 400
 BEAT_BYTES = 64
 
-# a host winner leaves the trees 4 cycles after the eligibility it was elected from, and a
-# background winner 6, after its key and order stages
-HOST_ELECTION_CYCLES = 4
-ELECTION_CYCLES = 6
-# after a dispatch the trees may offer the dispatched job for up to six more cycles, four for the
-# host tree
+# election latencies to the dispatch seen at the job table, and the cycles after a dispatch in
+# which the pool may make none (Job table and hard-pool scheduler, section Scheduler)
+HOST_ELECTION_CYCLES = 5
+ELECTION_CYCLES = 7
 HOST_STALE_CYCLES = 4
 STALE_CYCLES = 6
 # reset and the first elections after it are left out
@@ -146,12 +144,14 @@ class ElectionWatch:
     """Hard dispatches against the election timing of the job table and hard-pool scheduler.
 
     A core is free for an election while core_free and its CORE_ENABLE bit are high, no dispatch
-    of its own is pending, and core_free was seen low since its last dispatch. Whenever such a core
-    exists, a job has been hard-eligible for ELECTION_CYCLES and no hard dispatch was made in the
+    of its own is pending, and core_free was seen low since its last dispatch. Whenever a core has
+    been free and a job hard-eligible for ELECTION_CYCLES, and no hard dispatch was made in the
     last STALE_CYCLES cycles, the cycle must carry a dispatch. While a host job is hard-eligible
-    only host jobs count, with HOST_ELECTION_CYCLES of eligibility and HOST_STALE_CYCLES without a
-    host dispatch, and no background job may be dispatched. Every class mask must allow every
-    core, which holds while the scheduling table keeps its reset value."""
+    only host jobs count, with HOST_ELECTION_CYCLES and HOST_STALE_CYCLES, and no background job
+    may be dispatched. The dispatch leaves a register of the scheduler, so it names a job that was
+    eligible in the cycle before and is judged against the host jobs of that cycle that were not
+    dispatched yet, whose bits fall only after the dispatch. Every class
+    mask must allow every core, which holds while the scheduling table keeps its reset value."""
 
     def __init__(self, bench, probes):
         self.bench = bench
@@ -162,6 +162,7 @@ class ElectionWatch:
         self.open_since = [None] * NUM_HARD
         self.last_dispatch = None
         self.last_host_dispatch = None
+        self.taken = set()
         self.dispatches = 0
         self.latencies = collections.Counter()
         self.late = 0
@@ -173,7 +174,9 @@ class ElectionWatch:
         bench = self.bench
         probes = self.probes
         eligible = probes("hard_eligible")
+        before = self.previous
         self.previous = track_rises(self.since, self.previous, eligible, cycle)
+        self.taken &= set(self.since)
         dispatch = probes("hard_dispatch_valid")
 
         # the core status matters only to a rule that can apply, or to a core still blocked
@@ -200,18 +203,19 @@ class ElectionWatch:
         settled = cycle - bench.reset_cycle >= SETTLE_CYCLES
         if dispatch:
             self.dispatched(cycle, probes("hard_dispatch_job"), probes("hard_dispatch_core"),
-                            free & enabled, settled)
+                            free & enabled, settled, before)
             return
         # while any host job is hard-eligible every core waits for the host winner
-        hosts = [job for job in self.since if self.host(job)]
+        hosts = [job for job in self.since if self.host(job) and job not in self.taken]
+        bound = HOST_ELECTION_CYCLES if hosts else ELECTION_CYCLES
         if hosts:
-            waiting = [job for job in hosts if self.since[job] <= cycle - HOST_ELECTION_CYCLES]
+            waiting = [job for job in hosts if self.since[job] <= cycle - bound]
             quiet = self.last_host_dispatch is None or \
                 self.last_host_dispatch <= cycle - HOST_STALE_CYCLES - 1
         else:
-            waiting = [job for job, start in self.since.items()
-                       if start <= cycle - ELECTION_CYCLES]
+            waiting = [job for job, start in self.since.items() if start <= cycle - bound]
             quiet = self.last_dispatch is None or self.last_dispatch <= cycle - STALE_CYCLES - 1
+        ready = [core for core in ready if self.open_since[core] <= cycle - bound]
         if settled and ready and waiting and quiet:
             self.late += 1
             self.stretch += 1
@@ -225,11 +229,12 @@ class ElectionWatch:
         else:
             self.stretch = 0
 
-    def dispatched(self, cycle, job, core, open_cores, settled):
+    def dispatched(self, cycle, job, core, open_cores, settled, before):
         bench = self.bench
         self.stretch = 0
-        if job not in self.since:
-            bench.error(f"hard dispatch of job {job}, which is not hard-eligible")
+        if not before >> job & 1:
+            bench.error(f"hard dispatch of job {job}, which was not hard-eligible in the cycle "
+                        f"before")
         # dispatch_pending of the core may already show this dispatch
         if core >= NUM_HARD or self.blocked[core] or not open_cores >> core & 1:
             bench.error(f"hard dispatch of job {job} to core {core}, which is not free")
@@ -237,8 +242,11 @@ class ElectionWatch:
             start = max(self.since[job], self.open_since[core] or cycle)
             self.latencies[cycle - start] += 1
         host = self.host(job)
-        if not host and any(self.host(other) for other in self.since):
-            bench.error(f"hard dispatch of background job {job} while a host job is hard-eligible")
+        waiting = [other for other in bits(before) if self.host(other) and other not in self.taken]
+        if not host and waiting:
+            bench.error(f"hard dispatch of background job {job} while host job {waiting[0]} was "
+                        f"hard-eligible and not dispatched in the cycle before")
+        self.taken.add(job)
         self.dispatches += 1
         self.last_dispatch = cycle
         if host:
@@ -261,12 +269,13 @@ class ElectionWatch:
 
 
 class SoftElectionWatch:
-    """Soft dispatches against the same election timing, for a soft core that is idle: enabled,
-    not draining, no dispatch pending, and both contexts free with no dispatch to them still
-    unseen. While such a core exists and no soft dispatch was made in the last STALE_CYCLES
+    """Soft dispatches against the election timing of an idle soft core: enabled, not draining,
+    no dispatch pending, and both contexts free with no dispatch to them still unseen. While a
+    core has been idle for ELECTION_CYCLES and no soft dispatch was made in the last STALE_CYCLES
     cycles, a job that has been soft-eligible for ELECTION_CYCLES gets a dispatch, a host job
     first whenever one is soft-eligible, because an idle core is the first place of a host winner
-    and takes a background winner when no host job waits."""
+    and takes a background winner when no host job waits. A dispatch names a job that was
+    soft-eligible in the cycle before."""
 
     def __init__(self, bench, probes):
         self.bench = bench
@@ -285,6 +294,7 @@ class SoftElectionWatch:
         bench = self.bench
         probes = self.probes
         eligible = probes("soft_eligible")
+        before = self.previous
         self.previous = track_rises(self.since, self.previous, eligible, cycle)
         dispatch = probes("soft_dispatch_valid")
         if not (eligible or dispatch or self.taken):
@@ -314,12 +324,13 @@ class SoftElectionWatch:
 
         settled = cycle - bench.reset_cycle >= SETTLE_CYCLES
         if dispatch:
-            self.dispatched(cycle, contexts, enabled, draining, settled)
+            self.dispatched(cycle, contexts, enabled, draining, settled, before)
             return
         hosts = [job for job in self.since if self.host(job)]
         candidates = hosts or list(self.since)
         waiting = [job for job in candidates if self.since[job] <= cycle - ELECTION_CYCLES]
         quiet = self.last_dispatch is None or self.last_dispatch <= cycle - STALE_CYCLES - 1
+        idle = [core for core in idle if self.idle_since[core] <= cycle - ELECTION_CYCLES]
         if settled and idle and waiting and quiet:
             self.late += 1
             if self.late <= 5:
@@ -328,13 +339,14 @@ class SoftElectionWatch:
                             f"since cycle {self.since[min(waiting)]}, last soft dispatch at cycle "
                             f"{self.last_dispatch}")
 
-    def dispatched(self, cycle, contexts, enabled, draining, settled):
+    def dispatched(self, cycle, contexts, enabled, draining, settled, before):
         bench = self.bench
         job = self.probes("soft_dispatch_job")
         core = self.probes("soft_dispatch_core")
         ctx = self.probes("soft_dispatch_ctx")
-        if job not in self.since:
-            bench.error(f"soft dispatch of job {job}, which is not soft-eligible")
+        if not before >> job & 1:
+            bench.error(f"soft dispatch of job {job}, which was not soft-eligible in the cycle "
+                        f"before")
         if contexts.get((core, ctx), (None,))[0] != CTX_FREE or (core, ctx) in self.taken or \
                 not enabled >> core & 1 or draining >> core & 1:
             bench.error(f"soft dispatch of job {job} to soft core {core} context {ctx}, which is "
