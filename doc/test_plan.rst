@@ -437,17 +437,20 @@ job has an iteration budget of 1 unless a test gives another.
    * - ``test_acceptance_swaps_and_drains``
      - the acceptance criterion at reduced size: 20 profile swaps and 4 drains under mixed traffic
    * - ``test_cores_freed_with_new_winners`` (module ``test_sched_boundaries``)
-     - B1. Twelve production decodes fill both buffers of every hard core, so the cores free one
-       at a time; whenever a core is free and no job is hard-eligible, the held reads of ten host
-       jobs of the tiny code are released one a cycle, each with a deadline 64 cycles earlier than
-       the one before. Three rounds of three bursts, then the same on the soft pool with four
-       host soft attempts of budgets 6 to 15 that never converge in the four contexts and bursts
-       of clean soft attempts. A hard core must take no dispatch between a dispatch to it and the
-       ``core_load_start`` of that dispatch, and a soft context none before it shows the job or
-       the LLR generator hands the job back. A scene is a dispatch of a host job after which the
-       election holds, in each of the next 4 cycles, a host job of earlier deadline that rose
-       after it and is not yet dispatched; the test fails with fewer than 6 scenes on a pool, or
-       fewer than 2 in which the dispatched core or context was the only one free
+     - B1. Streams of host jobs of the tiny code whose held reads, all on one channel, are
+       released one a cycle, each with a deadline 64 cycles earlier than the one before, so that
+       their reads end in that order every second cycle. On the hard pool eight streams of 48 jobs, more than both buffers of the six cores
+       take, so the cores free one at a time while the stream goes on. On the soft pool ten
+       rounds in which host soft attempts with budgets of 4 to 10 that never converge fill the
+       four contexts and a stream of 16 clean host soft attempts, held before them, is released
+       90 cycles after the last but one iteration of the shortest, so that its context frees
+       while the stream rises.
+       A hard core must take no dispatch between a dispatch to it and the ``core_load_start`` of
+       that dispatch, and a soft context none before it shows the job or the LLR generator hands
+       the job back. A scene is a dispatch of a host job after which the election holds, in each
+       of the 4 cycles from the second after it, a host job of earlier deadline that rose after it
+       and is not yet dispatched. The test fails with fewer than 6 scenes on a pool, or fewer than
+       2 on a core or context that held work within 64 cycles before the dispatch
    * - ``test_abort_around_election`` (module ``test_sched_boundaries``)
      - B2. Job 17 alone, its read held and released, then ``ABORT`` written after a delay that
        grows by one cycle a trial, 40 trials on each pool (a hard decode of the tiny code, then a

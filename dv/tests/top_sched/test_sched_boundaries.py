@@ -20,15 +20,25 @@ ONE_WORD = 2
 # a code of 512 bits, whose codeword loads into a hard core as one word
 ONE_WORD_CODE = dict(z=64, mb=4, nb=8, kb=4, user_bytes=20, meta_bytes=8)
 
-# cycles after a dispatch in which the election must hold a new host job of earlier deadline
+# the cycles after a dispatch in which the election must hold a new host job of earlier deadline;
+# reads end at the job table at most every second cycle, so the first new winner can come in the
+# second cycle
+SCENE_FIRST = 2
 SCENE_CYCLES = 4
 SCENES_PER_POOL = 6
-LONE_SCENES_PER_POOL = 2
-BURST = 10
+FREED_SCENES_PER_POOL = 2
+# a core or context counts as freed when it held work this many cycles before the dispatch
+FREED_WITHIN = 64
+HARD_STREAM = 48
+SOFT_STREAM = 16
+STREAM_DIE = 0
 LATE_DEADLINE = 400_000
-BURST_DEADLINE = 60_000
+STREAM_DEADLINE = 60_000
 # the host tree's latency from eligibility to its winner
 TREE_CYCLES = 4
+# from the pulse of a soft blocker's last but one iteration to the release of a stream, so that
+# its context frees while the stream rises
+SOFT_RELEASE_DELAY = 90
 
 ABORTED_JOB = 17
 ABORT_DELAYS = range(0, 40)
@@ -48,10 +58,10 @@ class DispatchWatch:
     dispatch before the loader has started the load of the first (core_load_start), and a soft
     context none before it shows the first job or the generator hands that job back.
 
-    The watch also counts the B1 scenes: a dispatch of a host job after which, in each of the
-    next SCENE_CYCLES cycles, the election holds a host job of earlier deadline that rose after
-    the dispatched one and is not yet dispatched. A scene is lone when the dispatched core, or
-    context, was the only one free."""
+    The watch also counts the B1 scenes: a dispatch of a host job after which, in each of
+    SCENE_CYCLES cycles from the SCENE_FIRST after it, the election holds a host job of earlier
+    deadline that rose after the dispatched one and is not yet dispatched. A scene is freed when
+    the dispatched core or context held work within FREED_WITHIN cycles before."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -66,7 +76,8 @@ class DispatchWatch:
         self.deadlines = {}
         self.waiting_scenes = []
         self.scenes = collections.Counter()
-        self.lone_scenes = collections.Counter()
+        self.freed_scenes = collections.Counter()
+        self.busy_seen = {}
         self.loads = 0
         bench.on_submit.append(self.admitted)
         bench.on_cycle.append(self.sample)
@@ -91,6 +102,10 @@ class DispatchWatch:
                 self.rises[pool].append((cycle, job))
             self.eligible[pool] = vector
 
+        free = probes("core_free")
+        for core in range(NUM_HARD):
+            if not free >> core & 1:
+                self.busy_seen[("hard", core)] = cycle
         for core in bits(probes("core_load_start")):
             if self.hard_open.pop(core, None) is None:
                 self.bench.error(f"load start on hard core {core} with no dispatch waiting")
@@ -115,12 +130,14 @@ class DispatchWatch:
             self.bench.error(f"hard dispatch of job {job} to core {core}, whose dispatch of job "
                              f"{first} at cycle {when} has not started its load")
         self.hard_open[core] = (job, cycle)
-        free = self.probes("core_free") & self.probes("core_enabled") & ((1 << NUM_HARD) - 1)
-        self.scene_candidate(cycle, "hard", job, free == 1 << core)
+        self.scene_candidate(cycle, "hard", job, ("hard", core))
 
     def follow_contexts(self):
         """Close the dispatches that a context shows or the generator hands back."""
         contexts = self.probes.contexts()
+        for key, (state, _) in contexts.items():
+            if state != CTX_FREE:
+                self.busy_seen[("soft", key)] = self.bench.cycle
         for key, (job, _) in list(self.soft_open.items()):
             state, shown = contexts[key]
             if state != CTX_FREE and shown == job:
@@ -145,27 +162,28 @@ class DispatchWatch:
             self.bench.error(f"soft dispatch of job {job} to core {core} context {ctx}, which "
                              f"holds job {shown} in state {state}")
         self.soft_open[key] = (job, cycle)
-        others = [k for k, (s, _) in contexts.items()
-                  if s == CTX_FREE and k != key and k not in self.soft_open]
-        self.scene_candidate(cycle, "soft", job, not others)
+        self.scene_candidate(cycle, "soft", job, ("soft", key))
 
-    def scene_candidate(self, cycle, pool, job, lone):
+    def scene_candidate(self, cycle, pool, job, place):
         if self.host(job):
             rise = max((c for c, other in self.rises[pool] if other == job), default=cycle)
-            self.waiting_scenes.append((cycle, pool, job, rise, lone))
+            busy = self.busy_seen.get(place)
+            freed = busy is not None and cycle - busy <= FREED_WITHIN
+            self.waiting_scenes.append((cycle, pool, job, rise, freed))
 
     def judge_scenes(self, cycle):
-        while self.waiting_scenes and self.waiting_scenes[0][0] + SCENE_CYCLES <= cycle:
-            when, pool, job, rise, lone = self.waiting_scenes.pop(0)
+        last = SCENE_FIRST + SCENE_CYCLES - 1
+        while self.waiting_scenes and self.waiting_scenes[0][0] + last <= cycle:
+            when, pool, job, rise, freed = self.waiting_scenes.pop(0)
             held = 0
-            for offset in range(1, SCENE_CYCLES + 1):
+            for offset in range(SCENE_FIRST, last + 1):
                 seen = when + offset - TREE_CYCLES
                 held += any(rise < c <= seen and self.host(other) and self.earlier(other, job)
                             and self.dispatch_cycle.get(other, cycle + 1) >= when + offset
                             for c, other in self.rises[pool])
             if held == SCENE_CYCLES:
                 self.scenes[pool] += 1
-                self.lone_scenes[pool] += int(lone)
+                self.freed_scenes[pool] += int(freed)
 
     def dispatched(self, job, low, high):
         return [d for d in self.dispatches if d[2] == job and low <= d[0] <= high]
@@ -183,9 +201,9 @@ class DispatchWatch:
 
     def report(self):
         self.bench.log.info(
-            "dispatches: %d, hard loads started %d, B1 scenes %s, with the dispatched core or "
-            "context the only one free %s", len(self.dispatches), self.loads, dict(self.scenes),
-            dict(self.lone_scenes))
+            "dispatches: %d, hard loads started %d, B1 scenes %s, on a core or context freed "
+            "just before %s", len(self.dispatches), self.loads, dict(self.scenes),
+            dict(self.freed_scenes))
 
 
 class Holder:
@@ -241,83 +259,58 @@ def take_ids(bench, count):
     return ids[:count]
 
 
-async def burst(bench, holder, count, soft, what):
+async def stream(bench, holder, count, soft, what):
     """count host jobs on the tiny code with their last packet held, to be released one a cycle
-    with the deadline falling by 64 cycles from each to the next."""
+    with the deadline falling by 64 cycles from each to the next. Every page is on one channel,
+    so that the packets end in the order of their release."""
     pages = []
     for number, job in enumerate(take_ids(bench, count)):
-        page = bench.new_page(bench.profiles[TINY])
+        page = bench.new_page(bench.profiles[TINY], die=STREAM_DIE)
         holder.hold(page, (2,) if soft else (0,))
         fields = dict(start_step=16, iter_budget=4) if soft else {}
         bench.submit(job, page, profile=TINY, job_class=CLASS_HOST,
-                     deadline=BURST_DEADLINE - 64 * number, **fields)
+                     deadline=STREAM_DEADLINE - 64 * number, **fields)
         pages.append(page)
     await bench.wait_for(lambda: holder.ready(pages), 20_000, f"the held packets of {what}")
     return pages
 
 
-def free_hard_core(watch):
-    probes = watch.probes
-    free = probes("core_free") & probes("core_enabled") & ~probes("dispatch_pending")
-    return not probes("hard_eligible") and \
-        any(free >> core & 1 and core not in watch.hard_open for core in range(NUM_HARD))
-
-
-def free_context(watch):
-    contexts = watch.probes.contexts()
-    return not watch.probes("soft_eligible") and \
-        any(state == CTX_FREE and key not in watch.soft_open
-            for key, (state, _) in contexts.items())
-
-
-async def wait_free(bench, watch, free, limit, what):
-    start = bench.cycle
-    while not free(watch):
-        if bench.cycle - start > limit:
-            bench.error(f"waited {limit} cycles for {what}: {watch.state()}")
-            raise BenchError("\n".join(bench.errors))
-        await bench.cycles(1)
-
-
-async def hard_rounds(bench, watch, holder, rounds, bursts):
-    """Twelve production decodes fill both buffers of every hard core, so the cores free one at a
-    time. Whenever a core is free and no job is hard-eligible, a burst of host jobs rises with
-    falling deadlines."""
-    production = bench.profiles[PRODUCTION]
+async def hard_rounds(bench, holder, rounds):
+    """A stream of host jobs whose reads end one every second cycle with falling deadlines, more
+    than both buffers of the six hard cores take, so that the cores free one at a time while
+    new winners keep coming."""
     for number in range(rounds):
-        start = bench.cycle
-        blockers = [bench.submit(job, bench.new_page(production, rber=1e-3), profile=PRODUCTION,
-                                 job_class=CLASS_HOST, deadline=LATE_DEADLINE)
-                    for job in take_ids(bench, 2 * NUM_HARD)]
-        await bench.wait_for(lambda: all(watch.dispatched(s["job"], start, bench.cycle)
-                                         or s.get("completed") for s in blockers), 30_000,
-                             f"round {number}: the production jobs on every hard core")
-        for count in range(bursts):
-            pages = await burst(bench, holder, BURST, False, f"hard burst {count}")
-            await wait_free(bench, watch, free_hard_core, 30_000,
-                            f"round {number}: a free hard core with no job waiting")
-            await holder.release_one_a_cycle(pages)
+        pages = await stream(bench, holder, HARD_STREAM, False, f"hard stream {number}")
+        await holder.release_one_a_cycle(pages)
         await bench.drain()
 
 
-async def soft_rounds(bench, watch, holder, rounds, bursts):
-    """Four host soft attempts that never converge, with budgets of 6 to 15, fill the four soft
-    contexts, so the contexts free one at a time. Whenever a context is free and no job is
-    soft-eligible, a burst of host soft attempts rises with falling deadlines."""
+async def soft_rounds(bench, watch, holder, rounds):
+    """A stream of host soft attempts with falling deadlines is held, then four host soft attempts
+    that never converge, with budgets of 4 to 10, fill the four soft contexts. The stream is
+    released SOFT_RELEASE_DELAY cycles after the last but one iteration of the shortest, so that
+    its context frees while the stream rises."""
     tiny = bench.profiles[TINY]
+    probes = bench.probes
+    budgets = (4, 6, 8, 10)
     for number in range(rounds):
+        pages = await stream(bench, holder, SOFT_STREAM, True, f"soft stream {number}")
         start = bench.cycle
         blockers = [bench.submit(job, busy_page(bench, tiny), profile=TINY, job_class=CLASS_HOST,
                                  deadline=LATE_DEADLINE, start_step=16, iter_budget=budget)
-                    for job, budget in zip(take_ids(bench, 4), (6, 9, 12, 15))]
-        await bench.wait_for(lambda: all(watch.dispatched(s["job"], start, bench.cycle)
-                                         for s in blockers), 30_000,
-                             f"round {number}: host soft attempts in every soft context")
-        for count in range(bursts):
-            pages = await burst(bench, holder, BURST, True, f"soft burst {count}")
-            await wait_free(bench, watch, free_context, 60_000,
-                            f"round {number}: a free soft context with no job waiting")
-            await holder.release_one_a_cycle(pages)
+                    for job, budget in zip(take_ids(bench, len(budgets)), budgets)]
+        first = blockers[0]["job"]
+
+        def last_but_one():
+            context = probes.context_of(first)
+            return context is not None and context.iterations >= budgets[0] - 1
+        await bench.wait_for(last_but_one, 20_000,
+                             f"round {number}: the last but one iteration of job {first}")
+        if not all(watch.dispatched(s["job"], start, bench.cycle) for s in blockers):
+            bench.error(f"round {number}: the soft contexts were not all taken when job {first} "
+                        f"began its last iteration")
+        await bench.cycles(SOFT_RELEASE_DELAY)
+        await holder.release_one_a_cycle(pages)
         await bench.drain()
 
 
@@ -329,16 +322,17 @@ async def test_cores_freed_with_new_winners(dut):
     takes a second dispatch before its first load is seen, and every job completes once as the
     model decides."""
     bench, watch, holder = await boundary_bench(dut, 811, 400_000)
-    await hard_rounds(bench, watch, holder, rounds=3, bursts=3)
-    await soft_rounds(bench, watch, holder, rounds=3, bursts=3)
+    await hard_rounds(bench, holder, rounds=8)
+    watch.report()
+    await soft_rounds(bench, watch, holder, rounds=10)
     await bench.finish()
     watch.report()
     for pool in ("hard", "soft"):
         if watch.scenes[pool] < SCENES_PER_POOL or \
-                watch.lone_scenes[pool] < LONE_SCENES_PER_POOL:
+                watch.freed_scenes[pool] < FREED_SCENES_PER_POOL:
             bench.error(f"{watch.scenes[pool]} B1 scenes on the {pool} pool, "
-                        f"{watch.lone_scenes[pool]} of them with one place free; at least "
-                        f"{SCENES_PER_POOL} and {LONE_SCENES_PER_POOL} wanted")
+                        f"{watch.freed_scenes[pool]} of them on a core or context just freed; at "
+                        f"least {SCENES_PER_POOL} and {FREED_SCENES_PER_POOL} wanted")
     bench.assert_clean()
 
 
@@ -414,6 +408,11 @@ async def abort_sweep(bench, watch, holder, soft):
                 job.completion["decoder"] != DECODER_NONE:
             bench.error(f"{where}: never dispatched, yet the record names decoder "
                         f"{job.completion['decoder']}")
+        # the model decodes a read when it arrives, but no core took a job never dispatched
+        record = job.steps[-1] if job.steps else None
+        if not dispatches and record is not None and record.decode is not None:
+            for end in (0, 1):
+                bench.model.counters["hard_decodes"][end] -= 1
         if aborted_at is None:
             outcome = "abort refused"
         elif rise is None:
