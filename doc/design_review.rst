@@ -4,7 +4,8 @@ Kyllini-LDPC design review
 The plan was reviewed before design work with only the requirements and the plan at hand, and a
 second time later by reading the plan and the requirements alone. The change that protects the
 background contexts of both soft cores above a share of 128 was reviewed once more in the same
-way. A reading of the code of the soft-pool share and timing changes gave the last four findings.
+way. A reading of the code of the soft-pool share and timing changes gave findings C1 to C4, and
+the review of the registered unit boundaries B1 and B2.
 Each finding below is a case that failed on the plan or the code, the fix now in the specification,
 and the test or run that covers it. Every covering test named here runs in ``make test``. The runs
 named here (the protocol and pipeline models, the hard sweep model, synthesis and the equivalence
@@ -273,3 +274,39 @@ Code of the share and timing changes
      - A concurrent assertion in ``kyl_top`` (``a_no_release_while_packet_outstanding``), and the
        exclusion's reason names it.
      - every top-level suite
+
+Registered unit boundaries
+--------------------------
+
+Registering every signal between two units was reviewed once, by one reviewer with the
+requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Hard core 0 has its spare buffer free. Host job H1 is sent to it, and H2, of earlier
+       deadline, wins in the next cycle while core 0 still looks free, because its status reaches
+       the scheduler through a register. H2 goes to the same buffer and one job never completes.
+       A soft context can take two jobs in the same way.
+     - high
+     - The scheduler marks each core and soft context that it dispatches to as taken in its own
+       flops until the unit's registered status shows the load.
+     - ``test_cores_freed_with_new_winners``; the election watches of ``test_recovery_ladder`` and
+       ``test_random_traffic``
+   * - B2
+     - Job 17 is eligible and aborted in the cycle in which the scheduler, working from registered
+       eligibility, sends it to a hard core. The table has already completed the job and freed its
+       slot and banks, firmware submits id 17 again, and the old decode's result lands on the new
+       job.
+     - high
+     - An abort of an eligible job clears its eligibility and completes it only once the cycle in
+       which a dispatch of it can still reach the job table has passed with none. A dispatch in
+       that cycle stands, and the job completes at the end of that step.
+     - ``test_abort_around_election``
