@@ -176,7 +176,8 @@ class ElectionWatch:
         eligible = probes("hard_eligible")
         before = self.previous
         self.previous = track_rises(self.since, self.previous, eligible, cycle)
-        self.taken &= set(self.since)
+        # a job stays taken while its bit may still be judged, up to a cycle after it falls
+        self.taken = {job for job in self.taken if before >> job & 1 or job in self.since}
         dispatch = probes("hard_dispatch_valid")
 
         # the core status matters only to a rule that can apply, or to a core still blocked
@@ -187,6 +188,9 @@ class ElectionWatch:
         free = probes("core_free")
         pending = probes("dispatch_pending")
         enabled = probes("core_enabled")
+        # dispatch_pending shows a dispatch from the cycle it reaches the job table, so its
+        # latency counts from the cycles before
+        opened = list(self.open_since)
         ready = []
         for core in range(NUM_HARD):
             if not free >> core & 1:
@@ -203,7 +207,7 @@ class ElectionWatch:
         settled = cycle - bench.reset_cycle >= SETTLE_CYCLES
         if dispatch:
             self.dispatched(cycle, probes("hard_dispatch_job"), probes("hard_dispatch_core"),
-                            free & enabled, settled, before)
+                            free & enabled, settled, before, opened)
             return
         # while any host job is hard-eligible every core waits for the host winner
         hosts = [job for job in self.since if self.host(job) and job not in self.taken]
@@ -229,7 +233,7 @@ class ElectionWatch:
         else:
             self.stretch = 0
 
-    def dispatched(self, cycle, job, core, open_cores, settled, before):
+    def dispatched(self, cycle, job, core, open_cores, settled, before, opened):
         bench = self.bench
         self.stretch = 0
         if not before >> job & 1:
@@ -239,7 +243,7 @@ class ElectionWatch:
         if core >= NUM_HARD or self.blocked[core] or not open_cores >> core & 1:
             bench.error(f"hard dispatch of job {job} to core {core}, which is not free")
         elif settled and job in self.since:
-            start = max(self.since[job], self.open_since[core] or cycle)
+            start = max(self.since[job], opened[core] or cycle)
             self.latencies[cycle - start] += 1
         host = self.host(job)
         waiting = [other for other in bits(before) if self.host(other) and other not in self.taken]
@@ -305,6 +309,7 @@ class SoftElectionWatch:
         draining = probes("core_draining") >> NUM_HARD
         contexts = probes.contexts()
 
+        idled = list(self.idle_since)
         idle = []
         for core in range(bench.soft_cores):
             for ctx in range(2):
@@ -324,7 +329,7 @@ class SoftElectionWatch:
 
         settled = cycle - bench.reset_cycle >= SETTLE_CYCLES
         if dispatch:
-            self.dispatched(cycle, contexts, enabled, draining, settled, before)
+            self.dispatched(cycle, contexts, enabled, draining, settled, before, idled)
             return
         hosts = [job for job in self.since if self.host(job)]
         candidates = hosts or list(self.since)
@@ -339,7 +344,7 @@ class SoftElectionWatch:
                             f"since cycle {self.since[min(waiting)]}, last soft dispatch at cycle "
                             f"{self.last_dispatch}")
 
-    def dispatched(self, cycle, contexts, enabled, draining, settled, before):
+    def dispatched(self, cycle, contexts, enabled, draining, settled, before, idled):
         bench = self.bench
         job = self.probes("soft_dispatch_job")
         core = self.probes("soft_dispatch_core")
@@ -351,8 +356,8 @@ class SoftElectionWatch:
                 not enabled >> core & 1 or draining >> core & 1:
             bench.error(f"soft dispatch of job {job} to soft core {core} context {ctx}, which is "
                         f"not free")
-        elif settled and job in self.since and self.idle_since[core] is not None:
-            self.latencies[cycle - max(self.since[job], self.idle_since[core])] += 1
+        elif settled and job in self.since and idled[core] is not None:
+            self.latencies[cycle - max(self.since[job], idled[core])] += 1
         self.taken[(core, ctx)] = job
         self.dispatches += 1
         self.last_dispatch = cycle
