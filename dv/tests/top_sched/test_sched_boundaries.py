@@ -14,8 +14,7 @@ from pool_env import CTX_FREE, JOB_BITS, SoftBench, busy_page
 
 # profile indices of the bench
 TINY = 0
-PRODUCTION = 1
-ONE_WORD = 2
+ONE_WORD = 1
 
 # a code of 512 bits, whose codeword loads into a hard core as one word
 ONE_WORD_CODE = dict(z=64, mb=4, nb=8, kb=4, user_bytes=20, meta_bytes=8)
@@ -246,8 +245,7 @@ async def boundary_bench(dut, seed, max_cycles):
                       sreq_ready=1.0, latency=(0, 0), axis_pause=0.0, axi_pause=0.0)
     await bench.start()
     bench.probes.iteration_limit = 400
-    bench.profiles = {TINY: codes.get_profile("tiny"), PRODUCTION: codes.get_profile("production"),
-                      ONE_WORD: one_word_profile()}
+    bench.profiles = {TINY: codes.get_profile("tiny"), ONE_WORD: one_word_profile()}
     await bench.setup(bench.profiles, epoch=0x5B)
     return bench, DispatchWatch(bench), Holder(bench)
 
