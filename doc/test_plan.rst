@@ -693,7 +693,11 @@ every background decode runs its whole budget, which the test checks in the mode
        the credit reaches its ceiling; soft core 0 is then opened and its background job is
        protected. Host jobs with a budget of 3 and the earliest deadline are submitted while soft
        core 1 holds host work in both contexts and soft core 0 has a context free beside its
-       protected background job, so they are placed beside the protected context. Each must end within H of the section Host progress on a protected core
+       protected background job, so they are placed beside the protected context. At a share of
+       120 soft core 0 yields to host work after 16 background iterations, so that a filler can
+       take its free context at rank 1 of the placement. There a third filler keeps soft core 1
+       full, and a filler that ends beside the protected context is replaced only once the next
+       target is placed. Each must end within H of the section Host progress on a protected core
        for four passes, with T_it = 117 cycles from the cycle-count rules; every second one is
        aborted
        while it is loaded or suspended beside the protected context and must complete within an

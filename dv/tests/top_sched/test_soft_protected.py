@@ -54,7 +54,7 @@ def scene_open(probes):
         all(c.state in HOLDING and c.host for c in probes.contexts[1])
 
 
-async def protected_scene(dut, share, seed):
+async def protected_scene(dut, share, seed, filler_live=FILLER_LIVE):
     bench = SoftBench(dut, seed=seed, max_cycles=100_000, cpl_ready=1.0, sreq_ready=1.0,
                       latency=(0, 8), axis_pause=0.0, sub_gap=0.0)
     await bench.start()
@@ -70,11 +70,22 @@ async def protected_scene(dut, share, seed):
     background = Traffic(bench, ids=range(40, 100))
     targets = Traffic(bench, ids=range(100, 128))
     running = [True]
+    # fillers that end on soft core 0 wait while a scene is being set
+    holding = [False]
+    deferred = []
 
-    def submit_filler(*_):
-        if running[0]:
-            fillers.submit(bench.rng.choice(pages), profile=BACKGROUND_PROFILE, job_class=0,
-                           start_step=16, iter_budget=FILLER_BUDGET, deadline=90_000)
+    def filler_core(job_id):
+        return next((core for _, core, _, _, _, job, _ in reversed(probes.transitions)
+                     if job == job_id), None)
+
+    def submit_filler(job=None, record=None):
+        if not running[0]:
+            return
+        if job is not None and holding[0] and filler_core(job.id) == 0:
+            deferred.append(job.id)
+            return
+        fillers.submit(bench.rng.choice(pages), profile=BACKGROUND_PROFILE, job_class=0,
+                       start_step=16, iter_budget=FILLER_BUDGET, deadline=90_000)
 
     def submit_background(*_):
         if running[0]:
@@ -85,7 +96,7 @@ async def protected_scene(dut, share, seed):
     background.on_done.append(submit_background)
     for _ in range(4):
         submit_background()
-    for _ in range(FILLER_LIVE):
+    for _ in range(filler_live):
         submit_filler()
 
     # host work on soft core 1 fills the credit while background work waits
@@ -100,14 +111,18 @@ async def protected_scene(dut, share, seed):
     iteration = iteration_cycles(code)
     # a target that does not converge runs its budget and the count pass
     bound = host_progress_bound(code, iteration, share, TARGET_BUDGET + 1)
-    bench.max_cycles = bench.cycle + TARGET_TRIES * (bound + 2_000) + 40_000
+    # a filler placed beside the protected context holds the scene off until it ends there
+    scene_limit = host_progress_bound(code, iteration, share, FILLER_BUDGET + 1)
+    bench.max_cycles = bench.cycle + TARGET_TRIES * (scene_limit + bound + 2_000) + 40_000
     completed, aborted, elsewhere = [], [], []
     for number in range(TARGET_TRIES):
         if len(completed) >= TARGET_SCENES and len(aborted) >= TARGET_SCENES:
             break
         # submitted while soft core 1 is full, so that the free context of soft core 0 is the
-        # only place for it
-        await bench.wait_for(lambda: scene_open(probes), bound,
+        # only place for it. With a filler to spare, one that ends beside the protected context
+        # is not replaced until the target is placed, so that the target takes that context.
+        holding[0] = filler_live > FILLER_LIVE
+        await bench.wait_for(lambda: scene_open(probes), scene_limit,
                              "soft core 1 full of host work beside a free context on the "
                              "protected soft core 0")
         job = targets.submit(bench.rng.choice(pages), profile=HOST_PROFILE, job_class=0,
@@ -119,6 +134,10 @@ async def protected_scene(dut, share, seed):
         await bench.wait_for(lambda: probes.context_of(job) is not None, 20_000,
                              f"target job {job} to be placed")
         placed = bench.cycle
+        holding[0] = False
+        while deferred:
+            deferred.pop()
+            submit_filler()
         if beside_protected(probes, job) is None:
             elsewhere.append(job)
             await bench.wait_job(job, bound, f"target job {job} to complete")
@@ -173,7 +192,10 @@ async def test_host_beside_protected_128(dut):
 
 @cocotb.test()
 async def test_host_beside_protected_120(dut):
-    await protected_scene(dut, 120, seed=652)
+    """The same at a share of 120, where soft core 0 yields to host work after 16 background
+    iterations, so that a filler can take its free context at rank 1 of the placement. A third
+    filler keeps soft core 1 full meanwhile."""
+    await protected_scene(dut, 120, seed=652, filler_live=3)
 
 
 @cocotb.test()
