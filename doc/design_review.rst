@@ -296,7 +296,8 @@ Registered unit boundaries and read-level tracking
      - The scheduler marks every buffer and soft context that it dispatches to as taken in its own
        flops until the unit's registered status shows the load.
      - ``test_cores_freed_with_new_winners`` and ``test_one_word_codewords``; the scheduler's
-       assertion that no buffer or context takes a second dispatch before its first load is seen
+       assertion that no buffer or context takes a second dispatch before its first load is seen;
+       the election watches of ``test_recovery_ladder`` and ``test_random_traffic``
    * - B2
      - Job 17 is eligible and aborted in the cycle in which the scheduler, working from registered
        eligibility, sends it to a hard core. The table completes 17 and frees its slot and banks,

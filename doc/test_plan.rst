@@ -116,7 +116,9 @@ Every test also checks the following, on every transfer.
   the data. A job with status ok has every beat written once and every response in before its
   completion, and the host buffer holds its user data and metadata.
 * Ring records hold the completion record, zero padding and the phase bit at the next entry, in the
-  same order as the completion port. At most four ring writes wait for their responses.
+  same order as the completion port. No ring write is valid on AW while four earlier ring writes
+  wait for their responses, a response returning in that cycle included, because a ring write is
+  not offered to the write master at the in-flight limit.
 * While ``rst_n`` is low every ready and valid output is low, and the testbench's own inputs never
   change while they wait for ready.
 * After the traffic of a test, every counter, ``SLOT_STATUS``, ``BANK_STATUS`` and the reference
@@ -131,15 +133,17 @@ the first and ``test_random_traffic`` the second.
 * ``s_axis_tready`` is high in every cycle out of reset, as Kyllini-LDPC slots, ingest and sense
   buffer, section Ingest, states for the shipped build, so a stream offered with ``tvalid`` held
   high moves one 64-byte beat per cycle, the 25.6 GB/s of 16 channels at 1.6 GB/s.
-* A hard core that is free for an election (``core_free`` and its enable bit high, no dispatch
-  pending, ``core_free`` seen low since its last dispatch) gets a dispatch in every cycle in which
-  a job has been hard-eligible for at least 6 cycles, the tree latency of a background winner, and
-  no hard dispatch was made in the 6 cycles before, the time for which a dispatched job can still
-  be offered. While a host job is hard-eligible only host jobs count, with 4 cycles of each, and
-  no background job may be dispatched. An idle soft core (enabled, not draining, no dispatch
-  pending, both contexts free) gets a soft dispatch under the times of a background winner, a
-  host job first whenever one is soft-eligible. The latency from eligibility or a free core to
-  each dispatch is printed.
+* The election latencies of Job table and hard-pool scheduler, section Scheduler, hold at the
+  dispatch ports, which carry the dispatch as the job table sees it. When a hard core has been
+  free for an election (``core_free`` and its enable bit high, no dispatch pending, ``core_free``
+  seen low since its last dispatch) and a job hard-eligible for at least 7 cycles, and no hard
+  dispatch was made in the 6 cycles before, the cycle carries a dispatch. While a host job is
+  hard-eligible only host jobs count, with 5 and 4 cycles, and no background job may be
+  dispatched. An idle soft core (enabled, not draining, no dispatch pending, both contexts free)
+  gets a soft dispatch under the times of 7 and 6 cycles, a host job first whenever one is
+  soft-eligible. Every dispatch names a job that was eligible in the cycle before it, and a
+  background job only when no host job was. The latency from eligibility or a free core to each
+  dispatch is printed.
 * From the cycle a job's sense request is taken to the end of its last packet, no hard or soft
   dispatch names the job and it is in neither eligibility vector. No soft context holds the job
   in the cycle its request is taken, and a context can take it later only by a soft dispatch.
@@ -296,12 +300,18 @@ Tests
    * - ``test_ring_write_error``
      - SLVERR on a ring write with three later ring writes in flight and the next record waiting,
        made by holding the port and then the write responses; the ring cleared and restarted
-     - R6, ring stop, stale ring writes (at most those in flight and the one offered), no job
-       completed twice, ``RING_STATUS.ENTRY``
+     - R6, ring stop, stale ring writes (exactly the three in flight, because the next record's
+       write is not offered at the in-flight limit), no job completed twice, ``RING_STATUS.ENTRY``
+   * - ``test_ring_error_while_disabled``
+     - SLVERR on a ring write whose response is held until ``CTRL.RING_EN`` has been cleared,
+       then ``RING_EN`` set again and four more jobs
+     - ``ERR_STATUS.RING``, the error interrupt and ``RING_STATUS.ENTRY`` set without
+       ``RING_STATUS.STOPPED``, ``RING_TAIL`` left at the failed entry, writing resumed there
    * - ``test_ring_offered_write_at_error``
      - SLVERR on the only ring write in flight while the next one waits behind a data burst held
        by the W channel
      - ring write error while the next ring write is offered, which goes out once as a stale write
+       to the entry after the failed one
    * - ``test_short_mixed``
      - twelve jobs of the four classes on a small and the production profile, one rejected and
        one that needs a re-read, the ring on, a 15,000-cycle watchdog
@@ -413,15 +423,16 @@ Interpretations
 
 The interface document now settles the final step, decoder, iterations and syndrome weight of every
 status, the correction counts (defined for status ok only), DMA error over a failed CRC, the ring
-writes in flight and ``RING_STATUS.ENTRY`` after a stop. The model still accepts these readings:
+writes in flight, the ring writes at the in-flight limit and in the cycle of a failing response,
+and ``RING_STATUS.ENTRY`` after a stop. The model still accepts these readings:
 
 * An abort that meets a decode in flight may complete with the status that decode decides. With
   soft cores the decoder, iterations, syndrome weight and final step of an aborted job may be those
   of any decode of its last read, hard or soft, because the testbench cannot see which boundary
   read the mark. The soft-pool abort test still requires status aborted.
 * Ring writes may run ahead of ``RING_TAIL``; each write goes to the entry after the previous
-  write. After a failed ring write a stale write may go to the entry after the previous write or,
-  for the write offered when the failure arrived, to the failed entry.
+  write, also a stale write after a failed one, because a write offered before the failing
+  response keeps its data while it waits.
 
 Long runs
 ---------
@@ -480,6 +491,35 @@ job has an iteration budget of 1 unless a test gives another.
      - R3. Background reads stop at the quota while host reads complete
    * - ``test_acceptance_swaps_and_drains``
      - the acceptance criterion at reduced size: 20 profile swaps and 4 drains under mixed traffic
+   * - ``test_cores_freed_with_new_winners`` (module ``test_sched_boundaries``)
+     - B1. Streams of host jobs of the tiny code whose held reads, all on one channel, are
+       released one a cycle, each with a deadline 64 cycles earlier than the one before, so that
+       their reads end in that order every second cycle. On the hard pool eight streams of 48 jobs, more than both buffers of the six cores
+       take, so the cores free one at a time while the stream goes on. On the soft pool ten
+       rounds in which host soft attempts with budgets of 4 to 10 that never converge fill the
+       four contexts and a stream of 16 clean host soft attempts, held before them, is released
+       90 cycles after the last but one iteration of the shortest, so that its context frees
+       while the stream rises.
+       A hard core must take no dispatch between a dispatch to it and the ``core_load_start`` of
+       that dispatch, and a soft context none before it shows the job or the LLR generator hands
+       the job back. A scene is a dispatch of a host job after which the election holds, in each
+       of the 4 cycles from the second after it, a host job of earlier deadline that rose after it
+       and is not yet dispatched. The test fails with fewer than 6 scenes on a pool, or fewer than
+       2 on a core or context that held work within 64 cycles before the dispatch
+   * - ``test_abort_around_election`` (module ``test_sched_boundaries``)
+     - B2. Job 17 alone, its read held and released, then ``ABORT`` written after a delay that
+       grows by one cycle a trial, 40 trials on each pool (a hard decode of the tiny code, then a
+       soft attempt). The id is submitted again in the cycle after the completion is seen. A job
+       that was dispatched must complete at the end of that step, with status ok after a hard
+       decode and ok or aborted after a soft one, and never while a context holds it. A job that
+       was never dispatched must complete aborted and name no decoder. The new job must complete
+       as the model decides, with its own data. The test fails unless each pool reached aborts at
+       every offset from 0 to 10 cycles after the rise of the job's eligibility, and trials
+       aborted before eligibility, aborted while eligible and with the dispatch standing
+   * - ``test_one_word_codewords`` (module ``test_sched_boundaries``)
+     - fourteen host jobs of a code of 512 bits (Z = 64, 4 × 8 blocks) one at a time, each
+       loading into a hard core as one word while both of its buffers are free; each must
+       complete within 4,000 cycles
 
 ``KYL_LONG=1 make test SUITES=top_sched`` adds ``test_acceptance_swaps_and_drains_long`` with 200
 profile swaps and 20 drains, about seven minutes.
@@ -569,6 +609,14 @@ left undecided when a context changed state around it for another reason than th
 protection changed there, or when the sign of a credit that the choice needs is not known; a decode
 that ended at the point is not judged. Every test reports the judged and undecided points.
 
+Every bound of these tests that needs the iteration length T_it takes it from the rules of
+Kyllini-LDPC soft core, section Cycle counts, applied to the code's soft list: circulants issue in
+list order one a cycle from the cycle after the start of the pass, a circulant waits for the
+write-back of its column by an earlier layer, the last circulant of a layer waits for the close of
+the layer before, and the next pass starts d + 10 cycles after the last issue. These rules give the
+iterations of that section's table (659, 663 and 657 cycles) and 117 cycles on the Z = 128 code of
+the short forms. The lengths measured between iteration pulses are printed only.
+
 In every soft-pool test a monitor fails the test when:
 
 * a job is held by two contexts, or is soft-eligible for more than three cycles while a context
@@ -576,10 +624,14 @@ In every soft-pool test a monitor fails the test when:
 * a dispatched job shows loaded in another context than the one its dispatch named;
 * a suspended job loads into any other context;
 * a core holds two background contexts;
+* a job is dispatched to a soft core that was disabled or draining (``core_enabled`` low or
+  ``core_draining`` high) in every cycle from 4 cycles before the dispatch;
 * a host job is placed on a core with a context taken while the other core, allowed host work by
   its mask, has none taken in the cycle of the dispatch and the two before it (S3). The same
   placement also fails when the other core has none taken from the fall of the job's
-  ``soft_eligible`` bit to its load, where only dispatches made before the job's own count;
+  ``soft_eligible`` bit to its load, where only dispatches made before the job's own count. The
+  other core counts only when it was enabled and not draining in every cycle from 4 cycles before
+  the start of that span to its end, because a disabled or draining core takes no job;
 * a background job is placed while the credit is not positive and a host job stays eligible from
   16 cycles before to 64 cycles after that placement, unless the job's key, counted from the rise
   of its ``soft_eligible`` bit less 16 cycles, may have reached the age limit;
@@ -642,9 +694,10 @@ every background decode runs its whole budget, which the test checks in the mode
        iterations of both cores. The short form runs the Z = 128 code with 128 iterations of
        warm-up and N = 512. The tolerance is the bound of that section,
        g · (N / 30 + 4) + N / 120 + 5 + N / 1,024 over N, with g = 1 + floor((E + T_llr) / T_it)
-       from E = 240, the profile's soft-attempt load with a cancel and T_it the longest iteration
-       measured. On the Z = 128 code (T_llr = 38) that is g = 3 and 0.143 when the longest
-       iteration measured is at most 139 cycles, and g = 2 and 0.101 from 140 to 278 cycles. With
+       from E = 240, the profile's soft-attempt load with a cancel and T_it the iteration that
+       the rules of Kyllini-LDPC soft core, section Cycle counts, give for the profile's soft
+       list (117 cycles on the Z = 128 code, 659 on the production profile). On the Z = 128 code
+       (T_llr = 38) that is g = 3 and 0.143. With
        ``KYL_LONG=1`` each runs the section's measurement, the production profile with 512 and
        N = 2,048, where g = 1 and the tolerance is 0.047. The
        test fails when the steady load is broken in any cycle of the window, and when fewer than 20
@@ -679,14 +732,29 @@ every background decode runs its whole budget, which the test checks in the mode
        judged preemption points of a protected core, and every preemption point of the run must
        go as the model chooses. The swap keeps core 0's background job in its context, which
        then yields to host work beside it
+   * - ``test_soft_share_drains``
+     - Drains under share traffic. The traffic of the share tests at a share of 192, with soft
+       core 0 drained to offline and brought back, soft core 1 drained with the drain cancelled
+       after 400 cycles, then the same with the cores swapped, 120 iterations of both cores
+       between two changes of ``CORE_ENABLE``. The monitor holds every placement to the enable and
+       drain state of both cores, and the preemption points to the protection that follows them.
+       The test fails unless a host placement was made while the other core was disabled or
+       draining, a host placement was judged against an idle core, a job went back to the table
+       from a drained core and a preemption point of a protected core with both kinds of work was
+       judged
    * - ``test_host_beside_protected_128``, ``test_host_beside_protected_120``
      - P2. Z = 128 code, window 8. Soft core 1 takes host work only and is kept busy by two host
        jobs with a budget of 6, while soft core 0 is closed and four background jobs wait, until
        the credit reaches its ceiling; soft core 0 is then opened and its background job is
        protected. Host jobs with a budget of 3 and the earliest deadline are submitted while soft
        core 1 holds host work in both contexts and soft core 0 has a context free beside its
-       protected background job, so they are placed beside the protected context. Each must end within H of the section Host progress on a protected core
-       for four passes, with T_it the longest iteration measured; every second one is aborted
+       protected background job, so they are placed beside the protected context. At a share of
+       120 soft core 0 yields to host work after 16 background iterations, so that a filler can
+       take its free context at rank 1 of the placement. There a third filler keeps soft core 1
+       full, and a filler that ends beside the protected context is replaced only once the next
+       target is placed. Each must end within H of the section Host progress on a protected core
+       for four passes, with T_it = 117 cycles from the cycle-count rules; every second one is
+       aborted
        while it is loaded or suspended beside the protected context and must complete within an
        iteration, the election latency and 200 cycles. Each binds to a bank of its own profile,
        which is committed away after its admission; once the job has completed that bank must
@@ -706,7 +774,8 @@ every background decode runs its whole budget, which the test checks in the mode
        iterations have completed after its rise, and must be dispatched within A for a = r = 0.
        The test fails when the credit is not at its lower limit at the rise, a background
        context is held then, or no host job is soft-eligible in some cycle of the wait. Small
-       Z = 128 code with T_it the longest iteration measured, at a share of 1 with a window of 1
+       Z = 128 code with T_it = 117 cycles from the cycle-count rules, at a share of 1 with a
+       window of 1
        (257 host iterations) and at the default share of 64 with a window of 16 (65 host
        iterations)
    * - ``test_background_wait_age_limit``
@@ -738,8 +807,8 @@ every background decode runs its whole budget, which the test checks in the mode
 and each phase and each share reached at least three times. With ``KYL_LONG=1`` the share tests
 run the long form above, and ``test_background_wait_production_default_table``,
 ``test_background_wait_production_share_1`` and ``test_background_wait_production_share_192``
-repeat the background wait on the production profile with T_it = 760, where A is 40,169, 136,585
-and 18,074 cycles. At a share of 192 the credit is taken to its lower limit by four background
+repeat the background wait on the production profile with T_it = 659 cycles from the cycle-count
+rules, where A is 36,129, 122,849 and 16,256 cycles. At a share of 192 the credit is taken to its lower limit by four background
 jobs of 18 iterations, because one pair within the largest budget of 30 cannot do it.
 
 In the short form each share test runs about 40,000 cycles, ``test_soft_share_mask_swaps`` about
