@@ -646,9 +646,10 @@ job is ready is the OR of ``hard_eligible`` over the host jobs of that cycle, so
 never hide waiting host work.
 
 A core is pending from its pick to its ``core_load_start``, and ``dispatch_pending`` shows it from
-the cycle in which the dispatch reaches the job table.
-If ``core_free`` is still high in the load-start cycle, the core stays blocked until ``core_free``
-is seen low, so that a core that shows the load late is not dispatched twice for one buffer.
+the cycle in which the dispatch reaches the job table. The load start comes a cycle after the
+load's first beat, when ``core_free`` already counts the buffer being loaded, so the core can be
+picked again from the next cycle. A load of several beats holds ``core_free`` low until its last
+beat, and a load of one beat leaves it high when the other buffer is free.
 
 Stale winners cost cycles but not throughput. After a pick the trees may offer the same job for up
 to six more cycles, and it is dropped each time, but one loader serves all hard cores at about 76

@@ -135,8 +135,8 @@ the first and ``test_random_traffic`` the second.
   high moves one 64-byte beat per cycle, the 25.6 GB/s of 16 channels at 1.6 GB/s.
 * The election latencies of Job table and hard-pool scheduler, section Scheduler, hold at the
   dispatch ports, which carry the dispatch as the job table sees it. When a hard core has been
-  free for an election (``core_free`` and its enable bit high, no dispatch pending, ``core_free``
-  seen low since its last dispatch) and a job hard-eligible for at least 7 cycles, and no hard
+  free for an election (``core_free`` and its enable bit high, no dispatch pending, and
+  ``dispatch_pending`` seen high and low again since its last dispatch) and a job hard-eligible for at least 7 cycles, and no hard
   dispatch was made in the 6 cycles before, the cycle carries a dispatch. While a host job is
   hard-eligible only host jobs count, with 5 and 4 cycles, and no background job may be
   dispatched. An idle soft core (enabled, not draining, no dispatch pending, both contexts free)

@@ -55,8 +55,7 @@ module kyl_sched
 
   typedef enum logic [1:0] {
     CORE_IDLE    = 2'd0,
-    CORE_PENDING = 2'd1,
-    CORE_LOADING = 2'd2
+    CORE_PENDING = 2'd1
   } core_state_e;
 
   // hard-pool election
@@ -196,7 +195,8 @@ module kyl_sched
     hard_dispatch_job  <= pick_job;
   end
 
-  // taken from the pick to load start, then until the core shows the load
+  // Taken from the pick to load start. The start comes a cycle after the first beat, when
+  // core_free already counts the buffer, also for a load of one beat that leaves the other free.
   logic [NUM_HARD-1:0] hard_pending;
 
   for (genvar core = 0; core < NUM_HARD; core++) begin : g_core
@@ -216,11 +216,6 @@ module kyl_sched
           end
           CORE_PENDING: begin
             if (core_load_start[core]) begin
-              core_state[core] <= core_free[core] ? CORE_LOADING : CORE_IDLE;
-            end
-          end
-          CORE_LOADING: begin
-            if (!core_free[core]) begin
               core_state[core] <= CORE_IDLE;
             end
           end
@@ -327,28 +322,17 @@ module kyl_sched
   else $error("kyl_sched: job %0d dispatched twice", hard_dispatch_job);
 
   // A buffer gets no second dispatch before the core shows the first load. Counted from the
-  // dispatch at the port to the fall of core_free after its load start, apart from the state.
+  // dispatch at the port to its load start, apart from the state.
   for (genvar core = 0; core < NUM_HARD; core++) begin : g_core_checks
     logic awaiting;
-    logic started;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         awaiting <= 1'b0;
-        started  <= 1'b0;
-      end else begin
-        if (hard_dispatch_valid && (hard_dispatch_core == hcore_id_t'(core))) begin
-          awaiting <= 1'b1;
-          started  <= 1'b0;
-        end else if (awaiting && core_load_start[core]) begin
-          started <= 1'b1;
-          if (!core_free[core]) begin
-            awaiting <= 1'b0;
-          end
-        end else if (started && !core_free[core]) begin
-          awaiting <= 1'b0;
-          started  <= 1'b0;
-        end
+      end else if (hard_dispatch_valid && (hard_dispatch_core == hcore_id_t'(core))) begin
+        awaiting <= 1'b1;
+      end else if (core_load_start[core]) begin
+        awaiting <= 1'b0;
       end
     end
 

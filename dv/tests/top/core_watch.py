@@ -144,7 +144,7 @@ class ElectionWatch:
     """Hard dispatches against the election timing of the job table and hard-pool scheduler.
 
     A core is free for an election while core_free and its CORE_ENABLE bit are high, no dispatch
-    of its own is pending, and core_free was seen low since its last dispatch. Whenever a core has
+    of its own is pending, and dispatch_pending was seen high and low again since its last dispatch. Whenever a core has
     been free and a job hard-eligible for ELECTION_CYCLES, and no hard dispatch was made in the
     last STALE_CYCLES cycles, the cycle must carry a dispatch. While a host job is hard-eligible
     only host jobs count, with HOST_ELECTION_CYCLES and HOST_STALE_CYCLES, and no background job
@@ -159,6 +159,7 @@ class ElectionWatch:
         self.previous = 0
         self.since = {}
         self.blocked = [False] * NUM_HARD
+        self.pending_seen = [False] * NUM_HARD
         self.open_since = [None] * NUM_HARD
         self.last_dispatch = None
         self.last_host_dispatch = None
@@ -193,7 +194,9 @@ class ElectionWatch:
         opened = list(self.open_since)
         ready = []
         for core in range(NUM_HARD):
-            if not free >> core & 1:
+            if pending >> core & 1:
+                self.pending_seen[core] = True
+            elif self.pending_seen[core]:
                 self.blocked[core] = False
             open_now = free >> core & 1 and enabled >> core & 1 and not pending >> core & 1 and \
                 not self.blocked[core]
@@ -257,6 +260,7 @@ class ElectionWatch:
             self.last_host_dispatch = cycle
         if core < NUM_HARD:
             self.blocked[core] = True
+            self.pending_seen[core] = False
 
     def host(self, job_id):
         job = self.bench.model.jobs.get(job_id)
