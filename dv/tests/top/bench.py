@@ -24,6 +24,9 @@ from kyl_model.track import NUM_GROUPS, to_bits, to_signed
 import codes
 import kyl_cover
 
+# cycles between progress lines of the log, fewer for slow runs such as those on a netlist
+PROGRESS_CYCLES = int(os.environ.get("KYL_PROGRESS_CYCLES", "20000"))
+
 CLOCK_NS = 2.5
 BUF_BASE = 0x1_0000_0000
 BUF_STRIDE = 0x20000
@@ -380,7 +383,7 @@ class Bench:
         while True:
             await RisingEdge(clk)
             self.cycle += 1
-            if self.cycle % 20_000 == 0:
+            if self.cycle % PROGRESS_CYCLES == 0:
                 self.log.info("cycle %d: %s", self.cycle, self.summary())
             if self.cycle > self.max_cycles:
                 self.error(f"watchdog: {self.max_cycles} cycles")
