@@ -895,7 +895,12 @@ two cycles of slack cover the register path.
        classes with soft decodes, preemption and re-reads. Only drains that reach offline are
        counted, and one drain in five is cancelled on top of them. The test fails when no hard or
        no soft core was drained, and when no soft decode of the run would have ended otherwise
-       with the LLR bank committed while its job was live
+       with the LLR bank committed while its job was live. Part of the traffic is tracked, and
+       the completion port takes every record at once so that the tracking checks know when each
+       sample entered the completion queue
+   * - ``test_acceptance_completion_backpressure``
+     - the same run with the same seed, no tracked job and the completion port ready in nine
+       cycles of ten, so that records wait in the completion queue during swaps and drains
 
 ``KYL_LONG=1 make test SUITES=top_drain`` adds ``test_acceptance_drains_and_swaps_long`` with 200
 profile swaps and 20 drains. The short form takes about 65,000 to 100,000 cycles and three to five

@@ -81,14 +81,18 @@ def tracking_fields(bench, group, enable=True):
                 read_shift=delivered_shift(bench, group) & 0xFF)
 
 
-async def acceptance(dut, swaps, drain_count, max_cycles):
+async def acceptance(dut, swaps, drain_count, max_cycles, tracked=True):
     """Profile, LLR-map, retry and scheduling swaps and drains of hard and soft cores under
     mixed traffic of the four classes with soft decodes, preemption and re-reads, and read-level
-    tracking on part of the traffic."""
-    # the completion port takes every record at once, because the tracking checks need the cycle
-    # in which each sample entered the completion queue
-    bench = DrainBench(dut, seed=661, max_cycles=max_cycles, cpl_ready=1.0, hard_latency=4000,
-                       lvl_ready=0.3)
+    tracking on part of the traffic when tracked is set."""
+    # With tracking the completion port takes every record at once, because the tracking checks
+    # need the cycle in which each sample entered the completion queue. Without it the port
+    # holds records back.
+    if tracked:
+        bench = DrainBench(dut, seed=661, max_cycles=max_cycles, cpl_ready=1.0,
+                           hard_latency=4000, lvl_ready=0.3)
+    else:
+        bench = DrainBench(dut, seed=661, max_cycles=max_cycles, cpl_ready=0.9, hard_latency=4000)
     await bench.start()
     bench.require_probes()
     base = codes.get_profile("tiny")
@@ -106,12 +110,13 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
     await soft_sched(bench, share=64)
     await bench.write(block.REG_IRQ_ENABLE, block.DRAIN_BIT)
 
-    groups = DriftedGroups(CELL_GROUPS, seed=661)
-    await bench.write(block.REG_TRACK_WINDOW, 4)
-    await bench.write(block.REG_TRACK_FRACTION, 4)
-    await bench.write(block.REG_TRACK_CTRL, TRACK_ENABLE)
-    await bench.levels_settled()
-    tracked = TrackedReads(bench, groups, strict=False)
+    if tracked:
+        groups = DriftedGroups(CELL_GROUPS, seed=661)
+        await bench.write(block.REG_TRACK_WINDOW, 4)
+        await bench.write(block.REG_TRACK_FRACTION, 4)
+        await bench.write(block.REG_TRACK_CTRL, TRACK_ENABLE)
+        await bench.levels_settled()
+        reads = TrackedReads(bench, groups, strict=False)
 
     traffic = Traffic(bench, ids=range(0, 112))
     pins = Traffic(bench, ids=range(112, 128))
@@ -128,7 +133,7 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
         kind = bench.rng.random()
         klass = bench.rng.choice([0, 0, 1, 2, 3])
         slot = slots[bench.rng.randrange(2)]
-        track = bench.rng.random()
+        track = bench.rng.random() if tracked else 1.0
         fields = {}
         if track < TRACKED:
             fields = tracking_fields(bench, PAGE_GROUP)
@@ -239,16 +244,17 @@ async def acceptance(dut, swaps, drain_count, max_cycles):
     if not preempted:
         bench.error("no background job was preempted")
 
-    for line in tracked.check_corrections(static.n):
-        bench.log.info(line)
-    moved = [group for group in CELL_GROUPS if len(tracked.shifts_seen[group]) > 1]
-    if len(moved) < len(CELL_GROUPS):
-        bench.error(f"groups {sorted(set(CELL_GROUPS) - set(moved))} of drifted word lines never "
-                    f"had a shift change delivered, so tracking under swaps and drains was not "
-                    f"exercised")
-    for group in sorted(CELL_GROUPS) + [PAGE_GROUP]:
-        await bench.write(block.REG_TRACK_GROUP, group)
-        await bench.read(block.REG_TRACK_SHIFT)
+    if tracked:
+        for line in reads.check_corrections(static.n):
+            bench.log.info(line)
+        moved = [group for group in CELL_GROUPS if len(reads.shifts_seen[group]) > 1]
+        if len(moved) < len(CELL_GROUPS):
+            bench.error(f"groups {sorted(set(CELL_GROUPS) - set(moved))} of drifted word lines "
+                        f"never had a shift change delivered, so tracking under swaps and drains "
+                        f"was not exercised")
+        for group in sorted(CELL_GROUPS) + [PAGE_GROUP]:
+            await bench.write(block.REG_TRACK_GROUP, group)
+            await bench.read(block.REG_TRACK_SHIFT)
     await bench.finish()
 
 
@@ -258,3 +264,9 @@ async def test_acceptance_drains_and_swaps(dut):
     job lost, duplicated or decoded with banks other than its own, and the start bound on every
     escalated host job."""
     await acceptance(dut, swaps=20, drain_count=4, max_cycles=300_000)
+
+
+@cocotb.test()
+async def test_acceptance_completion_backpressure(dut):
+    """The same run with no tracked jobs and the completion port holding records back."""
+    await acceptance(dut, swaps=20, drain_count=4, max_cycles=300_000, tracked=False)
