@@ -62,6 +62,10 @@ class TopPorts:
         self.llr_return_valid = Port(1)
         self.llr_return_ready = Port(1)
         self.llr_return = Port(JOB_BITS + STAMP_BITS)
+        # every core enabled and none draining, as after reset
+        self.core_enabled = Port(block.NUM_CORES)
+        self.core_enabled.set((1 << block.NUM_CORES) - 1)
+        self.core_draining = Port(block.NUM_CORES)
         self.g_soft = None
         self.generates = [Generate() for _ in range(SOFT_CORES)]
 
