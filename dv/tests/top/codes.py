@@ -56,6 +56,7 @@ SMALL_PROFILES = {
     "tiny_b": dict(z=64, mb=4, nb=12, kb=8, user_bytes=44, meta_bytes=16, weight=3, seed=12),
     "tiny_c": dict(z=64, mb=4, nb=12, kb=8, user_bytes=40, meta_bytes=20, weight=3, seed=14),
     "mid": dict(z=128, mb=6, nb=24, kb=18, user_bytes=256, meta_bytes=28, weight=3, seed=13),
+    "wide": dict(z=256, mb=20, nb=40, kb=20, user_bytes=600, meta_bytes=16, weight=3, seed=5),
 }
 SMALL_DECODER = dict(ms_offset=1, bf_weight=1, sweep_limit=8, thresholds=[3, 3, 2, 2, 2, 2, 2, 2])
 _profiles = {}
