@@ -991,12 +991,26 @@ only.
    * - ``test_soft_decode_of_first_read``
      - two first reads that the hard decoder fails and the one-sense soft decode corrects: they
        complete at step 0 with the soft decoder and are added with their own counts
+   * - ``test_accumulator_saturation``
+     - window 255, group 40, and with ``KYL_LONG=1`` group 41 after it. First reads of the
+       ``wide`` code carry 450 errors of one kind (0-to-1 for group 40, 1-to-0 for group 41),
+       which the hard decoder fails and the one-sense soft decode corrects at step 0.
+       ``TRACK_ACC`` and ``TRACK_COUNT`` are read after 48, 96, 144, 145, 146 and 154 such
+       samples. The accumulator passes 65,535 at the 146th and must then read exactly 65,535.
+       Samples of the ``tiny`` code with 6 and 2 corrections fill the window to 254, and the
+       255th sample moves group 40 up and group 41 down, after which the group reads zero
+   * - ``test_window_lowered_below_count``
+     - three groups at count 10 under a window of 16, then ``TRACK_WINDOW`` written to 4 at least
+       8 cycles before the next entry. The next sample of each group decides: up, down, and no
+       move with the values cleared
 
-The accumulators saturate at 65,535 only after at least 257 corrections a sample over a whole
-window, more than the decoders correct in any code of the tests, so saturation is checked on the
-model alone (Kyllini-LDPC model results, section Model checks). The interface document does not say whether a group whose count already lies above
-a lowered ``TRACK_WINDOW`` decides at its next sample. The model decides, and no test lowers the
-window below a group's count.
+An accumulator saturates only when a window's samples carry at least 257 corrections each on
+average, so the saturation test uses a code of rate one half (Z = 256, 20 block rows, 40 block
+columns, column weight 3, 600 user and 16 metadata bytes, profile generator seed 5) whose one-sense
+soft decode corrects such reads in the model. The heavy samples take about 600 cycles each,
+because they hold a soft core, so the test takes about 96,000 cycles and three minutes, and
+twice that with ``KYL_LONG=1``. A group whose count already lies above a lowered
+``TRACK_WINDOW`` decides at its next sample, because the count then passes the window.
 
 Tracking on drifted channels
 ----------------------------
@@ -1205,8 +1219,9 @@ block columns) whose first reads carry 300 errors of one kind, which the hard de
 one-sense soft decode corrects in the model, saturates the accumulator at the 219th sample of a
 window of 255. Verilator counts these conditional operators in every evaluation of the add path,
 also while the sample register still holds its start value, so a hit there does not show a
-saturation. With seed 3, ``test_register_refusals`` alone, which sends no sample, hit the 0-to-1
-arm. The six tracking cover points were hit. The other rows of that run's table and its verdict do
+saturation. ``test_accumulator_saturation``, written after that run, saturates the 0-to-1
+accumulator at the ports, and the 1-to-0 accumulator with ``KYL_LONG=1``. With seed 3,
+``test_register_refusals`` alone, which sends no sample, hit the 0-to-1 arm. The six tracking cover points were hit. The other rows of that run's table and its verdict do
 not apply, because only the tracking suite ran.
 
 Simulators
