@@ -1257,6 +1257,30 @@ class Bench:
                             f"jobs {[s['job'] for s in subs if not s.get('completed')]} to "
                             f"complete")
 
+    def report_throughput(self, profile, count, start, file_name, target, condition="",
+                          details=""):
+        """User bytes per cycle of the ok completions, between the first and last of them and
+        from start. The summary goes to the log and to file_name in the test's folder, and a
+        figure below target fails the test."""
+        done = [(cycle, job) for cycle, job in self.completions if job.completion]
+        ok = [cycle for cycle, job in done if job.completion["status"] == STATUS_OK]
+        user = profile.user_bytes
+        overall = user * len(ok) / (done[-1][0] - start)
+        steady = user * (len(ok) - 1) / (ok[-1] - ok[0]) if len(ok) > 1 else 0.0
+        sweeps = [job.completion["iterations"] for _, job in done]
+        summary = (f"{count} production codewords at RBER 1e-3{condition}: {len(ok)} ok, "
+                   f"{details}mean sweeps {sum(sweeps) / len(sweeps):.2f}, {steady:.1f} user "
+                   f"bytes per cycle between the first and last completion, {overall:.1f} from "
+                   f"the first submission")
+        self.log.info(summary)
+        folder = os.environ.get("KYL_TEST_DIR")
+        if folder:
+            with open(os.path.join(folder, file_name), "w") as handle:
+                handle.write(summary + "\n")
+        if steady < target:
+            self.error(f"throughput {steady:.1f} user bytes per cycle{condition}, the target is "
+                       f"{target}")
+
     async def drain(self, limit=100_000, settle=300):
         """Wait for every admitted job to complete, then check that nothing else moves."""
         await self.wait_for(lambda: not self.sub_queue and self.sub_driving is None,

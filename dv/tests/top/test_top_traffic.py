@@ -3,7 +3,6 @@ import os
 import cocotb
 
 from kyl_model import block
-from kyl_model.block import STATUS_OK
 from kyl_model.channel import NandChannel, TransferModel, sigma_for_rber
 from kyl_model.nand import Fault
 
@@ -45,23 +44,7 @@ async def test_throughput(dut):
     start = bench.cycle
     await bench.drain(limit=400_000)
 
-    done = [(cycle, job) for cycle, job in bench.completions if job.completion]
-    ok = [cycle for cycle, job in done if job.completion["status"] == STATUS_OK]
-    user = profile.user_bytes
-    overall = user * len(ok) / (done[-1][0] - start)
-    steady = user * (len(ok) - 1) / (ok[-1] - ok[0]) if len(ok) > 1 else 0.0
-    sweeps = [job.completion["iterations"] for _, job in done]
-    summary = (f"{count} production codewords at RBER 1e-3: {len(ok)} ok, mean sweeps "
-               f"{sum(sweeps) / len(sweeps):.2f}, {steady:.1f} user bytes per cycle between the "
-               f"first and last completion, {overall:.1f} from the first submission")
-    bench.log.info(summary)
-    folder = os.environ.get("KYL_TEST_DIR")
-    if folder:
-        with open(os.path.join(folder, "throughput.txt"), "w") as handle:
-            handle.write(summary + "\n")
-    if steady < TARGET_BYTES_PER_CYCLE:
-        bench.error(f"throughput {steady:.1f} user bytes per cycle, the target is "
-                    f"{TARGET_BYTES_PER_CYCLE}")
+    bench.report_throughput(profile, count, start, "throughput.txt", TARGET_BYTES_PER_CYCLE)
     await bench.finish()
 
 

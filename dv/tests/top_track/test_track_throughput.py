@@ -1,9 +1,6 @@
-import os
-
 import cocotb
 
 from kyl_model import block
-from kyl_model.block import STATUS_OK
 from kyl_model.channel import TransferModel
 
 import codes
@@ -63,26 +60,11 @@ async def test_throughput_with_tracking(dut):
     changes = len(bench.level_updates)
     await bench.drain(limit=400_000)
 
-    done = [(cycle, job) for cycle, job in bench.completions if job.completion]
-    ok = [cycle for cycle, job in done if job.completion["status"] == STATUS_OK]
-    user = profile.user_bytes
-    overall = user * len(ok) / (done[-1][0] - start)
-    steady = user * (len(ok) - 1) / (ok[-1] - ok[0]) if len(ok) > 1 else 0.0
-    sweeps = [job.completion["iterations"] for _, job in done]
     samples = sum(1 for group in GROUPS for read in reads.reads[group] if read["first"])
     updates = len(bench.level_updates) - changes
-    summary = (f"{count} production codewords at RBER 1e-3 with tracking on: {len(ok)} ok, "
-               f"{samples} at step 0, {updates} level updates, mean sweeps "
-               f"{sum(sweeps) / len(sweeps):.2f}, {steady:.1f} user bytes per cycle between the "
-               f"first and last completion, {overall:.1f} from the first submission")
-    bench.log.info(summary)
-    folder = os.environ.get("KYL_TEST_DIR")
-    if folder:
-        with open(os.path.join(folder, "throughput_tracking.txt"), "w") as handle:
-            handle.write(summary + "\n")
-    if steady < TARGET_BYTES_PER_CYCLE:
-        bench.error(f"throughput {steady:.1f} user bytes per cycle with tracking on, the target "
-                    f"is {TARGET_BYTES_PER_CYCLE}")
+    bench.report_throughput(profile, count, start, "throughput_tracking.txt",
+                            TARGET_BYTES_PER_CYCLE, condition=" with tracking on",
+                            details=f"{samples} at step 0, {updates} level updates, ")
     for line in reads.check_corrections(profile.n):
         bench.log.info(line)
     await bench.finish()
