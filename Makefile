@@ -11,7 +11,7 @@ TEST_SUITES := cells hard_core soft_core llr_gen sched_soft recovery_alloc top t
 # builds that are shipped, each rtl/<name>.f with top module <name>
 SHIPPED_BUILDS ?= kyl_top kyl_hard_core kyl_soft_core
 
-CELL_TOPS := kyl_fifo kyl_skid kyl_rr_arb kyl_ram_1p kyl_ram_2p
+CELL_TOPS := kyl_fifo kyl_skid kyl_rx_slice kyl_rr_arb kyl_ram_1p kyl_ram_2p
 MACRO_MODEL_FILES := dv/macros/fakeram_models.sv dv/macros/fakeregfile_models.sv
 MACRO_NAMES := $(shell sed -nE 's/^module (fake[a-z0-9_]+).*/\1/p' $(MACRO_MODEL_FILES))
 LINT_WAIVERS := syn/lint.vlt

@@ -1,6 +1,7 @@
 rtl/kyl_pkg.sv
 rtl/kyl_ram_pkg.sv
 rtl/kyl_fifo.sv
+rtl/kyl_rx_slice.sv
 rtl/kyl_ram_2p.sv
 rtl/kyl_hard_pkg.sv
 rtl/kyl_hard_rotate.sv
