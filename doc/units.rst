@@ -36,6 +36,11 @@ Common cells
      - ``type T``
      - ``in_valid``, ``in_ready``, ``in_data``, ``out_valid``, ``out_ready``, ``out_data``; both
        directions registered
+   * - ``kyl_rx_slice``
+     - ``type T``, ``DEPTH`` (2)
+     - ``in_valid``, ``in_ready``, ``in_data``, ``out_valid``, ``out_ready``, ``out_data``;
+       ``in_ready`` leaves a flop, ``in_valid`` and ``in_data`` go only into flops, a beat taken
+       in one cycle is at the output in the next
    * - ``kyl_rr_arb``
      - ``N``
      - ``request[N]``, ``advance``, ``grant[N]`` (one-hot, combinational), ``grant_index``,
@@ -58,6 +63,13 @@ word still in flight and a pop in the same cycle. Its ports and timing are those
 ``push_ready`` is low only when ``level`` equals ``DEPTH``, an entry pushed into an empty FIFO is at
 the output in the next cycle, and one entry can be popped in every cycle. A FIFO of one or two
 entries stays in flops at any width.
+
+``kyl_rx_slice`` registers a whole valid/ready channel at its receiver. The pins go into a capture
+stage of plain flops, and a taken beat either leaves at once, when the queue behind the stage is
+empty and ``out_ready`` is high, or is stored. Ready for the next cycle is set when the stored
+count plus a beat that may still be taken in the current cycle is below ``DEPTH``, so the slice
+never looks at ``in_valid`` and still takes a beat in every cycle at ``DEPTH`` 2 while
+``out_ready`` stays high. ``in_ready`` is low in reset and rises at the first clock edge after it.
 
 RAM contents are not reset. A RAM wrapper of 4,096 bits or fewer is an array of flops. A larger
 one is tiled from the platform's macros in synthesis. In simulation it stays an array unless

@@ -13,6 +13,7 @@ INPUTS = (
     "fifor_push_valid fifor_push_data fifor_pop_ready "
     "fifow_push_valid fifow_push_data fifow_pop_ready "
     "skid_in_valid skid_in_data skid_out_ready "
+    "rx_in_valid rx_in_data rx_out_ready "
     "arb_request arb_advance "
     "ram1s_enable ram1s_write ram1s_address ram1s_write_data "
     "ram1t_enable ram1t_write ram1t_address ram1t_write_data "

@@ -155,6 +155,27 @@ module kyl_cells_tb;
       .out_data (skid_out_data)
   );
 
+  // receive slice
+  logic        rx_in_valid;
+  logic        rx_in_ready;
+  logic [31:0] rx_in_data;
+  logic        rx_out_valid;
+  logic        rx_out_ready;
+  logic [31:0] rx_out_data;
+
+  kyl_rx_slice #(
+      .T(logic [31:0])
+  ) u_rx (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rx_in_valid),
+      .in_ready (rx_in_ready),
+      .in_data  (rx_in_data),
+      .out_valid(rx_out_valid),
+      .out_ready(rx_out_ready),
+      .out_data (rx_out_data)
+  );
+
   // arbiter of five
   logic [4:0] arb_request;
   logic       arb_advance;
