@@ -13,6 +13,9 @@ ADD_DELAY = 4
 # a register write applies to samples whose record enters this many cycles after it or later
 CONFIG_DELAY = 4
 
+# counters and IRQ_STATUS.TRACK show an engine event at most this many cycles after it
+CHANGE_LAG = 2
+
 
 def to_signed(value):
     value = int(value) & 0xFF
@@ -294,7 +297,7 @@ class TrackModel:
     def dirty_groups(self):
         return [g for g, state in enumerate(self.groups) if state.dirty]
 
-    def counter_window(self, name, cycle, lag=2):
+    def counter_window(self, name, cycle, lag=CHANGE_LAG):
         """(low, high) of a clear-on-read counter read that completes in cycle. An event is kept
         as the first and last cycle in which it may happen; it shows at most lag cycles after it
         happens, and never in its own cycle."""
@@ -303,7 +306,7 @@ class TrackModel:
         high = sum(1 for earliest, _ in events if earliest < cycle)
         return low, high
 
-    def counter_taken(self, name, value, cycle, lag=2):
+    def counter_taken(self, name, value, cycle, lag=CHANGE_LAG):
         """A read of the counter returned value; the events it showed, earliest first, are taken
         off."""
         low, high = self.counter_window(name, cycle, lag)
@@ -312,8 +315,10 @@ class TrackModel:
         del self.events[name][:taken]
         return low <= value <= high
 
-    def recent_change(self, cycle, lag=3):
-        return any(cycle - lag <= c.cycle < cycle for c in self.changes if c.source == "engine")
+    def recent_change(self, cycle, lag=CHANGE_LAG):
+        """True when a read completing in cycle may or may not show IRQ_STATUS.TRACK of an engine
+        change, which shows at most lag cycles after it, as the counters do."""
+        return any(c.cycle < cycle < c.cycle + lag for c in self.changes if c.source == "engine")
 
     # level-update port
     def state_before_last_end(self, group):

@@ -338,3 +338,112 @@ async def test_setting_written_four_cycles_ahead(dut):
     if missing:
         bench.error(f"{missing} trials did not put the write at their offset")
     await bench.finish()
+
+
+async def read_trial(env, group, release_at, read_at, address):
+    """One window-1 sample of the group that moves its shift up, held at its write response,
+    and a read of the register started at the given offsets from the release. Returns the cycle
+    at whose end the engine changed the shift, the release cycle, the setup cycle of the read
+    and the completed read."""
+    bench = env.bench
+    await bench.write(block.REG_TRACK_GROUP, group)
+    env.hold_responses(True)
+    base = len(bench.b_waiting[0])
+    changes = len(env.track.changes)
+    sub = env.submit(group, corr=(6, 2))
+    await env.outputs_waiting(base + 1)
+    reads = []
+    marks = {}
+
+    def release():
+        marks["release"] = bench.cycle
+        env.hold_responses(False)
+
+    await at_offsets(bench, [(release_at, release),
+                             (read_at, lambda: start_apb_read(bench, address, reads))])
+    await env.settle()
+    env.require_ok([sub])
+    made = [c for c in env.track.changes[changes:] if c.group == group and c.source == "engine"]
+    if len(made) != 1 or not reads or reads[0][1] is None:
+        bench.error(f"group {group}: {len(made)} engine changes from one moving sample, "
+                    f"{len(reads)} reads")
+        return None
+    start, access = reads[0]
+    return made[0].cycle, marks["release"], start - 1, access
+
+
+# reads timed by their completion; TRACK_SHIFT is timed by its setup cycle
+TIMED_BY_END = (block.REG_IRQ_STATUS, block.REG_CNT_SHIFT_CHANGES)
+
+
+async def reads_around_change(dut, seed, trials, cover):
+    """One trial for each (register, offset): a read placed at the offset from an engine change,
+    each placement retried up to three times from the measured delays."""
+    bench = exact_bench(dut, seed=seed, max_cycles=250_000)
+    await bench.start()
+    env = TrackEnv(bench)
+    await env.setup(window=1, step=1)
+    await bench.write(block.REG_IRQ_ENABLE, block.IRQ_TRACK)
+
+    # cycles from the release to the change, and from the setup cycle of a read to its end
+    trial = await read_trial(env, 60, 0, 40, block.REG_IRQ_STATUS)
+    if trial is None:
+        bench.assert_clean()
+        raise AssertionError("the calibration trial gave no change or no read")
+    changed, released, setup, access = trial
+    to_change = changed - released
+    read_latency = access["cycle"] - setup
+    bench.log.info("change %d cycles after the release, a read ends %d cycles after its setup",
+                   to_change, read_latency)
+    await bench.write(block.REG_IRQ_STATUS, block.IRQ_TRACK)
+
+    group = 61
+    reached = set()
+    for address, offset in trials:
+        correction = 0
+        for _ in range(3):
+            # the setup cycle follows the start by one cycle
+            latency = read_latency + 1 if address in TIMED_BY_END else 1
+            delay = to_change + offset - latency + correction
+            release_at, read_at = (0, delay) if delay >= 0 else (-delay, 0)
+            trial = await read_trial(env, group, release_at, read_at, address)
+            group += 1
+            if trial is None:
+                break
+            changed, _, setup, access = trial
+            mark = access["cycle"] if address in TIMED_BY_END else setup
+            achieved = mark - changed
+            bench.log.info("%s read %d cycles from the change reads %#x",
+                           block.REGISTERS[address][0], achieved, access["rdata"])
+            if achieved == offset:
+                reached.add((address, offset))
+                break
+            correction += offset - achieved
+        await bench.write(block.REG_IRQ_STATUS, block.IRQ_TRACK)
+        await bench.check_irq()
+    missing = [(block.REGISTERS[a][0], o) for a, o in trials if (a, o) not in reached]
+    if missing:
+        bench.error(f"no trial put the read at {missing}")
+    else:
+        bench.cover[cover] += 1
+    await env.check_counters()
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_shift_read_around_engine_change(dut):
+    """Reads of TRACK_SHIFT whose setup cycle lies from two cycles before an engine change to two
+    after it: each shows the shift of its setup cycle."""
+    await reads_around_change(dut, 1106, [(block.REG_TRACK_SHIFT, offset)
+                                          for offset in range(-2, 3)],
+                              "TRACK_SHIFT read in each cycle around an engine change")
+
+
+@cocotb.test()
+async def test_irq_and_count_after_engine_change(dut):
+    """Reads of IRQ_STATUS and CNT_SHIFT_CHANGES that complete from the cycle of an engine change
+    to three cycles after it: TRACK and the count may show in the cycle after the change and
+    must show two cycles after it."""
+    await reads_around_change(dut, 1107, [(address, offset) for address in TIMED_BY_END
+                                          for offset in range(0, 4)],
+                              "TRACK and the change count read in each cycle after a change")

@@ -4,8 +4,8 @@ from kyl_model import block
 from kyl_model.channel import TransferModel
 
 import codes
-from bench import Bench
 from drift_groups import TRACK_ENABLE, DriftedGroups, TrackedReads, delivered_shift
+from track_env import ExactBench
 
 TARGET_BYTES_PER_CYCLE = 36
 
@@ -20,11 +20,11 @@ async def test_throughput_with_tracking(dut):
     of 4 and the reset fraction, so that the engine decides and moves shifts under load."""
     count = 200
     transfer = TransferModel()
-    bench = Bench(dut, seed=811, max_cycles=400_000, cpl_ready=1.0, sub_gap=0.0, sreq_ready=1.0,
-                  axis_pause=0.0, axi_pause=0.0, channels=transfer.channels,
-                  beat_interval=transfer.beat_interval, lvl_ready=0.5,
-                  latency=lambda r: transfer.command_cycles +
-                  (0 if r["transfer_only"] else transfer.sense_cycles))
+    bench = ExactBench(dut, seed=811, max_cycles=400_000, cpl_ready=1.0, sub_gap=0.0,
+                       sreq_ready=1.0, axis_pause=0.0, axi_pause=0.0, channels=transfer.channels,
+                       beat_interval=transfer.beat_interval, lvl_ready=0.5,
+                       latency=lambda r: transfer.command_cycles +
+                       (0 if r["transfer_only"] else transfer.sense_cycles))
     await bench.start()
     profile = codes.get_profile("production")
     await bench.setup({0: profile})
