@@ -10,6 +10,7 @@ from drain_env import (FIRST_SOFT, LLR_MAPS, SOFT_CORES, STEP_SOFT, DrainBench, 
 from drift_groups import TRACK_ENABLE, DriftedGroups, TrackedReads, delivered_shift
 from sched_env import (HARD_CORES, RETRY_OFFSETS, SwappedProfile, Traffic, discriminating_page,
                        retry_loop, shift_variant, swap_loop)
+from track_env import UntimedTracking
 
 FAILING = 0.08
 
@@ -76,23 +77,28 @@ def other_llr_result(bench, job, commits):
     return False
 
 
+class UntimedDrainBench(UntimedTracking, DrainBench):
+    pass
+
+
 def tracking_fields(bench, group, enable=True):
     return dict(track_group=group, track_en=int(enable),
                 read_shift=delivered_shift(bench, group) & 0xFF)
 
 
-async def acceptance(dut, swaps, drain_count, max_cycles, tracked=True):
+async def acceptance(dut, swaps, drain_count, max_cycles, backpressure=False):
     """Profile, LLR-map, retry and scheduling swaps and drains of hard and soft cores under
     mixed traffic of the four classes with soft decodes, preemption and re-reads, and read-level
-    tracking on part of the traffic when tracked is set."""
-    # With tracking the completion port takes every record at once, because the tracking checks
-    # need the cycle in which each sample entered the completion queue. Without it the port
-    # holds records back.
-    if tracked:
+    tracking on part of the traffic."""
+    # Without backpressure the completion port takes every record at once, so the tracking
+    # checks know the cycle in which each sample entered the completion queue. With it they
+    # check what that cycle does not decide.
+    if backpressure:
+        bench = UntimedDrainBench(dut, seed=661, max_cycles=max_cycles, cpl_ready=0.9,
+                                  hard_latency=4000, lvl_ready=0.3)
+    else:
         bench = DrainBench(dut, seed=661, max_cycles=max_cycles, cpl_ready=1.0,
                            hard_latency=4000, lvl_ready=0.3)
-    else:
-        bench = DrainBench(dut, seed=661, max_cycles=max_cycles, cpl_ready=0.9, hard_latency=4000)
     await bench.start()
     bench.require_probes()
     base = codes.get_profile("tiny")
@@ -110,13 +116,12 @@ async def acceptance(dut, swaps, drain_count, max_cycles, tracked=True):
     await soft_sched(bench, share=64)
     await bench.write(block.REG_IRQ_ENABLE, block.DRAIN_BIT)
 
-    if tracked:
-        groups = DriftedGroups(CELL_GROUPS, seed=661)
-        await bench.write(block.REG_TRACK_WINDOW, 4)
-        await bench.write(block.REG_TRACK_FRACTION, 4)
-        await bench.write(block.REG_TRACK_CTRL, TRACK_ENABLE)
-        await bench.levels_settled()
-        reads = TrackedReads(bench, groups, strict=False)
+    groups = DriftedGroups(CELL_GROUPS, seed=661)
+    await bench.write(block.REG_TRACK_WINDOW, 4)
+    await bench.write(block.REG_TRACK_FRACTION, 4)
+    await bench.write(block.REG_TRACK_CTRL, TRACK_ENABLE)
+    await bench.levels_settled()
+    reads = TrackedReads(bench, groups, strict=False)
 
     traffic = Traffic(bench, ids=range(0, 112))
     pins = Traffic(bench, ids=range(112, 128))
@@ -133,7 +138,7 @@ async def acceptance(dut, swaps, drain_count, max_cycles, tracked=True):
         kind = bench.rng.random()
         klass = bench.rng.choice([0, 0, 1, 2, 3])
         slot = slots[bench.rng.randrange(2)]
-        track = bench.rng.random() if tracked else 1.0
+        track = bench.rng.random()
         fields = {}
         if track < TRACKED:
             fields = tracking_fields(bench, PAGE_GROUP)
@@ -244,17 +249,16 @@ async def acceptance(dut, swaps, drain_count, max_cycles, tracked=True):
     if not preempted:
         bench.error("no background job was preempted")
 
-    if tracked:
-        for line in reads.check_corrections(static.n):
-            bench.log.info(line)
-        moved = [group for group in CELL_GROUPS if len(reads.shifts_seen[group]) > 1]
-        if len(moved) < len(CELL_GROUPS):
-            bench.error(f"groups {sorted(set(CELL_GROUPS) - set(moved))} of drifted word lines "
-                        f"never had a shift change delivered, so tracking under swaps and drains "
-                        f"was not exercised")
-        for group in sorted(CELL_GROUPS) + [PAGE_GROUP]:
-            await bench.write(block.REG_TRACK_GROUP, group)
-            await bench.read(block.REG_TRACK_SHIFT)
+    for line in reads.check_corrections(static.n):
+        bench.log.info(line)
+    moved = [group for group in CELL_GROUPS if len(reads.shifts_seen[group]) > 1]
+    if len(moved) < len(CELL_GROUPS):
+        bench.error(f"groups {sorted(set(CELL_GROUPS) - set(moved))} of drifted word lines "
+                    f"never had a shift change delivered, so tracking under swaps and drains "
+                    f"was not exercised")
+    for group in sorted(CELL_GROUPS) + [PAGE_GROUP]:
+        await bench.write(block.REG_TRACK_GROUP, group)
+        await bench.read(block.REG_TRACK_SHIFT)
     await bench.finish()
 
 
@@ -268,5 +272,6 @@ async def test_acceptance_drains_and_swaps(dut):
 
 @cocotb.test()
 async def test_acceptance_completion_backpressure(dut):
-    """The same run with no tracked jobs and the completion port holding records back."""
-    await acceptance(dut, swaps=20, drain_count=4, max_cycles=300_000, tracked=False)
+    """The same run with the completion port holding records back: the tracking counts, each
+    group's shifts and the level updates are still checked exactly."""
+    await acceptance(dut, swaps=20, drain_count=4, max_cycles=300_000, backpressure=True)

@@ -4,8 +4,9 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from kyl_model import block, hard, soft
-from kyl_model.block import STATUS_OK
-from kyl_model.track import to_bits, to_signed
+from kyl_model.block import LEVEL_UPDATE, STATUS_OK
+from kyl_model.track import (ADD_DELAY, CHANGE_LAG, NUM_GROUPS, TrackModel, to_bits,
+                             to_signed)
 
 import codes
 from bench import BUF_BASE, BUF_STRIDE, DATA_ID, Bench
@@ -63,6 +64,152 @@ class ExactTrackChecks:
 
 class ExactBench(ExactTrackChecks, Bench):
     pass
+
+
+class UntimedTracking:
+    """Tracking checks for a run whose completion port holds records back, so that the cycle in
+    which a sample entered the queue is not known. The tracking model takes each sample when its
+    record is first seen, which keeps the order of the records. The engine alone changes shifts,
+    so every sample's outcome, the counts, and each group's sequence of shifts follow from that
+    order, and they are checked exactly against a second model that takes the same samples one
+    at a time. What the entry cycle decides is judged within the cycles that the queue allows:
+    the shift bound by a submission, the level-update port's timing and round-robin order, and
+    IRQ_STATUS.TRACK. Mixed in ahead of a Bench class."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, track_exact=False, **kwargs)
+        self.order = TrackModel()
+        self.bindings = []
+        self.queue_wait = 0
+        self.cpl_since = None
+        self.lvl_quiet = 0
+        reset = self.model.reset
+
+        def model_reset():
+            reset()
+            self.untimed_reset()
+        self.model.reset = model_reset
+        self.untimed_reset()
+
+    def untimed_reset(self):
+        track = self.model.track
+        self.order = TrackModel()
+        self.bindings = []
+
+        # a change may show before the model makes it, by up to the longest wait in the queue,
+        # and an engine change may wait in the queue unseen while a record is offered
+        def recent_change(cycle, lag=CHANGE_LAG):
+            offered = self.cpl_since is not None and self.cpl_since <= cycle - ADD_DELAY
+            return offered or any(c.cycle - self.queue_wait - ADD_DELAY <= cycle < c.cycle + lag
+                                  for c in track.changes if c.source == "engine")
+        track.recent_change = recent_change
+
+    def sample(self):
+        # the first cycle of the queue's current run of offers
+        offered = self.high("cpl_valid")
+        if offered and self.cpl_since is None:
+            self.cpl_since = self.cycle
+        elif not offered:
+            self.cpl_since = None
+        super().sample()
+
+    def track_sample(self, job, record, where):
+        if not self.model.is_track_sample(job, record):
+            return
+        output = job.outputs[-1] if job.outputs else None
+        earliest = output.last_b_cycle if output is not None and output.last_b_cycle else \
+            job.admit_cycle
+        self.queue_wait = max(self.queue_wait, self.cycle - 1 - earliest)
+        super().track_sample(job, record, where)
+
+        # the same sample alone in the second model's pipeline
+        order = self.order
+        sample = order.completion(order.now, job.sub.get("track_group", 0),
+                                  job.sub.get("read_shift", 0), record["corr_0to1"],
+                                  record["corr_1to0"], job=job.id)
+        order.configs = [(None, self.model.track.config_for(job.track_sample.entry))]
+        for _ in range(ADD_DELAY + 2):
+            order.end_of_cycle()
+        timed = job.track_sample
+
+        def judge():
+            if (timed.outcome, timed.shift_after) != (sample.outcome, sample.shift_after):
+                self.error(f"job {job.id}: the tracking model's sample is {timed.outcome} "
+                           f"(shift {timed.shift_after}) from the cycle the record was seen, "
+                           f"{sample.outcome} (shift {sample.shift_after}) when taken alone, so "
+                           f"the entry cycle decided the outcome")
+        self.deferred.append((self.cycle + ADD_DELAY + 1, judge))
+
+    def sense_request(self, request, bits, faults):
+        job = self.model.jobs.get(request["job"])
+        if job is not None and job.sub.get("track_en") and not job.steps:
+            # the shift bound at admission, judged once the changes around it are known
+            seen = to_signed(request["level_shift"])
+            self.bindings.append((job.id, job.sub.get("track_group", 0), job.admit_cycle, seen))
+            job.level_shift = seen
+        super().sense_request(request, bits, faults)
+
+    def level_port(self, cycle):
+        if not self.high("lvl_valid"):
+            self.lvl_quiet += 1
+            if self.lvl_offer is not None:
+                self.error(f"lvl_valid fell while group {self.lvl_offer[0]} waited for lvl_ready")
+                self.lvl_offer = None
+            return
+        self.lvl_quiet = 0
+        update = LEVEL_UPDATE.unpack(self.word("lvl_data"))
+        offer = (update["group"], update["shift"])
+        if self.lvl_offer is not None and offer != self.lvl_offer:
+            self.error(f"level update changed from {self.lvl_offer} to {offer} before lvl_ready")
+        self.lvl_offer = offer
+        if self.lvl_ready_now:
+            shift = to_signed(offer[1])
+            self.level_updates.append((offer[0], shift, cycle))
+            self.delivered_shift[offer[0]] = shift
+            self.lvl_offer = None
+
+    async def levels_settled(self, limit=5_000):
+        """Every group's shift delivered and the port idle for 20 cycles."""
+        track = self.model.track
+        await self.wait_for(lambda: not track.in_flight() and self.lvl_quiet >= 20 and
+                            all(self.delivered_shift[g] == track.shift_of(g)
+                                for g in range(NUM_GROUPS)), limit,
+                            "the level-update port to send the shift of every group")
+
+    def check_untimed(self):
+        """The level updates of each group against its shifts in the model, allowing the merging
+        of changes that waited, and each bound shift against the shifts its group held from the
+        admission to the longest wait in the queue after it."""
+        track = self.model.track
+        for group in range(NUM_GROUPS):
+            shifts = [0] + [c.new for c in track.changes if c.group == group]
+            sent = [shift for g, shift, _ in self.level_updates if g == group]
+            position = len(shifts)
+            for shift in reversed(sent):
+                position -= 1
+                while position >= 0 and shifts[position] != shift:
+                    position -= 1
+                if position < 0:
+                    self.error(f"group {group}: level updates {sent} are not the shifts "
+                               f"{shifts} in order with merged changes")
+                    break
+            if not sent or sent[-1] != shifts[-1]:
+                self.error(f"group {group}: last level update {sent[-1:]}, the group holds "
+                           f"{shifts[-1]}")
+        late = self.queue_wait + ADD_DELAY
+        for job, group, admitted, seen in self.bindings:
+            allowed = {track.held(group, c)[0] for c in range(admitted, admitted + late + 1)}
+            if seen not in allowed:
+                self.error(f"job {job} of group {group} admitted in cycle {admitted} bound "
+                           f"{seen}, the group held {sorted(allowed)} from then to {late} cycles "
+                           f"later")
+        self.cover["tracking under completion backpressure"] += 1
+
+    async def finish(self, counters=True):
+        await self.drain()
+        await self.levels_settled()
+        self.check_untimed()
+        await super().finish(counters)
 
 
 def exact_bench(dut, seed, **options):
