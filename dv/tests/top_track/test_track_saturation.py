@@ -2,26 +2,32 @@ import os
 
 import cocotb
 
-from kyl_model import block
+from kyl_model import block, soft
 from kyl_model.track import ACC_MAX, COUNT_MAX
 
 import codes
-from track_env import TrackEnv, crafted_read, exact_bench
+from track_env import ONE_SENSE_MAP, SOFT_BUDGET, TrackEnv, crafted_read, exact_bench
 
 WIDE = 2
 WINDOW = 255
 LONG = os.environ.get("KYL_LONG", "0") == "1"
 HEAVY = 450
+HEAVY_CANDIDATES = 24
 LIGHT = (6, 2)
 
 
 def heavy_page(env, profile, corr):
     """A page of the wide code whose first read the hard decoder fails and the one-sense soft
-    decode of step 0 corrects, with exactly these corrections."""
+    decode of step 0 corrects, with exactly these corrections. Of several such reads the one
+    that the soft decode corrects in the fewest iterations is stored, because every heavy sample
+    holds a soft core for the whole decode."""
     if corr not in env.pages:
         key = env.bench.new_page(profile)
         page = env.bench.pages[key]
-        page.reads[(0, 0)] = crafted_read(profile, page.x, *corr, env.rng, by_soft=True)
+        reads = [crafted_read(profile, page.x, *corr, env.rng, by_soft=True)
+                 for _ in range(HEAVY_CANDIDATES)]
+        page.reads[(0, 0)] = min(reads, key=lambda y: soft.decode_fixed(
+            profile, ONE_SENSE_MAP.map_one(y), SOFT_BUDGET).iterations)
         env.pages[corr] = key
     return env.pages[corr]
 
