@@ -22,7 +22,6 @@ class ExactTrackChecks:
         super().__init__(*args, **kwargs)
         self.apb_setup_cycle = None
         self.offer_due = False
-        self.offers_missed = 0
 
     async def reset(self, *args, **kwargs):
         await super().reset(*args, **kwargs)
@@ -38,7 +37,6 @@ class ExactTrackChecks:
     def level_port(self, cycle):
         offered = self.has_levels and self.high("lvl_valid")
         if self.offer_due and not offered:
-            self.offers_missed += 1
             self.error(f"no offer on the level-update port, although groups "
                        f"{self.model.track.dirty_groups()[:8]} were dirty in cycle {cycle - 1} "
                        f"and the port was free")
@@ -72,9 +70,9 @@ class UntimedTracking:
     record is first seen, which keeps the order of the records. The engine alone changes shifts,
     so every sample's outcome, the counts, and each group's sequence of shifts follow from that
     order, and they are checked exactly against a second model that takes the same samples one
-    at a time. What the entry cycle decides is judged within the cycles that the queue allows:
-    the shift bound by a submission, the level-update port's timing and round-robin order, and
-    IRQ_STATUS.TRACK. Mixed in ahead of a Bench class."""
+    at a time. The shift bound by a submission and IRQ_STATUS.TRACK are judged within the cycles
+    that the queue allows. The timing and round-robin order of the level-update port are left
+    unchecked. Mixed in ahead of a Bench class."""
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, track_exact=False, **kwargs)
@@ -120,6 +118,8 @@ class UntimedTracking:
         earliest = output.last_b_cycle if output is not None and output.last_b_cycle else \
             job.admit_cycle
         self.queue_wait = max(self.queue_wait, self.cycle - 1 - earliest)
+        # taken from the cycle before it was seen, even where the first offer tells the entry
+        self.cpl_offer = None
         super().track_sample(job, record, where)
 
         # the same sample alone in the second model's pipeline
