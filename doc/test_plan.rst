@@ -899,8 +899,10 @@ two cycles of slack cover the register path.
        the completion port takes every record at once so that the tracking checks know when each
        sample entered the completion queue
    * - ``test_acceptance_completion_backpressure``
-     - the same run with the same seed, no tracked job and the completion port ready in nine
-       cycles of ten, so that records wait in the completion queue during swaps and drains
+     - the same run with the same seed and the completion port ready in nine cycles of ten, so
+       that records wait in the completion queue during swaps and drains. The tracking counts,
+       each group's shifts and the level updates are checked exactly, as described under
+       Tracking on drifted channels
 
 ``KYL_LONG=1 make test SUITES=top_drain`` adds ``test_acceptance_drains_and_swaps_long`` with 200
 profile swaps and 20 drains. The short form takes about 65,000 to 100,000 cycles and three to five
@@ -941,8 +943,9 @@ complete, all as the interface document gives them. The entry cycle is known onl
 completion port takes every record in the cycle it is offered and the ring is off, because a
 record that enters an empty queue is offered from cycle e + 1. The ``top_track`` suite runs on
 such a testbench, with every other port always ready, and a sample whose entry cycle is not known
-fails the test. A register write that lands where the interface document leaves the order free
-against a sample fails the test as a testbench fault.
+fails the test. ``test_samples_under_completion_backpressure`` is the one exception, described
+below. A register write that lands where the interface document leaves the order free against a
+sample fails the test as a testbench fault.
 
 The model binds each submission to the shift its group holds in the cycle of the transfer, and
 every sense request must carry it. The sequencer model senses a transfer-only first read at the
@@ -951,15 +954,19 @@ request's ``level_shift``. Those delivered shifts outlive a reset of the block.
 
 The level-update monitor checks each offer in the cycle it first appears. It must carry the first
 dirty group after the last offered one, with the shift that group held in the cycle before, and
-must stay unchanged until ``lvl_ready`` takes it. The port may not stay idle for 16 cycles while a
-group is dirty, and at the end of a test every dirty group must have been sent.
+must stay unchanged until ``lvl_ready`` takes it. When a group is dirty in a cycle in which the
+port holds no offer or its offer is taken, an offer must appear in the next cycle. This holds from
+the first cycle after reset, in which all 256 groups are dirty. At the end of a test every dirty
+group must have been sent.
 
-Reads of ``TRACK_SHIFT`` may show the shift of any of the last four cycles of the access. Reads of
-``TRACK_ACC`` and ``TRACK_COUNT`` are judged five cycles after they complete, against the values
-the group held in any cycle from the read's completion to four cycles later. The tracking counters
-must show every event older than two cycles and no event of the read's own cycle, and a read
-takes off the events it showed. ``IRQ_STATUS.TRACK`` may lag an engine change by up to three
-cycles.
+A read of ``TRACK_SHIFT`` must show the shift that the group held in the setup cycle of the
+access, the cycle with ``apb_psel`` high and ``apb_penable`` low. Reads of ``TRACK_ACC`` and
+``TRACK_COUNT`` are judged five cycles after they complete, against the values the group held in
+any cycle from the read's completion to four cycles later. The tracking counters must show every
+event older than two cycles and no event of the read's own cycle, and a read takes off the events
+it showed. ``IRQ_STATUS.TRACK`` follows the same rule: a read that completes in the cycle after
+an engine change may show the bit either way, and one that completes two cycles after it must
+show it. These per-cycle checks are made in every ``top_track`` test.
 
 First reads are stored with chosen errors, 0-to-1 and 1-to-0 separately, which the hard decoder
 model corrects in full, so each sample's correction counts are known before it is submitted.
@@ -992,6 +999,15 @@ only.
        an APB write, and each of the 20 offsets must be reached. The model's outcome must match
        the rules of the interface document for each offset, and every shift, count and level
        update must match the model
+   * - ``test_shift_read_around_engine_change``
+     - window 1, a sample that moves the shift, and one ``TRACK_SHIFT`` read per trial with its
+       setup cycle from 2 cycles before the change to 2 after it, timed from the release as in the
+       test above. Each of the 5 offsets must be reached. The read must show the old shift up to
+       the cycle of the change and the new one after it
+   * - ``test_irq_and_count_after_engine_change``
+     - the same trials with reads of ``IRQ_STATUS`` and ``CNT_SHIFT_CHANGES`` that complete 0 to
+       3 cycles after the change. Each of the 8 offsets must be reached. ``TRACK`` and the count
+       must show from 2 cycles after the change
    * - ``test_setting_written_four_cycles_ahead``
      - writes of ``TRACK_WINDOW`` (16 to 1) and of ``TRACK_CTRL.ENABLE`` (both ways) that complete
        4, 5 or 6 cycles before a sample's entry apply to it, and writes 5 or 6 cycles after its
@@ -1077,14 +1093,34 @@ only.
      - three groups at count 10 under a window of 16, then ``TRACK_WINDOW`` written to 4 at least
        8 cycles before the next entry. The next sample of each group decides: up, down, and no
        move with the values cleared
+   * - ``test_samples_under_completion_backpressure``
+     - six rounds of 24 jobs in groups 70 to 73, window 4 and fraction 16, with ``cpl_ready``
+       high in 30 % of the cycles, the ring on with 8 entries and stalls on the other ports. 20 %
+       of the jobs are sensed at the group's shift before the last write, 10 % at a random shift,
+       and 10 % have ``track_en`` clear. Between rounds, with no job live, firmware writes
+       ``TRACK_SHIFT`` of two groups, a quarter of them with the value held. Each round must give
+       exactly the samples, stale samples, counts, accumulators and shifts that the rules give in
+       record order, the window reads, counters and level updates must match the model, and some
+       records must have waited at the port
 
 An accumulator saturates only when a window's samples carry at least 257 corrections each on
 average, so the saturation test uses a code of rate one half (Z = 256, 20 block rows, 40 block
 columns, column weight 3, 600 user and 16 metadata bytes, profile generator seed 5) whose one-sense
-soft decode corrects such reads in the model. The heavy samples take about 600 cycles each,
-because they hold a soft core, so the test takes about 96,000 cycles and three minutes, and
-twice that with ``KYL_LONG=1``. A group whose count already lies above a lowered
-``TRACK_WINDOW`` decides at its next sample, because the count then passes the window.
+soft decode corrects such reads in the model. The heavy samples hold a soft core for the whole
+decode, so of 24 reads with the same 450 errors the test stores the one that the soft decoder model
+corrects in the fewest iterations (5 for group 40, against 7 for the first read found). The reads,
+counts and checks are the same for any such read, and the long form runs both groups as before. With
+seed 1 the CI form took 70,500 cycles, against 96,300 with the first read found, and its reads and
+cover point were the same. The long form was not run with this choice of read. A group whose count
+already lies above a lowered ``TRACK_WINDOW`` decides at its next sample, because the count then
+passes the window.
+
+In ``test_samples_under_completion_backpressure`` the entry cycle of a record is not known, and
+the tracking model takes each sample from the cycle before its record is first seen at the port or
+in the ring. A fraction of 16 never moves a shift, and firmware writes shifts only with the queue
+empty and no sample in flight. No shift change or register write then lies within four cycles of
+any entry, so the cycle of the entry decides nothing, and every check of the suite holds to the
+cycle.
 
 Tracking on drifted channels
 ----------------------------
@@ -1147,10 +1183,30 @@ The drain and swap acceptance run of the ``top_drain`` suite tracks part of its 
 groups of the static ``mid`` code are stored on word lines drifted by -3 and +2 level steps, and a
 third group takes pages of the swapped codes, whose data does not follow the shift. 40 % of the
 jobs are tracked and 10 % more name a group with ``track_en`` clear. The engine runs with a
-window of 4 and a fraction of 4, and ``lvl_ready`` is high in 30 % of the cycles. The completion
-port takes every record at once in this run, so that the tracking model knows when each sample
-entered the queue. The run fails when either drifted group never had a shift change delivered.
-Every other check of the run is unchanged.
+window of 4 and a fraction of 4, and ``lvl_ready`` is high in 30 % of the cycles. The run fails
+when either drifted group never had a shift change delivered. Every other check of the run is
+unchanged.
+
+In ``test_acceptance_drains_and_swaps`` the completion port takes every record at once, so the
+tracking model knows when each sample entered the queue and every tracking check holds to the
+cycle. In ``test_acceptance_completion_backpressure`` the port holds records back and only the
+engine changes shifts. The model then takes each sample from the cycle before its record is
+seen. The engine adds samples in the order of their records, and a sample sensed at the shift
+before a change is stale whether it enters within four cycles of the deciding sample or later, so
+the outcome of every sample, the counters at the end and each group's sequence of shifts follow
+from that order alone. A second model takes the same samples one at a time, and both must agree
+on every outcome and shift. The rest is checked as follows, with W the longest wait of a sample
+record from its last write response to the cycle before it was seen.
+
+* The level updates of each group, in order, must be its shifts in the model in order, with
+  changes that waited for the port merged, and must end with its last shift.
+* The shift that a tracked job carries on its first sense request must be one that its group
+  held from the cycle of its admission to W + 4 cycles later, and the job's later requests must
+  carry the same shift.
+* ``IRQ_STATUS.TRACK`` may read either way from W + 4 cycles before an engine change in the model
+  to the cycle after it, and while the completion port has offered records for 4 cycles or more.
+
+The round-robin order and the timing of the level-update port are not checked in this run.
 
 Soft-core contexts
 ------------------
