@@ -24,10 +24,12 @@ module kyl_track_formal
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  level_t [GROUPS-1:0] group_shift;
-  logic                evt_sample;
-  logic                evt_stale;
-  logic                evt_change;
+  level_t            [GROUPS-1:0] group_shift;
+  logic                           evt_sample;
+  logic                           evt_stale;
+  logic                           evt_change;
+  logic                           lvl_valid;
+  kyl_level_update_t              lvl_data;
 
   kyl_track #(
       .GROUPS(GROUPS)
@@ -48,9 +50,9 @@ module kyl_track_formal
       .evt_sample    (evt_sample),
       .evt_stale     (evt_stale),
       .evt_change    (evt_change),
-      .lvl_valid     (),
+      .lvl_valid     (lvl_valid),
       .lvl_ready     (lvl_ready),
-      .lvl_data      ()
+      .lvl_data      (lvl_data)
   );
 
   // groups of the proof and register values that the register file accepts
@@ -264,16 +266,16 @@ module kyl_track_formal
 
 `ifdef KYL_PROVE_VALUES
   // values of each group as the rules build them, with the real memory under the engine
-  logic           [4:1][CORR_W-1:0]        flight_0to1;
-  logic           [4:1][CORR_W-1:0]        flight_1to0;
-  logic           [HISTORY-1:0][TRACK_COUNT_W-1:0] window_history;
-  logic           [TRACK_COUNT_W-1:0]      window_most;
-  logic           [TRACK_COUNT_W-1:0]      window_least;
-  kyl_track_acc_t [GROUPS-1:0]             values;
-  kyl_track_acc_t                          base;
-  kyl_track_acc_t                          sum;
-  logic           [TRACK_ACC_W:0]          sum_0to1;
-  logic           [TRACK_ACC_W:0]          sum_1to0;
+  logic           [              4:1][       CORR_W-1:0] flight_0to1;
+  logic           [              4:1][       CORR_W-1:0] flight_1to0;
+  logic           [      HISTORY-1:0][TRACK_COUNT_W-1:0] window_history;
+  logic           [TRACK_COUNT_W-1:0]                    window_most;
+  logic           [TRACK_COUNT_W-1:0]                    window_least;
+  kyl_track_acc_t [       GROUPS-1:0]                    values;
+  kyl_track_acc_t                                        base;
+  kyl_track_acc_t                                        sum;
+  logic           [    TRACK_ACC_W:0]                    sum_0to1;
+  logic           [    TRACK_ACC_W:0]                    sum_1to0;
 
   always_ff @(posedge clk) begin
     flight_0to1    <= {flight_0to1[3:1], sample.corr_0to1};
@@ -332,79 +334,158 @@ module kyl_track_formal
   end
 
 `ifdef KYL_PROVE_DECISIONS
-  // The decision of the rules, checked for a sample whose registers held still from three cycles
-  // before its entry to its decision, so that no order of a register write is in question.
+  // The decision of the rules with the registers free in every cycle. A write is ordered only
+  // against samples that enter four or more cycles after it, so each field may take any value
+  // that it held from three cycles before the sample's entry to its decision, independently of
+  // the other fields. The sample decided in the cycle before is checked against every such
+  // choice, with the eight cycles of its flight in the history.
   localparam int unsigned SCALED_W = TRACK_ACC_W + 8;
 
   typedef logic signed [SCALED_W-1:0] scaled_t;
 
   kyl_track_cfg_t [HISTORY-1:0] cfg_history;
-  kyl_track_cfg_t               settings;
-  logic                         steady;
-  scaled_t                      excess;
-  scaled_t                      product;
-  logic                         floor_met;
-  logic                         rule_restart;
-  logic                         rule_up;
-  logic                         rule_down;
-  wide_level_t                  rule_raised;
-  wide_level_t                  rule_lowered;
-  level_t                       rule_shift;
-  logic                         rule_steady;
-  level_t                       rule_next;
-
-  always_comb begin
-    settings = cfg;
-    settings.enable = 1'b0;
-    steady = 1'b1;
-    for (int cycle = 0; cycle < int'(HISTORY) - 1; cycle++) begin
-      if (cfg_history[cycle] != settings) steady = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) cfg_history <= {cfg_history[HISTORY-2:0], settings};
-
-  assign excess = settings.polarity ?
-      (scaled_t'(sum.acc_1to0) - scaled_t'(sum.acc_0to1)) <<< 4 :
-      (scaled_t'(sum.acc_0to1) - scaled_t'(sum.acc_1to0)) <<< 4;
-  assign product = scaled_t'(settings.fraction) *
-      (scaled_t'(sum.acc_0to1) + scaled_t'(sum.acc_1to0));
-  assign floor_met = (scaled_t'(sum.acc_0to1) + scaled_t'(sum.acc_1to0) >=
-      scaled_t'(settings.floor_bits));
-  assign rule_restart = (sum.count >= settings.window);
-  assign rule_up = rule_restart && floor_met && (excess > product);
-  assign rule_down = rule_restart && floor_met && (-excess > product);
-  assign rule_raised = wide_level_t'(flight_shift[4]) + wide_level_t'({1'b0, settings.step});
-  assign rule_lowered = wide_level_t'(flight_shift[4]) - wide_level_t'({1'b0, settings.step});
-
-  always_comb begin
-    rule_shift = flight_shift[4];
-    if (rule_up && ($signed(flight_shift[4]) < $signed(settings.upper))) begin
-      rule_shift = (rule_raised > wide_level_t'($signed(settings.upper))) ? settings.upper :
-          level_t'(rule_raised);
-    end else if (rule_down && ($signed(flight_shift[4]) > $signed(settings.lower))) begin
-      rule_shift = (rule_lowered < wide_level_t'($signed(settings.lower))) ? settings.lower :
-          level_t'(rule_lowered);
-    end
-  end
+  kyl_track_acc_t               decided_sum;
+  logic                         decided_restart;
 
   always_ff @(posedge clk) begin
-    rule_steady <= steady;
-    rule_next   <= rule_shift;
+    cfg_history     <= {cfg_history[HISTORY-2:0], cfg};
+    decided_sum     <= sum;
+    decided_restart <= u_track.decide_restart;
+  end
+
+  // range of each field over the flight
+  logic                            polarity_clear;
+  logic                            polarity_set;
+  logic        [              4:0] fraction_least;
+  logic        [              4:0] fraction_most;
+  logic        [  TRACK_ACC_W-1:0] floor_least;
+  logic        [  TRACK_ACC_W-1:0] floor_most;
+  logic        [TRACK_COUNT_W-1:0] window_first;
+  wide_level_t                     upper_low;
+  wide_level_t                     upper_high;
+  wide_level_t                     lower_low;
+  wide_level_t                     lower_high;
+  wide_level_t                     step_high;
+
+  always_comb begin
+    polarity_clear = 1'b0;
+    polarity_set   = 1'b0;
+    fraction_least = cfg_history[0].fraction;
+    fraction_most  = cfg_history[0].fraction;
+    floor_least    = cfg_history[0].floor_bits;
+    floor_most     = cfg_history[0].floor_bits;
+    window_first   = cfg_history[0].window;
+    upper_low      = wide_level_t'($signed(cfg_history[0].upper));
+    upper_high     = upper_low;
+    lower_low      = wide_level_t'($signed(cfg_history[0].lower));
+    lower_high     = lower_low;
+    step_high      = '0;
+    for (int cycle = 0; cycle < int'(HISTORY); cycle++) begin
+      if (cfg_history[cycle].polarity) polarity_set = 1'b1;
+      else polarity_clear = 1'b1;
+      if (cfg_history[cycle].fraction < fraction_least)
+        fraction_least = cfg_history[cycle].fraction;
+      if (cfg_history[cycle].fraction > fraction_most) fraction_most = cfg_history[cycle].fraction;
+      if (cfg_history[cycle].floor_bits < floor_least) floor_least = cfg_history[cycle].floor_bits;
+      if (cfg_history[cycle].floor_bits > floor_most) floor_most = cfg_history[cycle].floor_bits;
+      if (cfg_history[cycle].window < window_first) window_first = cfg_history[cycle].window;
+      if (wide_level_t'($signed(cfg_history[cycle].upper)) < upper_low) begin
+        upper_low = wide_level_t'($signed(cfg_history[cycle].upper));
+      end
+      if (wide_level_t'($signed(cfg_history[cycle].upper)) > upper_high) begin
+        upper_high = wide_level_t'($signed(cfg_history[cycle].upper));
+      end
+      if (wide_level_t'($signed(cfg_history[cycle].lower)) < lower_low) begin
+        lower_low = wide_level_t'($signed(cfg_history[cycle].lower));
+      end
+      if (wide_level_t'($signed(cfg_history[cycle].lower)) > lower_high) begin
+        lower_high = wide_level_t'($signed(cfg_history[cycle].lower));
+      end
+      if (wide_level_t'({1'b0, cfg_history[cycle].step}) > step_high) begin
+        step_high = wide_level_t'({1'b0, cfg_history[cycle].step});
+      end
+    end
+  end
+
+  // outcomes that some choice of the fields allows
+  scaled_t     total;
+  scaled_t     excess;
+  scaled_t     least_product;
+  scaled_t     most_product;
+  logic        restart_allowed;
+  logic        up_allowed;
+  logic        down_allowed;
+  logic        still_allowed;
+  wide_level_t old_shift;
+  wide_level_t new_shift;
+  wide_level_t move;
+  logic        raised_allowed;
+  logic        lowered_allowed;
+
+  assign total = scaled_t'(decided_sum.acc_0to1) + scaled_t'(decided_sum.acc_1to0);
+  assign excess = (scaled_t'(decided_sum.acc_0to1) - scaled_t'(decided_sum.acc_1to0)) <<< 4;
+  assign least_product = scaled_t'(fraction_least) * total;
+  assign most_product = scaled_t'(fraction_most) * total;
+
+  assign restart_allowed = (decided_sum.count >= window_first);
+  assign up_allowed = restart_allowed && (total >= scaled_t'(floor_least)) &&
+      ((polarity_clear && (excess > least_product)) || (polarity_set && (-excess > least_product)));
+  assign down_allowed = restart_allowed && (total >= scaled_t'(floor_least)) &&
+      ((polarity_clear && (-excess > least_product)) || (polarity_set && (excess > least_product)));
+  assign still_allowed = (total < scaled_t'(floor_most)) ||
+      ((excess <= most_product) && (-excess <= most_product)) ||
+      (up_allowed && (old_shift >= upper_low)) || (down_allowed && (old_shift <= lower_high));
+
+  assign old_shift = wide_level_t'(flight_shift[5]);
+  assign new_shift = wide_level_t'(group_shift[flight_group[5]]);
+  assign move = new_shift - old_shift;
+
+  // a raise gives min(s + step, u) for a step and an upper limit u above s, each of the flight
+  always_comb begin
+    raised_allowed  = 1'b0;
+    lowered_allowed = 1'b0;
+    for (int cycle = 0; cycle < int'(HISTORY); cycle++) begin
+      if ((move == wide_level_t'({1'b0, cfg_history[cycle].step})) && (new_shift <= upper_high)) begin
+        raised_allowed = 1'b1;
+      end
+      if ((new_shift == wide_level_t'($signed(
+              cfg_history[cycle].upper
+          ))) && (move > 0) && (move <= step_high)) begin
+        raised_allowed = 1'b1;
+      end
+      if ((-move == wide_level_t'({1'b0, cfg_history[cycle].step})) && (new_shift >= lower_low)) begin
+        lowered_allowed = 1'b1;
+      end
+      if ((new_shift == wide_level_t'($signed(
+              cfg_history[cycle].lower
+          ))) && (move < 0) && (-move <= step_high)) begin
+        lowered_allowed = 1'b1;
+      end
+    end
   end
 
   always_comb begin
     if (rst_n) begin
-      if (expect_add && steady) begin
-        assert (u_track.decide_restart == rule_restart);
+      if (flight_valid[5] && flight_added) begin
+        if (move > 0) begin
+          assert (up_allowed && raised_allowed);
+        end else if (move < 0) begin
+          assert (down_allowed && lowered_allowed);
+        end else begin
+          assert (!decided_restart || still_allowed);
+        end
       end
-      if (flight_valid[5] && flight_added && rule_steady) begin
-        assert (group_shift[flight_group[5]] == rule_next);
-      end
-      cover (expect_add && steady && rule_up && settings.polarity && (settings.fraction == 5'd15));
-      cover (expect_add && steady && rule_restart && !rule_up && !rule_down && floor_met);
-      cover (expect_add && steady && rule_down && (rule_shift == settings.lower) &&
-             (settings.step > 4'd1));
+      cover (flight_valid[5] && flight_added && (move > 0) && polarity_set && !polarity_clear &&
+             (fraction_least == 5'd15));
+      cover (flight_valid[5] && flight_added && (move == 0) && decided_restart &&
+             (total >= scaled_t'(floor_most)));
+      cover (flight_valid[5] && flight_added && (move < 0) && (new_shift == lower_high) &&
+             (step_high > 1));
+      // a decision while a write of each kind of field is in flight
+      cover (flight_valid[5] && flight_added && (move != 0) && polarity_set && polarity_clear);
+      cover (flight_valid[5] && flight_added && (move != 0) && (fraction_least != fraction_most));
+      cover (flight_valid[5] && flight_added && (move > 0) && (upper_low != upper_high) &&
+             (new_shift == upper_low));
     end
   end
 
@@ -430,6 +511,203 @@ module kyl_track_formal
       end
       cover (expect_add && sum_0to1[TRACK_ACC_W] && (base.count == 8'd1));
       cover (expect_add && u_track.decide_restart && (sum.count == 8'd2));
+    end
+  end
+
+`endif
+`ifdef KYL_PROVE_LEVELS
+  // Level-update port against the dirty marks of the rules. A group is marked at the end of a
+  // cycle in which firmware writes it or the engine moves its shift, and reset marks every group.
+  // The port makes a new offer whenever it is free and a group is dirty, of the first dirty group
+  // after the last one offered, with the group's shift of the cycle before.
+  logic              [GROUPS-1:0]      pending;
+  logic              [GROUPS-1:0]      dirty;
+  logic                                port_free;
+  index_t                              last_offered;
+  index_t                              next_group;
+  logic                                next_found;
+  logic                                offer_due;
+  logic                                offer_new;
+  logic                                free_before;
+  logic                                due_before;
+  index_t                              due_group;
+  level_t                              due_shift;
+  kyl_level_update_t                   held_offer;
+  logic              [GROUPS-1:0]      sent_clean;
+  logic              [GROUPS-1:0]      clean_now;
+  logic              [GROUPS-1:0][2:0] passed;
+
+  assign dirty = pending | changed_before;
+  assign port_free = !lvl_valid || lvl_ready;
+  assign offer_due = port_free && (dirty != '0);
+  assign offer_new = free_before && lvl_valid;
+
+  // round robin from the group after the last offer
+  always_comb begin
+    next_group = '0;
+    next_found = 1'b0;
+    for (int distance = GROUPS; distance >= 1; distance--) begin
+      if (dirty[index_t'(last_offered+index_t'(distance))]) begin
+        next_group = index_t'(last_offered + index_t'(distance));
+        next_found = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending      <= '1;
+      last_offered <= index_t'(GROUPS - 1);
+      free_before  <= 1'b1;
+      due_before   <= 1'b0;
+      sent_clean   <= '0;
+      passed       <= '0;
+    end else begin
+      pending     <= dirty;
+      free_before <= port_free;
+      due_before  <= offer_due;
+      if (offer_due) begin
+        pending[next_group] <= 1'b0;
+        last_offered        <= next_group;
+      end
+      sent_clean <= clean_now;
+      for (int g = 0; g < int'(GROUPS); g++) begin
+        if (!dirty[g] || (offer_new && (lvl_data.group == group_t'(g)))) begin
+          passed[g] <= '0;
+        end else if (offer_new) begin
+          passed[g] <= passed[g] + 1'b1;
+        end
+      end
+    end
+    due_group  <= next_group;
+    due_shift  <= group_shift[next_group];
+    held_offer <= lvl_data;
+  end
+
+  // an offer clears its group's mark at the end of the cycle before it, and a change at the end
+  // of that cycle marks the group again
+  always_comb begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
+      clean_now[g] = (sent_clean[g] || (offer_new && (lvl_data.group == group_t'(g)))) &&
+          !changed_before[g];
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (next_found == (dirty != '0));
+      // an offer waits unchanged for lvl_ready
+      assert (free_before || (lvl_valid && (lvl_data == held_offer)));
+      // a free port offers exactly when a group is dirty, the next one in turn, with its shift
+      assert (!free_before || (lvl_valid == due_before));
+      assert (!offer_new || ((lvl_data.group == group_t'(due_group)) &&
+                             (lvl_data.shift == due_shift)));
+      assert (!lvl_valid || ({1'b0, lvl_data.group} < (GROUP_W + 1)'(GROUPS)));
+      // no group is offered again without a change since its last offer
+      for (int g = 0; g < int'(GROUPS); g++) begin
+        assert (!(offer_new && (lvl_data.group == group_t'(g)) && sent_clean[g]));
+      end
+      // every dirty group is offered within GROUPS new offers
+      for (int g = 0; g < int'(GROUPS); g++) begin
+        assert (passed[g] < 3'(GROUPS));
+      end
+      // helpers: the marks and the pointer of the port
+      assert (u_track.u_update.dirty == dirty);
+      assert (u_track.u_update.pointer == index_t'(last_offered + 1'b1));
+      assert (!lvl_valid || (lvl_data.group == group_t'(last_offered)));
+      for (int g = 0; g < int'(GROUPS); g++) begin
+        assert (!sent_clean[g] || !pending[g]);
+        // each offer while a group waits brings the pointer closer to it
+        if (dirty[g] && !(offer_new && (lvl_data.group == group_t'(g)))) begin
+          assert (32'(passed[g]) + 32'(offer_new) +
+                  32'(index_t'(index_t'(g) - last_offered - 1'b1)) < 32'(GROUPS));
+        end
+      end
+    end
+  end
+
+  // a mark during a waiting offer, an offer in the cycle of a change and a full round
+  always_comb begin
+    if (rst_n) begin
+      cover (lvl_valid && !lvl_ready && (changed_before != '0));
+      cover (offer_due && written[next_group]);
+      cover (offer_new && (passed[lvl_data.group] == '0) && (passed != '0));
+      for (int g = 0; g < int'(GROUPS); g++) begin
+        cover (passed[g] == 3'(GROUPS - 1));
+      end
+    end
+  end
+
+`endif
+`ifdef KYL_PROVE_BINDING
+  // Shifts that a submission binds. The job table takes group_shift of its submission's group in
+  // the submission cycle, which must be the shift that the group holds in that cycle by the
+  // rules. A shift changes only at the end of a cycle, to the written value after a firmware write
+  // and to the engine's decision after an add of a sample of the group.
+  (* anyseq *)logic                submit_valid;
+  (* anyseq *)group_t              submit_group;
+  (* anyseq *)logic                submit_track;
+
+  level_t [GROUPS-1:0] held_before;
+  level_t [GROUPS-1:0] held;
+  level_t              bound;
+  level_t              expected;
+
+  always_comb begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
+      held[g] = held_before[g];
+      if (last_written[g]) begin
+        held[g] = last_write_shift;
+      end else if (flight_valid[5] && flight_added && (flight_group[5] == index_t'(g))) begin
+        held[g] = group_shift[g];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_before <= '0;
+    end else begin
+      held_before <= held;
+    end
+  end
+
+  assign bound    = submit_track ? group_shift[index_t'(submit_group)] : '0;
+  assign expected = submit_track ? held[index_t'(submit_group)] : '0;
+
+  always_comb begin
+    if (rst_n) begin
+      assume ({1'b0, submit_group} < (GROUP_W + 1)'(GROUPS));
+      assert (!submit_valid || (bound == expected));
+    end
+  end
+
+  // submissions in the cycle of a change and in the cycle after, by firmware and by the engine
+  logic   [GROUPS-1:0] moved_now;
+  logic                submit_before;
+  index_t              submit_group_before;
+  logic                submit_old;
+
+  always_comb begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
+      moved_now[g] = written[g] || (expect_add && (flight_group[4] == index_t'(g)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    submit_before       <= submit_valid && submit_track && moved_now[index_t'(submit_group)];
+    submit_group_before <= index_t'(submit_group);
+  end
+
+  assign submit_old = submit_before && (submit_group_before == index_t'(submit_group));
+
+  always_comb begin
+    if (rst_n) begin
+      cover (submit_valid && submit_track && written[index_t'(submit_group)] &&
+             (shift_wr_shift != group_shift[index_t'(submit_group)]));
+      cover (submit_valid && submit_track && submit_old && last_written[index_t'(submit_group)]);
+      cover (submit_valid && submit_track && submit_old && !last_written[index_t'(submit_group)] &&
+             (group_shift[index_t'(submit_group)] != last_shift[index_t'(submit_group)]));
     end
   end
 
