@@ -1059,6 +1059,26 @@ module kyl_top
       $error("kyl_top: retry bank %0d counts %0d references for %0d bound jobs", b,
              $sampled(u_cfg_mgr.retry_refs[b]), $sampled(retry_jobs[b]));
   end
+
+  // A submission binds its group's shift of the submission cycle, or 0 without tracking, and
+  // every sense request of the job carries it.
+  level_t [NUM_JOBS-1:0] submitted_shift;
+
+  always_ff @(posedge clk) begin
+    if (submit_taken) begin
+      submitted_shift[sub_data.job] <= sub_data.track_en ? group_shift[sub_data.track_group] : '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sreq_valid |-> sreq_data.level_shift == submitted_shift[sreq_data.job])
+  else
+    $error(
+        "kyl_top: sense request of job %0d at shift %0d, bound %0d",
+        sreq_data.job,
+        sreq_data.level_shift,
+        submitted_shift[sreq_data.job]
+    );
 `endif
 
 endmodule

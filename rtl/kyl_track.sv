@@ -649,6 +649,304 @@ module kyl_track
       {sample_valid, shift_wr_valid, acc_rd_valid, lvl_ready, cfg}
   ))
   else $error("kyl_track: unknown control input");
+
+  // The decision of the rules. A register write is ordered only against samples that enter four
+  // or more cycles after it, so every field may take any value that it held in the eight cycles
+  // from three before the sample's entry to its decision, each field on its own.
+  localparam int unsigned HISTORY = 8;
+  localparam int unsigned SCALED_W = TRACK_ACC_W + 8;
+
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+
+  kyl_track_cfg_t [HISTORY-1:0] cfg_history;
+  logic [CORR_W-1:0] scale_0to1;
+  logic [CORR_W-1:0] scale_1to0;
+  logic [CORR_W-1:0] decide_0to1;
+  logic [CORR_W-1:0] decide_1to0;
+  kyl_track_acc_t rule_sum;
+  logic [31:0] rule_sum_0to1;
+  logic [31:0] rule_sum_1to0;
+  logic rule_added;
+  index_t rule_group;
+  level_t rule_from;
+  logic rule_restart;
+  kyl_track_acc_t rule_acc;
+
+  always_ff @(posedge clk) begin
+    cfg_history <= {cfg_history[HISTORY-2:0], cfg};
+    if (add_valid) begin
+      scale_0to1 <= add_sample.corr_0to1;
+      scale_1to0 <= add_sample.corr_1to0;
+    end
+    if (scale_valid) begin
+      decide_0to1 <= scale_0to1;
+      decide_1to0 <= scale_1to0;
+    end
+    rule_group   <= decide_group;
+    rule_from    <= decide_read_shift;
+    rule_restart <= decide_restart;
+    rule_acc     <= rule_sum;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rule_added <= 1'b0;
+    end else begin
+      rule_added <= decide_add;
+    end
+  end
+
+  // the saturating sums of the sample on the values its group held
+  assign rule_sum_0to1 = 32'(decide_base.acc_0to1) + 32'(decide_0to1);
+  assign rule_sum_1to0 = 32'(decide_base.acc_1to0) + 32'(decide_1to0);
+  assign rule_sum.acc_0to1 = (rule_sum_0to1 > 32'(2 ** TRACK_ACC_W - 1)) ? '1 :
+      rule_sum_0to1[TRACK_ACC_W-1:0];
+  assign rule_sum.acc_1to0 = (rule_sum_1to0 > 32'(2 ** TRACK_ACC_W - 1)) ? '1 :
+      rule_sum_1to0[TRACK_ACC_W-1:0];
+  assign rule_sum.count = (decide_base.count == '1) ? '1 : decide_base.count + 1'b1;
+
+  // range of each field over the flight, read in the age after the decision
+  logic polarity_clear;
+  logic polarity_set;
+  logic [4:0] fraction_least;
+  logic [4:0] fraction_most;
+  logic [TRACK_ACC_W-1:0] floor_least;
+  logic [TRACK_ACC_W-1:0] floor_most;
+  logic [TRACK_COUNT_W-1:0] window_least;
+  logic [TRACK_COUNT_W-1:0] window_most;
+  wide_level_t upper_low;
+  wide_level_t upper_high;
+  wide_level_t lower_low;
+  wide_level_t lower_high;
+  wide_level_t step_high;
+  wide_level_t rule_to;
+  wide_level_t rule_move;
+  logic raised_allowed;
+  logic lowered_allowed;
+
+  assign rule_to   = wide_level_t'(group_shift[rule_group]);
+  assign rule_move = rule_to - wide_level_t'(rule_from);
+
+  always_comb begin
+    polarity_clear  = 1'b0;
+    polarity_set    = 1'b0;
+    fraction_least  = cfg_history[0].fraction;
+    fraction_most   = cfg_history[0].fraction;
+    floor_least     = cfg_history[0].floor_bits;
+    floor_most      = cfg_history[0].floor_bits;
+    window_least    = cfg_history[0].window;
+    window_most     = cfg_history[0].window;
+    upper_low       = wide_level_t'($signed(cfg_history[0].upper));
+    upper_high      = upper_low;
+    lower_low       = wide_level_t'($signed(cfg_history[0].lower));
+    lower_high      = lower_low;
+    step_high       = '0;
+    raised_allowed  = 1'b0;
+    lowered_allowed = 1'b0;
+    for (int age = 0; age < int'(HISTORY); age++) begin
+      if (cfg_history[age].polarity) polarity_set = 1'b1;
+      else polarity_clear = 1'b1;
+      if (cfg_history[age].fraction < fraction_least) fraction_least = cfg_history[age].fraction;
+      if (cfg_history[age].fraction > fraction_most) fraction_most = cfg_history[age].fraction;
+      if (cfg_history[age].floor_bits < floor_least) floor_least = cfg_history[age].floor_bits;
+      if (cfg_history[age].floor_bits > floor_most) floor_most = cfg_history[age].floor_bits;
+      if (cfg_history[age].window < window_least) window_least = cfg_history[age].window;
+      if (cfg_history[age].window > window_most) window_most = cfg_history[age].window;
+      if (wide_level_t'($signed(cfg_history[age].upper)) < upper_low) begin
+        upper_low = wide_level_t'($signed(cfg_history[age].upper));
+      end
+      if (wide_level_t'($signed(cfg_history[age].upper)) > upper_high) begin
+        upper_high = wide_level_t'($signed(cfg_history[age].upper));
+      end
+      if (wide_level_t'($signed(cfg_history[age].lower)) < lower_low) begin
+        lower_low = wide_level_t'($signed(cfg_history[age].lower));
+      end
+      if (wide_level_t'($signed(cfg_history[age].lower)) > lower_high) begin
+        lower_high = wide_level_t'($signed(cfg_history[age].lower));
+      end
+      if (wide_level_t'({1'b0, cfg_history[age].step}) > step_high) begin
+        step_high = wide_level_t'({1'b0, cfg_history[age].step});
+      end
+    end
+    // a raise gives min(s + step, u) for a step and an upper limit u above s, each of the flight
+    for (int age = 0; age < int'(HISTORY); age++) begin
+      if ((rule_move == wide_level_t'({1'b0, cfg_history[age].step})) && (rule_to <= upper_high))
+      begin
+        raised_allowed = 1'b1;
+      end
+      if ((rule_to == wide_level_t'($signed(
+              cfg_history[age].upper
+          ))) && (rule_move > 0) && (rule_move <= step_high)) begin
+        raised_allowed = 1'b1;
+      end
+      if ((-rule_move == wide_level_t'({1'b0, cfg_history[age].step})) && (rule_to >= lower_low))
+      begin
+        lowered_allowed = 1'b1;
+      end
+      if ((rule_to == wide_level_t'($signed(
+              cfg_history[age].lower
+          ))) && (rule_move < 0) && (-rule_move <= step_high)) begin
+        lowered_allowed = 1'b1;
+      end
+    end
+  end
+
+  scaled_t rule_total;
+  scaled_t rule_excess;
+  logic    restart_allowed;
+  logic    up_allowed;
+  logic    down_allowed;
+  logic    still_allowed;
+
+  assign rule_total = scaled_t'(rule_acc.acc_0to1) + scaled_t'(rule_acc.acc_1to0);
+  assign rule_excess = (scaled_t'(rule_acc.acc_0to1) - scaled_t'(rule_acc.acc_1to0)) <<< 4;
+  assign restart_allowed = (rule_acc.count >= window_least);
+  assign up_allowed = restart_allowed && (rule_total >= scaled_t'(floor_least)) &&
+      ((polarity_clear && (rule_excess > scaled_t'(fraction_least) * rule_total)) ||
+       (polarity_set && (-rule_excess > scaled_t'(fraction_least) * rule_total)));
+  assign down_allowed = restart_allowed && (rule_total >= scaled_t'(floor_least)) &&
+      ((polarity_clear && (-rule_excess > scaled_t'(fraction_least) * rule_total)) ||
+       (polarity_set && (rule_excess > scaled_t'(fraction_least) * rule_total)));
+  assign still_allowed = (rule_total < scaled_t'(floor_most)) ||
+      ((rule_excess <= scaled_t'(fraction_most) * rule_total) &&
+       (-rule_excess <= scaled_t'(fraction_most) * rule_total)) ||
+      (up_allowed && (wide_level_t'(rule_from) >= upper_low)) ||
+      (down_allowed && (wide_level_t'(rule_from) <= lower_high));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rule_added |-> (rule_restart ? rule_acc.count >= window_least : rule_acc.count < window_most))
+  else
+    $error(
+        "kyl_track: group %0d restarted against its window at count %0d", rule_group, rule_acc.count
+    );
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rule_added && (rule_move > 0) |-> up_allowed && raised_allowed)
+  else
+    $error(
+        "kyl_track: group %0d raised from %0d to %0d against the rules",
+        rule_group,
+        rule_from,
+        rule_to
+    );
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rule_added && (rule_move < 0) |-> down_allowed && lowered_allowed)
+  else
+    $error(
+        "kyl_track: group %0d lowered from %0d to %0d against the rules",
+        rule_group,
+        rule_from,
+        rule_to
+    );
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rule_added && (rule_move == 0) && rule_restart |-> still_allowed)
+  else $error("kyl_track: group %0d left at %0d against the rules", rule_group, rule_from);
+
+  // Level-update port against the dirty marks of the rules. A group is marked at the end of a
+  // age in which firmware writes it or its shift changes, and reset marks every group.
+  logic [GROUPS-1:0] level_written;
+  level_t [GROUPS-1:0] level_before;
+  logic [GROUPS-1:0] level_marked;
+  logic [GROUPS-1:0] level_pending;
+  logic [GROUPS-1:0] level_dirty;
+  logic [GROUPS-1:0] level_clean;
+  logic [GROUPS-1:0] level_clean_now;
+  logic [GROUPS-1:0][INDEX_W:0] level_passed;
+  index_t level_last;
+  index_t level_next;
+  logic level_free;
+  logic level_free_before;
+  logic level_new;
+
+  assign level_free = !lvl_valid || lvl_ready;
+  assign level_new  = level_free_before && lvl_valid;
+
+  always_comb begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
+      level_marked[g] = level_written[g] || (group_shift[g] != level_before[g]);
+    end
+    level_dirty = level_pending | level_marked;
+    level_next  = '0;
+    for (int distance = GROUPS; distance >= 1; distance--) begin
+      if (level_dirty[index_t'(level_last+index_t'(distance))]) begin
+        level_next = index_t'(level_last + index_t'(distance));
+      end
+    end
+    for (int g = 0; g < int'(GROUPS); g++) begin
+      level_clean_now[g] = (level_clean[g] ||
+                            (level_new && (lvl_data.group == group_t'(g)))) && !level_marked[g];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_written     <= '0;
+      level_before      <= '0;
+      level_pending     <= '1;
+      level_clean       <= '0;
+      level_passed      <= '0;
+      level_last        <= index_t'(GROUPS - 1);
+      level_free_before <= 1'b1;
+    end else begin
+      for (int g = 0; g < int'(GROUPS); g++) begin
+        level_written[g] <= write_change && (write_group == index_t'(g));
+        if (!level_dirty[g] || (level_new && (lvl_data.group == group_t'(g)))) begin
+          level_passed[g] <= '0;
+        end else if (level_new) begin
+          level_passed[g] <= level_passed[g] + 1'b1;
+        end
+      end
+      level_before      <= group_shift;
+      level_pending     <= level_dirty;
+      level_clean       <= level_clean_now;
+      level_free_before <= level_free;
+      if (level_free && (level_dirty != '0)) begin
+        level_pending[level_next] <= 1'b0;
+        level_last                <= level_next;
+      end
+    end
+  end
+
+  // the offer due for the next cycle
+  index_t level_due_group;
+  level_t level_due_shift;
+  logic   level_started;
+
+  always_ff @(posedge clk) begin
+    level_due_group <= level_next;
+    level_due_shift <= group_shift[level_next];
+  end
+
+  // The checks of a free port start one cycle after reset, because a reset that ends at a clock
+  // edge is seen by the port and by the disable of the assertion in different cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_started <= 1'b0;
+    end else begin
+      level_started <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_started && level_free && (level_dirty == '0) |=> !lvl_valid)
+  else $error("kyl_track: level update offered with no group dirty");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_started && level_free && (level_dirty != '0) |=> lvl_valid &&
+    (lvl_data.group == group_t'(level_due_group)) && (lvl_data.shift == level_due_shift))
+  else
+    $error(
+        "kyl_track: level update of group %0d with %0d, group %0d due with %0d",
+        lvl_data.group,
+        lvl_data.shift,
+        level_due_group,
+        level_due_shift
+    );
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_new |-> !level_clean[index_t'(lvl_data.group)])
+  else $error("kyl_track: group %0d offered again with no change", lvl_data.group);
+  for (genvar g = 0; g < int'(GROUPS); g++) begin : g_level_checks
+    assert property (@(posedge clk) disable iff (!rst_n) level_passed[g] < (INDEX_W + 1)'(GROUPS))
+    else $error("kyl_track: dirty group %0d passed over by %0d offers", g, GROUPS);
+  end
 `endif
 `endif
 
