@@ -567,6 +567,21 @@ module kyl_job_table_formal
   end
 `endif
 
+`ifdef KYL_PROVE_REFERENCES
+  // The submission in stage 1 is the one that the harness recorded in the cycle before. With it
+  // the invariant is inductive in one step.
+  always_comb begin
+    if (rst_n) begin
+      if (s1_submit) begin
+        assert (s1_event.job == last_job);
+        assert (u_table.s1_sub.profile == last_profile);
+        assert (s1_event.binding == last_binding);
+        assert (s1_event.prof_valid == last_valid);
+      end
+    end
+  end
+`endif
+
 `ifdef KYL_PROVE_COMPLETION
   // one job followed through its lives
   job_id_t    chosen_first;
