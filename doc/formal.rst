@@ -5,9 +5,11 @@ Five properties of the block are proved with SymbiYosys on small harnesses in ``
 completion per job, the bank reference counts (in two proofs, one per side of the reference ports),
 the preemption rules of the soft pool (in two proofs, the switch requests of the scheduler and the
 spending of a protected core's credit), the cycle bound of a soft core's pass, and the handling of
-read-level tracking samples (in three proofs, of the outcome of each sample with the shift moves, of
-the accumulated values and of the decisions). Every proof is complete. It runs k-induction with the
-``smtbmc`` engine and Yices, and passes only when both the base case and the induction step pass.
+read-level tracking (in five proofs, of the outcome of each sample with the shift moves, of the
+accumulated values, of the decisions, of the level-update port and of the shifts bound at
+submission). Every proof is complete. It runs k-induction with the
+``smtbmc`` engine and Yices, except for the prove task of ``bank_references_table``, which uses
+Bitwuzla, and passes only when both the base case and the induction step pass.
 Each proof also has a cover task, which must reach the events that its assertions check, so that
 assumptions which exclude every run cannot pass unnoticed. ``make formal`` runs the prove and cover
 task of every proof, two at a time, and fails unless all of them end in a pass.
@@ -15,8 +17,8 @@ task of every proof, two at a time, and fails unless all of them end in a pass.
 The prover takes immediate assertions and clocked assertions of a single expression, but no
 implications or sequences, so the harnesses state each property as immediate assertions. The same
 properties are written again as concurrent assertions at the end of ``kyl_job_table``,
-``kyl_cfg_mgr``, ``kyl_sched_soft``, ``kyl_sched_credit``, ``kyl_soft_issue`` and ``kyl_track``,
-where every simulation checks them.
+``kyl_cfg_mgr``, ``kyl_sched_soft``, ``kyl_sched_credit``, ``kyl_soft_issue``, ``kyl_track`` and
+``kyl_top``, where every simulation checks them.
 
 .. list-table::
    :header-rows: 1
@@ -87,10 +89,24 @@ where every simulation checks them.
      - 10
    * - ``track_decisions``
      - ``kyl_track``
-     - as ``track_values``, and while the tracking registers hold still from three cycles before a
-       sample's entry to its decision, the group restarts exactly when the count reaches the
-       window and the shift takes the value that the rules give (a move up or down by the
-       fraction, floor and polarity, by one step and clamped at the limits, or no move)
+     - as ``track_values``, and with the tracking registers free in every cycle, each decision is
+       one that the rules give for some value of each register field held from three cycles
+       before the sample's entry to its decision: a move up or down by the fraction, floor and
+       polarity, by one step and clamped at the limits, or no move
+     - 10
+   * - ``track_levels``
+     - ``kyl_track`` with ``kyl_track_update``
+     - the level-update port follows the dirty marks of the rules: an offer waits unchanged until
+       it is taken, a free port makes a new offer exactly when a group is dirty, of the first dirty
+       group after the last one offered and with the shift that the group held in the cycle
+       before, no group is offered again without a change since its last offer, and every dirty
+       group is offered within 4 new offers
+     - 10
+   * - ``track_binding``
+     - ``kyl_track``
+     - a submission of any cycle is given by ``group_shift`` the shift that its group holds in
+       that cycle, which changes only at the end of a cycle with a firmware write, to the written
+       value, or with the add of a sample of the group
      - 10
 
 Sizes
@@ -197,7 +213,7 @@ them.
        limit is not above the upper one
      - Kyllini-LDPC interface, section Registers
    * - tracking proofs
-     - samples, firmware writes and window reads name one of the 4 groups
+     - samples, firmware writes, window reads and submissions name one of the 4 groups
      - the size of the proof
 
 The payload and totals RAMs of the job table are replaced in these proofs by a model whose read
@@ -216,14 +232,22 @@ front of the abort queue, which fits the aborting state. A job that was eligible
 before and not dispatched then is still eligible or waits in that register, and the eligibility
 flops agree with the state. Without these two places the induction
 step of both job table proofs fails from a state that the design reaches, and a bounded run from
-reset fails the helper itself.
+reset fails the helper itself. ``bank_references_table`` also asserts that a submission in stage 1
+carries the job, profile, banks and profile validity that the harness recorded for the submission
+of the cycle before. With it the induction step passes at depth 1, and the proof still runs its
+base case to depth 2.
 
 The tracking registers, firmware writes, window reads and ``lvl_ready`` are otherwise free in every
 cycle, so the tracking proofs include registers that change in every cycle and firmware writes in
 consecutive cycles, which the register file never makes. A register write is ordered only against
-samples that enter four or more cycles after it. The checks of a move and of a restart therefore
-accept the largest step, the widest limits and any window held in a cycle from three before the
-sample's entry to its decision.
+samples that enter four or more cycles after it, and each write is ordered on its own. The
+harness therefore keeps every register field over the eight cycles from three before a sample's
+entry to its decision, and accepts a decision when some choice of one value per field from these
+cycles gives it. Because the rule is monotonic in the fraction and the floor, and each limit and
+step enters only through a comparison or the clamp, the check uses the least and largest value of
+each field, the polarities seen, and whether the new shift equals the old one plus a step of the
+flight or a limit of the flight. With registers that hold still this is exactly the rule. The
+restart of ``track_values`` is checked the same way against the least and largest window.
 
 The tracking harness follows each sample through the cycles e + 1 to e + 5 of the rules and takes
 the changes of a shift from ``group_shift`` and the firmware writes, so whether a sample is stale
@@ -235,6 +259,15 @@ and by every restart. Their helper invariants are that a fresh group holds zero 
 holds the values of every other group. Both tracking proofs also need the invariants that each
 stage of the engine holds the sample that the rules place there, with the same staleness, and that
 a sample that is not stale is at its group's shift.
+
+``track_levels`` and ``track_binding`` use the memory model of ``track_samples``, so every add may
+move a shift. ``track_levels`` keeps the dirty marks of the rules from the changes of
+``group_shift`` and the firmware writes, and relates them to the marks and the pointer of
+``kyl_track_update``. Its helper invariants are that an offer on the port names the last group
+offered, that a group offered without a change since has no mark, and that each offer made while
+a group waits brings the round robin closer to it. ``track_binding`` drives a free submission in
+every cycle and keeps the shift of each group by the rules, set by a firmware write at the end of
+its cycle and by the engine only at the end of the add of one of the group's samples.
 
 The pass proof takes the issue stage as it is, with its scoreboard and layer-close rule, and
 replaces the check and update stages by a model of their depths that returns the column of every
@@ -262,12 +295,20 @@ stall and raises no ``iteration_done``, so only the issue part covers it. The bo
 the design but exceeds the 760 cycles that the start bound of the soft pool takes for the iteration
 length, so that start bound still rests on the measured iteration of the production list.
 
-The decision rule is proved only with 6-bit accumulators, and only for samples whose registers
-held still. A decision made while a register write is in flight is held to the bounds of
-``track_samples`` alone. The tracking proofs do not cover the window read, the level-update port, the binding of shifts at submission, nor 256 groups. The
-count of samples per group reads the engine's stages. The concurrent assertions in ``kyl_track``
-count the samples in flight over all groups only, and check neither the limits of a move nor the
-restart at the window.
+The decision rule is proved only with 6-bit accumulators. The tracking proofs do not cover the
+window read, nor 256 groups. The count of samples per group reads the engine's stages. The
+concurrent assertions in ``kyl_track`` count the samples in flight over all groups only. They
+check each decision and restart against the register fields of the sample's flight, as
+``track_decisions`` does, with the full accumulator width, and the level-update port as
+``track_levels`` does, over all 256 groups. Their check of the offer of a free port starts in the
+second cycle after reset, because a reset that ends at a clock edge is seen by the port and by the
+disable of the assertion in different cycles.
+
+``track_binding`` proves the shift that the job table is given in the submission cycle, not the
+job table itself. That the job table takes it in that cycle, keeps it to the job's completion and
+that every sense request of the job carries it is checked in simulation only, by the concurrent
+assertions in ``kyl_job_table`` (on the read requests) and ``kyl_top`` (on the sense request
+port).
 
 The scheduler proof reads the scheduler's own records (context taken, host or background) and its
 core credits. The core credit after the running pass is computed in the harness from the share of
@@ -317,16 +358,60 @@ of ``job_completion`` took 760 s and that of ``bank_references_table`` 994 s, wi
 the same period, so the load accounts for most of the increase over the table above. The full ``make formal`` has not been run on the
 current code.
 
-The six tracking tasks were run on their own, two at a time, in 3 min 11 s of wall time on an
+The prove task of ``bank_references_table`` is run with Bitwuzla and the stage 1 invariant because
+with Yices alone it had taken 1,636 s of its 1,800 s limit on a loaded machine. Pinned to two cores
+(``taskset -c``) on the eight-core machine under a load of 15 to 20 runnable processes, the earlier
+form took 166 s and 320 s with Yices in two runs and 114 s with Bitwuzla, and with the stage 1
+invariant it took 373 s with Yices and 30 s to 56 s with Bitwuzla over five runs. Its cover task
+stays on Yices, which reaches the release in 11 s to 13 s against 56 s with Bitwuzla.
+
+The tracking proofs and ``bank_references_table`` were run together with ``make formal``, two tasks
+at a time and pinned to two cores, under the same load, in 4 min 10 s of wall time. Every task
+passed, and every prove task ended in a proof by k-induction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Prove task
+     - Cover task
+   * - ``bank_references_table``
+     - 56 s
+     - 13 s
+   * - ``track_samples``
+     - 26 s
+     - 2 s
+   * - ``track_values``
+     - 147 s
+     - 7 s
+   * - ``track_decisions``
+     - 181 s
+     - 8 s
+   * - ``track_levels``
+     - 26 s
+     - 5 s
+   * - ``track_binding``
+     - 22 s
+     - 4 s
+
+The six tasks of the first three tracking proofs, with the registers held still in
+``track_decisions``, were first run on their own, two at a time, in 3 min 11 s of wall time on an
 eight-core machine under a load of about 32 runnable processes. The prove tasks took 44 s
 (``track_samples``), 163 s (``track_values``) and 140 s (``track_decisions``), and the cover tasks
 5 s, 7 s and 7 s. All three prove tasks ended in a proof by k-induction. After ``kyl_track`` began
 to refuse a step of 0, the three proofs passed again, with the ``top_track`` suite running beside
-them, in 85 s, 331 s and 284 s. The cover tasks reach a sample made stale by each
-rule, a move, a burst of one group in which the second sample is stale by the move of the first,
-an ignored sample, adds one, two and three cycles after an add of the same group, a saturated
-accumulator, a restart, a move up with the polarity set at a fraction of 15, a restart without a
-move above the floor, and a move down that is clamped at the lower limit.
+them, in 85 s, 331 s and 284 s.
+
+The tracking cover tasks reach a sample made stale by each rule, a move, a burst of one group in
+which the second sample is stale by the move of the first, an ignored sample, adds one, two and
+three cycles after an add of the same group, a saturated accumulator, a restart, a move up with
+the polarity set at a fraction of 15, a restart without a move above the largest floor, a move
+down that is clamped at the lower limit, and moves while a write of the polarity, of the fraction
+and of the upper limit is in flight, the last clamped at the lower of two limits. On the
+level-update port they reach a change while an offer waits, an offer made in the cycle of a
+firmware write of its group, and each group passed over by 3 offers before its own. The binding
+task reaches submissions in the cycle of a firmware write that changes the shift, in the cycle
+after a firmware write, and in the cycle after a move by the engine.
 
 The cover task of ``soft_pass`` reaches an ``iteration_done`` exactly at the bound, 23 cycles after
 the start of a pass of two layers of one circulant each, the second reading the column of the
