@@ -15,7 +15,7 @@ layer_edges=${KYL_FORMAL_LAYER_EDGES:-4}
 column_bits=${KYL_FORMAL_COLUMN_BITS:-4}
 track_bits=${KYL_FORMAL_TRACK_BITS:-6}
 
-for tool in sby yosys yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla; do
   command -v $tool >/dev/null || { echo "formal: $tool is not installed"; exit 1; }
 done
 [ $# -gt 0 ] || { echo "formal: no proofs in dv/formal"; exit 1; }
