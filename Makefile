@@ -34,7 +34,8 @@ TEST_DIR := $(BUILD)/test$(if $(filter-out $(SIM_DEFAULT),$(SIM)),-$(SIM))
 all: lint test elab
 
 help:
-	@echo "make lint                      Verilator and slang on every shipped build and the cells"
+	@echo "make lint                      Verilator and slang on every shipped build and the cells,"
+	@echo "                               and every document rendered without a warning"
 	@echo "make test [SUITES=\"a b\"]       cocotb suites on the simulator (SIM=verilator for Verilator)"
 	@echo "make elab                      structural check of every shipped build"
 	@echo "make synth UNIT=m FILELIST=f   one unit at the slow corner into build/synth/m"
@@ -87,6 +88,36 @@ define lint_build
 	  -f dv/macros/macros.f -f rtl/$(1).f,syn/lint_synthesis.vlt))
 
 endef
+
+# every document renders without a warning
+DOC_SOURCES = $(shell git ls-files -co --exclude-standard '*.rst')
+
+define RENDER_DOCUMENTS
+import io, sys
+import docutils.core
+
+failed = []
+for path in sys.argv[1:]:
+    warnings = io.StringIO()
+    docutils.core.publish_file(source_path=path, destination_path="/dev/null", writer_name="html",
+                               settings_overrides={"report_level": 2, "halt_level": 5,
+                                                   "warning_stream": warnings})
+    if warnings.getvalue():
+        print("\n".join(line for line in warnings.getvalue().splitlines()
+                        if line.startswith(path + ":")))
+        failed.append(path)
+if failed:
+    sys.exit("doc-render failed: " + " ".join(failed))
+print(f"doc-render passed, {len(sys.argv) - 1} documents")
+endef
+export RENDER_DOCUMENTS
+
+lint: doc-render
+
+.PHONY: doc-render
+doc-render:
+	@test -n "$(DOC_SOURCES)" || { echo "doc-render: git lists no documents"; exit 1; }
+	@$(PYTHON) -c "$$RENDER_DOCUMENTS" $(DOC_SOURCES)
 
 # elaboration checks
 
