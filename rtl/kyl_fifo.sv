@@ -3,17 +3,17 @@ module kyl_fifo
 #(
     parameter type T = logic,
     parameter int unsigned DEPTH = 2,
-    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
+    localparam int unsigned FIFO_LEVEL_W = $clog2(DEPTH + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               push_valid,
-    output logic               push_ready,
-    input  T                   push_data,
-    output logic               pop_valid,
-    input  logic               pop_ready,
-    output T                   pop_data,
-    output logic [LEVEL_W-1:0] level
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    push_valid,
+    output logic                    push_ready,
+    input  T                        push_data,
+    output logic                    pop_valid,
+    input  logic                    pop_ready,
+    output T                        pop_data,
+    output logic [FIFO_LEVEL_W-1:0] level
 );
 
   localparam int unsigned WIDTH = $bits(T);
@@ -30,7 +30,7 @@ module kyl_fifo
   assign push       = push_valid && push_ready;
   assign pop        = pop_valid && pop_ready;
   // ready is low in reset and high in the first cycle after it
-  assign push_ready = rst_n && (level != LEVEL_W'(DEPTH));
+  assign push_ready = rst_n && (level != FIFO_LEVEL_W'(DEPTH));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +120,7 @@ module kyl_fifo
 
 `ifndef SYNTHESIS
     assert property (@(posedge clk) disable iff (!rst_n)
-      level == LEVEL_W'(ring_level) + LEVEL_W'(head_valid))
+      level == FIFO_LEVEL_W'(ring_level) + FIFO_LEVEL_W'(head_valid))
     else $error("kyl_fifo: ring and head disagree with level");
 `endif
   end else begin : g_ram
@@ -133,21 +133,21 @@ module kyl_fifo
     localparam int unsigned QUEUE_W = 2;
     localparam logic [QUEUE_W-1:0] QUEUE_DEPTH = QUEUE_W'(2);
 
-    logic [  PTR_W-1:0] write_ptr;
-    logic [  PTR_W-1:0] read_ptr;
-    logic [LEVEL_W-1:0] stored;
-    logic               in_flight;
-    logic [QUEUE_W-1:0] queued;
-    logic [QUEUE_W-1:0] kept;
-    logic               room;
-    logic               direct;
-    logic               ram_write;
-    logic               ram_read;
-    logic               enter;
-    T                   first_data;
-    T                   head_data;
-    T                   next_data;
-    logic [  WIDTH-1:0] read_word;
+    logic [       PTR_W-1:0] write_ptr;
+    logic [       PTR_W-1:0] read_ptr;
+    logic [FIFO_LEVEL_W-1:0] stored;
+    logic                    in_flight;
+    logic [     QUEUE_W-1:0] queued;
+    logic [     QUEUE_W-1:0] kept;
+    logic                    room;
+    logic                    direct;
+    logic                    ram_write;
+    logic                    ram_read;
+    logic                    enter;
+    T                        first_data;
+    T                        head_data;
+    T                        next_data;
+    logic [       WIDTH-1:0] read_word;
 
     assign kept = queued - QUEUE_W'(pop);
     assign room = (kept + QUEUE_W'(in_flight)) < QUEUE_DEPTH;
@@ -220,7 +220,7 @@ module kyl_fifo
 
 `ifndef SYNTHESIS
     assert property (@(posedge clk) disable iff (!rst_n)
-      level == stored + LEVEL_W'(in_flight) + LEVEL_W'(queued))
+      level == stored + FIFO_LEVEL_W'(in_flight) + FIFO_LEVEL_W'(queued))
     else $error("kyl_fifo: RAM, read in flight and queue disagree with level");
     assert property (@(posedge clk) disable iff (!rst_n)
       queued + QUEUE_W'(in_flight) <= QUEUE_DEPTH)
@@ -241,11 +241,11 @@ module kyl_fifo
   else $error("kyl_fifo: push_data changed while waiting");
 
   // occupancy
-  assert property (@(posedge clk) disable iff (!rst_n) level <= LEVEL_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) level <= FIFO_LEVEL_W'(DEPTH))
   else $error("kyl_fifo: level above DEPTH");
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid == (level != '0))
   else $error("kyl_fifo: pop_valid disagrees with level");
-  assert property (@(posedge clk) disable iff (!rst_n) !(push && (level == LEVEL_W'(DEPTH))))
+  assert property (@(posedge clk) disable iff (!rst_n) !(push && (level == FIFO_LEVEL_W'(DEPTH))))
   else $error("kyl_fifo: push when full");
 
   // pop side holds while waiting

@@ -43,9 +43,9 @@ module kyl_hard_engine
     input  logic           [LANES-1:0]            count_data
 );
 
-  localparam int unsigned GROUP_W = 16;
-  localparam int unsigned GROUPS = LANES / GROUP_W;
-  localparam int unsigned GROUP_SUM_W = $clog2(GROUP_W + 1);
+  localparam int unsigned COUNT_GROUP_W = 16;
+  localparam int unsigned GROUPS = LANES / COUNT_GROUP_W;
+  localparam int unsigned GROUP_SUM_W = $clog2(COUNT_GROUP_W + 1);
   localparam int unsigned ROW_SUM_W = $clog2(LANES + 1);
   localparam int unsigned PC_W = $clog2(PAIRS + 1);
   localparam int unsigned THRESH_IDX_W = $clog2(NUM_THRESH);
@@ -636,8 +636,8 @@ module kyl_hard_engine
     for (int group = 0; group < GROUPS; group++) begin
       logic [GROUP_SUM_W-1:0] sum;
       sum = '0;
-      for (int bit_index = 0; bit_index < GROUP_W; bit_index++) begin
-        sum += GROUP_SUM_W'(c1_data[group*GROUP_W+bit_index]);
+      for (int bit_index = 0; bit_index < COUNT_GROUP_W; bit_index++) begin
+        sum += GROUP_SUM_W'(c1_data[group*COUNT_GROUP_W+bit_index]);
       end
       c2_sums[group] <= sum;
     end
