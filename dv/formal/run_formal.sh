@@ -74,8 +74,11 @@ run_one() {
   dir=$out/${name}_$task
   token=
   exec 9>"$out/own_slot.lock"
+  # A read that times out just after it takes a token still returns 142 with the token in
+  # hand, so the token and not the status says whether a slot was taken.
   while [ -n "$jobserver_reader" ] && ! flock -n 9; do
-    IFS= read -r -t 1 -N 1 token <"$jobserver_reader" && { exec 9>&-; break; }
+    IFS= read -r -t 1 -N 1 token <"$jobserver_reader"
+    [ -n "$token" ] && { exec 9>&-; break; }
   done
   start=$(date +%s)
   # the proofs name their files relative to dv/formal
