@@ -45,9 +45,9 @@ module kyl_soft_check
     output logic             busy
 );
 
-  localparam int unsigned GROUP_W = 32;
-  localparam int unsigned GROUPS = LANES / GROUP_W;
-  localparam int unsigned GROUP_SUM_W = $clog2(GROUP_W + 1);
+  localparam int unsigned SUM_GROUP_W = 32;
+  localparam int unsigned GROUPS = LANES / SUM_GROUP_W;
+  localparam int unsigned GROUP_SUM_W = $clog2(SUM_GROUP_W + 1);
   localparam int unsigned LAYER_SUM_W = $clog2(LANES + 1);
   localparam int unsigned WEIGHT_SUM_W = SYN_W + 1;
   localparam logic [SYN_W-1:0] WEIGHT_MAX = '1;
@@ -347,7 +347,7 @@ module kyl_soft_check
     end
     if (s5_done && !decode) begin
       for (int group = 0; group < GROUPS; group++) begin
-        f_group_sum[group] <= GROUP_SUM_W'($countones(syndrome[group*GROUP_W+:GROUP_W]));
+        f_group_sum[group] <= GROUP_SUM_W'($countones(syndrome[group*SUM_GROUP_W+:SUM_GROUP_W]));
       end
     end
   end

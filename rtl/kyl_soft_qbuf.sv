@@ -99,9 +99,9 @@ module kyl_soft_qbuf
   );
 
 `ifndef SYNTHESIS
-  localparam int unsigned LEVEL_W = QBUF_ADDR_W + 1;
+  localparam int unsigned QBUF_LEVEL_W = QBUF_ADDR_W + 1;
 
-  logic [LEVEL_W-1:0] level;
+  logic [QBUF_LEVEL_W-1:0] level;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,7 +112,7 @@ module kyl_soft_qbuf
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    push |-> (level < LEVEL_W'(QBUF_DEPTH)) || pop)
+    push |-> (level < QBUF_LEVEL_W'(QBUF_DEPTH)) || pop)
   else $error("kyl_soft_qbuf: push into a full buffer");
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> (level != '0))
   else $error("kyl_soft_qbuf: pop from an empty buffer");
