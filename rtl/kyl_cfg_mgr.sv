@@ -84,7 +84,6 @@ module kyl_cfg_mgr
   logic             [NUM_PROFILES-1:0][  NUM_BANKS-1:0][   REF_W-1:0] prof_refs;
   logic             [   NUM_BANKS-1:0][      REF_W-1:0]               llr_refs;
   logic             [   NUM_BANKS-1:0][      REF_W-1:0]               retry_refs;
-  logic             [  NUM_TABLES-1:0]                                cur_bank_prev;
   logic             [ TABLE_SLOTS-1:0]                                cur_bank_slots;
   logic             [    SETTLE_W-1:0]                                settle;
 
@@ -93,9 +92,13 @@ module kyl_cfg_mgr
   logic                                                               write_current;
   logic                                                               write_index_ok;
   logic             [       REF_W-1:0]                                write_refs;
+  logic                                                               write_check;
+  logic                                                               write_refused;
   logic                                                               write_accept;
   logic                                                               commit_is_profile;
   logic                                                               commit_target;
+  logic                                                               commit_check;
+  logic                                                               commit_refused;
   logic                                                               commit_accept;
   prof_idx_t                                                          write_profile;
   prof_idx_t                                                          commit_prof;
@@ -108,6 +111,10 @@ module kyl_cfg_mgr
   kyl_sched_word0_t                                                   sched_word0;
   kyl_sched_word1_t                                                   sched_word1;
   logic             [   NUM_CORES-1:0]                                drain_ready;
+  logic             [   NUM_CORES-1:0]                                enabled_before;
+  logic             [   NUM_CORES-1:0]                                idle_seen;
+  logic             [   NUM_CORES-1:0]                                dispatch_seen;
+  logic             [   NUM_CORES-1:0]                                load_seen;
   logic                                                               unused_fields;
 
   // profile header rules of a commit
@@ -165,6 +172,84 @@ module kyl_cfg_mgr
     end
   end
 
+  // reference updates from the job table, registered on entry
+  logic         inc_valid;
+  prof_idx_t    inc_profile;
+  kyl_binding_t inc_binding;
+  logic         dec_valid;
+  prof_idx_t    dec_profile;
+  kyl_binding_t dec_binding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_valid   <= 1'b0;
+      inc_profile <= '0;
+      inc_binding <= '0;
+      dec_valid   <= 1'b0;
+      dec_profile <= '0;
+      dec_binding <= '0;
+    end else begin
+      inc_valid   <= ref_inc_valid;
+      inc_profile <= ref_inc_profile;
+      inc_binding <= ref_inc_binding;
+      dec_valid   <= ref_dec_valid;
+      dec_profile <= ref_dec_profile;
+      dec_binding <= ref_dec_binding;
+    end
+  end
+
+  // reference counts, an increment and a decrement of one bank cancel
+  function automatic logic [REF_W-1:0] count_step(logic [REF_W-1:0] count, logic up, logic down);
+    if (up && !down) begin
+      return count + 1'b1;
+    end else if (down && !up) begin
+      return count - 1'b1;
+    end
+    return count;
+  endfunction
+
+  // The counts after the update in the entry register are what the checks and REFCOUNT see, so
+  // they see every update from the cycle after its pulse, as with an unregistered count.
+  logic [NUM_PROFILES-1:0][NUM_BANKS-1:0][REF_W-1:0] prof_refs_next;
+  logic [   NUM_BANKS-1:0][    REF_W-1:0]            llr_refs_next;
+  logic [   NUM_BANKS-1:0][    REF_W-1:0]            retry_refs_next;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        prof_refs_next[p][b] = count_step(
+          prof_refs[p][b],
+          inc_valid && (inc_profile == PROF_W'(p)) && (inc_binding.profile_bank == 1'(b)),
+          dec_valid && (dec_profile == PROF_W'(p)) && (dec_binding.profile_bank == 1'(b))
+        );
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      llr_refs_next[b] = count_step(
+        llr_refs[b],
+        inc_valid && (inc_binding.llr_bank == 1'(b)),
+        dec_valid && (dec_binding.llr_bank == 1'(b))
+      );
+      retry_refs_next[b] = count_step(
+        retry_refs[b],
+        inc_valid && (inc_binding.retry_bank == 1'(b)),
+        dec_valid && (dec_binding.retry_bank == 1'(b))
+      );
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prof_refs  <= '0;
+      llr_refs   <= '0;
+      retry_refs <= '0;
+    end else begin
+      prof_refs  <= prof_refs_next;
+      llr_refs   <= llr_refs_next;
+      retry_refs <= retry_refs_next;
+    end
+  end
+
   // ids past the last table read bank 0
   assign cur_bank_slots = TABLE_SLOTS'(cur_bank);
 
@@ -179,22 +264,34 @@ module kyl_cfg_mgr
     write_refs     = '0;
     write_index_ok = 1'b0;
     if (write_is_profile) begin
-      write_refs     = prof_refs[write_profile][tbl_req.bank];
+      write_refs     = prof_refs_next[write_profile][tbl_req.bank];
       write_index_ok = 1'b1;
     end else if (write_table == TABLE_LLR_ID) begin
-      write_refs     = llr_refs[tbl_req.bank];
+      write_refs     = llr_refs_next[tbl_req.bank];
       write_index_ok = (tbl_req.index < PS_INDEX_W'(LLR_WORDS));
     end else if (write_table == TABLE_RETRY_ID) begin
-      write_refs     = retry_refs[tbl_req.bank];
+      write_refs     = retry_refs_next[tbl_req.bank];
       write_index_ok = (tbl_req.index < PS_INDEX_W'(RETRY_WORDS));
     end else if (write_table == TABLE_SCHED_ID) begin
       write_index_ok = (tbl_req.index < PS_INDEX_W'(SCHED_WORDS));
     end
   end
 
-  assign tbl_req_ack     = tbl_req_valid;
-  assign tbl_req_refused = !write_index_ok || write_current || (write_refs != '0);
-  assign write_accept    = tbl_req_valid && !tbl_req_refused;
+  // A request is checked in its first cycle and answered from flops in the next one, in which
+  // the register slave ends it. The request is still high in that cycle and is not checked again.
+  assign write_check   = tbl_req_valid && !tbl_req_ack;
+  assign write_refused = !write_index_ok || write_current || (write_refs != '0);
+  assign write_accept  = write_check && !write_refused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_req_ack     <= 1'b0;
+      tbl_req_refused <= 1'b0;
+    end else begin
+      tbl_req_ack     <= write_check;
+      tbl_req_refused <= write_refused;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,18 +319,27 @@ module kyl_cfg_mgr
   assign commit_prof = commit_req_table[PROF_W-1:0];
   assign commit_target      = (commit_req_table < TABLE_ID_W'(NUM_TABLES)) ?
       !cur_bank_slots[commit_req_table] : 1'b0;
-  assign commit_req_ack = commit_req_valid && (settle == '0);
-  assign commit_req_refused = (commit_req_table >= TABLE_ID_W'(NUM_TABLES)) ||
+  assign commit_check = commit_req_valid && !commit_req_ack && (settle == '0);
+  assign commit_refused = (commit_req_table >= TABLE_ID_W'(NUM_TABLES)) ||
       (commit_is_profile && !header_ok[commit_prof][commit_target]);
-  assign commit_accept = commit_req_ack && !commit_req_refused;
+  assign commit_accept = commit_check && !commit_refused;
 
-  // current banks move at the edge that ends the commit cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_bank      <= '0;
-      cur_bank_prev <= '0;
+      commit_req_ack     <= 1'b0;
+      commit_req_refused <= 1'b0;
     end else begin
-      cur_bank_prev <= cur_bank;
+      commit_req_ack     <= commit_check;
+      commit_req_refused <= commit_refused;
+    end
+  end
+
+  // A commit takes effect at the edge that ends its check, so the banks and everything read
+  // from them move before the cycle of the answer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_bank <= '0;
+    end else begin
       for (int t = 0; t < NUM_TABLES; t++) begin
         if (commit_accept && (commit_req_table == TABLE_ID_W'(t))) begin
           cur_bank[t] <= commit_target;
@@ -258,9 +364,15 @@ module kyl_cfg_mgr
     end
   end
 
-  for (genvar p = 0; p < NUM_PROFILES; p++) begin : g_current
-    assign cur_gen[p]    = generation[p][cur_bank[p]];
-    assign prof_valid[p] = bank_valid[p][cur_bank[p]];
+  // generation and validity of the current banks, moved with them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_gen    <= '0;
+      prof_valid <= '0;
+    end else if (commit_accept && commit_is_profile) begin
+      cur_gen[commit_prof]    <= generation[commit_prof][commit_target] + 1'b1;
+      prof_valid[commit_prof] <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -278,58 +390,16 @@ module kyl_cfg_mgr
     end
   end
 
-  // reference counts, an increment and a decrement of one bank cancel
-  function automatic logic [REF_W-1:0] count_step(logic [REF_W-1:0] count, logic up, logic down);
-    if (up && !down) begin
-      return count + 1'b1;
-    end else if (down && !up) begin
-      return count - 1'b1;
-    end
-    return count;
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prof_refs  <= '0;
-      llr_refs   <= '0;
-      retry_refs <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PROFILES; p++) begin
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          prof_refs[p][b] <= count_step(
-              prof_refs[p][b],
-              ref_inc_valid && (ref_inc_profile == PROF_W'(p)) &&
-                  (ref_inc_binding.profile_bank == 1'(b)),
-              ref_dec_valid && (ref_dec_profile == PROF_W'(p)) &&
-                  (ref_dec_binding.profile_bank == 1'(b))
-          );
-        end
-      end
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        llr_refs[b] <= count_step(
-            llr_refs[b],
-            ref_inc_valid && (ref_inc_binding.llr_bank == 1'(b)),
-            ref_dec_valid && (ref_dec_binding.llr_bank == 1'(b))
-        );
-        retry_refs[b] <= count_step(
-            retry_refs[b],
-            ref_inc_valid && (ref_inc_binding.retry_bank == 1'(b)),
-            ref_dec_valid && (ref_dec_binding.retry_bank == 1'(b))
-        );
-      end
-    end
-  end
-
   // count shown in REFCOUNT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refcount_value <= '0;
     end else if (refcount_table < TABLE_ID_W'(NUM_PROFILES)) begin
-      refcount_value <= prof_refs[refcount_table[PROF_W-1:0]][refcount_bank];
+      refcount_value <= prof_refs_next[refcount_table[PROF_W-1:0]][refcount_bank];
     end else if (refcount_table == TABLE_LLR_ID) begin
-      refcount_value <= llr_refs[refcount_bank];
+      refcount_value <= llr_refs_next[refcount_bank];
     end else if (refcount_table == TABLE_RETRY_ID) begin
-      refcount_value <= retry_refs[refcount_bank];
+      refcount_value <= retry_refs_next[refcount_bank];
     end else begin
       refcount_value <= '0;
     end
@@ -339,7 +409,7 @@ module kyl_cfg_mgr
   assign sched_word0 = kyl_sched_word0_t'(tbl_req.data);
   assign sched_word1 = kyl_sched_word1_t'(tbl_req.data);
   assign unused_fields = ^{sched_word0.reserved, sched_word0.reserved_b, sched_word1.reserved,
-                           ref_dec_binding.profile_gen};
+                           inc_binding.profile_gen, dec_binding.profile_gen};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,17 +432,46 @@ module kyl_cfg_mgr
     end
   end
 
-  assign class_weight  = weight_bank[cur_bank[TABLE_SCHED]];
-  assign aging_shift   = aging_bank[cur_bank[TABLE_SCHED]];
-  assign soft_share    = share_bank[cur_bank[TABLE_SCHED]];
-  assign credit_window = window_bank[cur_bank[TABLE_SCHED]];
-  assign class_mask    = mask_bank[cur_bank[TABLE_SCHED]];
+  // fields of the current bank, loaded at the commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_weight  <= '0;
+      aging_shift   <= AGING_RESET;
+      soft_share    <= SHARE_RESET;
+      credit_window <= WINDOW_RESET;
+      class_mask    <= '1;
+    end else if (commit_accept && (commit_req_table == TABLE_SCHED_ID)) begin
+      class_weight  <= weight_bank[commit_target];
+      aging_shift   <= aging_bank[commit_target];
+      soft_share    <= share_bank[commit_target];
+      credit_window <= window_bank[commit_target];
+      class_mask    <= mask_bank[commit_target];
+    end
+  end
+
+  // Drain inputs are registered on entry, so the manager judges a core by its state of the
+  // cycle before. The enable bits reach the scheduler through a flop as well.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_enabled   <= '1;
+      enabled_before <= '1;
+      idle_seen      <= '0;
+      dispatch_seen  <= '0;
+      load_seen      <= '0;
+    end else begin
+      core_enabled   <= core_enable;
+      enabled_before <= core_enabled;
+      idle_seen      <= core_idle;
+      dispatch_seen  <= dispatch_pending;
+      load_seen      <= load_pending;
+    end
+  end
 
   // a draining core is done when idle with nothing dispatched or loading towards it
-  assign drain_ready = core_idle & ~dispatch_pending & ~load_pending;
+  assign drain_ready = idle_seen & ~dispatch_seen & ~load_seen;
 
-  assign core_enabled = core_enable;
-
+  // A core found done in the cycle before goes offline only if the scheduler could pick it
+  // neither then nor now, so no dispatch can still be on its way.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       core_online   <= '1;
@@ -384,7 +483,8 @@ module kyl_cfg_mgr
         if (core_enable[c]) begin
           core_online[c]   <= 1'b1;
           core_draining[c] <= 1'b0;
-        end else if (core_online[c] && drain_ready[c]) begin
+        end else if (core_online[c] && !core_enabled[c] && !enabled_before[c] && drain_ready[c])
+        begin
           core_online[c]   <= 1'b0;
           core_draining[c] <= 1'b0;
           drain_done[c]    <= 1'b1;
@@ -396,12 +496,53 @@ module kyl_cfg_mgr
   end
 
 `ifndef SYNTHESIS
+  logic [NUM_TABLES-1:0] cur_bank_prev;
+  logic [ NUM_CORES-1:0] finished;
+  logic [ NUM_CORES-1:0] pickable;
+
+  assign finished = core_idle & ~dispatch_pending & ~load_pending;
+  assign pickable = core_enabled | core_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_bank_prev <= '0;
+    end else begin
+      cur_bank_prev <= cur_bank;
+    end
+  end
+
   // requests
   assert property (@(posedge clk) disable iff (!rst_n) !(tbl_req_valid && commit_req_valid))
   else $error("kyl_cfg_mgr: table write and commit in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_req_valid |-> ##[0:SETTLE_W] commit_req_ack)
+    commit_req_valid && !commit_req_ack |-> ##[1:SETTLE_W+1] commit_req_ack)
   else $error("kyl_cfg_mgr: commit not answered in time");
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_req_ack |-> $past(
+      tbl_req_valid
+  ) && !$past(
+      tbl_req_ack
+  ))
+  else $error("kyl_cfg_mgr: table write answered without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) commit_req_ack |-> $past(
+      commit_req_valid
+  ) && !$past(
+      commit_req_ack
+  ))
+  else $error("kyl_cfg_mgr: commit answered without a request");
+
+  // outputs kept beside the banks match them
+  for (genvar p = 0; p < NUM_PROFILES; p++) begin : g_current_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (cur_gen[p] == generation[p][cur_bank[p]]) && (prof_valid[p] == bank_valid[p][cur_bank[p]]))
+    else $error("kyl_cfg_mgr: generation or validity of profile %0d out of step with its bank", p);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (class_weight == weight_bank[cur_bank[TABLE_SCHED]]) &&
+    (aging_shift == aging_bank[cur_bank[TABLE_SCHED]]) &&
+    (soft_share == share_bank[cur_bank[TABLE_SCHED]]) &&
+    (credit_window == window_bank[cur_bank[TABLE_SCHED]]) &&
+    (class_mask == mask_bank[cur_bank[TABLE_SCHED]]))
+  else $error("kyl_cfg_mgr: scheduling fields out of step with the current bank");
 
   // references name current banks of valid profiles
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -424,23 +565,21 @@ module kyl_cfg_mgr
 
   // counts never wrap
   assert property (@(posedge clk) disable iff (!rst_n)
-    ref_dec_valid && !(ref_inc_valid && (ref_inc_profile == ref_dec_profile) &&
-        (ref_inc_binding.profile_bank == ref_dec_binding.profile_bank)) |->
-        prof_refs[ref_dec_profile][ref_dec_binding.profile_bank] != '0)
+    dec_valid && !(inc_valid && (inc_profile == dec_profile) &&
+        (inc_binding.profile_bank == dec_binding.profile_bank)) |->
+        prof_refs[dec_profile][dec_binding.profile_bank] != '0)
   else $error("kyl_cfg_mgr: profile reference count underflow");
   assert property (@(posedge clk) disable iff (!rst_n)
-    ref_dec_valid && !(ref_inc_valid && (ref_inc_binding.llr_bank == ref_dec_binding.llr_bank))
-        |-> llr_refs[ref_dec_binding.llr_bank] != '0)
+    dec_valid && !(inc_valid && (inc_binding.llr_bank == dec_binding.llr_bank))
+        |-> llr_refs[dec_binding.llr_bank] != '0)
   else $error("kyl_cfg_mgr: llr reference count underflow");
   assert property (@(posedge clk) disable iff (!rst_n)
-    ref_dec_valid && !(ref_inc_valid &&
-        (ref_inc_binding.retry_bank == ref_dec_binding.retry_bank))
-        |-> retry_refs[ref_dec_binding.retry_bank] != '0)
+    dec_valid && !(inc_valid && (inc_binding.retry_bank == dec_binding.retry_bank))
+        |-> retry_refs[dec_binding.retry_bank] != '0)
   else $error("kyl_cfg_mgr: retry reference count underflow");
   assert property (@(posedge clk) disable iff (!rst_n)
-    ref_inc_valid |-> (prof_refs[ref_inc_profile][ref_inc_binding.profile_bank] != '1) &&
-        (llr_refs[ref_inc_binding.llr_bank] != '1) &&
-        (retry_refs[ref_inc_binding.retry_bank] != '1))
+    inc_valid |-> (prof_refs[inc_profile][inc_binding.profile_bank] != '1) &&
+        (llr_refs[inc_binding.llr_bank] != '1) && (retry_refs[inc_binding.retry_bank] != '1))
   else $error("kyl_cfg_mgr: reference count overflow");
 
   // a bank is written only when shadow and free
@@ -462,8 +601,12 @@ module kyl_cfg_mgr
   else $error("kyl_cfg_mgr: drain done while the core is online");
   assert property (@(posedge clk) disable iff (!rst_n) (drain_done & ~$past(core_online)) == '0)
   else $error("kyl_cfg_mgr: drain done for a core that was already offline");
-  assert property (@(posedge clk) disable iff (!rst_n) (drain_done & ~$past(drain_ready)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (drain_done & ~$past(finished, 2)) == '0)
   else $error("kyl_cfg_mgr: core taken offline while it still held work");
+  assert property (@(posedge clk) disable iff (!rst_n) (drain_done & $past(pickable)) == '0)
+  else $error("kyl_cfg_mgr: core taken offline while the scheduler could pick it");
+  assert property (@(posedge clk) disable iff (!rst_n) (drain_done & $past(core_enabled, 2)) == '0)
+  else $error("kyl_cfg_mgr: core taken offline after a cycle in which the scheduler could pick it");
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {tbl_req_valid, commit_req_valid, ref_inc_valid, ref_dec_valid, core_enable}
   ))
@@ -475,7 +618,7 @@ module kyl_cfg_mgr
 
   // caches are dropped only for a bank that no job holds
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_valid |-> prof_refs[commit_profile][commit_bank] == '0)
+    commit_valid |-> prof_refs_next[commit_profile][commit_bank] == '0)
   else $error("kyl_cfg_mgr: caches of profile %0d bank %0d dropped while jobs hold it",
               commit_profile, commit_bank);
 `endif

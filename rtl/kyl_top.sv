@@ -981,6 +981,9 @@ module kyl_top
   int                          profile_jobs    [NUM_PROFILES][NUM_BANKS];
   int                          llr_jobs        [NUM_BANKS];
   int                          retry_jobs      [NUM_BANKS];
+  int                          profile_counted [NUM_PROFILES][NUM_BANKS];
+  int                          llr_counted     [NUM_BANKS];
+  int                          retry_counted   [NUM_BANKS];
 
   assign submit_taken = sub_valid && sub_ready && !u_job_table.job_live[sub_data.job];
   assign admission_end = ref_inc_valid || evt_rejected;
@@ -1032,6 +1035,19 @@ module kyl_top
     end
   end
 
+  // the manager registers every update on entry, so its counts follow the jobs a cycle late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      profile_counted <= '{default: '{default: 0}};
+      llr_counted     <= '{default: 0};
+      retry_counted   <= '{default: 0};
+    end else begin
+      profile_counted <= profile_jobs;
+      llr_counted     <= llr_jobs;
+      retry_counted   <= retry_jobs;
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) admission_end |-> admissions_waiting > 0)
   else $error("kyl_top: admission in stage 1 without a submission");
   assert property (@(posedge clk) disable iff (!rst_n) (bound & ~u_job_table.job_live) == '0)
@@ -1041,23 +1057,23 @@ module kyl_top
     for (genvar p = 0; p < NUM_PROFILES; p++) begin : g_profiles
       a_profile_references :
       assert property (@(posedge clk) disable iff (!rst_n)
-        int'(u_cfg_mgr.prof_refs[p][b]) == profile_jobs[p][b])
+        int'(u_cfg_mgr.prof_refs[p][b]) == profile_counted[p][b])
       else
         $error("kyl_top: profile %0d bank %0d counts %0d references for %0d bound jobs", p, b,
-               $sampled(u_cfg_mgr.prof_refs[p][b]), $sampled(profile_jobs[p][b]));
+               $sampled(u_cfg_mgr.prof_refs[p][b]), $sampled(profile_counted[p][b]));
     end
     a_llr_references :
     assert property (@(posedge clk) disable iff (!rst_n)
-      int'(u_cfg_mgr.llr_refs[b]) == llr_jobs[b])
+      int'(u_cfg_mgr.llr_refs[b]) == llr_counted[b])
     else
       $error("kyl_top: llr bank %0d counts %0d references for %0d bound jobs", b,
-             $sampled(u_cfg_mgr.llr_refs[b]), $sampled(llr_jobs[b]));
+             $sampled(u_cfg_mgr.llr_refs[b]), $sampled(llr_counted[b]));
     a_retry_references :
     assert property (@(posedge clk) disable iff (!rst_n)
-      int'(u_cfg_mgr.retry_refs[b]) == retry_jobs[b])
+      int'(u_cfg_mgr.retry_refs[b]) == retry_counted[b])
     else
       $error("kyl_top: retry bank %0d counts %0d references for %0d bound jobs", b,
-             $sampled(u_cfg_mgr.retry_refs[b]), $sampled(retry_jobs[b]));
+             $sampled(u_cfg_mgr.retry_refs[b]), $sampled(retry_counted[b]));
   end
 `endif
 

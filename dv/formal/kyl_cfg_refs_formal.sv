@@ -158,29 +158,51 @@ module kyl_cfg_refs_formal
     end
   end
 
-  // table words and commits come from the register slave, one access at a time, and a table
-  // word reaches the manager no sooner than three cycles after a commit
-  logic [1:0] since_commit;
+  // Table words and commits come from the register slave, one access at a time. A request is
+  // held until its answer and falls at the edge that ends the answer cycle, and the next one
+  // rises no sooner than the end of the setup cycle that follows.
+  logic           request_done;
+  logic           request_open;
+  logic           tbl_before;
+  logic           commit_before;
+  kyl_tbl_write_t tbl_req_before;
+  logic [2:0]     commit_table_before;
+  logic           commit_taken;
+
+  assign request_done = (tbl_req_valid && tbl_req_ack) || (commit_req_valid && commit_req_ack);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) since_commit <= '0;
-    else since_commit <= {since_commit[0], commit_req_valid && commit_req_ack};
+    if (!rst_n) begin
+      request_open  <= 1'b0;
+      tbl_before    <= 1'b0;
+      commit_before <= 1'b0;
+      commit_taken  <= 1'b0;
+    end else begin
+      request_open        <= request_done;
+      tbl_before          <= tbl_req_valid && !tbl_req_ack;
+      commit_before       <= commit_req_valid && !commit_req_ack;
+      tbl_req_before      <= tbl_req;
+      commit_table_before <= commit_req_table;
+      commit_taken        <= u_cfg.commit_accept;
+    end
   end
 
   always_comb begin
     if (rst_n) begin
       assume (!(tbl_req_valid && commit_req_valid));
-      assume (!tbl_req_valid || (since_commit == '0));
+      assume (!request_open || !(tbl_req_valid || commit_req_valid));
+      assume (!tbl_before || (tbl_req_valid && (tbl_req == tbl_req_before)));
+      assume (!commit_before || (commit_req_valid && (commit_req_table == commit_table_before)));
     end
   end
 
-  // write and commit checks
+  // write and commit checks, in the cycle of the manager's decision
   logic       write_accept;
   logic [2:0] write_table;
   logic       write_bank_used;
   logic       commit_bank_used;
 
-  assign write_accept = tbl_req_valid && tbl_req_ack && !tbl_req_refused;
+  assign write_accept = u_cfg.write_accept;
   assign write_table  = 3'(tbl_req.table_id);
 
   always_comb begin
@@ -198,17 +220,38 @@ module kyl_cfg_refs_formal
   assign commit_bank_used = (profile_jobs[commit_profile][commit_bank] != '0) ||
       profile_incoming[commit_profile][commit_bank];
 
+  // the manager registers the updates on entry, so its counts follow the jobs a cycle late
+  logic [NUM_PROFILES-1:0][NUM_BANKS-1:0][7:0] profile_counted;
+  logic [NUM_BANKS-1:0][7:0]                   llr_counted;
+  logic [NUM_BANKS-1:0][7:0]                   retry_counted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      profile_counted <= '0;
+      llr_counted     <= '0;
+      retry_counted   <= '0;
+    end else begin
+      profile_counted <= profile_jobs;
+      llr_counted     <= llr_jobs;
+      retry_counted   <= retry_jobs;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
-      // every count equals the live jobs bound to its bank
+      // every count equals the live jobs bound to its bank a cycle before, and the count after
+      // the registered update equals them now
       for (int profile = 0; profile < NUM_PROFILES; profile++) begin
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          assert (u_cfg.prof_refs[profile][bank] == profile_jobs[profile][bank]);
+          assert (u_cfg.prof_refs[profile][bank] == profile_counted[profile][bank]);
+          assert (u_cfg.prof_refs_next[profile][bank] == profile_jobs[profile][bank]);
         end
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        assert (u_cfg.llr_refs[bank] == llr_jobs[bank]);
-        assert (u_cfg.retry_refs[bank] == retry_jobs[bank]);
+        assert (u_cfg.llr_refs[bank] == llr_counted[bank]);
+        assert (u_cfg.retry_refs[bank] == retry_counted[bank]);
+        assert (u_cfg.llr_refs_next[bank] == llr_jobs[bank]);
+        assert (u_cfg.retry_refs_next[bank] == retry_jobs[bank]);
       end
       // a bank is written only while no job holds it and it is not current
       assert (!write_accept || (!write_bank_used && (cur_bank[write_table] != tbl_req.bank)));
@@ -220,14 +263,17 @@ module kyl_cfg_refs_formal
   end
 
   // helper invariants for the induction: a job binds to the current banks of its admission,
-  // and only to a valid profile bank
+  // and only to a valid profile bank, whose validity the manager keeps beside the bank
   always_comb begin
     if (rst_n) begin
-      assert (!pending || since_commit[0] ||
+      assert (!pending || commit_taken ||
               ((pending_binding.profile_bank == cur_bank[pending_profile]) &&
                (pending_binding.llr_bank == cur_bank[TABLE_LLR]) &&
                (pending_binding.retry_bank == cur_bank[TABLE_RETRY])));
       assert (!pending || u_cfg.bank_valid[pending_profile][pending_binding.profile_bank]);
+      for (int profile = 0; profile < NUM_PROFILES; profile++) begin
+        assert (prof_valid[profile] == u_cfg.bank_valid[profile][cur_bank[profile]]);
+      end
       for (int job = 0; job < NUM_JOBS; job++) begin
         assert (!held[job] || u_cfg.bank_valid[held_profile[job]][held_binding[job].profile_bank]);
       end
