@@ -214,6 +214,10 @@ module kyl_regs
   logic                                                    write_refused;
   logic                                                    owner_ack;
   logic                                                    owner_refused;
+  logic                                                    owner_done;
+  logic                                                    abort_answered;
+  logic                                                    abort_answer_refused;
+  logic                                                    apb_error;
   logic                                                    response_error;
   logic       [            APB_DATA_W-1:0]                 response_data;
 
@@ -387,6 +391,17 @@ module kyl_regs
     endcase
   end
 
+  // the job table answers an abort in the cycle it is presented, and the answer is registered here
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_answered       <= 1'b0;
+      abort_answer_refused <= 1'b0;
+    end else begin
+      abort_answered       <= abort_ack;
+      abort_answer_refused <= abort_refused;
+    end
+  end
+
   // apb sequence: decode in the setup cycle, answer in the first access cycle or after the owner
   always_comb begin
     case (owner)
@@ -403,27 +418,31 @@ module kyl_regs
         owner_refused = 1'b0;
       end
       default: begin
-        owner_ack     = abort_ack;
-        owner_refused = abort_refused;
+        owner_ack     = abort_answered;
+        owner_refused = abort_answer_refused;
       end
     endcase
   end
 
+  // Table words, commits and aborts complete in the cycle of their answer, which leaves a flop of
+  // the owner or of this unit. A window read completes in the cycle after the engine's answer.
+  assign owner_done = (apb_state == APB_REMOTE) && (owner != OWNER_TRACK) && owner_ack;
+
   assign response_error = decode_error;
-  assign response_data  = (access_read && known_address) ? read_value : '0;
+  assign response_data = (access_read && known_address) ? read_value : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apb_state   <= APB_IDLE;
-      owner       <= OWNER_TABLE;
-      apb_prdata  <= '0;
-      apb_pslverr <= 1'b0;
+      apb_state  <= APB_IDLE;
+      owner      <= OWNER_TABLE;
+      apb_prdata <= '0;
+      apb_error  <= 1'b0;
     end else begin
       case (apb_state)
         APB_IDLE: begin
           if (setup) begin
-            apb_prdata  <= response_data;
-            apb_pslverr <= response_error;
+            apb_prdata <= response_data;
+            apb_error  <= response_error;
             if (apb_pwrite && remote && !decode_error) begin
               apb_state <= APB_REMOTE;
               if (word == ADDR_TBL_DATA2) begin
@@ -442,23 +461,24 @@ module kyl_regs
           end
         end
         APB_REMOTE: begin
-          if (owner_ack) begin
-            apb_pslverr <= owner_refused;
-            apb_state   <= APB_RESPOND;
-            if (owner == OWNER_TRACK) begin
-              apb_prdata <= window_value;
-            end
+          if (owner_done) begin
+            apb_state <= APB_IDLE;
+          end else if (owner_ack) begin
+            apb_prdata <= window_value;
+            apb_error  <= 1'b0;
+            apb_state  <= APB_RESPOND;
           end
         end
         default: begin
-          apb_pslverr <= 1'b0;
-          apb_state   <= APB_IDLE;
+          apb_error <= 1'b0;
+          apb_state <= APB_IDLE;
         end
       endcase
     end
   end
 
-  assign apb_pready = (apb_state == APB_RESPOND);
+  assign apb_pready  = (apb_state == APB_RESPOND) || owner_done;
+  assign apb_pslverr = owner_done ? owner_refused : apb_error;
 
   // requests held until their owner answers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -484,11 +504,10 @@ module kyl_regs
         commit_req_valid <= 1'b0;
       end
 
+      // an abort is offered for one cycle only, because its answer reaches the slave a cycle late
+      abort_valid <= access_write && !decode_error && (word == ADDR_ABORT);
       if (access_write && !decode_error && (word == ADDR_ABORT)) begin
-        abort_valid <= 1'b1;
-        abort_job   <= apb_pwdata[JOB_W-1:0];
-      end else if (abort_ack) begin
-        abort_valid <= 1'b0;
+        abort_job <= apb_pwdata[JOB_W-1:0];
       end
     end
   end
@@ -647,10 +666,11 @@ module kyl_regs
     end
   end
 
+  // completions reach the interrupt status from the staging flop, a cycle after the pulse
   kyl_regs_irq u_irq (
       .clk         (clk),
       .rst_n       (rst_n),
-      .completion  (evt_completion),
+      .completion  (evt_staged[CNT_COMPLETIONS][0]),
       .error       (|err_set),
       .drain       (|drain_done),
       .track       (evt_shift_change),
@@ -733,19 +753,25 @@ module kyl_regs
       commit_req_table
   ))
   else $error("kyl_regs: commit request dropped before its answer");
-  assert property (@(posedge clk) disable iff (!rst_n)
-    abort_valid && !abort_ack |=> abort_valid && $stable(
-      abort_job
-  ))
-  else $error("kyl_regs: abort request dropped before its answer");
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> abort_ack)
+  else $error("kyl_regs: abort not answered in the cycle it was offered");
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |=> !abort_valid)
+  else $error("kyl_regs: abort offered for more than one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {tbl_req_valid, commit_req_valid, abort_valid, acc_rd_valid}
   ))
   else $error("kyl_regs: more than one owner request open");
   assert property (@(posedge clk) disable iff (!rst_n)
-    (tbl_req_valid || commit_req_valid || abort_valid || acc_rd_valid) ==
+    (tbl_req_valid || commit_req_valid || abort_valid || acc_rd_valid) |->
     (apb_state == APB_REMOTE))
   else $error("kyl_regs: owner request without an open access");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (apb_state == APB_REMOTE) && (owner != OWNER_ABORT) |->
+    (tbl_req_valid || commit_req_valid || acc_rd_valid))
+  else $error("kyl_regs: open access without its owner request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (apb_state == APB_REMOTE) && (owner == OWNER_ABORT) |-> abort_valid || abort_answered)
+  else $error("kyl_regs: abort access without its answer in the next cycle");
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req_ack |-> tbl_req_valid)
   else $error("kyl_regs: table write answer without a request");
   assert property (@(posedge clk) disable iff (!rst_n) commit_req_ack |-> commit_req_valid)
