@@ -59,6 +59,8 @@ module kyl_profile_store
   logic [FILL_COUNT_W-1:0] fill_remaining;
   logic fill_issue;
   logic fill_last;
+  logic [NUM_CORES-1:0] request_valid;
+  kyl_fill_req_t [NUM_CORES-1:0] request;
   logic [NUM_CORES-1:0] host_soft;
   logic [NUM_CORES-1:0] arb_request;
   logic [NUM_CORES-1:0] arb_grant;
@@ -137,12 +139,24 @@ module kyl_profile_store
   assign retry_length = retry_len_bank[retry_bank][retry_list];
   assign retry_offset = retry_row[retry_index];
 
-  // fill arbitration: host soft fills first, then rotation
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_host_soft
-    assign host_soft[c] = fill_req_valid[c] && fill_req[c].soft_list && fill_req[c].host;
+  // Fill requests are registered on entry and granted from the registers. A granted request
+  // still shows in them for two cycles, while its fill holds the engine.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid <= '0;
+      request       <= '0;
+    end else begin
+      request_valid <= fill_req_valid;
+      request       <= fill_req;
+    end
   end
 
-  assign arb_request = (host_soft != '0) ? host_soft : fill_req_valid;
+  // fill arbitration: host soft fills first, then rotation
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_host_soft
+    assign host_soft[c] = request_valid[c] && request[c].soft_list && request[c].host;
+  end
+
+  assign arb_request = (host_soft != '0) ? host_soft : request_valid;
   assign start_fill  = rst_n && arb_valid && !fill_active;
 
   kyl_rr_arb #(
@@ -157,8 +171,15 @@ module kyl_profile_store
       .grant_valid(arb_valid)
   );
 
-  assign fill_req_ready = start_fill ? arb_grant : '0;
-  assign start_req = fill_req[arb_index];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_req_ready <= '0;
+    end else begin
+      fill_req_ready <= start_fill ? arb_grant : '0;
+    end
+  end
+
+  assign start_req = request[arb_index];
   assign unused_fields = start_req.host;
 
   // fill lengths per bank, header words included, registered off the arbitration path
@@ -306,14 +327,29 @@ module kyl_profile_store
   end
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_req_ready))
   else $error("kyl_profile_store: two fills granted at once");
-  assert property (@(posedge clk) disable iff (!rst_n) fill_active |-> fill_req_ready == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) start_fill |-> !fill_active)
   else $error("kyl_profile_store: fill granted while another streams");
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_req_ready != '0) == $past(start_fill))
+  else $error("kyl_profile_store: fill answered outside the cycle after its grant");
+  logic [NUM_CORES-1:0] answered_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_before <= '0;
+    end else begin
+      answered_before <= fill_req_ready;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_fill |-> (arb_grant & (fill_req_ready | answered_before)) == '0)
+  else $error("kyl_profile_store: fill granted again from a request that was already answered");
   assert property (@(posedge clk) disable iff (!rst_n) (fill_req_ready & ~fill_req_valid) == '0)
   else $error("kyl_profile_store: fill granted without a request");
   assert property (@(posedge clk) disable iff (!rst_n) fill_active |-> fill_remaining != '0)
   else $error("kyl_profile_store: fill active with no words left");
   assert property (@(posedge clk) disable iff (!rst_n)
-    (host_soft != '0) && start_fill |-> (fill_req_ready & host_soft) != '0)
+    (host_soft != '0) && start_fill |-> (arb_grant & host_soft) != '0)
   else $error("kyl_profile_store: host soft fill passed over");
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {store_valid, fill_req_valid, fill_word_valid}
