@@ -253,16 +253,18 @@ port.
 The head record of the queue is offered on the completion port and, with the ring enabled and not
 stopped, issued as a ring write. It leaves the queue when both have taken it, in either order. Up to
 four ring writes can be in flight, and ``RING_TAIL`` advances in order as their responses return
-OKAY or EXOKAY. A ring write is in flight from the cycle the write master accepts it until its
-response returns. While four are in flight, the next record's ring write is not offered to the
-write master, and it is offered only after one of their responses has returned.
+OKAY or EXOKAY. The ring sees each response in the cycle after its handshake on the B channel. A
+ring write is in flight from the cycle the write master accepts it until the ring sees its response.
+While four are in flight, the next record's ring write is not offered to the write master, and it
+is offered only after one of their responses has been seen.
 
 A ring write with a SLVERR or DECERR response stops the ring: ``RING_STATUS.STOPPED`` is set,
 ``RING_STATUS.ENTRY`` records the entry index, ``ERR_STATUS.RING`` and the error interrupt are set,
-and ``RING_TAIL`` stays at the failed entry. No ring write is offered in the cycle of that response,
-and the ring is stopped from the next cycle. The only ring writes that follow the failed one are
-therefore those accepted by the write master before its response, and at most one that was offered
-and not yet accepted at that time. Responses of these writes are ignored, and their records, which
+and ``RING_TAIL`` stays at the failed entry. No ring write is offered in the cycle in which the ring
+sees that response, and the ring is stopped from the next cycle, the second after the response.
+The only ring writes that follow the failed one are therefore those accepted by the write master
+before the ring saw its response, and at most one that was offered and not yet accepted at that
+time. Responses of these writes are ignored, and their records, which
 have already left the queue through the completion port, are not written again. No job completes a
 second time. Clearing ``CTRL.RING_EN`` clears the stop, and setting it again resumes writing at
 ``RING_TAIL``. An error response that returns while ``CTRL.RING_EN`` is clear sets

@@ -150,7 +150,8 @@ Completion queue and ring
 -------------------------
 
 The queue is a ``kyl_fifo`` of ``CFG.cpl_fifo_depth`` records, and ``evt_completion`` pulses when a
-record enters it. Its ready is a register: it is high in the cycle after the queue held fewer
+record enters it. The pulse is the AND of the entry's valid and the registered ready, and the
+register slave takes it into a flop. Its ready is a register: it is high in the cycle after the queue held fewer
 records than its depth, counting a record that entered in that cycle but not one that left. A full
 queue therefore takes a new record one cycle after its head leaves. The head record is offered on the completion port and, while the ring is enabled
 and not stopped, to the ring. It leaves when the port has taken it and its ring write has been
@@ -158,7 +159,8 @@ accepted by the write master, in either order. With the ring disabled or stopped
 decides.
 
 A ring write goes to ``RING_BASE + 64 · (issue mod RING_SIZE)``, where the issue index counts ring
-writes accepted by the write master. Up to 4 ring writes can wait for their responses, so the
+writes accepted by the write master. Ring responses from the write master enter the queue through a
+register, and the ring acts on each of them in the cycle after its handshake. Up to 4 ring writes can wait for their responses, so the
 ring keeps pace with completions whatever the memory latency. The record holds ``kyl_cpl_t`` in
 bits 153:0 and the phase in bit 511. The phase is 1 while bit log2(``RING_SIZE``) of the issue
 index is 0.
@@ -191,7 +193,8 @@ A ring write that gets SLVERR or DECERR stops the ring and pulses ``ring_error``
 the entry index. Records whose ring writes were accepted behind the failed one have already left
 the queue. Their responses are counted as stale and ignored, so the tail stays at the failed entry,
 and no new ring write is offered until they are all in. A ring write that was offered but not yet
-accepted when the failure arrived goes out and is also stale. After firmware clears and sets
+accepted when the ring acts on the failure goes out and is also stale. Because the failure is acted
+on a cycle after its response, this can be a write that was offered in the cycle of the response. After firmware clears and sets
 ``RING_EN``, writes resume at the failed entry. Responses to writes made before ``RING_EN`` was
 cleared still advance the tail.
 

@@ -84,6 +84,21 @@ module kyl_cpl
 
   assign evt_completion = entry_valid && entry_ready;
 
+  // Ring responses are registered on entry, so the ring sees each one a cycle after its
+  // handshake and may offer one more write after a failed response.
+  logic response_valid;
+  logic response_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_valid <= 1'b0;
+      response_error <= 1'b0;
+    end else begin
+      response_valid <= ring_rsp_valid;
+      response_error <= ring_rsp_error;
+    end
+  end
+
   // ring state
   ring_idx_t  issue;
   in_flight_t pending;
@@ -95,7 +110,7 @@ module kyl_cpl
 
   assign ring_live = ring_en && !ring_stopped;
   assign ring_full = ((issue - ring_head) == ring_size);
-  assign fail      = ring_rsp_valid && (stale == '0) && ring_rsp_error;
+  assign fail      = response_valid && (stale == '0) && response_error;
 
   // head progress
   logic port_done;
@@ -187,7 +202,7 @@ module kyl_cpl
 
   assign live_fire = offer_fire && !offer_dead;
   assign dead_fire = offer_fire && offer_dead;
-  assign stale_rsp = ring_rsp_valid && (stale != '0);
+  assign stale_rsp = response_valid && (stale != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,7 +225,7 @@ module kyl_cpl
       ring_error       <= 1'b0;
       ring_error_entry <= '0;
     end else begin
-      pending    <= pending + in_flight_t'(offer_fire) - in_flight_t'(ring_rsp_valid);
+      pending    <= pending + in_flight_t'(offer_fire) - in_flight_t'(response_valid);
       ring_error <= fail;
       if (fail) begin
         // writes issued behind the failed one are answered but never counted
@@ -220,7 +235,7 @@ module kyl_cpl
       end else begin
         issue <= issue + ring_idx_t'(live_fire);
         stale <= stale + in_flight_t'(dead_fire) - in_flight_t'(stale_rsp);
-        if (ring_rsp_valid && !stale_rsp) begin
+        if (response_valid && !stale_rsp) begin
           ring_tail <= ring_tail + 1'b1;
         end
       end
@@ -264,7 +279,7 @@ module kyl_cpl
   else $error("kyl_cpl: ring write changed while waiting");
   assert property (@(posedge clk) disable iff (!rst_n) ring_done |-> !ring_wr_valid)
   else $error("kyl_cpl: record written to the ring twice");
-  assert property (@(posedge clk) disable iff (!rst_n) ring_rsp_valid |-> pending != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) response_valid |-> pending != '0)
   else $error("kyl_cpl: ring response without a write");
   assert property (@(posedge clk) disable iff (!rst_n) pending <= in_flight_t'(IN_FLIGHT))
   else $error("kyl_cpl: too many ring writes in flight");

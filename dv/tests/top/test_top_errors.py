@@ -347,6 +347,8 @@ async def test_ring_error_while_disabled(dut):
     if bench.ring_responses[-1][1] == 0:
         bench.error(f"the ring write of entry {failed} had no error response")
     bench.cover["ring write error while RING_EN is clear"] += 1
+    # the error reaches the registers at the end of the cycle after the response
+    await bench.cycles(1)
     await bench.read(block.REG_ERR_STATUS)
     await bench.read(block.REG_RING_STATUS, expect=failed << 16)
     await bench.read(block.REG_RING_TAIL, expect=failed)
