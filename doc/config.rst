@@ -15,7 +15,8 @@ Register access
 
 The slave decodes an access in its setup phase. An access to a register held in ``kyl_regs``
 completes with ``pready`` in the first access cycle. An access that needs an owner raises the
-owner's request at the end of the setup phase and completes in the cycle after the owner answers.
+owner's request at the end of the setup phase and completes in the cycle in which the owner's
+answer reaches the slave from a flop.
 
 .. list-table::
    :header-rows: 1
@@ -34,15 +35,24 @@ owner's request at the end of the setup phase and completes in the cycle after t
      - 2, or up to 4 while a table word is settling
    * - ``ABORT`` write
      - ``kyl_job_table``
-     - 2 to 4
+     - 2
 
-A request to an owner is a level ``valid`` with its data, held until the owner answers. The answer
-is ``ack`` together with ``refused``. A request is done in the cycle in which ``valid`` and ``ack``
-are both high, and ``valid`` falls at the edge that ends that cycle. The owner may drive ``ack``
-combinationally from ``valid``, and must answer no later than the third cycle in which ``valid`` is
-high so that the access ends within four cycles. A refused request completes with ``pslverr`` and
-changes nothing in the registers. An accepted ``TBL_DATA2`` write stores ``TBL_DATA2`` and advances
-the index of ``TBL_ADDR`` at the edge that ends the answer cycle.
+A table word or commit request is a level ``valid`` with its data, held until the configuration
+manager answers. The answer is ``ack`` together with ``refused``, both from flops. The manager
+checks the request in the first cycle in which ``valid`` is high and no answer is out, and answers
+in the next cycle. The request is done in the cycle in which ``valid`` and ``ack`` are both high, and
+``valid`` falls at the edge that ends that cycle. The manager ignores ``valid`` in its answer cycle,
+so each request is checked once. A commit that waits for a table word to settle is checked up to
+two cycles later, so every access ends within four cycles.
+
+An abort request is a one-cycle pulse of ``abort_valid`` with ``abort_job`` in the first access
+cycle. The job table answers it in that cycle, and the slave takes ``abort_ack`` and
+``abort_refused`` into flops and completes the access in the next cycle. The job table therefore
+takes an abort in the cycle before ``pready``.
+
+A refused request completes with ``pslverr`` and changes nothing in the registers. An accepted
+``TBL_DATA2`` write stores ``TBL_DATA2`` and advances the index of ``TBL_ADDR`` at the edge that
+ends the answer cycle.
 
 .. list-table::
    :header-rows: 1
@@ -119,13 +129,15 @@ Interrupt status
 
 Status bits are set at the edge that ends the cycle of their event, and ``irq`` follows the status
 bits in the same cycle. ``IRQ_STATUS.CPL`` counts the completion pulses since it was last cleared.
-It is set at the edge that ends the cycle of the pulse that brings the count to
-``IRQ_COAL_COUNT``. With ``IRQ_COAL_TIMER`` at T above zero, a first pulse in cycle c also sets it
-at the edge that ends cycle c + T − 1, so it reads as set from cycle c + T. A write of one to
-``CPL`` restarts the count and the timer. ``ERROR`` is set in the cycle of a duplicate submission or
-a ring error, and ``DRAIN`` in the cycle of any ``drain_done``. A write of one to ``IRQ_STATUS`` or
-``ERR_STATUS`` clears in the first access cycle of the write. Where that is the cycle in which the
-bit is set again, the bit stays set, and a completion in that cycle is the first of the new count.
+It takes each pulse from the staging flop of the counters, one cycle after ``evt_completion``, so
+the pulse enters the slave only through a flop. It is set at the edge that ends the cycle after the
+pulse that brings the count to ``IRQ_COAL_COUNT``. With ``IRQ_COAL_TIMER`` at T above zero, a first
+pulse in cycle c also sets it at the edge that ends cycle c + T, so it reads as set from cycle
+c + T + 1. A write of one to ``CPL`` restarts the count and the timer. ``ERROR`` is set in the cycle
+of a duplicate submission or a ring error, and ``DRAIN`` in the cycle of any ``drain_done``. A write
+of one to ``IRQ_STATUS`` or ``ERR_STATUS`` clears in the first access cycle of the write. Where that
+is the cycle in which the bit is set again, the bit stays set, and a completion pulsed in the cycle
+before is the first of the new count.
 
 Banks and generations
 ---------------------
@@ -133,7 +145,9 @@ Banks and generations
 Every table has a current bank, bit t of ``cur_bank`` for table t. Each profile bank also has a
 validity bit and an 8-bit generation. The job table samples ``cur_bank``, ``cur_gen`` (the
 generation of the current bank of each profile) and ``prof_valid`` (the validity of that bank) when
-it admits a job, and binds the job to them.
+it admits a job, and binds the job to them. All three leave flops. ``cur_gen`` and ``prof_valid``
+are copies of the current bank's generation and validity, loaded at the edge at which a commit moves
+``cur_bank``, so the three always agree.
 
 .. list-table::
    :header-rows: 1
@@ -151,9 +165,10 @@ it admits a job, and binds the job to them.
      - 0
      - incremented by every accepted commit of the bank, wrapping at 256
 
-A commit takes effect at the edge that ends the cycle in which it is answered. An admission that
-samples the banks in that cycle therefore binds to the old bank, and every later admission to the
-new one. The LLR, retry and scheduling tables carry no generation, because no cache holds them.
+A commit takes effect at the edge that ends the cycle in which it is checked. Its answer reaches
+the slave in the next cycle, in which ``COMMIT`` completes. An admission that samples the banks in
+the check cycle therefore binds to the old bank, and every later admission to the new one. The LLR,
+retry and scheduling tables carry no generation, because no cache holds them.
 
 Reference counts
 ~~~~~~~~~~~~~~~~
@@ -162,19 +177,26 @@ Each profile bank, each LLR bank and each retry bank has an 8-bit count. ``ref_i
 profile and the ``kyl_binding_t`` of an admitted job and raises the count of its profile bank, its
 LLR bank and its retry bank. ``ref_dec`` carries the same binding when the job's record enters the
 completion queue. A rejected job is never counted. An increment and a decrement of one bank in the
-same cycle leave its count unchanged. The job table must raise ``ref_inc`` in the cycle in which it
-samples ``cur_bank`` or in the next cycle. A table write into a bank that has just stopped being
-current is checked at least three cycles after the commit, so a reference on its way is always
-counted before that check.
+same cycle leave its count unchanged.
+
+Both pulses enter the configuration manager through an entry register, and the count flops change
+at the edge that ends the cycle after the pulse. The table word check and ``REFCOUNT`` use the
+count with the entry register's update applied, so they see a pulse from the cycle after it, as an
+unregistered count would. The job table must raise ``ref_inc`` in the cycle in which it samples
+``cur_bank`` or in the next cycle. A table write into a bank that has just stopped being current is
+checked at least three cycles after the commit's check, so a reference on its way is always counted
+before that check.
 
 Table writes
 ~~~~~~~~~~~~
 
-The configuration manager checks a table word in the cycle of its request, against the current
-bank and the count as they are in that cycle. A count that falls to zero in that cycle therefore
-does not change the answer. The refusal rules are those of the interface specification. An
-accepted profile, LLR or retry word is passed to the profile store one cycle later. A scheduling
-word stays in the configuration manager.
+The configuration manager checks a table word in the first cycle of its request, against the
+current bank and the count of that cycle, which includes the reference pulses of every earlier
+cycle. A count that falls to zero by a pulse in that cycle therefore does not change the answer.
+The refusal rules are those of the interface specification. An accepted word takes effect at the
+edge that ends the check, one cycle before its answer. An accepted profile, LLR or retry word is
+passed to the profile store one cycle after the check. A scheduling word stays in the configuration
+manager.
 
 .. list-table::
    :header-rows: 1
@@ -219,8 +241,10 @@ the same content.
 Scheduling table
 ~~~~~~~~~~~~~~~~
 
-Both banks of the scheduling table are kept in flops, and the fields of the current bank go to the
-scheduler. A commit swaps all of them at one edge.
+Both banks of the scheduling table are kept in flops. The fields of the current bank go to the
+scheduler from output flops, which are loaded from the committed bank at the edge at which the
+commit takes effect, so a commit swaps all of them at one edge. A table word never writes the
+current bank, so the output flops need no other update.
 
 .. list-table::
    :header-rows: 1
@@ -247,9 +271,10 @@ scheduler. A commit swaps all of them at one edge.
 Core drains
 -----------
 
-``core_enabled`` to the scheduler is ``CORE_ENABLE`` itself, so elections for a core stop in the
-first cycle in which its bit reads as zero. The configuration manager judges every core, hard or
-soft, by the same three inputs. A core has finished its work in a cycle in which all of these hold:
+``core_enabled`` to the scheduler is ``CORE_ENABLE`` registered once in the configuration manager,
+so elections for a core stop in the second cycle in which its bit reads as zero. The configuration
+manager judges every core, hard or soft, by the same three inputs. A core has finished its work in
+a cycle in which all of these hold:
 
 .. list-table::
    :header-rows: 1
@@ -277,16 +302,17 @@ output of a successful decode and the hand-back of a yielded job. The scheduler 
 generator has taken the launch, and never dispatches to a core in a cycle in which its
 ``core_enabled`` bit is low.
 
-In every cycle in which a core's enable bit is low and the core is online, the configuration
-manager either takes it offline, when the core has finished, or marks it draining. Going offline
-clears the online and draining bits of ``CORE_STATUS`` and pulses ``drain_done`` at the same edge.
-A core whose bit is set again is online from the next cycle, its draining bit clears and no
-``drain_done`` is made. Which contexts of a draining soft core finish and which are handed back is
-decided by the scheduler, as the soft-pool document describes under Drains. The configuration
-manager only waits for the core to be empty.
-
-Until the soft pool is joined in ``kyl_top``, the soft cores' inputs are tied to idle with nothing
-pending, so a soft core goes offline at the edge after its bit clears.
+The three inputs enter the configuration manager through flops, so the manager sees in each cycle
+whether the core had finished in the cycle before. In every cycle in which a core's enable bit is
+low and the core is online, the manager either takes it offline or marks it draining. It takes the
+core offline when the core had finished in the cycle before and ``core_enabled`` was low in that
+cycle and is low in this one, so no election in either cycle could have picked the core. An idle
+core therefore goes offline at the edge that ends the third cycle in which its bit reads as zero.
+Going offline clears the online and draining bits of ``CORE_STATUS`` and pulses ``drain_done`` at
+the same edge. A core whose bit is set again is online from the next cycle, its draining bit clears
+and no ``drain_done`` is made. Which contexts of a draining soft core finish and which are handed
+back is decided by the scheduler, as the soft-pool document describes under Drains. The
+configuration manager only waits for the core to be empty.
 
 Jobs hold their bank references from admission to completion, whatever core decodes them, so the
 reference counts need nothing for the soft pool. The commit broadcast (``commit_valid``) reaches
@@ -298,9 +324,13 @@ Fill bus
 
 Each core requests a fill of its schedule cache with ``fill_req_valid`` and ``kyl_fill_req_t``,
 held until ``fill_req_ready`` pulses. Requesters 0 to 5 are the hard cores and 6 and 7 the soft
-cores. The profile store serves one fill at a time. When it is idle, it grants a requester whose
-request has both ``soft_list`` and ``host`` set, if there is one, and otherwise any requester, in
-both cases in rotation from the requester after the last one granted.
+cores. The profile store takes the requests into flops and grants from them, and ``fill_req_ready``
+leaves a flop in the cycle after the grant, so a request rising in cycle r is granted no sooner than
+cycle r + 1 and answered no sooner than cycle r + 2. The store serves one fill at a time. When it
+is idle, it grants a requester whose request has both ``soft_list`` and ``host`` set, if there is
+one, and otherwise any requester, in both cases in rotation from the requester after the last one
+granted. A granted request shows in the flops for two more cycles, in which its own fill holds the
+store, so it is never granted twice.
 
 A fill streams header words 0 and 1 and then the list that it names, from the header copy of the
 requested profile bank.
@@ -337,8 +367,12 @@ When requests meet
 
    * - Case
      - Outcome
-   * - admission in the cycle of a commit
+   * - admission in the cycle in which a commit is checked
      - the job binds to the bank that was current before the commit
+   * - admission in the cycle in which ``COMMIT`` completes, or later
+     - the job binds to the new bank
+   * - ``ref_inc`` or ``ref_dec`` in the cycle before a table word check
+     - the check sees the count with the pulse applied
    * - ``ref_inc`` and ``ref_dec`` of one bank in one cycle
      - the count is unchanged
    * - a count falls to zero in the cycle of a table word check
@@ -356,7 +390,7 @@ When requests meet
    * - enable bit set while the core drains
      - online from the next cycle, no ``drain_done``
    * - enable bit cleared while the core has finished
-     - offline at the next edge with ``drain_done``
+     - offline at the end of the third cycle with the bit low, with ``drain_done``
    * - status bit cleared and set in one cycle
      - the bit stays set
    * - counter read and event in one cycle

@@ -379,7 +379,7 @@ Scheduler, configuration manager and tables
 cores 6 and 7, and drives the soft dispatch, the control inputs of both cores and the cancel
 requests. It exports ``dispatch_pending[8]``, a dispatch not yet seen at its core or the generator,
 and ``kyl_cfg_mgr`` takes ``core_idle[8]``, ``dispatch_pending[8]`` and ``load_pending[8]`` (the
-hard loader's and the generator's) to decide when a draining core goes offline. Every core has a
+hard loader's and the generator's) into flops to decide when a draining core goes offline. Every core has a
 bit in ``CORE_STATUS`` and ``IRQ_STATUS.DRAIN``.
 
 The soft cores take the fill bus as cores 6 and 7 and the commit broadcast as the hard cores do,
@@ -466,6 +466,12 @@ leave flops of the job table, and the dispatches leave flops of the scheduler. T
 the job table one cycle after the pick, and the scheduler covers that cycle as Job table and
 hard-pool scheduler, section Scheduler, describes.
 
+Every output of the configuration manager leaves a flop, and the reference pulses and the drain
+inputs enter it through flops. The register slave takes the abort answer and the completion pulse
+into flops, the completion queue takes the ring responses into flops, and the profile store takes
+the fill requests into flops and answers them from a flop. The cycles that these registers add are
+given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
+
 .. list-table::
    :header-rows: 1
 
@@ -476,15 +482,15 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``aging_shift``
      - ``kyl_cfg_mgr``
      - ``kyl_sched``
-     - neither
+     - driver
    * - ``class_mask``
      - ``kyl_cfg_mgr``
      - ``kyl_sched``
-     - neither
+     - driver
    * - ``class_weight``
      - ``kyl_cfg_mgr``
      - ``kyl_sched``
-     - neither
+     - driver
    * - ``commit_bank``
      - ``kyl_cfg_mgr``
      - ``kyl_hard_core``, ``kyl_soft_core``
@@ -496,11 +502,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``commit_req_ack``
      - ``kyl_cfg_mgr``
      - ``kyl_regs``
-     - neither
+     - driver
    * - ``commit_req_refused``
      - ``kyl_cfg_mgr``
      - ``kyl_regs``
-     - neither
+     - driver
    * - ``commit_valid``
      - ``kyl_cfg_mgr``
      - ``kyl_hard_core``, ``kyl_soft_core``
@@ -512,7 +518,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``core_enabled``
      - ``kyl_cfg_mgr``
      - ``kyl_sched``
-     - neither
+     - driver
    * - ``core_online``
      - ``kyl_cfg_mgr``
      - ``kyl_regs``
@@ -520,7 +526,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``credit_window``
      - ``kyl_cfg_mgr``
      - ``kyl_sched``
-     - neither
+     - driver
    * - ``cur_bank``
      - ``kyl_cfg_mgr``
      - ``kyl_job_table``, ``kyl_regs``
@@ -528,7 +534,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``cur_gen``
      - ``kyl_cfg_mgr``
      - ``kyl_job_table``
-     - neither
+     - driver
    * - ``drain_done``
      - ``kyl_cfg_mgr``
      - ``kyl_regs``
@@ -536,7 +542,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``prof_valid``
      - ``kyl_cfg_mgr``
      - ``kyl_job_table``, ``kyl_regs``
-     - neither
+     - driver
    * - ``refcount_value``
      - ``kyl_cfg_mgr``
      - ``kyl_regs``
@@ -544,7 +550,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``soft_share``
      - ``kyl_cfg_mgr``
      - ``kyl_sched``
-     - neither
+     - driver
    * - ``store``
      - ``kyl_cfg_mgr``
      - ``kyl_profile_store``
@@ -556,11 +562,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``tbl_req_ack``
      - ``kyl_cfg_mgr``
      - ``kyl_regs``
-     - neither
+     - driver
    * - ``tbl_req_refused``
      - ``kyl_cfg_mgr``
      - ``kyl_regs``
-     - neither
+     - driver
    * - ``entry_ready``
      - ``kyl_cpl``
      - ``kyl_job_table``
@@ -568,7 +574,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``evt_completion``
      - ``kyl_cpl``
      - ``kyl_regs``
-     - neither
+     - receiver
    * - ``ring_error``
      - ``kyl_cpl``
      - ``kyl_regs``
@@ -616,11 +622,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``ring_rsp_error``
      - ``kyl_dma``
      - ``kyl_cpl``
-     - neither
+     - receiver
    * - ``ring_rsp_valid``
      - ``kyl_dma``
      - ``kyl_cpl``
-     - neither
+     - receiver
    * - ``ring_wr_ready``
      - ``kyl_dma``
      - ``kyl_cpl``
@@ -652,11 +658,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``fill_req``
      - ``kyl_hard_core``
      - ``kyl_profile_store``
-     - neither
+     - receiver
    * - ``fill_req_valid``
      - ``kyl_hard_core``
      - ``kyl_profile_store``
-     - driver
+     - both
    * - ``hard_result``
      - ``kyl_hard_core``
      - ``kyl_job_table``
@@ -728,11 +734,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``abort_ack``
      - ``kyl_job_table``
      - ``kyl_regs``
-     - neither
+     - receiver
    * - ``abort_refused``
      - ``kyl_job_table``
      - ``kyl_regs``
-     - neither
+     - receiver
    * - ``dup_job``
      - ``kyl_job_table``
      - ``kyl_regs``
@@ -828,27 +834,27 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``ref_dec_binding``
      - ``kyl_job_table``
      - ``kyl_cfg_mgr``
-     - driver
+     - both
    * - ``ref_dec_profile``
      - ``kyl_job_table``
      - ``kyl_cfg_mgr``
-     - driver
+     - both
    * - ``ref_dec_valid``
      - ``kyl_job_table``
      - ``kyl_cfg_mgr``
-     - neither
+     - receiver
    * - ``ref_inc_binding``
      - ``kyl_job_table``
      - ``kyl_cfg_mgr``
-     - driver
+     - both
    * - ``ref_inc_profile``
      - ``kyl_job_table``
      - ``kyl_cfg_mgr``
-     - driver
+     - both
    * - ``ref_inc_valid``
      - ``kyl_job_table``
      - ``kyl_cfg_mgr``
-     - neither
+     - receiver
    * - ``retry_bank``
      - ``kyl_job_table``
      - ``kyl_profile_store``
@@ -896,7 +902,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``llr_core_pending`` (OR of the top)
      - ``kyl_llr_gen``
      - ``kyl_cfg_mgr``
-     - neither
+     - receiver
    * - ``llr_pending``
      - ``kyl_llr_gen``
      - ``kyl_sched``
@@ -1020,7 +1026,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``fill_req_ready``
      - ``kyl_profile_store``
      - ``kyl_hard_core``, ``kyl_soft_core``
-     - neither
+     - driver
    * - ``fill_word``
      - ``kyl_profile_store``
      - ``kyl_hard_core``, ``kyl_soft_core``
@@ -1152,7 +1158,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``dispatch_pending``
      - ``kyl_sched``
      - ``kyl_cfg_mgr``
-     - driver
+     - both
    * - ``hard_dispatch_core``
      - ``kyl_sched``
      - ``kyl_job_table``
@@ -1244,11 +1250,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``fill_req``
      - ``kyl_soft_core``
      - ``kyl_profile_store``
-     - neither
+     - receiver
    * - ``fill_req_valid``
      - ``kyl_soft_core``
      - ``kyl_profile_store``
-     - driver
+     - both
    * - ``iteration_done``
      - ``kyl_soft_core``
      - ``kyl_sched``
@@ -1260,7 +1266,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``soft_idle``
      - ``kyl_soft_core``
      - ``kyl_cfg_mgr``
-     - neither
+     - receiver
    * - ``soft_load_ready``
      - ``kyl_soft_core``
      - ``kyl_llr_gen``
