@@ -4,6 +4,7 @@ import cocotb
 
 from kyl_model import block, profile_gen
 from kyl_model.block import DECODER_HARD, DECODER_SOFT
+from kyl_model.nand import Fault
 from kyl_model.profile import HDR0_WIDTHS, HDR1_WIDTHS, pack_fields
 
 import codes
@@ -60,7 +61,6 @@ async def test_commit_validation(dut):
         await bench.read(block.REG_BANK_STATUS)
     profile = codes.get_profile("tiny")
     await bench.setup({0: profile})
-    from kyl_model.nand import Fault
     bench.seq_model.fault_for = lambda r: [Fault("hold")]
     bench.submit(3, bench.new_page(profile))
     await bench.wait_for(lambda: bench.seq_model.held, 5000, "job 3 to request its data")
@@ -216,4 +216,125 @@ async def test_four_profiles_resident(dut):
         if not {DECODER_HARD, DECODER_SOFT} <= seen:
             bench.error(f"profile {index}: jobs ended on decoders {sorted(seen)}, the stimulus "
                         f"must reach both the hard and the soft cores")
+    await bench.finish()
+
+
+def split_word(word):
+    """TBL_DATA0, TBL_DATA1 and TBL_DATA2 of a 72-bit table word."""
+    return word & 0xFFFFFFFF, (word >> 32) & 0xFFFFFFFF, word >> 64
+
+
+async def release_held(bench):
+    await bench.wait_for(lambda: bench.seq_model.held, 5000, "the held read to arrive")
+    bench.seq_model.fault_for = lambda request: []
+    bench.seq_model.release()
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_commit_meets_admission(dut):
+    """One job submitted in each cycle around a profile commit, and a table word into the bank
+    that the commit leaves written right after it. A job admitted in the cycle in which the commit
+    is checked binds to the old bank, and its reference refuses the word although it reaches the
+    count flops only after the check; one admitted as COMMIT completes binds to the new bank, and
+    the word is taken."""
+    bench = Bench(dut, seed=605, max_cycles=100_000, sub_gap=0.0)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile})
+    low, middle, high = split_word(dict(profile.table_words())[0])
+    offsets = {}
+    for delay in range(6):
+        old = bench.model.tables[0].current
+        await bench.load_profile(0, profile, commit=False)
+        await bench.write(block.REG_TBL_ADDR, old << 12)
+        await bench.write(block.REG_TBL_DATA0, low)
+        await bench.write(block.REG_TBL_DATA1, middle)
+
+        admitted = []
+        bench.seq_model.fault_for = lambda request: [Fault("hold")]
+        commit = cocotb.start_soon(
+            bench.raw_apb_write(block.REG_COMMIT, 0, after_reset=False))
+        await bench.cycles(delay)
+        bench.submit(delay, bench.new_page(profile), urgent=True,
+                     callback=lambda kind, job: admitted.append(job))
+        done = await commit
+        word = await bench.raw_apb_write(block.REG_TBL_DATA2, high, after_reset=False)
+        await bench.read(block.REG_REFCOUNT)
+        await bench.wait_for(lambda: admitted, 100, "the submission to be taken")
+        offset = admitted[0].admit_cycle - done["cycle"]
+        offsets[offset] = "refused" if word["slverr"] else "taken"
+        bench.log.info("admission %+d cycles from the COMMIT completion, word into the old bank "
+                       "%s", offset, offsets[offset])
+        await release_held(bench)
+    if offsets.get(-1) != "refused" or offsets.get(0) != "taken":
+        bench.error(f"outcomes by admission cycle {offsets}: the stimulus must admit a job in the "
+                    f"check cycle of the commit (-1, word refused) and in its completion cycle "
+                    f"(0, word taken)")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_write_meets_release(dut):
+    """Table words written back to back into a shadow bank while the last job bound to it
+    completes. A word checked in the cycle in which the job's record enters the completion queue,
+    or earlier, is refused, and one checked in a later cycle is taken, though the decrement reaches
+    the count flops only a cycle after the check."""
+    bench = Bench(dut, seed=606, max_cycles=100_000, cpl_ready=1.0)
+    await bench.start()
+    profile = codes.get_profile("tiny")
+    await bench.setup({0: profile})
+    low, middle, high = split_word(dict(profile.table_words())[0])
+    entries = []
+
+    def entry_seen(cycle):
+        if int(dut.entry_valid.value) and int(dut.entry_ready.value):
+            entries.append(cycle)
+
+    bench.on_cycle.append(entry_seen)
+    model_refusal = bench.model.write_refusal
+    outcomes = set()
+    for delay in range(6):
+        bank = bench.model.tables[0].current
+        await bench.load_profile(0, profile, commit=False)
+        bench.seq_model.fault_for = lambda request: [Fault("hold")]
+        bench.submit(delay, bench.new_page(profile))
+        await bench.wait_for(lambda: bench.seq_model.held, 5000, "the held read to arrive")
+        await bench.write(block.REG_COMMIT, 0)
+        await bench.write(block.REG_TBL_ADDR, bank << 12)
+        await bench.write(block.REG_TBL_DATA0, low)
+        await bench.write(block.REG_TBL_DATA1, middle)
+        entries.clear()
+
+        # The word is checked in the cycle before pready, and the record's own cycle of entry
+        # still counts the reference there.
+        def refusal(address, data, live_ids=None):
+            if address != block.REG_TBL_DATA2:
+                return model_refusal(address, data, live_ids)
+            check = bench.cycle - 1
+            if entries and entries[0] < check:
+                return None
+            return "reference count not zero"
+
+        bench.model.write_refusal = refusal
+        bench.seq_model.fault_for = lambda request: []
+        bench.seq_model.release()
+        await bench.cycles(delay)
+        start = bench.cycle
+        while bench.cycle - start < 5000:
+            word = await bench.raw_apb_write(block.REG_TBL_DATA2, high, after_reset=False)
+            check = word["cycle"] - 1
+            if entries and check - entries[0] in (0, 1):
+                outcomes.add((check - entries[0], bool(word["slverr"])))
+            if not word["slverr"]:
+                break
+        bench.model.write_refusal = model_refusal
+        if not entries:
+            bench.error(f"job {delay} never entered the completion queue")
+        await bench.drain()
+    bench.on_cycle.remove(entry_seen)
+    bench.log.info("words checked at the entry cycle and the one after: %s", sorted(outcomes))
+    if not {(0, True), (1, False)} <= outcomes:
+        bench.error(f"the stimulus must check a word in the cycle of the entry and in the cycle "
+                    f"after it; checked {sorted(outcomes)}")
     await bench.finish()
