@@ -484,7 +484,7 @@ job has an iteration budget of 1 unless a test gives another.
      - 20 drains of busy hard cores; draining then offline, ``DRAIN`` at the change to offline, no
        dispatch to a disabled core, no job lost or duplicated
    * - ``test_core_enable_rules``
-     - ``CORE_ENABLE`` refuses to leave no hard core; idle cores go offline at once
+     - ``CORE_ENABLE`` refuses to leave no hard core; idle cores go offline three cycles after the write
    * - ``test_slot_quota_register``, ``test_slot_quota_field_bits``
      - S1. ``SLOT_QUOTA`` refuses values below 3 and above 64 and ignores bits above 6
    * - ``test_slot_quota_floor``, ``test_slot_quota_under_traffic``
@@ -850,7 +850,7 @@ two cycles of slack cover the register path.
    * - Test
      - Stimulus and checks
    * - ``test_drain_idle_soft_core``
-     - an idle soft core goes offline at once with ``DRAIN``
+     - an idle soft core goes offline three cycles after the write, with ``DRAIN``
    * - ``test_drain_loading_host``, ``test_drain_loaded_host_beside_background``
      - S5. A host job loading, or loaded beside a running background job, when its soft core
        drains; it finishes on that core. The loaded host job's read is held and released so that

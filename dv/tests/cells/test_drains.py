@@ -8,12 +8,18 @@ SOFT = (6, 7)
 
 
 class DrainModel:
-    """Core drains as the configuration document states them, one bit per core."""
+    """Core drains as the configuration document states them, one bit per core: a core goes
+    offline after finishing in the cycle before, with its enable bit low in this cycle and in
+    both cycles that core_enabled reflects."""
 
     def __init__(self):
         self.online = [1] * CORES
         self.draining = [0] * CORES
         self.done = [0] * CORES
+        # the enable bits registered once (core_enabled) and twice, the finish of the cycle before
+        self.enabled = [1] * CORES
+        self.enabled_before = [1] * CORES
+        self.finished_before = [0] * CORES
 
     def step(self, enable, idle, dispatch, load):
         for core in range(CORES):
@@ -21,12 +27,16 @@ class DrainModel:
             if enable[core]:
                 self.online[core] = 1
                 self.draining[core] = 0
-            elif self.online[core] and idle[core] and not dispatch[core] and not load[core]:
+            elif (self.online[core] and not self.enabled[core] and not self.enabled_before[core]
+                  and self.finished_before[core]):
                 self.online[core] = 0
                 self.draining[core] = 0
                 self.done[core] = 1
             elif self.online[core]:
                 self.draining[core] = 1
+            self.enabled_before[core] = self.enabled[core]
+            self.enabled[core] = enable[core]
+            self.finished_before[core] = int(idle[core] and not dispatch[core] and not load[core])
 
 
 def bits(values):
@@ -99,7 +109,8 @@ async def drains_all_cores(dut):
         dut.drain_load_pending.value = bits(load)
         await ReadOnly()
         # outputs still show the edge before, the model steps over the edge to come
-        assert int(dut.drain_core_enabled.value) == bits(enable), f"cycle {cycle}: core_enabled"
+        assert int(dut.drain_core_enabled.value) == bits(model.enabled), \
+            f"cycle {cycle}: core_enabled"
         assert unpack(int(dut.drain_core_online.value)) == model.online, \
             f"cycle {cycle}: online {int(dut.drain_core_online.value):#04x}"
         assert unpack(int(dut.drain_core_draining.value)) == model.draining, \

@@ -63,7 +63,7 @@ def moved_to_core1(bench, job, cycle):
 
 @cocotb.test()
 async def test_drain_idle_soft_core(dut):
-    """An idle soft core goes offline at once and raises DRAIN."""
+    """An idle soft core goes offline three cycles after the write and raises DRAIN."""
     bench = await scene_bench(dut, 611)
     await drain_soft0(bench, "idle", lambda b: not any(v.holds() for v in b.contexts[0]))
     await bench.read(block.REG_CORE_STATUS)
