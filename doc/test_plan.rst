@@ -484,7 +484,8 @@ job has an iteration budget of 1 unless a test gives another.
      - 20 drains of busy hard cores; draining then offline, ``DRAIN`` at the change to offline, no
        dispatch to a disabled core, no job lost or duplicated
    * - ``test_core_enable_rules``
-     - ``CORE_ENABLE`` refuses to leave no hard core; idle cores go offline three cycles after the write
+     - ``CORE_ENABLE`` refuses to leave no hard core; idle cores go offline three cycles after the
+       write
    * - ``test_slot_quota_register``, ``test_slot_quota_field_bits``
      - S1. ``SLOT_QUOTA`` refuses values below 3 and above 64 and ignores bits above 6
    * - ``test_slot_quota_floor``, ``test_slot_quota_under_traffic``

@@ -63,8 +63,8 @@ async def test_core_drains(dut):
 
 @cocotb.test()
 async def test_core_enable_rules(dut):
-    """CORE_ENABLE never leaves the hard pool empty, idle and soft cores go offline three cycles after the write
-    with DRAIN, and one remaining hard core serves every class."""
+    """CORE_ENABLE never leaves the hard pool empty, idle and soft cores go offline three cycles
+    after the write with DRAIN, and one remaining hard core serves every class."""
     bench = SchedBench(dut, seed=532, max_cycles=40_000, cpl_ready=1.0)
     await bench.start()
     profile = codes.get_profile("tiny")
