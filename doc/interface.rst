@@ -327,7 +327,8 @@ Registers
 
 APB accesses complete with ``pready`` high within 4 cycles. An access to an undefined address, a
 write to a read-only register, or a write that the register refuses completes with ``pslverr`` high
-and changes nothing.
+and changes nothing. A read of a register held in this unit returns its value in the first cycle of
+the access (``apb_psel`` high, ``apb_penable`` low), whatever cycle the access completes in.
 
 .. list-table::
    :header-rows: 1
@@ -599,8 +600,9 @@ and changes nothing.
      - 7:0 sample count of that group
 
 Counters are 32-bit, saturate, and clear when read (RC); a write to a counter is refused. A read of a
-write-only register (``COMMIT``, ``ABORT``) returns 0 without error. A counter shows an event at
-most two cycles after it happens. ``SLOT_QUOTA`` refuses a value below 3 or
+write-only register (``COMMIT``, ``ABORT``) returns 0 without error. A counter holds an event from
+at most two cycles after the cycle in which it happens, so a read whose first cycle is that cycle
+or later shows it. ``SLOT_QUOTA`` refuses a value below 3 or
 above 64, because a background soft attempt must be able to hold three slots. Range rules look at
 the named field bits only; other bits of the write are ignored. ``RING_BASE_LO``,
 ``RING_BASE_HI`` and ``RING_SIZE`` refuse writes while ``CTRL.RING_EN`` is set, and ``RING_SIZE``
@@ -743,8 +745,9 @@ min(s + step, u), and down lowers a shift above the lower limit l to max(s − s
 already at or beyond the limit in the direction of the move is left as it is. The group then
 starts afresh: when the shift changed it is fresh, and otherwise a, b and the count are set to 0.
 The products and sums are exact, so no decision depends on a rounding. A change made by the engine
-raises ``IRQ_STATUS.TRACK`` and is counted in ``CNT_SHIFT_CHANGES``, both at most two cycles after
-the change.
+raises ``IRQ_STATUS.TRACK`` and is counted in ``CNT_SHIFT_CHANGES``. Both hold the change from
+the second cycle after the cycle at whose end it is made, so a read whose first cycle is that cycle
+or later shows it, and one that completes in it or earlier does not.
 
 Registers of the engine are sampled in the engine's own cycles. A write of ``TRACK_CTRL``,
 ``TRACK_WINDOW``, ``TRACK_FRACTION``, ``TRACK_FLOOR``, ``TRACK_STEP`` or ``TRACK_LIMITS`` applies to

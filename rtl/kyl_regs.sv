@@ -249,6 +249,7 @@ module kyl_regs
   // counters
   logic       [          NUM_COUNTERS-1:0][     EVT_W-1:0] evt_count;
   logic       [          NUM_COUNTERS-1:0][     EVT_W-1:0] evt_staged;
+  logic       [          NUM_COUNTERS-1:0][     EVT_W-1:0] cnt_increment;
   logic       [          NUM_COUNTERS-1:0]                 cnt_hit;
   logic       [          NUM_COUNTERS-1:0]                 cnt_clear;
   logic       [          NUM_COUNTERS-1:0][APB_DATA_W-1:0] cnt_value;
@@ -531,11 +532,11 @@ module kyl_regs
       {acc_rd_data.acc_1to0, acc_rd_data.acc_0to1};
 
   assign tbl_req.table_id = table_e'(tbl_table);
-  assign tbl_req.bank     = tbl_bank;
-  assign tbl_req.index    = tbl_index;
-  assign tbl_req.data     = {tbl_data2_pending, tbl_data1, tbl_data0};
-  assign refcount_table   = tbl_table;
-  assign refcount_bank    = tbl_bank;
+  assign tbl_req.bank = tbl_bank;
+  assign tbl_req.index = tbl_index;
+  assign tbl_req.data = {tbl_data2_pending, tbl_data1, tbl_data0};
+  assign refcount_table = tbl_table;
+  assign refcount_bank = tbl_bank;
 
   // read-write registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -709,6 +710,15 @@ module kyl_regs
     end
   end
 
+  // The tracking events already leave flops of the engine, so they skip the staging flops to keep
+  // the two-cycle figure of the engine's counts.
+  always_comb begin
+    cnt_increment = evt_staged;
+    cnt_increment[CNT_TRACK_SAMPLES] = evt_count[CNT_TRACK_SAMPLES];
+    cnt_increment[CNT_TRACK_STALE] = evt_count[CNT_TRACK_STALE];
+    cnt_increment[CNT_SHIFT_CHANGES] = evt_count[CNT_SHIFT_CHANGES];
+  end
+
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
     assign cnt_clear[i] = access_read && cnt_hit[i];
 
@@ -717,7 +727,7 @@ module kyl_regs
     ) u_counter (
         .clk      (clk),
         .rst_n    (rst_n),
-        .increment(evt_staged[i]),
+        .increment(cnt_increment[i]),
         .clear    (cnt_clear[i]),
         .value    (cnt_value[i])
     );
@@ -788,10 +798,15 @@ module kyl_regs
   assert property (@(posedge clk) disable iff (!rst_n) acc_rd_done |-> acc_rd_valid)
   else $error("kyl_regs: window read answer without a request");
   assert property (@(posedge clk) disable iff (!rst_n)
-    acc_rd_done |=> apb_pready && !apb_pslverr && (apb_prdata == $past(window_value)))
+    acc_rd_done |=> apb_pready && !apb_pslverr && (apb_prdata == $past(
+      window_value
+  )))
   else $error("kyl_regs: window read not completed with the engine's answer");
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $rose(acc_rd_valid) |-> $past(access_read && window_word))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      acc_rd_valid
+  ) |-> $past(
+      access_read && window_word
+  ))
   else $error("kyl_regs: window read raised without a read of TRACK_ACC or TRACK_COUNT");
   assert property (@(posedge clk) disable iff (!rst_n)
     shift_wr_valid |-> apb_pready && apb_pwrite && (word == ADDR_TRACK_SHIFT) && !apb_pslverr)

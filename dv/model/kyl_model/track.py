@@ -13,8 +13,9 @@ ADD_DELAY = 4
 # a register write applies to samples whose record enters this many cycles after it or later
 CONFIG_DELAY = 4
 
-# counters and IRQ_STATUS.TRACK show an engine event at most this many cycles after it
-CHANGE_LAG = 2
+# counters and IRQ_STATUS.TRACK hold an engine event from two cycles after it, and a read shows the
+# first cycle of its access, so a read completing this many cycles after the event shows it
+CHANGE_LAG = 3
 
 
 def to_signed(value):

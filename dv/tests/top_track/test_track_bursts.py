@@ -442,8 +442,9 @@ async def test_shift_read_around_engine_change(dut):
 @cocotb.test()
 async def test_irq_and_count_after_engine_change(dut):
     """Reads of IRQ_STATUS and CNT_SHIFT_CHANGES that complete from the cycle of an engine change
-    to three cycles after it: TRACK and the count may show in the cycle after the change and
-    must show two cycles after it."""
+    to three cycles after it: TRACK and the count may show in a read that completes in the cycle
+    after the change and must show in one that completes three cycles after it, whose access
+    starts two cycles after the change."""
     await reads_around_change(dut, 1107, [(address, offset) for address in TIMED_BY_END
                                           for offset in range(0, 4)],
                               "TRACK and the change count read in each cycle after a change")
