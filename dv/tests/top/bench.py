@@ -41,10 +41,11 @@ OUTPUT_SLACK = 32
 RESET_LOW_OUTPUTS = ["sub_ready", "cpl_valid", "sreq_valid", "s_axis_tready", "m_axi_awvalid",
                      "m_axi_wvalid", "m_axi_bready", "apb_pready"]
 
-# cycles that the level-update port may stay idle while a group is dirty
-LEVEL_IDLE_LIMIT = 16
-# a TRACK_SHIFT read may show the shift of any of its last cycles
-SHIFT_READ_SLACK = 3
+# Where the entry cycle of a record is not known, tracking is judged untimed: the level-update
+# port may stay idle this long while a group is dirty, and a TRACK_SHIFT read may show the shift of
+# any of its last cycles.
+UNTIMED_LEVEL_IDLE_LIMIT = 16
+UNTIMED_SHIFT_READ_SLACK = 3
 # TRACK_ACC and TRACK_COUNT reads are judged once every sample they may show is settled
 WINDOW_READ_DELAY = 5
 
@@ -191,6 +192,8 @@ class Bench:
         self.lvl_ready_now = False
         self.lvl_offer = None
         self.lvl_idle = 0
+        self.lvl_offer_due = False
+        self.apb_setup_cycle = None
         self.level_updates = []
         # the sequencers keep their shifts through a reset of the block
         self.delivered_shift = [0] * NUM_GROUPS
@@ -311,6 +314,8 @@ class Bench:
         self.drops_counted = (0, 0)
         self.lvl_offer = None
         self.lvl_idle = 0
+        self.lvl_offer_due = False
+        self.apb_setup_cycle = None
         self.cpl_offer = None
         self.cpl_stalled = False
         self.deferred = []
@@ -453,6 +458,9 @@ class Bench:
                           slverr=self.high("apb_pslverr"))
             self.apb_log.append(access)
             self.apb_completed(access)
+        # the access that completes next started in the last cycle of this kind
+        if self.high("apb_psel") and not self.high("apb_penable"):
+            self.apb_setup_cycle = cycle
 
         if self.sub_driving is not None and self.high("sub_ready"):
             sub, callback = self.sub_driving
@@ -505,7 +513,19 @@ class Bench:
 
     def level_port(self, cycle):
         """Every offer on the level-update port against the engine model: the group and shift
-        selected in the cycle before it appears, held until taken."""
+        selected in the cycle before it appears, held until taken. A group dirty in a cycle in
+        which the port was free is offered from the next cycle."""
+        track = self.model.track
+        offered = self.high("lvl_valid")
+        if self.track_exact and self.lvl_offer_due and not offered:
+            self.error(f"no offer on the level-update port, although groups "
+                       f"{track.dirty_groups()[:8]} were dirty in cycle {cycle - 1} and the port "
+                       f"was free")
+        self.level_offer(cycle)
+        free = not offered or self.lvl_ready_now
+        self.lvl_offer_due = free and bool(track.dirty_groups())
+
+    def level_offer(self, cycle):
         track = self.model.track
         if not self.high("lvl_valid"):
             if self.lvl_offer is not None:
@@ -514,7 +534,7 @@ class Bench:
             # a change marks its group dirty at the end of a cycle, and the offer appears a
             # cycle later, so only a run of idle cycles with a dirty group counts
             self.lvl_idle = self.lvl_idle + 1 if track.dirty_groups() else 0
-            if self.lvl_idle == LEVEL_IDLE_LIMIT:
+            if not self.track_exact and self.lvl_idle == UNTIMED_LEVEL_IDLE_LIMIT:
                 self.error(f"level-update port idle for {self.lvl_idle} cycles with groups "
                            f"{track.dirty_groups()[:8]} dirty")
             return
@@ -1106,7 +1126,7 @@ class Bench:
             kyl_cover.apb_read(self.cover, self.model, address, access["rdata"], block)
 
     def track_window_read(self, access, check):
-        """TRACK_SHIFT may show the shift of any of the last cycles of its access. TRACK_ACC and
+        """TRACK_SHIFT shows the shift of the first cycle of its access. TRACK_ACC and
         TRACK_COUNT may or may not show the samples of the records that entered up to 4 cycles
         before the read completed, so they are judged once those samples are settled."""
         if access["slverr"]:
@@ -1116,9 +1136,20 @@ class Bench:
         group = self.model.regs[block.REG_TRACK_GROUP]
         address = access["addr"]
         cycle = access["cycle"]
+        if address == block.REG_TRACK_SHIFT and self.track_exact:
+            setup = self.apb_setup_cycle
+            if setup is None or setup >= cycle:
+                self.error(f"TRACK_SHIFT read completed in cycle {cycle} with no setup phase "
+                           f"seen before it")
+                return
+            shift = track.held(group, setup)[0]
+            if check and access["rdata"] != to_bits(shift):
+                self.error(f"TRACK_SHIFT of group {group} reads {to_signed(access['rdata'])}, "
+                           f"the group held {shift} in cycle {setup}, the first of the access")
+            return
         if address == block.REG_TRACK_SHIFT:
             allowed = {to_bits(track.held(group, c)[0])
-                       for c in range(cycle - SHIFT_READ_SLACK, cycle + 1)}
+                       for c in range(cycle - UNTIMED_SHIFT_READ_SLACK, cycle + 1)}
             if check and access["rdata"] not in allowed:
                 self.error(f"TRACK_SHIFT of group {group} reads {to_signed(access['rdata'])}, "
                            f"expected {sorted(to_signed(v) for v in allowed)}")

@@ -3,7 +3,8 @@ import cocotb
 from kyl_model import block
 from kyl_model.track import ACC_MAX, COUNT_MAX
 
-from track_env import ExactBench, TrackEnv
+from bench import Bench
+from track_env import TrackEnv
 
 GROUPS = [70, 71, 72, 73]
 WINDOW = 4
@@ -44,7 +45,7 @@ async def test_samples_under_completion_backpressure(dut):
     writes between bursts, with the queue empty and no sample in flight, so the cycle in which a
     record entered decides nothing. Every sample, stale sample, window read, counter and level
     update must match the model exactly, and the model the rules worked out in the test."""
-    bench = ExactBench(dut, seed=1801, max_cycles=200_000, cpl_ready=0.3, sub_gap=0.2,
+    bench = Bench(dut, seed=1801, max_cycles=200_000, cpl_ready=0.3, sub_gap=0.2,
                        sreq_ready=0.8, axis_pause=0.05, axi_pause=0.1, latency=(0, 40),
                        lvl_ready=0.5, track_exact=False)
     await bench.start()

@@ -6,7 +6,7 @@ from kyl_model import block
 
 import codes
 from drift_groups import TRACK_ENABLE, DriftedGroups, TrackedReads, delivered_shift
-from track_env import ExactBench
+from bench import Bench
 
 LONG = os.environ.get("KYL_LONG", "0") == "1"
 
@@ -18,7 +18,7 @@ IN_FLIGHT = 3
 
 
 async def convergence(dut, drifts, window, fraction, settle_windows, seed, max_cycles):
-    bench = ExactBench(dut, seed=seed, max_cycles=max_cycles, cpl_ready=1.0, sub_gap=0.2,
+    bench = Bench(dut, seed=seed, max_cycles=max_cycles, cpl_ready=1.0, sub_gap=0.2,
                        sreq_ready=0.8, axis_pause=0.05, axi_pause=0.1, latency=(0, 60),
                        lvl_ready=0.5)
     await bench.start()

@@ -5,7 +5,7 @@ from kyl_model.channel import TransferModel
 
 import codes
 from drift_groups import TRACK_ENABLE, DriftedGroups, TrackedReads, delivered_shift
-from track_env import ExactBench
+from bench import Bench
 
 TARGET_BYTES_PER_CYCLE = 36
 
@@ -20,7 +20,7 @@ async def test_throughput_with_tracking(dut):
     of 4 and the reset fraction, so that the engine decides and moves shifts under load."""
     count = 200
     transfer = TransferModel()
-    bench = ExactBench(dut, seed=811, max_cycles=400_000, cpl_ready=1.0, sub_gap=0.0,
+    bench = Bench(dut, seed=811, max_cycles=400_000, cpl_ready=1.0, sub_gap=0.0,
                        sreq_ready=1.0, axis_pause=0.0, axi_pause=0.0, channels=transfer.channels,
                        beat_interval=transfer.beat_interval, lvl_ready=0.5,
                        latency=lambda r: transfer.command_cycles +

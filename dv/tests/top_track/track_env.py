@@ -12,58 +12,6 @@ import codes
 from bench import BUF_BASE, BUF_STRIDE, DATA_ID, Bench
 
 
-class ExactTrackChecks:
-    """Checks of the tracking figures that the interface document gives to the cycle, on top of
-    the testbench's own. A TRACK_SHIFT read shows the shift of the first cycle of its access, and
-    a dirty group is offered on the level-update port from the cycle after one in which the port
-    was free. Mixed in ahead of a Bench class."""
-
-    def __init__(self, *args, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.apb_setup_cycle = None
-        self.offer_due = False
-
-    async def reset(self, *args, **kwargs):
-        await super().reset(*args, **kwargs)
-        self.apb_setup_cycle = None
-        self.offer_due = False
-
-    def sample(self):
-        super().sample()
-        # the access that completes next started in the last cycle of this kind
-        if self.high("apb_psel") and not self.high("apb_penable"):
-            self.apb_setup_cycle = self.cycle
-
-    def level_port(self, cycle):
-        offered = self.has_levels and self.high("lvl_valid")
-        if self.offer_due and not offered:
-            self.error(f"no offer on the level-update port, although groups "
-                       f"{self.model.track.dirty_groups()[:8]} were dirty in cycle {cycle - 1} "
-                       f"and the port was free")
-        super().level_port(cycle)
-        free = not offered or self.lvl_ready_now
-        self.offer_due = free and bool(self.model.track.dirty_groups())
-
-    def track_window_read(self, access, check):
-        if access["addr"] != block.REG_TRACK_SHIFT or access["slverr"]:
-            super().track_window_read(access, check)
-            return
-        group = self.model.regs[block.REG_TRACK_GROUP]
-        setup = self.apb_setup_cycle
-        if setup is None or setup >= access["cycle"]:
-            self.error(f"TRACK_SHIFT read completed in cycle {access['cycle']} with no setup "
-                       f"phase seen before it")
-            return
-        shift = self.model.track.held(group, setup)[0]
-        if check and access["rdata"] != to_bits(shift):
-            self.error(f"TRACK_SHIFT of group {group} reads {to_signed(access['rdata'])}, the "
-                       f"group held {shift} in cycle {setup}, the first of the access")
-
-
-class ExactBench(ExactTrackChecks, Bench):
-    pass
-
-
 class UntimedTracking:
     """Tracking checks for a run whose completion port holds records back, so that the cycle in
     which a sample entered the queue is not known. The tracking model takes each sample when its
@@ -219,7 +167,7 @@ def exact_bench(dut, seed, **options):
     settings = dict(cpl_ready=1.0, sub_gap=0.0, sreq_ready=1.0, axis_pause=0.0, axi_pause=0.0,
                     latency=(6, 6))
     settings.update(options)
-    return ExactBench(dut, seed=seed, **settings)
+    return Bench(dut, seed=seed, **settings)
 
 
 # the one-sense map that the testbench loads by default, and the default iteration budget
