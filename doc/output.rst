@@ -21,13 +21,16 @@ Post-decode check
 -----------------
 
 Each beat is first planned from the header of the job's profile bank and registered in a skid buffer
-with its plan, so the read request leaves from flops. The plan takes the byte counts of the bank,
+with its plan, so the read request leaves from flops. The input's ``in_ready`` is a flop that
+follows the skid buffer's spare entry one cycle ahead. The plan takes the byte counts of the bank,
 its data beat count and its tail lanes from registers that follow the profile headers one cycle
 late. A bank's header is written only while no job references it, so the lag is never seen. The beat
 then issues in the cycle in which its read of the same word of the slot is accepted on port 3 of the
-sense buffer. That port can lose a cycle to a bank collision, which stalls the stream for that
-cycle. The read data comes back two cycles later and meets the decisions in the count stages.
-Everything after issue runs without stalls.
+sense buffer, while fewer than four reads are in flight. The read data comes back in read order
+three cycles later, or later by the cycles that the read waits for its bank. The decisions wait for
+it in a queue of four beats and meet it in the count stages, so a read that waits stalls the stream
+only once four reads are in flight. The data path to the write master runs on from issue without
+stalls.
 
 .. list-table::
    :header-rows: 1
@@ -42,9 +45,10 @@ Everything after issue runs without stalls.
    * - 1
      - data beat into the output queue; CRC byte mask and four partial parities per register bit
    * - 2
-     - read data due; CRC data term
+     - read in the sense buffer, decisions in their queue; CRC data term
    * - 3
-     - decisions against the read, masked to N, and ones per 32-bit chunk; CRC register update
+     - decisions against the arriving read data, masked to N, and ones per 32-bit chunk; CRC register
+       update
    * - 4
      - ones per beat; CRC padding removal, first two steps
    * - 5
@@ -53,6 +57,10 @@ Everything after issue runs without stalls.
      - totals complete; padding removal, last two steps
    * - 7
      - residue compare; check of the stream into the check queue
+
+The table counts from issue for a read that finds its bank free. A read that waits delays the count
+stages by the cycles that it waits, while the CRC stages run on, so the CRC result of a stream
+waits in a queue of eight results until the counts of that stream are done.
 
 N is a multiple of 64, so bits past N in the last word are masked per 64-bit lane. The counts
 saturate at 65,535.

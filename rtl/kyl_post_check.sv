@@ -28,6 +28,8 @@ module kyl_post_check
 
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned CHECK_DEPTH = 8;
+  localparam int unsigned READ_DEPTH = 4;
+  localparam int unsigned READ_W = $clog2(READ_DEPTH + 1);
   localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned OWED_W = $clog2(CHECK_DEPTH + 1);
   localparam int unsigned BYTE_COUNT_W = 14;
@@ -69,6 +71,13 @@ module kyl_post_check
     beat_bytes_t           crc_bytes;
     logic [LANES-1:0]      lane_mask;
   } planned_beat_t;
+
+  typedef struct packed {
+    beat_t            data;
+    logic             first;
+    logic             last;
+    logic [LANES-1:0] lane_mask;
+  } decided_t;
 
   typedef struct packed {
     byte_count_t         data_total;
@@ -197,8 +206,18 @@ module kyl_post_check
   logic          planned_valid;
   logic          planned_ready;
   planned_beat_t planned;
+  logic          skid_ready;
 
   assign in_fire = in_valid && in_ready;
+
+  // in_ready is a flop that follows the skid buffer's spare entry a cycle ahead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ready <= 1'b0;
+    end else begin
+      in_ready <= !(planned_valid && !planned_ready && (in_fire || !skid_ready));
+    end
+  end
 
   always_comb begin
     plan.data       = in_data;
@@ -221,8 +240,8 @@ module kyl_post_check
   ) u_plan_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .in_ready (in_ready),
+      .in_valid (in_fire),
+      .in_ready (skid_ready),
       .in_data  (plan),
       .out_valid(planned_valid),
       .out_ready(planned_ready),
@@ -241,7 +260,7 @@ module kyl_post_check
     end
   end
 
-  // credits for the output and check queues
+  // credits for the output and check queues and the reads in flight
   logic                   issue;
   logic                   go;
   logic [OUT_LEVEL_W-1:0] out_level;
@@ -249,12 +268,15 @@ module kyl_post_check
   logic [     OWED_W-1:0] checks_owed;
   logic                   check_space;
   logic                   s1_push;
+  logic [     READ_W-1:0] reads_open;
+  logic                   read_space;
 
   assign out_space = (OUT_LEVEL_W'(out_level) + OUT_LEVEL_W'(s1_push)) < OUT_LEVEL_W'(OUT_DEPTH);
   assign check_space = (checks_owed < OWED_W'(CHECK_DEPTH));
-  assign go = (!planned.emit || out_space) && (!planned.last || check_space);
+  assign read_space = (reads_open != READ_W'(READ_DEPTH));
+  assign go = (!planned.emit || out_space) && (!planned.last || check_space) && read_space;
 
-  // decisions and read data advance together
+  // a beat issues with the read of its word
   assign sb_req_valid = planned_valid && go;
   assign planned_ready = sb_req_ready && go;
   assign issue = planned_valid && planned_ready;
@@ -354,60 +376,53 @@ module kyl_post_check
       .result_match(crc_match)
   );
 
-  // stage 2, read data due
-  logic              s2_valid;
-  logic              s2_first;
-  logic              s2_last;
-  beat_t             s2_data;
-  logic  [LANES-1:0] s2_lane_mask;
-
+  // decisions wait for the read data, which comes back in read order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
+      reads_open <= '0;
     end else begin
-      s2_valid <= s1_valid;
+      reads_open <= reads_open + READ_W'(issue) - READ_W'(sb_rsp_valid);
     end
   end
 
-  always_ff @(posedge clk) begin
-    s2_first     <= s1_first;
-    s2_last      <= s1_last;
-    s2_data      <= s1_data;
-    s2_lane_mask <= s1_lane_mask;
+  decided_t              decided_push;
+  logic                  decided_push_ready;
+  logic                  decided_valid;
+  decided_t              decided;
+  logic     [READ_W-1:0] decided_level;
+
+  always_comb begin
+    decided_push.data      = s1_data;
+    decided_push.first     = s1_first;
+    decided_push.last      = s1_last;
+    decided_push.lane_mask = s1_lane_mask;
   end
+
+  kyl_fifo #(
+      .T    (decided_t),
+      .DEPTH(READ_DEPTH)
+  ) u_decided_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(s1_valid),
+      .push_ready(decided_push_ready),
+      .push_data (decided_push),
+      .pop_valid (decided_valid),
+      .pop_ready (sb_rsp_valid),
+      .pop_data  (decided),
+      .level     (decided_level)
+  );
 
   // stage 3, decisions against the sense-0 read
-  logic              s3_valid;
-  logic              s3_first;
-  logic              s3_last;
-  beat_t             s3_decided;
-  beat_t             s3_read;
-  logic  [LANES-1:0] s3_lane_mask;
-  beat_t             bits_0to1;
-  beat_t             bits_1to0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_valid <= 1'b0;
-    end else begin
-      s3_valid <= s2_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s3_first     <= s2_first;
-    s3_last      <= s2_last;
-    s3_decided   <= s2_data;
-    s3_read      <= sb_rsp_data;
-    s3_lane_mask <= s2_lane_mask;
-  end
+  beat_t bits_0to1;
+  beat_t bits_1to0;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      bits_0to1[l*LANE_W+:LANE_W] = s3_decided[l*LANE_W+:LANE_W] & ~s3_read[l*LANE_W+:LANE_W] &
-          {LANE_W{s3_lane_mask[l]}};
-      bits_1to0[l*LANE_W+:LANE_W] = ~s3_decided[l*LANE_W+:LANE_W] & s3_read[l*LANE_W+:LANE_W] &
-          {LANE_W{s3_lane_mask[l]}};
+      bits_0to1[l*LANE_W+:LANE_W] = decided.data[l*LANE_W+:LANE_W] &
+          ~sb_rsp_data[l*LANE_W+:LANE_W] & {LANE_W{decided.lane_mask[l]}};
+      bits_1to0[l*LANE_W+:LANE_W] = ~decided.data[l*LANE_W+:LANE_W] &
+          sb_rsp_data[l*LANE_W+:LANE_W] & {LANE_W{decided.lane_mask[l]}};
     end
   end
 
@@ -422,13 +437,13 @@ module kyl_post_check
     if (!rst_n) begin
       s4_valid <= 1'b0;
     end else begin
-      s4_valid <= s3_valid;
+      s4_valid <= sb_rsp_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s4_first <= s3_first;
-    s4_last  <= s3_last;
+    s4_first <= decided.first;
+    s4_last  <= decided.last;
     for (int c = 0; c < CHUNKS; c++) begin
       s4_count_0to1[c] <= count_ones(bits_0to1[c*CHUNK_W+:CHUNK_W]);
       s4_count_1to0[c] <= count_ones(bits_1to0[c*CHUNK_W+:CHUNK_W]);
@@ -480,7 +495,6 @@ module kyl_post_check
   logic       s7_done;
   corr_t      s7_0to1;
   corr_t      s7_1to0;
-  logic       crc_held_match;
   kyl_check_t check_push_data;
   logic       check_push_ready;
 
@@ -497,16 +511,35 @@ module kyl_post_check
     s7_1to0 <= total_1to0;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crc_held_match <= 1'b0;
-    end else if (crc_valid) begin
-      crc_held_match <= crc_match;
-    end
-  end
+  // A read that waits lets the counts of a stream end after the crc of the next one, so the crc
+  // results wait in a queue of their own. A stream's crc never comes after its counts.
+  logic              crc_push;
+  logic              crc_push_ready;
+  logic              crc_pop;
+  logic              crc_queued_valid;
+  logic              crc_queued_match;
+  logic [OWED_W-1:0] crc_level;
+
+  assign crc_push = crc_valid && !(s7_done && !crc_queued_valid);
+  assign crc_pop  = s7_done && crc_queued_valid;
+
+  kyl_fifo #(
+      .T    (logic),
+      .DEPTH(CHECK_DEPTH)
+  ) u_crc_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(crc_push),
+      .push_ready(crc_push_ready),
+      .push_data (crc_match),
+      .pop_valid (crc_queued_valid),
+      .pop_ready (crc_pop),
+      .pop_data  (crc_queued_match),
+      .level     (crc_level)
+  );
 
   always_comb begin
-    check_push_data.crc_ok    = crc_valid ? crc_match : crc_held_match;
+    check_push_data.crc_ok    = crc_queued_valid ? crc_queued_match : crc_match;
     check_push_data.corr_0to1 = s7_0to1;
     check_push_data.corr_1to0 = s7_1to0;
   end
@@ -548,7 +581,8 @@ module kyl_post_check
   // read only by the assertions
   logic unused_checks;
 
-  assign unused_checks = ^{sb_rsp_valid, out_push_ready, check_push_ready, check_level};
+  assign unused_checks = ^{out_push_ready, check_push_ready, check_level, decided_push_ready,
+      decided_level, crc_push_ready, crc_level};
 
 `ifndef SYNTHESIS
   // input stream
@@ -589,8 +623,14 @@ module kyl_post_check
       sb_req
   ))
   else $error("kyl_post_check: sense request changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n) sb_rsp_valid == s2_valid)
-  else $error("kyl_post_check: read data not two cycles after its request");
+  assert property (@(posedge clk) disable iff (!rst_n) sb_rsp_valid |-> decided_valid)
+  else $error("kyl_post_check: read data without a decision waiting for it");
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> decided_push_ready)
+  else $error("kyl_post_check: decision queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= READ_W'(READ_DEPTH))
+  else $error("kyl_post_check: more reads in flight than decisions can wait");
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> skid_ready)
+  else $error("kyl_post_check: in_ready high while the skid buffer is full");
 
   // queues never overflow
   assert property (@(posedge clk) disable iff (!rst_n) s1_push |-> out_push_ready)
@@ -603,22 +643,10 @@ module kyl_post_check
   else $error("kyl_post_check: more checks queued than streams owed");
 
   // every stream has its crc result by the time its counts are done
-  logic crc_held;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crc_held <= 1'b0;
-    end else if (s7_done) begin
-      crc_held <= 1'b0;
-    end else if (crc_valid) begin
-      crc_held <= 1'b1;
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) s7_done |-> crc_valid || crc_held)
+  assert property (@(posedge clk) disable iff (!rst_n) s7_done |-> crc_valid || crc_queued_valid)
   else $error("kyl_post_check: counts done before the crc");
-  assert property (@(posedge clk) disable iff (!rst_n) crc_valid |-> !crc_held)
-  else $error("kyl_post_check: crc result of a stream overwritten");
+  assert property (@(posedge clk) disable iff (!rst_n) crc_push |-> crc_push_ready)
+  else $error("kyl_post_check: crc queue overflow");
 
   // output to the dma
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid)
