@@ -30,8 +30,8 @@ Launches
 
 A launch is taken in the cycle it is offered. The generator keeps one entry per core and context,
 four in all. A context holds at most one launch, so the entry of a new launch is always empty, and
-``launch_ready`` is low only in reset or when the launch names a context whose entry is still busy,
-which an assertion reports as an error. The entries form the host queue and the background queue:
+``launch_ready`` is a flop that is low only in reset. A launch that names a context whose entry is
+still busy is an error, which an assertion reports, and it is not stored. The entries form the host queue and the background queue:
 each entry carries the launch's ``host`` bit and its arrival order among the entries. A cancel
 request names a core and context, so it finds its entry directly.
 
@@ -47,11 +47,12 @@ Reads and buffering
 A one-sense load reads words 0 to W − 1 of ``slots[0]``, where W = ``beats_of(hdr0)`` =
 ceil(nb · Z / 512). A soft attempt reads word w of ``slots[0]``, ``slots[1]`` and ``slots[2]`` in
 that order before word w + 1, 3 · W reads in all. Each sensing has its own word buffer
-(``kyl_fifo``, four words of 512 bits), and read data is steered to the buffer of the sensing that
-the read named. Read data returns two cycles after acceptance without backpressure, so a read is
-offered only while the credit count, the reads accepted and not yet consumed, is below the buffer
-space: four words for a one-sense load and twelve for a soft attempt. Because the three sensings
-are read in rotation, twelve credits never put more than four words into one buffer.
+(``kyl_fifo``, four words of 512 bits). Read data returns in read order without backpressure, three
+or more cycles after acceptance, so each word is steered to the buffer of the sensing that comes
+next in the load's rotation of sensings. A read is offered only while the credit count, the reads
+accepted and not yet consumed, is below the buffer space: four words for a one-sense load and
+twelve for a soft attempt. Because the three sensings are read in rotation, twelve credits never
+put more than four words into one buffer.
 
 Bit i of the codeword is bit i mod 512 of word i / 512 and lane i mod Z of block column i / Z, so a
 word holds 512 / Z whole columns. Column c takes the Z bits at offset (c mod (512 / Z)) · Z of the
@@ -80,26 +81,26 @@ free.
        header, map and descriptor are latched
    * - L + 2
      - first read offered to the sense buffer
-   * - L + 3, L + 4
-     - sense-buffer read, with the data returning in L + 4 into its word buffer
-   * - L + 5
-     - word at the buffer head, Z-bit pick of column 0 from each sensing
+   * - L + 3 to L + 5
+     - sense-buffer read, with the data returning in L + 5 into its word buffer
    * - L + 6
-     - picked bits registered (stage A), map lookup and lane mask
+     - word at the buffer head, Z-bit pick of column 0 from each sensing
    * - L + 7
+     - picked bits registered (stage A), map lookup and lane mask
+   * - L + 8
      - column 0 offered to the core from the output register (stage B)
 
-A soft attempt offers its first column in L + 9, once the third sensing of word 0 is in. Both
+A soft attempt offers its first column in L + 10, once the third sensing of word 0 is in. Both
 stages hold their data while the next one is full, so ``load_ready`` may stay low for any number of
-cycles without loss. ``load_ready`` reaches the word-buffer pops in the same cycle, which is the
-longest path of the unit.
+cycles without loss. ``load_valid`` of each core leaves a flop of stage B. ``load_ready`` reaches the
+word-buffer pops in the same cycle, which is the longest path of the unit.
 
 Load times
 ----------
 
 From the launch handshake to the core taking the last column, with ``load_ready`` always high and
-every read accepted when offered, a one-sense load takes max(nb, W) + 6 cycles and a soft attempt
-max(nb + 8, 3 · W + 7) cycles. A one-sense load streams one column per cycle from its first column
+every read accepted when offered and returned after three cycles, a one-sense load takes
+max(nb, W) + 7 cycles and a soft attempt max(nb + 9, 3 · W + 8) cycles. A one-sense load streams one column per cycle from its first column
 to its last, and a soft attempt at Z = 256 takes one sense-buffer word per cycle.
 
 .. list-table::
@@ -109,17 +110,17 @@ to its last, and a soft attempt at Z = 256 takes one sense-buffer word per cycle
      - One-sense load
      - Soft attempt
    * - production (Z = 256, nb = 152, W = 76)
-     - 158
-     - 235
+     - 159
+     - 236
    * - Z = 128 (nb = 152, W = 38)
-     - 158
-     - 160
+     - 159
+     - 161
    * - Z = 64 (nb = 152, W = 19)
-     - 158
-     - 160
+     - 159
+     - 161
 
-A host load that must first cancel a streaming background load takes up to 6 more cycles: 163 and
-240 cycles were measured on the production profile. A cycle in which a read waits for its bank,
+A host load that must first cancel a streaming background load takes up to 6 more cycles: 165 and
+242 cycles were measured on the production profile. A cycle in which a read waits for its bank,
 because ingest or another reader has it, delays a soft attempt at Z = 256 by that cycle. A one-sense
 load at Z = 256 reads one word per two columns, so its buffer absorbs such waits. A host load that
 finds another host load streaming waits for it to end.
@@ -192,7 +193,7 @@ Ports
    * - ``sb_rsp_valid``, ``sb_rsp_data``
      - in
      - ``beat_t``
-     - read data, two cycles after acceptance
+     - read data, in read order, three or more cycles after acceptance
    * - ``load_valid[2]``, ``load_ready[2]``
      - out, in
      -
@@ -208,14 +209,14 @@ Ports
 
 The launch, return, sense-buffer request and load descriptor types are type parameters
 (``launch_t``, ``return_t``, ``sb_req_t``, ``load_t``). In reset ``launch_ready`` is low and no
-valid output is high.
+valid output is high. ``launch_ready``, ``pending``, ``load_valid`` and ``return_valid`` leave flops.
 
 Checks
 ------
 
 The assertions of the three modules check that every offered launch is taken, that the read
-request, every offered column and the return hold while they wait, that read data comes exactly
-two cycles after its read and finds room in its buffer, that the credit count equals the words in
+request, every offered column and the return hold while they wait, that read data comes only for a
+read in flight and finds room in its buffer, that ``pending`` follows the entries, that the credit count equals the words in
 flight and buffered and never exceeds the buffer space, that at most one entry is loading, that
 columns come in order with ``load_last`` on column nb − 1, and that a cancelled context gets no
 column until its next launch.
@@ -233,8 +234,9 @@ Verification
 ------------
 
 The unit testbench ``dv/tests/llr_gen`` (``make test SUITES=llr_gen``) drives launches and cancel
-requests, models the sense-buffer port with its two-cycle latency and random waits, and both cores'
-``load_ready`` with random stalls and long holds at column 0. It checks every column against a
+requests, models the sense-buffer port with its three-cycle latency, random waits for acceptance
+and random extra cycles of latency in read order, and both cores' ``load_ready`` with random stalls
+and long holds at column 0. It checks every column against a
 mapping written in Python from the rules above, every descriptor, the hold rules, the cancel and
 return order, host-first order, ``pending`` in every cycle and the load times of the table. It
 runs with the default simulator and with Verilator.

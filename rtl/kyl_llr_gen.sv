@@ -50,7 +50,7 @@ module kyl_llr_gen
 
   localparam int unsigned SENSES = 3;
 
-  // four words a sensing cover the two-cycle read and a word held for up to eight columns
+  // four words a sensing cover the read and a word held for up to eight columns
   localparam int unsigned WORD_DEPTH = 4;
   localparam int unsigned CREDIT_MAX = SENSES * WORD_DEPTH;
   localparam int unsigned CREDIT_W = $clog2(CREDIT_MAX + 1);
@@ -93,8 +93,7 @@ module kyl_llr_gen
   logic                                       read_held;
   logic                                       read_accept;
   logic                                       read_final;
-  logic           [         1:0]              flight_valid;
-  sense_t         [         1:0]              flight_sense;
+  sense_t                                     rsp_sense;
   credit_t                                    credit;
   credit_t                                    credit_next;
 
@@ -248,14 +247,14 @@ module kyl_llr_gen
     end
   end
 
-  // reads in flight, data exactly two cycles after acceptance
+  // read data comes back in read order, so the sensing of each word follows the same rotation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_valid <= '0;
-      flight_sense <= '0;
-    end else begin
-      flight_valid <= {flight_valid[0], read_accept};
-      flight_sense <= {flight_sense[0], read_sense};
+      rsp_sense <= '0;
+    end else if (start) begin
+      rsp_sense <= '0;
+    end else if (sb_rsp_valid) begin
+      rsp_sense <= (three_sense && (rsp_sense != sense_t'(2))) ? rsp_sense + 1'b1 : '0;
     end
   end
 
@@ -277,7 +276,7 @@ module kyl_llr_gen
 
   // one word fifo per sensing
   for (genvar s = 0; s < SENSES; s++) begin : g_words
-    assign word_push[s] = sb_rsp_valid && (flight_sense[1] == sense_t'(s));
+    assign word_push[s] = sb_rsp_valid && (rsp_sense == sense_t'(s));
 
     kyl_fifo #(
         .T    (beat_t),
@@ -315,10 +314,12 @@ module kyl_llr_gen
       .one_sense_llr  (one_sense_llr),
       .three_sense_llr(three_sense_llr),
       .flush          (cancelling),
+      .core           (load_core),
       .word_valid     (words_ready),
       .words          (words),
       .word_pop       (lanes_pop),
       .column_valid   (column_valid),
+      .column_offer   (load_valid),
       .column_ready   (load_ready[load_core]),
       .column         (load_column),
       .column_llr     (load_llr),
@@ -326,17 +327,12 @@ module kyl_llr_gen
   );
 
   // load stream, to the launch's core only
-  always_comb begin
-    load_valid            = '0;
-    load_valid[load_core] = column_valid;
-  end
-
   assign column_take = column_valid && load_ready[load_core];
   assign loading_done = column_take && load_last;
 
   // a cancel ends once nothing of the load is left in flight, buffered or offered
-  assign cancel_finish = cancelling && !loading_done && !sb_req_valid && (flight_valid == '0) &&
-      (credit == '0) && !column_valid;
+  assign cancel_finish = cancelling && !loading_done && !sb_req_valid && (credit == '0) &&
+      !column_valid;
   assign loading_cancelled = cancel_finish;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -355,6 +351,7 @@ module kyl_llr_gen
 `ifndef SYNTHESIS
   logic [NUM_SOFT-1:0][NUM_CTX-1:0] cancelled;
   logic [CREDIT_W-1:0] words_held;
+  logic [CREDIT_W-1:0] reads_in_flight;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -364,16 +361,27 @@ module kyl_llr_gen
   a_read_held :
   assert property (sb_req_valid && !sb_req_ready |=> sb_req_valid && $stable(sb_req));
 
-  a_read_latency :
-  assert property (sb_rsp_valid == flight_valid[1])
-  else $error("kyl_llr_gen: read data not exactly two cycles after its read");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_in_flight <= '0;
+    end else begin
+      reads_in_flight <= reads_in_flight + credit_t'(read_accept) - credit_t'(sb_rsp_valid);
+    end
+  end
+
+  a_read_data_of_a_read :
+  assert property (sb_rsp_valid |-> reads_in_flight != '0)
+  else $error("kyl_llr_gen: read data without a read in flight");
 
   a_word_room :
-  assert property (sb_rsp_valid |-> word_push_ready[flight_sense[1]])
+  assert property (sb_rsp_valid |-> word_push_ready[rsp_sense])
   else $error("kyl_llr_gen: word fifo full when read data came");
 
+  a_start_no_flight :
+  assert property (start |-> reads_in_flight == '0);
+
   always_comb begin
-    words_held = credit_t'(flight_valid[0]) + credit_t'(flight_valid[1]);
+    words_held = reads_in_flight;
     for (int s = 0; s < SENSES; s++) words_held = words_held + credit_t'(word_level[s]);
   end
 

@@ -7,25 +7,27 @@ module kyl_llr_gen_lanes
     input logic rst_n,
 
     // settings of the load, held from start to its last column
-    input logic                          start,
-    input z_sel_e                        z_sel,
-    input logic   [COL_W-1:0]            last_column,
-    input logic                          three_sense,
-    input logic   [      1:0][LLR_W-1:0] one_sense_llr,
-    input logic   [      7:0][LLR_W-1:0] three_sense_llr,
-    input logic                          flush,
+    input logic                             start,
+    input z_sel_e                           z_sel,
+    input logic      [COL_W-1:0]            last_column,
+    input logic                             three_sense,
+    input logic      [      1:0][LLR_W-1:0] one_sense_llr,
+    input logic      [      7:0][LLR_W-1:0] three_sense_llr,
+    input logic                             flush,
+    input soft_idx_t                        core,
 
     // head words of the sensings, popped together
     input  logic               word_valid,
     input  beat_t [SENSES-1:0] words,
     output logic               word_pop,
 
-    // one block column a cycle
-    output logic                        column_valid,
-    input  logic                        column_ready,
-    output logic [COL_W-1:0]            column,
-    output logic [MAX_Z-1:0][LLR_W-1:0] column_llr,
-    output logic                        column_last
+    // one block column a cycle, offered to the load's core alone
+    output logic                           column_valid,
+    output logic [NUM_SOFT-1:0]            column_offer,
+    input  logic                           column_ready,
+    output logic [   COL_W-1:0]            column,
+    output logic [   MAX_Z-1:0][LLR_W-1:0] column_llr,
+    output logic                           column_last
 );
 
   typedef logic [SENSES-1:0][MAX_Z-1:0] sense_bits_t;
@@ -146,6 +148,16 @@ module kyl_llr_gen_lanes
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_offer <= '0;
+    end else if (b_free) begin
+      for (int c = 0; c < NUM_SOFT; c++) begin
+        column_offer[c] <= a_move && (core == soft_idx_t'(c));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (a_move) begin
       column_llr  <= b_next;
@@ -170,6 +182,9 @@ module kyl_llr_gen_lanes
 
   a_last_column :
   assert property (column_valid |-> column_last == (column == last_column));
+
+  a_offer_to_core :
+  assert property (column_offer == (column_valid ? (NUM_SOFT'(1) << core) : '0));
 `endif
 
 endmodule

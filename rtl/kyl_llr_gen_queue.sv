@@ -50,6 +50,7 @@ module kyl_llr_gen_queue
 
   // one entry per core and context, since a context holds at most one launch
   entry_state_e [ENTRIES-1:0] state;
+  entry_state_e [ENTRIES-1:0] state_next;
   launch_t      [ENTRIES-1:0] stored;
   entry_mask_t  [ENTRIES-1:0] older;
 
@@ -73,9 +74,18 @@ module kyl_llr_gen_queue
   entry_mask_t                returning;
   entry_t                     return_pick;
 
+  // A dispatch goes only to a context whose entry is empty, so the ready flop is high from the
+  // first cycle after reset. A launch for a busy entry is an error and is not stored.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_ready <= 1'b0;
+    end else begin
+      launch_ready <= 1'b1;
+    end
+  end
+
   assign arrive_entry = {launch.core, launch.ctx};
-  assign launch_ready = rst_n && (!launch_valid || (state[arrive_entry] == ENTRY_EMPTY));
-  assign arrive       = launch_valid && launch_ready;
+  assign arrive       = launch_valid && launch_ready && (state[arrive_entry] == ENTRY_EMPTY);
   assign cancel_entry = {cancel_req_core, cancel_req_ctx};
 
   always_comb begin
@@ -122,35 +132,40 @@ module kyl_llr_gen_queue
   end
 
   // entry states
+  always_comb begin
+    state_next = state;
+    for (int e = 0; e < ENTRIES; e++) begin
+      case (state[e])
+        ENTRY_EMPTY: begin
+          if (arrive && (arrive_entry == entry_t'(e))) state_next[e] = ENTRY_QUEUED;
+        end
+        ENTRY_QUEUED: begin
+          if (dropped[e]) begin
+            state_next[e] = ENTRY_RETURN;
+          end else if (start && (start_entry == entry_t'(e))) begin
+            state_next[e] = ENTRY_LOADING;
+          end
+        end
+        ENTRY_LOADING: begin
+          if (loading_done) begin
+            state_next[e] = ENTRY_EMPTY;
+          end else if (loading_cancelled) begin
+            state_next[e] = ENTRY_RETURN;
+          end
+        end
+        ENTRY_RETURN: begin
+          if (return_take && (return_entry == entry_t'(e))) state_next[e] = ENTRY_EMPTY;
+        end
+        default: state_next[e] = ENTRY_EMPTY;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= {ENTRIES{ENTRY_EMPTY}};
     end else begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        case (state[e])
-          ENTRY_EMPTY: begin
-            if (arrive && (arrive_entry == entry_t'(e))) state[e] <= ENTRY_QUEUED;
-          end
-          ENTRY_QUEUED: begin
-            if (dropped[e]) begin
-              state[e] <= ENTRY_RETURN;
-            end else if (start && (start_entry == entry_t'(e))) begin
-              state[e] <= ENTRY_LOADING;
-            end
-          end
-          ENTRY_LOADING: begin
-            if (loading_done) begin
-              state[e] <= ENTRY_EMPTY;
-            end else if (loading_cancelled) begin
-              state[e] <= ENTRY_RETURN;
-            end
-          end
-          ENTRY_RETURN: begin
-            if (return_take && (return_entry == entry_t'(e))) state[e] <= ENTRY_EMPTY;
-          end
-          default: state[e] <= ENTRY_EMPTY;
-        endcase
-      end
+      state <= state_next;
     end
   end
 
@@ -199,10 +214,15 @@ module kyl_llr_gen_queue
     return_data.job = stored[return_entry].job;
   end
 
-  always_comb begin
-    for (int c = 0; c < NUM_SOFT; c++) begin
-      for (int k = 0; k < NUM_CTX; k++) begin
-        pending[c][k] = (state[c*NUM_CTX+k] != ENTRY_EMPTY);
+  // pending leaves flops, set from the entry states of the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      for (int c = 0; c < NUM_SOFT; c++) begin
+        for (int k = 0; k < NUM_CTX; k++) begin
+          pending[c][k] <= (state_next[c*NUM_CTX+k] != ENTRY_EMPTY);
+        end
       end
     end
   end
@@ -214,7 +234,7 @@ module kyl_llr_gen_queue
 
   // launch port
   a_launch_never_refused :
-  assert property (launch_valid |-> launch_ready)
+  assert property (launch_valid |-> launch_ready && (state[arrive_entry] == ENTRY_EMPTY))
   else
     $error(
         "kyl_llr_gen: launch for core %0d context %0d refused, its entry is busy",
@@ -224,6 +244,11 @@ module kyl_llr_gen_queue
 
   a_launch_held :
   assert property (launch_valid && !launch_ready |=> launch_valid && $stable(launch));
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_pending_checks
+    a_pending_state :
+    assert property (pending[e/NUM_CTX][e%NUM_CTX] == (state[e] != ENTRY_EMPTY));
+  end
 
   // loads
   a_one_load :

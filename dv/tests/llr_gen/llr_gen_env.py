@@ -13,7 +13,10 @@ SLOTS = 64
 LANES = 256
 SOFT_CORES = 2
 CONTEXTS = 2
-READ_LATENCY = 2
+# read data comes back in read order, at least this many cycles after the request is accepted
+READ_LATENCY = 3
+# most cycles a read may wait for its bank in the model of the sense buffer
+READ_WAIT_MAX = 3
 
 Z_SELECT = {64: 0, 128: 1, 256: 2}
 
@@ -119,6 +122,9 @@ class LlrGenBench(UnitBench):
                  return_ready_rate=1.0, first_beat_hold=0):
         super().__init__(dut, test_name)
         self.sb_ready_rate = sb_ready_rate
+        # a port that stalls requests also delays read data, as a busy bank does
+        self.read_wait_rate = 1.0 - sb_ready_rate
+        self.last_response = -1
         self.load_ready_rate = [load_ready_rate] * SOFT_CORES
         self.return_ready_rate = return_ready_rate
         self.first_beat_hold = first_beat_hold
@@ -195,6 +201,7 @@ class LlrGenBench(UnitBench):
         self.launch_queue.clear()
         self.cancel_queue.clear()
         self.responses.clear()
+        self.last_response = -1
         self.held.clear()
         self.streaming = None
         for key in self.contexts:
@@ -350,7 +357,12 @@ class LlrGenBench(UnitBench):
             data = 0
         else:
             data = self.memory[fields["slot"]][fields["word"]]
-        self.responses[self.cycle + READ_LATENCY] = data
+        due = self.cycle + READ_LATENCY
+        if self.rng.random() < self.read_wait_rate:
+            due += self.rng.randint(1, READ_WAIT_MAX)
+        due = max(due, self.last_response + 1)
+        self.last_response = due
+        self.responses[due] = data
         self.reads += 1
 
     def watch_loads(self):

@@ -19,8 +19,8 @@ def bound(load):
     """Load time of the LLR generator specification, launch to last column, every port ready."""
     words = words_of(load.z, load.nb)
     if load.three_sense:
-        return max(load.nb + 8, 3 * words + 7)
-    return max(load.nb, words) + 6
+        return max(load.nb + 9, 3 * words + 8)
+    return max(load.nb, words) + 7
 
 
 @cocotb.test()
