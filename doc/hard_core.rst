@@ -67,7 +67,8 @@ Buffers
 Each buffer is free, loading, loaded, decoding, done, or streaming its output. A load starts in the
 lowest free buffer with its first beat, and the core accepts every beat of it at full rate.
 ``core_free`` is high while a buffer is free and no load is under way, and ``idle`` while both
-buffers are free. A buffer is built once its cache is complete, while its load goes on or after it.
+buffers are free. ``core_free`` and ``load_ready`` are flops, set from the buffer states that the
+next cycle will hold, so they change in the same cycle as the states. A buffer is built once its cache is complete, while its load goes on or after it.
 When both buffers can be built, the one whose load ended first goes first. A buffer is decoded once
 it is built and its load has ended. A finished buffer streams its decisions or
 offers its result while the other buffer decodes, and becomes free with its last output beat or

@@ -64,6 +64,7 @@ module kyl_hard_core
 
   // buffers
   buf_state_e     [     BUFFERS-1:0]                buf_state;
+  buf_state_e     [     BUFFERS-1:0]                buf_state_next;
   kyl_hard_load_t [     BUFFERS-1:0]                buf_desc;
   logic           [     BUFFERS-1:0][  BEATS_W-1:0] buf_beats;
   logic           [     BUFFERS-1:0]                buf_success;
@@ -76,6 +77,9 @@ module kyl_hard_core
 
   // load
   logic                                             loading;
+  logic                                             loading_next;
+  logic                                             ready_next;
+  logic                                             free_next;
   logic                                             load_buf;
   logic                                             load_fire;
   logic                                             load_first;
@@ -185,12 +189,33 @@ module kyl_hard_core
   end
 
   // status, low in reset like every ready
-  assign loading    = (buf_state[0] == BUF_LOAD) || (buf_state[1] == BUF_LOAD);
-  assign core_free  = rst_n && !loading && (buf_free != '0);
-  assign idle       = rst_n && (buf_free == '1);
+  assign loading = (buf_state[0] == BUF_LOAD) || (buf_state[1] == BUF_LOAD);
+  assign idle    = rst_n && (buf_free == '1);
+
+  // load_ready and core_free are flops set from the buffer states of the next cycle
+  always_comb begin
+    logic any_free;
+    loading_next = 1'b0;
+    any_free = 1'b0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      loading_next |= (buf_state_next[b] == BUF_LOAD);
+      any_free |= (buf_state_next[b] == BUF_FREE);
+    end
+    ready_next = loading_next || any_free;
+    free_next  = !loading_next && any_free;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_ready <= 1'b0;
+      core_free  <= 1'b0;
+    end else begin
+      load_ready <= ready_next;
+      core_free  <= free_next;
+    end
+  end
 
   // load into the free buffer, or on into the one being loaded
-  assign load_ready = rst_n && (loading || (buf_free != '0));
   assign load_fire  = load_valid && load_ready;
   assign load_first = load_fire && !loading;
   assign load_buf   = loading ? (buf_state[1] == BUF_LOAD) : !buf_free[0];
@@ -204,6 +229,29 @@ module kyl_hard_core
   end
 
   // buffer states
+  always_comb begin
+    buf_state_next = buf_state;
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (load_fire && (load_buf == 1'(b))) begin
+        buf_state_next[b] = load_last ? BUF_READY : BUF_LOAD;
+      end
+      if (start && (start_buf == 1'(b))) begin
+        buf_state_next[b] = BUF_DECODE;
+      end
+      if (engine_done && (active == 1'(b))) begin
+        buf_state_next[b] = BUF_DONE;
+      end
+      if (unload_active && (unload_buf == 1'(b)) && out_fire && out_last) begin
+        buf_state_next[b] = BUF_FREE;
+      end else if (!unload_active && buf_pass[b] && (!buf_pass[1-b] || (older_done == 1'(b)))) begin
+        buf_state_next[b] = BUF_OUT;
+      end
+      if (result_valid && result_ready && (result_buf == 1'(b))) begin
+        buf_state_next[b] = BUF_FREE;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_state   <= {BUFFERS{BUF_FREE}};
@@ -214,35 +262,21 @@ module kyl_hard_core
       first_ready <= 1'b0;
       older_done  <= 1'b0;
     end else begin
+      buf_state <= buf_state_next;
       for (int b = 0; b < BUFFERS; b++) begin
-        if (load_fire && (load_buf == 1'(b))) begin
-          buf_state[b] <= load_last ? BUF_READY : BUF_LOAD;
-          if (load_last) begin
-            buf_beats[b] <= BEATS_W'(load_address) + 1'b1;
-            if (buf_state[1-b] != BUF_READY) begin
-              first_ready <= 1'(b);
-            end
+        if (load_fire && (load_buf == 1'(b)) && load_last) begin
+          buf_beats[b] <= BEATS_W'(load_address) + 1'b1;
+          if (buf_state[1-b] != BUF_READY) begin
+            first_ready <= 1'(b);
           end
         end
-        if (start && (start_buf == 1'(b))) begin
-          buf_state[b] <= BUF_DECODE;
-        end
         if (engine_done && (active == 1'(b))) begin
-          buf_state[b]   <= BUF_DONE;
           buf_success[b] <= engine_success;
           buf_sweeps[b]  <= engine_sweeps;
           buf_weight[b]  <= engine_weight;
           if ((buf_state[1-b] != BUF_DONE) && (buf_state[1-b] != BUF_OUT)) begin
             older_done <= 1'(b);
           end
-        end
-        if (unload_active && (unload_buf == 1'(b)) && out_fire && out_last) begin
-          buf_state[b] <= BUF_FREE;
-        end else if (!unload_active && buf_pass[b] && (!buf_pass[1-b] || (older_done == 1'(b)))) begin
-          buf_state[b] <= BUF_OUT;
-        end
-        if (result_valid && result_ready && (result_buf == 1'(b))) begin
-          buf_state[b] <= BUF_FREE;
         end
       end
     end
@@ -583,6 +617,12 @@ module kyl_hard_core
   assert property (@(posedge clk) disable iff (!rst_n)
     load_fire |-> ({1'b0, load_address} < BEATS_W'(CW_WORDS)))
   else $error("kyl_hard_core: load longer than a slot");
+  // the status flops match the buffer states from the second cycle after reset on
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (load_ready == (loading || (buf_free != '0))) &&
+      (core_free == (!loading && (buf_free != '0))))
+  else $error("kyl_hard_core: load_ready or core_free differs from the buffer states");
   assert property (@(posedge clk) disable iff (!rst_n) load_valid && !load_ready |=> load_valid)
   else $error("kyl_hard_core: load_valid dropped while waiting");
   assert property (@(posedge clk) disable iff (!rst_n) load_valid && !load_ready |=> $stable(

@@ -33,11 +33,14 @@ module kyl_hard_loader
     output logic [NUM_HARD-1:0] load_pending
 );
 
-  // four reads cover the two-cycle read and the registered fifo head at one beat per cycle
-  localparam int unsigned RSP_DEPTH = 4;
+  // five reads cover the three-cycle read, the registered fifo head and the credit return at one
+  // beat per cycle
+  localparam int unsigned RSP_DEPTH = 5;
   localparam int unsigned DESC_DEPTH = 2;
   localparam int unsigned LAUNCH_DEPTH = int'(CFG.launch_fifo_depth);
   localparam int unsigned CREDIT_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned RSP_LEVEL_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned LAUNCH_LEVEL_W = $clog2(LAUNCH_DEPTH + 1);
   localparam int unsigned PENDING_W = $clog2(LAUNCH_DEPTH + DESC_DEPTH + 2);
   localparam int unsigned BEATS_W = BEAT_IDX_W + 1;
 
@@ -48,43 +51,66 @@ module kyl_hard_loader
   } load_entry_t;
 
   // launch queue
-  logic                                                         queued_valid;
-  logic                                                         queued_ready;
-  kyl_hard_launch_t                                             queued;
-  logic             [$clog2(LAUNCH_DEPTH+1)-1:0]                launch_level;
+  logic                                                 queued_valid;
+  logic                                                 queued_ready;
+  kyl_hard_launch_t                                     queued;
+  logic             [LAUNCH_LEVEL_W-1:0]                launch_level;
+  logic             [LAUNCH_LEVEL_W-1:0]                launch_level_next;
+  logic                                                 launch_take;
+  logic                                                 launch_push_ready;
 
   // read issue
-  logic                                                         issue_active;
-  slot_t                                                        issue_slot;
-  beat_idx_t                                                    issue_word;
-  beat_idx_t                                                    issue_final;
-  logic                                                         issue_accept;
-  logic                                                         issue_start;
-  logic                                                         issue_done;
-  logic             [               BEATS_W-1:0]                start_beats;
-  logic             [              CREDIT_W-1:0]                credits;
+  logic                                                 issue_active;
+  slot_t                                                issue_slot;
+  beat_idx_t                                            issue_word;
+  beat_idx_t                                            issue_final;
+  logic                                                 issue_accept;
+  logic                                                 issue_start;
+  logic                                                 issue_done;
+  logic             [       BEATS_W-1:0]                start_beats;
+  logic             [      CREDIT_W-1:0]                credits;
 
-  // loads between issue and output
-  load_entry_t                                                  start_entry;
-  logic                                                         entry_push_ready;
-  logic                                                         entry_valid;
-  load_entry_t                                                  entry;
-  logic             [  $clog2(DESC_DEPTH+1)-1:0]                entry_level;
+  // loads between issue and output, a head and a spare in flops
+  load_entry_t                                          start_entry;
+  logic                                                 entry_push_ready;
+  logic                                                 entry_valid;
+  load_entry_t                                          entry;
+  logic                                                 entry_pop;
+  logic                                                 entry_load;
+  logic                                                 entry_valid_next;
+  load_entry_t                                          entry_next;
+  logic                                                 spare_valid;
+  load_entry_t                                          spare;
 
   // read data
-  logic                                                         rsp_push_ready;
-  logic                                                         rsp_valid;
-  logic             [   $clog2(RSP_DEPTH+1)-1:0]                rsp_level;
+  logic                                                 rsp_push_ready;
+  logic                                                 rsp_valid;
+  logic             [   RSP_LEVEL_W-1:0]                rsp_level;
+  logic             [   RSP_LEVEL_W-1:0]                rsp_level_next;
 
   // output
-  logic                                                         out_valid;
-  logic                                                         out_take;
-  logic             [            2**HCORE_W-1:0]                ready_by_id;
-  beat_idx_t                                                    out_beat;
-  logic             [              NUM_HARD-1:0][PENDING_W-1:0] pending_count;
-  logic                                                         unused_levels;
+  logic                                                 out_valid;
+  logic                                                 out_take;
+  beat_idx_t                                            out_beat;
+  beat_idx_t                                            out_beat_next;
+  logic                                                 out_valid_next;
+  logic             [      NUM_HARD-1:0][PENDING_W-1:0] pending_count;
+  logic                                                 unused_ready;
 
-  assign unused_levels = ^{launch_level, entry_level, rsp_level};
+  assign unused_ready = launch_push_ready;
+
+  // ready from the level of the next cycle
+  assign launch_take = launch_valid && launch_ready;
+  assign launch_level_next = launch_level + LAUNCH_LEVEL_W'(launch_take) -
+      LAUNCH_LEVEL_W'(queued_valid && queued_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_ready <= 1'b0;
+    end else begin
+      launch_ready <= (launch_level_next != LAUNCH_LEVEL_W'(LAUNCH_DEPTH));
+    end
+  end
 
   kyl_fifo #(
       .T    (kyl_hard_launch_t),
@@ -92,8 +118,8 @@ module kyl_hard_loader
   ) u_launch_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(launch_valid),
-      .push_ready(launch_ready),
+      .push_valid(launch_take),
+      .push_ready(launch_push_ready),
       .push_data (launch_data),
       .pop_valid (queued_valid),
       .pop_ready (queued_ready),
@@ -150,20 +176,40 @@ module kyl_hard_loader
     end
   end
 
-  kyl_fifo #(
-      .T    (load_entry_t),
-      .DEPTH(DESC_DEPTH)
-  ) u_entry_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(issue_start),
-      .push_ready(entry_push_ready),
-      .push_data (start_entry),
-      .pop_valid (entry_valid),
-      .pop_ready (out_take && load_last),
-      .pop_data  (entry),
-      .level     (entry_level)
-  );
+  // the head is loaded from the spare, or from the launch that starts
+  assign entry_push_ready = !spare_valid;
+  assign entry_pop = out_take && load_last;
+  assign entry_load = !entry_valid || entry_pop;
+
+  always_comb begin
+    entry_valid_next = entry_valid;
+    entry_next = entry;
+    if (entry_load) begin
+      entry_valid_next = spare_valid || issue_start;
+      entry_next = spare_valid ? spare : start_entry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid <= 1'b0;
+      spare_valid <= 1'b0;
+    end else begin
+      entry_valid <= entry_valid_next;
+      if (entry_load) begin
+        spare_valid <= spare_valid && issue_start;
+      end else if (issue_start) begin
+        spare_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry <= entry_next;
+    if (issue_start && !(entry_load && !spare_valid)) begin
+      spare <= start_entry;
+    end
+  end
 
   kyl_fifo #(
       .T    (beat_t),
@@ -180,23 +226,32 @@ module kyl_hard_loader
       .level     (rsp_level)
   );
 
-  // output to the named core
-  assign out_valid = entry_valid && rsp_valid;
-  assign ready_by_id = {{(2 ** HCORE_W - NUM_HARD) {1'b0}}, load_ready};
-  assign out_take = out_valid && ready_by_id[entry.core];
-  assign load_last = (out_beat == BEAT_IDX_W'(entry.beats - 1'b1));
+  // output to the named core, valid and last set from the state of the next cycle
+  assign out_valid = (load_valid != '0);
+  assign out_take = (load_valid & load_ready) != '0;
   assign load_desc = entry.desc;
 
+  assign rsp_level_next = rsp_level + RSP_LEVEL_W'(sb_rsp_valid) - RSP_LEVEL_W'(out_take);
+  assign out_valid_next = entry_valid_next && (rsp_level_next != '0);
+
   always_comb begin
-    load_valid = '0;
-    load_valid[entry.core] = out_valid;
+    out_beat_next = out_beat;
+    if (out_take) begin
+      out_beat_next = load_last ? '0 : out_beat + 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_beat <= '0;
-    end else if (out_take) begin
-      out_beat <= load_last ? '0 : out_beat + 1'b1;
+      out_beat   <= '0;
+      load_valid <= '0;
+      load_last  <= 1'b0;
+    end else begin
+      out_beat <= out_beat_next;
+      for (int c = 0; c < NUM_HARD; c++) begin
+        load_valid[c] <= out_valid_next && (entry_next.core == HCORE_W'(c));
+      end
+      load_last <= (out_beat_next == BEAT_IDX_W'(entry_next.beats - 1'b1));
     end
   end
 
@@ -244,8 +299,12 @@ module kyl_hard_loader
   // sense buffer port
   assert property (@(posedge clk) disable iff (!rst_n) sb_rsp_valid |-> reads_in_flight != '0)
   else $error("kyl_hard_loader: read data without a read");
-  assert property (@(posedge clk) disable iff (!rst_n) sb_req_valid && sb_req_ready |-> ##2 sb_rsp_valid)
-  else $error("kyl_hard_loader: read data not two cycles after the read");
+  assert property (@(posedge clk) disable iff (!rst_n) launch_take |-> launch_push_ready)
+  else $error("kyl_hard_loader: launch taken into a full queue");
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> entry_valid && rsp_valid)
+  else $error("kyl_hard_loader: load offered without its entry or read data");
+  assert property (@(posedge clk) disable iff (!rst_n) !(spare_valid && !entry_valid))
+  else $error("kyl_hard_loader: spare entry without a head");
   assert property (@(posedge clk) disable iff (!rst_n) sb_rsp_valid |-> rsp_push_ready)
   else $error("kyl_hard_loader: response fifo overflow");
   assert property (@(posedge clk) disable iff (!rst_n) credits <= CREDIT_W'(RSP_DEPTH))
