@@ -66,6 +66,7 @@ module kyl_soft_core
   logic                                         load_fire;
   logic                                         load_claim;
   logic                                         load_open;
+  logic                                         load_allowed;
 
   // schedule caches
   logic           [   CONTEXTS-1:0]             cache_idle;
@@ -149,10 +150,22 @@ module kyl_soft_core
   logic                                         unused_desc;
 
   // a load opens into a free context whose cache has no fill outstanding
-  assign load_open  = (ctx_state[load_ctx] == CTX_FREE) && cache_idle[load_ctx];
-  assign load_ready = rst_n && ((ctx_state[load_ctx] == CTX_LOADING) || load_open);
-  assign load_fire  = load_valid && load_ready;
+  assign load_open = (ctx_state[load_ctx] == CTX_FREE) && cache_idle[load_ctx];
+  assign load_allowed = (ctx_state[load_ctx] == CTX_LOADING) || load_open;
+  assign load_fire = load_valid && load_ready;
   assign load_claim = load_fire && (ctx_state[load_ctx] == CTX_FREE);
+
+  // The ready flop answers for the context of the cycle before, which the generator holds from the
+  // cycle before a load's first column. Only the last column and a cancel close a context to
+  // loads, so both drop it at once, and a context that becomes free opens a cycle late.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_ready <= 1'b0;
+    end else begin
+      load_ready <= load_allowed && !(load_fire && load_last) &&
+          !(cancel_valid && (cancel_ctx == load_ctx));
+    end
+  end
 
   kyl_soft_cache #(
       .CORE_ID(CORE_ID)
@@ -425,6 +438,10 @@ module kyl_soft_core
 
 `ifndef SYNTHESIS
   // load
+  assert property (@(posedge clk) disable iff (!rst_n) load_fire |-> load_allowed)
+  else $error("kyl_soft_core: column taken into context %0d, which cannot load", load_ctx);
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> $stable(load_ctx))
+  else $error("kyl_soft_core: load_ctx changed in a cycle with load_valid");
   assert property (@(posedge clk) disable iff (!rst_n) load_valid && !load_ready |=> load_valid)
   else $error("kyl_soft_core: load_valid dropped while waiting");
   assert property (@(posedge clk) disable iff (!rst_n) load_valid && !load_ready |=> $stable(
@@ -528,18 +545,18 @@ module kyl_soft_core
   else $error("kyl_soft_core: unknown load control");
 
   // cycle bound of a pass to iteration_done: count + layers * (largest degree + 8) + 3
-  int pass_cycles;
-  int pass_count;
-  int pass_layers;
-  int pass_largest;
-  int pass_bound;
-  int issue_degree;
-  int ended_cycles;
-  int ended_bound;
+  int   pass_cycles;
+  int   pass_count;
+  int   pass_layers;
+  int   pass_largest;
+  int   pass_bound;
+  int   issue_degree;
+  int   ended_cycles;
+  int   ended_bound;
   logic restarted;
 
   assign issue_degree = int'(issue_circ.position) + 1;
-  assign pass_bound = pass_count + pass_layers * (pass_largest + 8) + 3;
+  assign pass_bound   = pass_count + pass_layers * (pass_largest + 8) + 3;
 
   // The next pass can start in the cycle the last one drains, a cycle ahead of its
   // iteration_done, so that start keeps the ending pass's figures for the check.
@@ -573,9 +590,16 @@ module kyl_soft_core
 
   assert property (@(posedge clk) disable iff (!rst_n)
     iteration_done |-> (restarted ? ended_cycles <= ended_bound : pass_cycles <= pass_bound))
-  else $error("kyl_soft_core: iteration_done %0d cycles after its pass started, bound %0d",
-              $sampled(restarted ? ended_cycles : pass_cycles),
-              $sampled(restarted ? ended_bound : pass_bound));
+  else
+    $error(
+        "kyl_soft_core: iteration_done %0d cycles after its pass started, bound %0d",
+        $sampled(
+            restarted ? ended_cycles : pass_cycles
+        ),
+        $sampled(
+            restarted ? ended_bound : pass_bound
+        )
+    );
 `endif
 
 endmodule

@@ -297,6 +297,12 @@ class SoftCoreBench(UnitBench):
                 self.load = dict(job=job, ctx=ctx, words=job.load_words(self.rng), index=0,
                                  abort_after=abort_after, desc=SOFT_LOAD.pack(job.desc))
                 job.load_started_at = self.cycle
+                # load_ctx is held from the cycle before the first column, as the generator does
+                dut.load_valid.value = 0
+                dut.load_ctx.value = ctx
+                dut.load_column.value = self.rng.getrandbits(8)
+                dut.load_last.value = self.rng.getrandbits(1)
+                return
         load = self.load
         if load is None:
             dut.load_valid.value = 0
