@@ -23,6 +23,68 @@ module kyl_sense_buf
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [BANK_ROW_W-1:0] row_t;
 
+  typedef struct packed {
+    slot_t     slot;
+    beat_idx_t word;
+  } read_t;
+
+  // every request enters a flop, and every ready pin leaves one
+  logic        [PORTS-1:0] queued_valid;
+  logic        [PORTS-1:0] queued_ready;
+  kyl_sb_req_t [PORTS-1:0] queued;
+  logic                    writer_ready;
+  logic                    writer_valid;
+  kyl_sb_req_t             writer_req;
+
+  // The writer is never refused, so its request is registered as it comes and its ready is a flop
+  // that is high from the first cycle after reset. A write reaches its bank a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writer_ready <= 1'b0;
+      writer_valid <= 1'b0;
+    end else begin
+      writer_ready <= 1'b1;
+      writer_valid <= req_valid[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    writer_req <= req[0];
+  end
+
+  assign req_ready[0]    = writer_ready;
+  assign queued_valid[0] = writer_valid;
+  assign queued[0]       = writer_req;
+
+  // readers wait in receive slices
+  for (genvar p = 1; p < PORTS; p++) begin : g_slice
+    read_t read_in;
+    read_t read_out;
+
+    assign read_in.slot = req[p].slot;
+    assign read_in.word = req[p].word;
+
+    kyl_rx_slice #(
+        .T    (read_t),
+        .DEPTH(2)
+    ) u_slice (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (req_valid[p]),
+        .in_ready (req_ready[p]),
+        .in_data  (read_in),
+        .out_valid(queued_valid[p]),
+        .out_ready(queued_ready[p]),
+        .out_data (read_out)
+    );
+
+    always_comb begin
+      queued[p]      = '0;
+      queued[p].slot = read_out.slot;
+      queued[p].word = read_out.word;
+    end
+  end
+
   // word address split into bank and row
   bank_t [PORTS-1:0] port_bank;
   row_t  [PORTS-1:0] port_row;
@@ -30,7 +92,7 @@ module kyl_sense_buf
   for (genvar p = 0; p < PORTS; p++) begin : g_addr
     logic [ADDR_W-1:0] address;
 
-    assign address = ADDR_W'(req[p].slot) * ADDR_W'(SLOT_BEATS) + ADDR_W'(req[p].word);
+    assign address = ADDR_W'(queued[p].slot) * ADDR_W'(SLOT_BEATS) + ADDR_W'(queued[p].word);
     assign port_bank[p] = address[BANK_W-1:0];
     assign port_row[p] = address[ADDR_W-1:BANK_W];
   end
@@ -50,10 +112,10 @@ module kyl_sense_buf
     row_t                   row;
     row_t [2**READER_W-1:0] reader_row;
 
-    assign bank_writer_hit = req_valid[0] && (port_bank[0] == bank_t'(b));
+    assign bank_writer_hit = queued_valid[0] && (port_bank[0] == bank_t'(b));
 
     for (genvar r = 0; r < READERS; r++) begin : g_reader
-      assign reader_request[r] = req_valid[r+1] && (port_bank[r+1] == bank_t'(b));
+      assign reader_request[r] = queued_valid[r+1] && (port_bank[r+1] == bank_t'(b));
     end
 
     kyl_rr_arb #(
@@ -71,7 +133,7 @@ module kyl_sense_buf
     assign bank_grant[b] = bank_writer_hit ? PORTS'(1) : {reader_grant, 1'b0};
 
     assign enable = bank_writer_hit || reader_valid;
-    assign write = bank_writer_hit && req[0].write;
+    assign write = bank_writer_hit && queued[0].write;
     // padded to a power of two so that no index reads past the end
     always_comb begin
       reader_row = '0;
@@ -89,17 +151,17 @@ module kyl_sense_buf
         .enable    (enable),
         .write     (write),
         .address   (row),
-        .write_data(req[0].wdata),
+        .write_data(queued[0].wdata),
         .read_data (bank_read_data[b])
     );
   end
 
   always_comb begin
-    req_ready = '0;
-    for (int b = 0; b < SB_BANKS; b++) req_ready |= bank_grant[b];
+    queued_ready = '0;
+    for (int b = 0; b < SB_BANKS; b++) queued_ready |= bank_grant[b];
   end
 
-  // read return, two cycles after acceptance
+  // read return, two cycles after the bank grant
   logic  [PORTS-1:0] read_issued;
   bank_t [PORTS-1:0] read_bank;
 
@@ -110,7 +172,7 @@ module kyl_sense_buf
       rsp_valid   <= '0;
     end else begin
       for (int p = 0; p < PORTS; p++) begin
-        read_issued[p] <= req_valid[p] && req_ready[p] && !req[p].write;
+        read_issued[p] <= queued_valid[p] && queued_ready[p] && !queued[p].write;
         read_bank[p]   <= port_bank[p];
       end
       rsp_valid <= read_issued;
@@ -138,6 +200,16 @@ module kyl_sense_buf
   assert property (req_valid[0] |-> req_ready[0]);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port_checks
+    logic [$clog2(SLOT_BEATS+1)-1:0] reads_open;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reads_open <= '0;
+      end else begin
+        reads_open <= reads_open + (req_valid[p] && req_ready[p] && !req[p].write) - rsp_valid[p];
+      end
+    end
+
     a_word_in_slot :
     assert property (req_valid[p] |-> req[p].word < BEAT_IDX_W'(SLOT_BEATS));
 
@@ -145,10 +217,15 @@ module kyl_sense_buf
     assert property (req_valid[p] && !req_ready[p] |=> req_valid[p] && $stable(req[p]));
 
     a_read_latency :
-    assert property (req_valid[p] && req_ready[p] && !req[p].write |-> ##2 rsp_valid[p]);
+    assert property (queued_valid[p] && queued_ready[p] && !queued[p].write |-> ##2 rsp_valid[p]);
+
+    a_no_stray_grant :
+    assert property (rsp_valid[p] |-> $past(
+        queued_valid[p] && queued_ready[p] && !queued[p].write, 2
+    ));
 
     a_no_stray_response :
-    assert property (rsp_valid[p] |-> $past(req_valid[p] && req_ready[p] && !req[p].write, 2));
+    assert property (rsp_valid[p] |-> reads_open != '0);
   end
 
   for (genvar p = 1; p < PORTS; p++) begin : g_reader_checks
