@@ -186,9 +186,16 @@ armed packet. It counts dropped beats.
 
 ``kyl_sense_buf`` has four requester ports, each ``req_valid``, ``req_ready``, ``req``
 (``kyl_sb_req_t``), ``rsp_valid``, ``rsp_data``. Port 0 is ingest, port 1 the hard loader, port 2
-the LLR generator and port 3 the post-decode check. Read data returns exactly two cycles after the
-request is accepted, in request order per port. Word w of slot s is at address 76·s + w, in bank
-address mod 8. A bank serves one request per cycle, port 0 first, then the others in rotation.
+the LLR generator and port 3 the post-decode check. Word w of slot s is at address 76·s + w, in
+bank address mod 8. A bank serves one request per cycle, port 0 first, then the others in rotation.
+
+Every request enters a register and every ``req_ready`` leaves one. Port 0 is never refused: its
+``req_ready`` is high from the first cycle after reset, and a write reaches its bank in the cycle
+after it is taken. Each read port takes its requests into a receive slice of two entries
+(``kyl_rx_slice``), so it takes one request per cycle while its banks are free. Read data returns
+on ``rsp_valid`` in request order per port, three cycles after the request is taken when its bank
+is free and one cycle later for every cycle that it waits for the bank. A requester takes the data
+on ``rsp_valid`` and keeps no more reads in flight than it has room for.
 
 Hard pool
 ---------
@@ -197,7 +204,8 @@ Hard pool
 the sense buffer and streams them to the named core: ``load_valid[6]``, ``load_ready[6]``,
 ``load_data`` (512 bits, shared), ``load_last``, ``load_desc`` (``kyl_hard_load_t``, stable from the
 first beat to the last). It pulses ``core_load_start[c]`` when it takes a launch for core c, and
-needs the header of every profile bank (``prof_hdr[4][2]`` from the profile store) for N.
+needs the header of every profile bank (``prof_hdr[4][2]`` from the profile store) for N. Its
+``launch_ready`` and every output of the load stream come from flops.
 
 ``kyl_hard_core`` has:
 
@@ -209,7 +217,8 @@ needs the header of every profile bank (``prof_hdr[4][2]`` from the profile stor
    * - load
      - ``load_valid``, ``load_ready``, ``load_data``, ``load_last``, ``load_desc``
    * - status
-     - ``core_free`` (a buffer is free and no load is in progress), ``idle`` (no buffer holds work)
+     - ``core_free`` (a buffer is free and no load is in progress), ``idle`` (no buffer holds work);
+       ``core_free`` and ``load_ready`` are flops set from the buffer states of the next cycle
    * - fill
      - ``fill_req_valid``, ``fill_req_ready``, ``fill_req`` (``kyl_fill_req_t``); ``fill_word_valid``
        and ``fill_word`` (``kyl_fill_word_t``, broadcast, taken when ``dest`` is the core's id)
@@ -306,7 +315,8 @@ LLR generator
      - ``cancel_req_valid``, ``cancel_req_core``, ``cancel_req_ctx`` from the scheduler: drop the
        launch for that context if it is queued or loading; ignored otherwise
    * - status
-     - ``pending[2][2]`` to the scheduler: a launch for that core and context is queued or loading
+     - ``pending[2][2]`` to the scheduler, from flops: a launch for that core and context is queued
+       or loading
    * - tables
      - ``prof_hdr[4][2]`` and ``llr_map[2][8]`` from the profile store
    * - sense buffer
@@ -316,15 +326,15 @@ LLR generator
        ``load_desc`` (``kyl_soft_load_t``); ``cancel_valid``, ``cancel_ctx``
 
 The generator takes every launch in the cycle it is offered and holds it in the entry of its core
-and context. ``pending[c][k]`` rises in the cycle after the launch is taken and falls in the cycle
-after the core took the load's last beat, or in the cycle after the return handshake of a cancelled
-load or dropped launch, so a context is never seen free by the scheduler between its dispatch and
-the end of its load. A cancelled load ends with a ``cancel_valid`` pulse to its core, if the core
-took a beat, and the job is offered on ``return`` from the next cycle on. A beat or sense-buffer
-read already offered when the cancel comes stays offered until taken, so a cancel that meets the
-load's last beat leaves the load complete and the context goes back by a yield instead. Repeated
-cancel requests for one context are harmless. The load times and the pipeline are those of
-Kyllini-LDPC LLR generator.
+and context. Its ``launch_ready`` is a flop that is high from the first cycle after reset.
+``pending[c][k]`` rises in the cycle after the launch is taken and falls in the cycle after the core
+took the load's last beat, or in the cycle after the return handshake of a cancelled load or dropped
+launch, so a context is never seen free by the scheduler between its dispatch and the end of its
+load. A cancelled load ends with a ``cancel_valid`` pulse to its core, if the core took a beat, and
+the job is offered on ``return`` from the next cycle on. A beat or sense-buffer read already offered
+when the cancel comes stays offered until taken, so a cancel that meets the load's last beat leaves
+the load complete and the context goes back by a yield instead. Repeated cancel requests for one
+context are harmless. The load times and the pipeline are those of Kyllini-LDPC LLR generator.
 
 Soft cores
 ~~~~~~~~~~
@@ -340,7 +350,8 @@ Soft cores
      - ``load_valid``, ``load_ready``, ``load_ctx``, ``load_column`` (block column, 0 to nb − 1 in
        order), ``load_llr`` (256 channel LLRs of 5 bits, lanes at and above Z ignored),
        ``load_last``, ``load_desc`` (``kyl_soft_load_t``, stable for the whole load); one block
-       column per cycle
+       column per cycle; ``load_ctx`` never changes in a cycle with ``load_valid`` high, and
+       ``load_ready`` is a flop that answers for the ``load_ctx`` of the cycle before
    * - cancel
      - ``cancel_valid``, ``cancel_ctx``: a loading or loaded context that is not running is
        invalidated at once
@@ -632,7 +643,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``core_free``
      - ``kyl_hard_core``
      - ``kyl_sched``
-     - neither
+     - driver
    * - ``core_out_data``
      - ``kyl_hard_core``
      - ``kyl_out_arb``
@@ -668,7 +679,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``load_ready``
      - ``kyl_hard_core``
      - ``kyl_hard_loader``
-     - neither
+     - driver
    * - ``core_load_start``
      - ``kyl_hard_loader``
      - ``kyl_sched``
@@ -676,7 +687,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``launch_ready``
      - ``kyl_hard_loader``
      - ``kyl_job_table``
-     - neither
+     - driver
    * - ``load_data``
      - ``kyl_hard_loader``
      - ``kyl_hard_core``
@@ -688,19 +699,19 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``load_last``
      - ``kyl_hard_loader``
      - ``kyl_hard_core``
-     - neither
+     - driver
    * - ``load_valid``
      - ``kyl_hard_loader``
      - ``kyl_hard_core``
-     - neither
+     - driver
    * - ``sb_req``
      - ``kyl_hard_loader``
      - ``kyl_sense_buf``
-     - driver
+     - both
    * - ``sb_req_valid``
      - ``kyl_hard_loader``
      - ``kyl_sense_buf``
-     - neither
+     - receiver
    * - ``evt_read_error``
      - ``kyl_ingest``
      - ``kyl_regs``
@@ -712,11 +723,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``sb_req``
      - ``kyl_ingest``
      - ``kyl_sense_buf``
-     - driver
+     - both
    * - ``sb_req_valid``
      - ``kyl_ingest``
      - ``kyl_sense_buf``
-     - driver
+     - both
    * - ``slot_done``
      - ``kyl_ingest``
      - ``kyl_recovery``
@@ -896,11 +907,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``llr_core_pending`` (OR of the top)
      - ``kyl_llr_gen``
      - ``kyl_cfg_mgr``
-     - neither
+     - driver
    * - ``llr_pending``
      - ``kyl_llr_gen``
      - ``kyl_sched``
-     - neither
+     - driver
    * - ``llr_return``
      - ``kyl_llr_gen``
      - ``kyl_job_table``
@@ -912,11 +923,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``sb_req``
      - ``kyl_llr_gen``
      - ``kyl_sense_buf``
-     - neither
+     - receiver
    * - ``sb_req_valid``
      - ``kyl_llr_gen``
      - ``kyl_sense_buf``
-     - neither
+     - receiver
    * - ``soft_cancel_ctx``
      - ``kyl_llr_gen``
      - ``kyl_soft_core``
@@ -928,7 +939,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``soft_launch_ready``
      - ``kyl_llr_gen``
      - ``kyl_job_table``
-     - neither
+     - driver
    * - ``soft_load_column``
      - ``kyl_llr_gen``
      - ``kyl_soft_core``
@@ -952,7 +963,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``soft_load_valid``
      - ``kyl_llr_gen``
      - ``kyl_soft_core``
-     - neither
+     - driver
    * - ``core_out_ready``
      - ``kyl_out_arb``
      - ``kyl_hard_core``, ``kyl_soft_core``
@@ -984,15 +995,15 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``sb_req``
      - ``kyl_post_check``
      - ``kyl_sense_buf``
-     - driver
+     - both
    * - ``sb_req_valid``
      - ``kyl_post_check``
      - ``kyl_sense_buf``
-     - neither
+     - receiver
    * - ``stream_ready``
      - ``kyl_post_check``
      - ``kyl_out_arb``
-     - neither
+     - driver
    * - ``wr_beats``
      - ``kyl_post_check``
      - ``kyl_dma``
@@ -1200,7 +1211,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``sb_req_ready``
      - ``kyl_sense_buf``
      - ``kyl_hard_loader``, ``kyl_ingest``, ``kyl_llr_gen``, ``kyl_post_check``
-     - neither
+     - driver
    * - ``sb_rsp_data``
      - ``kyl_sense_buf``
      - ``kyl_hard_loader``, ``kyl_llr_gen``
@@ -1208,7 +1219,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``sb_rsp_data``
      - ``kyl_sense_buf``
      - ``kyl_post_check``
-     - both
+     - driver
    * - ``sb_rsp_valid``
      - ``kyl_sense_buf``
      - ``kyl_hard_loader``, ``kyl_llr_gen``, ``kyl_post_check``
@@ -1264,7 +1275,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``soft_load_ready``
      - ``kyl_soft_core``
      - ``kyl_llr_gen``
-     - neither
+     - driver
    * - ``soft_result``
      - ``kyl_soft_core``
      - ``kyl_job_table``
