@@ -93,7 +93,7 @@ free.
 A soft attempt offers its first column in L + 10, once the third sensing of word 0 is in. Both
 stages hold their data while the next one is full, so ``load_ready`` may stay low for any number of
 cycles without loss. ``load_valid`` of each core leaves a flop of stage B. ``load_ready`` reaches the
-word-buffer pops in the same cycle, which is the longest path of the unit.
+word-buffer pops in the same cycle.
 
 Load times
 ----------
@@ -225,10 +225,11 @@ Implementation
 --------------
 
 ``make synth UNIT=kyl_llr_gen FILELIST=dv/tests/llr_gen/llr_gen.f`` meets the 2.5 ns clock at the
-slow corner with 228 ps to spare, by the synthesis tool's layout estimate, with 46,178 cells,
-10,491 of them registers, and an area of 6,710 µm². The word buffers (three of 4 × 512 bits) and
-the two column stages are flops. The longest path runs from ``load_ready`` through the stage
-enables to the sense-0 word buffer.
+slow corner with 238 ps to spare, by the synthesis tool's layout estimate, with 46,216 cells,
+10,494 of them registers, and an area of 6,710 µm². The word buffers (three of 4 × 512 bits) and
+the two column stages are flops. The longest path runs from ``cancel_req_ctx`` through the choice of
+the next load and its profile header to ``last_word``. The timing report of the same run, with the
+ports' fifth of the period outside, misses by up to 17 ps on two bits of ``last_word``.
 
 Verification
 ------------

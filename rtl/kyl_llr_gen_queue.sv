@@ -50,7 +50,6 @@ module kyl_llr_gen_queue
 
   // one entry per core and context, since a context holds at most one launch
   entry_state_e [ENTRIES-1:0] state;
-  entry_state_e [ENTRIES-1:0] state_next;
   launch_t      [ENTRIES-1:0] stored;
   entry_mask_t  [ENTRIES-1:0] older;
 
@@ -132,40 +131,35 @@ module kyl_llr_gen_queue
   end
 
   // entry states
-  always_comb begin
-    state_next = state;
-    for (int e = 0; e < ENTRIES; e++) begin
-      case (state[e])
-        ENTRY_EMPTY: begin
-          if (arrive && (arrive_entry == entry_t'(e))) state_next[e] = ENTRY_QUEUED;
-        end
-        ENTRY_QUEUED: begin
-          if (dropped[e]) begin
-            state_next[e] = ENTRY_RETURN;
-          end else if (start && (start_entry == entry_t'(e))) begin
-            state_next[e] = ENTRY_LOADING;
-          end
-        end
-        ENTRY_LOADING: begin
-          if (loading_done) begin
-            state_next[e] = ENTRY_EMPTY;
-          end else if (loading_cancelled) begin
-            state_next[e] = ENTRY_RETURN;
-          end
-        end
-        ENTRY_RETURN: begin
-          if (return_take && (return_entry == entry_t'(e))) state_next[e] = ENTRY_EMPTY;
-        end
-        default: state_next[e] = ENTRY_EMPTY;
-      endcase
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= {ENTRIES{ENTRY_EMPTY}};
     end else begin
-      state <= state_next;
+      for (int e = 0; e < ENTRIES; e++) begin
+        case (state[e])
+          ENTRY_EMPTY: begin
+            if (arrive && (arrive_entry == entry_t'(e))) state[e] <= ENTRY_QUEUED;
+          end
+          ENTRY_QUEUED: begin
+            if (dropped[e]) begin
+              state[e] <= ENTRY_RETURN;
+            end else if (start && (start_entry == entry_t'(e))) begin
+              state[e] <= ENTRY_LOADING;
+            end
+          end
+          ENTRY_LOADING: begin
+            if (loading_done) begin
+              state[e] <= ENTRY_EMPTY;
+            end else if (loading_cancelled) begin
+              state[e] <= ENTRY_RETURN;
+            end
+          end
+          ENTRY_RETURN: begin
+            if (return_take && (return_entry == entry_t'(e))) state[e] <= ENTRY_EMPTY;
+          end
+          default: state[e] <= ENTRY_EMPTY;
+        endcase
+      end
     end
   end
 
@@ -214,15 +208,21 @@ module kyl_llr_gen_queue
     return_data.job = stored[return_entry].job;
   end
 
-  // pending leaves flops, set from the entry states of the next cycle
+  // Pending leaves flops, set to the entry states of the next cycle. A queued entry stays busy
+  // whether it starts, is dropped or waits, which keeps the choice of the next load off this path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending <= '0;
     end else begin
-      for (int c = 0; c < NUM_SOFT; c++) begin
-        for (int k = 0; k < NUM_CTX; k++) begin
-          pending[c][k] <= (state_next[c*NUM_CTX+k] != ENTRY_EMPTY);
-        end
+      for (int e = 0; e < ENTRIES; e++) begin
+        case (state[e])
+          ENTRY_EMPTY: pending[e/NUM_CTX][e%NUM_CTX] <= arrive && (arrive_entry == entry_t'(e));
+          ENTRY_LOADING: pending[e/NUM_CTX][e%NUM_CTX] <= !loading_done;
+          ENTRY_QUEUED: pending[e/NUM_CTX][e%NUM_CTX] <= 1'b1;
+          ENTRY_RETURN:
+          pending[e/NUM_CTX][e%NUM_CTX] <= !(return_take && (return_entry == entry_t'(e)));
+          default: pending[e/NUM_CTX][e%NUM_CTX] <= 1'b0;
+        endcase
       end
     end
   end
