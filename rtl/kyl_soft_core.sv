@@ -66,7 +66,6 @@ module kyl_soft_core
   logic                                         load_fire;
   logic                                         load_claim;
   logic                                         load_open;
-  logic                                         load_allowed;
 
   // schedule caches
   logic           [   CONTEXTS-1:0]             cache_idle;
@@ -150,9 +149,8 @@ module kyl_soft_core
   logic                                         unused_desc;
 
   // a load opens into a free context whose cache has no fill outstanding
-  assign load_open = (ctx_state[load_ctx] == CTX_FREE) && cache_idle[load_ctx];
-  assign load_allowed = (ctx_state[load_ctx] == CTX_LOADING) || load_open;
-  assign load_fire = load_valid && load_ready;
+  assign load_open  = (ctx_state[load_ctx] == CTX_FREE) && cache_idle[load_ctx];
+  assign load_fire  = load_valid && load_ready;
   assign load_claim = load_fire && (ctx_state[load_ctx] == CTX_FREE);
 
   // The ready flop answers for the context of the cycle before, which the generator holds from the
@@ -162,8 +160,8 @@ module kyl_soft_core
     if (!rst_n) begin
       load_ready <= 1'b0;
     end else begin
-      load_ready <= load_allowed && !(load_fire && load_last) &&
-          !(cancel_valid && (cancel_ctx == load_ctx));
+      load_ready <= ((ctx_state[load_ctx] == CTX_LOADING) || load_open) &&
+          !(load_fire && load_last) && !(cancel_valid && (cancel_ctx == load_ctx));
     end
   end
 
@@ -438,7 +436,8 @@ module kyl_soft_core
 
 `ifndef SYNTHESIS
   // load
-  assert property (@(posedge clk) disable iff (!rst_n) load_fire |-> load_allowed)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_fire |-> (ctx_state[load_ctx] == CTX_LOADING) || load_open)
   else $error("kyl_soft_core: column taken into context %0d, which cannot load", load_ctx);
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> $stable(load_ctx))
   else $error("kyl_soft_core: load_ctx changed in a cycle with load_valid");
@@ -545,14 +544,14 @@ module kyl_soft_core
   else $error("kyl_soft_core: unknown load control");
 
   // cycle bound of a pass to iteration_done: count + layers * (largest degree + 8) + 3
-  int   pass_cycles;
-  int   pass_count;
-  int   pass_layers;
-  int   pass_largest;
-  int   pass_bound;
-  int   issue_degree;
-  int   ended_cycles;
-  int   ended_bound;
+  int pass_cycles;
+  int pass_count;
+  int pass_layers;
+  int pass_largest;
+  int pass_bound;
+  int issue_degree;
+  int ended_cycles;
+  int ended_bound;
   logic restarted;
 
   assign issue_degree = int'(issue_circ.position) + 1;
