@@ -189,7 +189,7 @@ armed packet. It counts dropped beats.
 the LLR generator and port 3 the post-decode check. Word w of slot s is at address 76·s + w, in
 bank address mod 8. A bank serves one request per cycle, port 0 first, then the others in rotation.
 
-Every request enters a register and every ``req_ready`` leaves one. Port 0 is never refused: its
+Every request enters a register and every ``req_ready`` leaves one. Port 0 is never refused. Its
 ``req_ready`` is high from the first cycle after reset, and a write reaches its bank in the cycle
 after it is taken. Each read port takes its requests into a receive slice of two entries
 (``kyl_rx_slice``), so it takes one request per cycle while its banks are free. Read data returns
