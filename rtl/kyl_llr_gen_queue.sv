@@ -73,9 +73,18 @@ module kyl_llr_gen_queue
   entry_mask_t                returning;
   entry_t                     return_pick;
 
+  // A dispatch goes only to a context whose entry is empty, so the ready flop is high from the
+  // first cycle after reset. A launch for a busy entry is an error and is not stored.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_ready <= 1'b0;
+    end else begin
+      launch_ready <= 1'b1;
+    end
+  end
+
   assign arrive_entry = {launch.core, launch.ctx};
-  assign launch_ready = rst_n && (!launch_valid || (state[arrive_entry] == ENTRY_EMPTY));
-  assign arrive       = launch_valid && launch_ready;
+  assign arrive       = launch_valid && launch_ready && (state[arrive_entry] == ENTRY_EMPTY);
   assign cancel_entry = {cancel_req_core, cancel_req_ctx};
 
   always_comb begin
@@ -199,10 +208,21 @@ module kyl_llr_gen_queue
     return_data.job = stored[return_entry].job;
   end
 
-  always_comb begin
-    for (int c = 0; c < NUM_SOFT; c++) begin
-      for (int k = 0; k < NUM_CTX; k++) begin
-        pending[c][k] = (state[c*NUM_CTX+k] != ENTRY_EMPTY);
+  // Pending leaves flops, set to the entry states of the next cycle. A queued entry stays busy
+  // whether it starts, is dropped or waits, which keeps the choice of the next load off this path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        case (state[e])
+          ENTRY_EMPTY: pending[e/NUM_CTX][e%NUM_CTX] <= arrive && (arrive_entry == entry_t'(e));
+          ENTRY_LOADING: pending[e/NUM_CTX][e%NUM_CTX] <= !loading_done;
+          ENTRY_QUEUED: pending[e/NUM_CTX][e%NUM_CTX] <= 1'b1;
+          ENTRY_RETURN:
+          pending[e/NUM_CTX][e%NUM_CTX] <= !(return_take && (return_entry == entry_t'(e)));
+          default: pending[e/NUM_CTX][e%NUM_CTX] <= 1'b0;
+        endcase
       end
     end
   end
@@ -214,7 +234,7 @@ module kyl_llr_gen_queue
 
   // launch port
   a_launch_never_refused :
-  assert property (launch_valid |-> launch_ready)
+  assert property (launch_valid |-> launch_ready && (state[arrive_entry] == ENTRY_EMPTY))
   else
     $error(
         "kyl_llr_gen: launch for core %0d context %0d refused, its entry is busy",
@@ -224,6 +244,11 @@ module kyl_llr_gen_queue
 
   a_launch_held :
   assert property (launch_valid && !launch_ready |=> launch_valid && $stable(launch));
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_pending_checks
+    a_pending_state :
+    assert property (pending[e/NUM_CTX][e%NUM_CTX] == (state[e] != ENTRY_EMPTY));
+  end
 
   // loads
   a_one_load :
