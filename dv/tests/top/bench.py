@@ -316,6 +316,8 @@ class Bench:
         self.lvl_idle = 0
         self.lvl_offer_due = False
         self.apb_setup_cycle = None
+        # a reset may drop a transfer that waited for ready, as the protocols allow
+        self.stalled = {}
         self.cpl_offer = None
         self.cpl_stalled = False
         self.deferred = []
