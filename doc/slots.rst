@@ -210,9 +210,11 @@ its row in the bank is a / 8 (the bits above), so no divider is needed. Each ban
 
 Each bank serves one request per cycle. Port 0 takes its bank whenever it asks. Ports 1 to 3 that
 ask for the same bank are served in rotation, and the pointer of a bank moves past the port it has
-served. A request is accepted (``req_ready``) in the cycle its bank is given to it, and its data is
-on ``rsp_data`` with ``rsp_valid`` exactly two cycles later, so responses of each port come in
-request order. Only port 0 may write.
+served. Every request enters a register of the sense buffer, and the read ports queue theirs, so a
+read's data is on ``rsp_data`` with ``rsp_valid`` three cycles after the request is taken, one cycle
+later for every cycle that it waits for its bank, and the responses of each port come in request
+order. Only port 0 may write. Kyllini-LDPC units, section Recovery, ingest and sense buffer, gives
+the port timing.
 
 A reader streaming a slot walks the banks in turn, so two readers that meet on a bank separate
 after one lost cycle, and a write from ingest costs a reader at most one cycle per beat.

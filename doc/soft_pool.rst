@@ -531,8 +531,8 @@ the bound of a job that is eligible in that time counts from the cycle in which 
 enabled again.
 
 A one-sense load is bound by its nb columns at one per cycle and a soft-attempt load at Z = 256 by
-its 3 · ceil(N / 512) sense-buffer words at one per cycle. On the production profile T_llr is 158
-cycles for one sensing and 235 for the soft attempt, and up to 6 cycles more when the generator must
+its 3 · ceil(N / 512) sense-buffer words at one per cycle. On the production profile T_llr is 159
+cycles for one sensing and 236 for the soft attempt, and up to 6 cycles more when the generator must
 first cancel a background load (Kyllini-LDPC LLR generator, section Load times). T_llr counts one
 read per cycle on the generator's sense-buffer port, and every cycle that a soft-attempt read waits
 for its bank adds one.
