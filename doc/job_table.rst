@@ -655,6 +655,31 @@ Stale winners cost cycles but not throughput. After a pick the trees may offer t
 to six more cycles, and it is dropped each time, but one loader serves all hard cores at about 76
 cycles per codeword.
 
+The registered dispatch adds one cycle between a free core and its next load, and no other. A core
+is still picked in the cycle in which ``core_free`` rises and is pending until its
+``core_load_start`` as in release 1.0, so with the loader idle a load starts 11 cycles after
+``core_free`` rises where it started after 10.
+
+One register on ``core_free`` or ``llr_pending`` at the scheduler's inputs is covered by the marks.
+A load of several beats holds ``core_free`` low from the cycle of its ``core_load_start``, so a copy
+one cycle late is low in the first cycle in which the core is no longer pending, and after a load of
+one beat the copy shows the other buffer. A soft record is dropped only once a copy of ``pending``
+shows the job, and that copy stays high until the context has left the free state. If
+``core_free`` came two cycles after ``core_load_start``, the pending state would have to be held one
+cycle longer.
+
+The hard-pool throughput test fell from 43.9 user bytes per cycle on the RTL of commit ``e636d53``
+to 39.1 on this RTL because of its last job, not because of the pool. The test draws the deadline of
+a refilled job from the testbench's random stream when a job completes, so completions that move by
+a cycle give the later pages other deadlines. On this RTL the refill of id 48, whose page fails its
+hard decode, drew a deadline of 93,588 where release 1.0 drew 32,181. It waited 3,710 cycles behind
+host jobs of earlier deadline and then decoded on a soft core for about 2,900 cycles after every
+other job had completed, which stretches the span from the first to the last completion from 18,555
+to 20,854 cycles. The 195th completion came 331 cycles earlier than on release 1.0, and the loader
+stood idle with hard work eligible for 3,090 cycles against 3,421. Runs of both RTLs with the
+deadlines drawn per page gave 39.2 and 39.6 user bytes per cycle, and seeds 811, 812 and 813 gave
+39.7, 37.9 and 44.4 on this RTL against 39.1, 37.6 and 44.2.
+
 Soft pool
 ~~~~~~~~~
 
