@@ -13,9 +13,20 @@ Arbitration
 -----------
 
 The arbiter grants the first beat of a stream in rotation among the cores that offer one, then
-holds the grant until the beat with ``out_last``. The chosen beat enters a skid buffer, so a new
-stream can start in the cycle after the previous one ended and neither the core outputs nor the
-check see a combinational path through the other side. The two soft cores are sources 6 and 7.
+holds the grant until the beat with ``out_last``. The two soft cores are sources 6 and 7.
+
+Each core has its own ready, a flop of the arbiter, and at most one of them is high. The ready of
+the granted core is set for the next cycle while the output queue (two beats, its head on the
+stream to the check) will have room for a beat after the pushes and pops of the current cycle, so
+a stream passes at one beat per cycle. When a last beat is taken, the grant passes at the same
+edge to the next core that offers a first beat, and the new stream starts in the next cycle. The
+core whose last beat was taken does not request in that cycle, because its next beat can show only
+a cycle later. If no other core offers one, its ready stays high, so it can start its next stream
+without a gap. A first beat offered while no ready points at its core waits one cycle.
+
+The header of every core is registered in every cycle, and a beat takes the registered copy of its
+core. A core must therefore hold the header of a stream from the cycle before its first beat to its
+last beat. Both cores set it when the unload starts, at least two cycles before the first beat.
 
 Post-decode check
 -----------------
@@ -132,8 +143,15 @@ of AW by more than the slave allows.
      - low past the data on the step's last beat
      - all high
 
-A ring write is placed only between data bursts, and it goes first when both wait there. At most
-``CFG.dma_outstanding`` writes of either id have an address issued and no response.
+A ring write is placed only between data bursts, and it goes first when it waited there in the
+cycle before the boundary. At most ``CFG.dma_outstanding`` writes of either id have an address
+issued and no response.
+
+The data ready and the ring ready are flops, set for the next cycle from the room that the address
+and data queues (two entries each), the write credit and the step queue will have after the pushes
+and pops of the current cycle, and from whether the next beat starts a burst. Data beats flow at
+one per cycle while the bus takes them. A beat waits while the step queue is full, also when it is
+not the last of its step. A ring write that waits at a burst boundary holds off the data there.
 
 Response tracking
 ~~~~~~~~~~~~~~~~~
@@ -142,7 +160,8 @@ Responses of one id return in order, so every data response belongs to the oldes
 waits for one. The write master counts them against that step. A step enters the step queue with
 its burst count at its last beat, and it is complete when that many responses have arrived. It
 then waits for its check, and sends ``out_done`` with ``dma_error`` set if any response was SLVERR
-or DECERR. ``bready`` is low while a complete step waits, so that a response of the next step is
+or DECERR. The check is taken in the cycle after its ``out_done``, when the flop ``check_ready`` is
+high, and no ``out_done`` is offered in that cycle. ``bready`` is low while a complete step waits, so that a response of the next step is
 never counted against it. ``evt_dma_error`` pulses for each data response with an error, and ring
 responses go straight back to the completion queue.
 

@@ -600,7 +600,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``check_ready``
      - ``kyl_dma``
      - ``kyl_post_check``
-     - neither
+     - driver
    * - ``evt_dma_error``
      - ``kyl_dma``
      - ``kyl_regs``
@@ -624,11 +624,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``ring_wr_ready``
      - ``kyl_dma``
      - ``kyl_cpl``
-     - neither
+     - driver
    * - ``wr_ready``
      - ``kyl_dma``
      - ``kyl_post_check``
-     - neither
+     - driver
    * - ``core_free``
      - ``kyl_hard_core``
      - ``kyl_sched``
@@ -640,7 +640,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``core_out_hdr``
      - ``kyl_hard_core``
      - ``kyl_out_arb``
-     - neither
+     - receiver
    * - ``core_out_last``
      - ``kyl_hard_core``
      - ``kyl_out_arb``
@@ -956,7 +956,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``core_out_ready``
      - ``kyl_out_arb``
      - ``kyl_hard_core``, ``kyl_soft_core``
-     - neither
+     - driver
    * - ``stream_data``
      - ``kyl_out_arb``
      - ``kyl_post_check``
@@ -1220,7 +1220,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``core_out_hdr``
      - ``kyl_soft_core``
      - ``kyl_out_arb``
-     - neither
+     - receiver
    * - ``core_out_last``
      - ``kyl_soft_core``
      - ``kyl_out_arb``
