@@ -916,6 +916,26 @@ module kyl_top
   );
 
 `ifndef SYNTHESIS
+  // Assertions of the block start at the first clock edge in reset after rst_n has fallen. Before
+  // that the flops hold their start state, and a random start can also give a clock edge at time
+  // 0 with rst_n high.
+  logic reset_fell;
+
+  initial begin
+    reset_fell = 1'b0;
+    $assertoff;
+  end
+
+  always @(negedge rst_n) begin
+    reset_fell <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (reset_fell && !rst_n) begin
+      $asserton;
+    end
+  end
+
   // block ports in reset
   assert property (@(posedge clk)
     !rst_n |-> !sub_ready && !cpl_valid && !sreq_valid && !s_axis_tready)
