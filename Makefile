@@ -6,7 +6,7 @@ include $(ROOT)/tools/tools.mk
 
 # suites run by make test, each a folder of dv/tests
 TEST_SUITES := cells hard_core soft_core llr_gen sched_soft recovery_alloc top top_sched top_drain \
-  top_track
+  top_track top_start
 
 # builds that are shipped, each rtl/<name>.f with top module <name>
 SHIPPED_BUILDS ?= kyl_top kyl_hard_core kyl_soft_core
@@ -131,10 +131,17 @@ synth:
 define read_suite
 SUITE_MODULES :=
 SUITE_SHARDED :=
+SUITE_SEEDS :=
 -include $(ROOT)/dv/tests/$(1)/suite.mk
 suite_modules.$(1) := $$(if $$(TEST_MODULES),$$(filter $$(TEST_MODULES),$$(SUITE_MODULES)),$$(SUITE_MODULES))
 suite_shards.$(1) := $$(if $$(SUITE_SHARDED),$$(addprefix $(1)/,$$(suite_modules.$(1))),$(1)/all)
+suite_shards.$(1) := $$(if $$(SUITE_SEEDS),$$(foreach seed,$$(SUITE_SEEDS), \
+  $$(addsuffix .seed$$(seed),$$(suite_shards.$(1)))),$$(suite_shards.$(1)))
 endef
+
+# A suite that sets SUITE_SEEDS runs each of its modules once per seed, in shards named
+# <module>.seed<n>, whatever SEED is given.
+shard_seed = $(or $(patsubst .seed%,%,$(filter .seed%,$(suffix $(1)))),$(SEED))
 
 # shards that start ahead of the others, longest first; make test prints the longest shards
 TEST_FIRST ?= top/test_top_traffic top_sched/test_soft_share top_sched/test_soft_share_range \
@@ -159,7 +166,7 @@ test-clean/%:
 
 test-shard/%:
 	+@$(MAKE) --no-print-directory $(if $(filter all,$(notdir $*)),run-suite,run-shard) \
-	  SUITE=$(patsubst %/,%,$(dir $*)) SHARD=$(notdir $*) SIM=$(SIM) SEED=$(SEED) \
+	  SUITE=$(patsubst %/,%,$(dir $*)) SHARD=$(notdir $*) SIM=$(SIM) SEED=$(call shard_seed,$*) \
 	  TEST_FILTER='$(TEST_FILTER)' TEST_MODULES='$(TEST_MODULES)'
 
 ifdef SUITE
@@ -201,7 +208,7 @@ ifdef SUITE
 define run_shard
 	@mkdir -p $(SUITE_DIR)/$(1) && touch $(SUITE_DIR)/$(1)/shard
 	@status=0; start=$$(date +%s); \
-	$(call cocotb_env,$(1),$(SUITE_DIR)/$(1)) timeout $(TEST_TIMEOUT) \
+	$(call cocotb_env,$(basename $(1)),$(SUITE_DIR)/$(1)) timeout $(TEST_TIMEOUT) \
 	  $(call sim_script_$(SIM),$(SUITE_DIR)/$(1)) >$(SUITE_DIR)/$(1)/sim.log 2>&1 || status=$$?; \
 	echo $$status >$(SUITE_DIR)/$(1)/exit_status; \
 	echo $$(( $$(date +%s) - start )) >$(SUITE_DIR)/$(1)/wall_s

@@ -1402,3 +1402,34 @@ ran on the simulator only.
 No verdict differs apart from the two macro model checks of the cells suite, which need unknown
 values and are listed in ``dv/tests/known_failures.verilator.txt``. The ``kyl_top`` build on
 Verilator warns only of ``UNOPTFLAT``, on the stage arrays of the hard and soft rotators.
+
+Random start state
+~~~~~~~~~~~~~~~~~~
+
+The ``top_start`` suite runs ``test_start_state`` once for each of the seeds 2, 5 and 9, whatever
+``SEED`` is given, with the whole block started from the values of that seed. After the first reset
+every control output must be known for 20 cycles, and eight production codewords at a raw bit error
+rate of 1e-3 are then decoded and checked against the model, about 6,000 cycles in all. The shards
+are named ``test_top_start.seed2`` and so on.
+
+On Verilator a random start can also give a clock edge at time 0, because the top-level clock and
+its copy inside ``kyl_top`` draw separate start values and the edge detector starts from the copy.
+``rst_n`` is random at that edge too, so before the first reset an assertion could see the start
+state either with ``rst_n`` low, where the port checks in reset fired (seed 2, APB ready), or with
+it high, where any other check could fire (seed 5, the pointer of a sense-buffer arbiter). Neither
+came from the RTL. The assertions of ``kyl_top`` are therefore off until the first clock edge in
+reset after ``rst_n`` has fallen. The unit suites have no such gate, and ``hard_core`` at seed 5 on
+Verilator still stops at time 0 on the read address check of a decision RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Simulator
+     - Result
+     - Time
+   * - simulator
+     - 3 passed
+     - 16 to 24 s per shard, 47 s of CPU time for the three with compilation
+   * - Verilator
+     - 3 passed
+     - 29 to 45 s per shard once the model is built, about 10 minutes for the model
