@@ -629,7 +629,7 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``check_ready``
      - ``kyl_dma``
      - ``kyl_post_check``
-     - neither
+     - driver
    * - ``evt_dma_error``
      - ``kyl_dma``
      - ``kyl_regs``
@@ -653,11 +653,11 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``ring_wr_ready``
      - ``kyl_dma``
      - ``kyl_cpl``
-     - neither
+     - driver
    * - ``wr_ready``
      - ``kyl_dma``
      - ``kyl_post_check``
-     - neither
+     - driver
    * - ``core_free``
      - ``kyl_hard_core``
      - ``kyl_sched``
@@ -669,7 +669,7 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``core_out_hdr``
      - ``kyl_hard_core``
      - ``kyl_out_arb``
-     - neither
+     - receiver
    * - ``core_out_last``
      - ``kyl_hard_core``
      - ``kyl_out_arb``
@@ -985,7 +985,7 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``core_out_ready``
      - ``kyl_out_arb``
      - ``kyl_hard_core``, ``kyl_soft_core``
-     - neither
+     - driver
    * - ``stream_data``
      - ``kyl_out_arb``
      - ``kyl_post_check``
@@ -1249,7 +1249,7 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``core_out_hdr``
      - ``kyl_soft_core``
      - ``kyl_out_arb``
-     - neither
+     - receiver
    * - ``core_out_last``
      - ``kyl_soft_core``
      - ``kyl_out_arb``
