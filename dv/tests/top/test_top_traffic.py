@@ -1,4 +1,5 @@
 import os
+import random
 
 import cocotb
 
@@ -32,12 +33,15 @@ async def test_throughput(dut):
 
     pages = [bench.new_page(profile, die=index % 64, cells=NandChannel(sigma=sigma, seed=index))
              for index in range(count)]
+    # Each page's deadline comes from a stream of its own, so the stimulus does not follow the
+    # order of completions and the figure compares from one RTL to the next.
+    deadlines = random.Random(801).sample(range(1000, 100000), count)
     queue = list(enumerate(pages))
 
     def next_job(job=None, record=None):
         if queue:
             index, page = queue.pop(0)
-            bench.submit(index % 128 if job is None else job.id, page)
+            bench.submit(index % 128 if job is None else job.id, page, deadline=deadlines[index])
     for _ in range(min(count, 128)):
         next_job()
     bench.on_completion.append(next_job)
