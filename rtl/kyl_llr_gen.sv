@@ -54,63 +54,63 @@ module kyl_llr_gen
   localparam int unsigned WORD_DEPTH = 4;
   localparam int unsigned CREDIT_MAX = SENSES * WORD_DEPTH;
   localparam int unsigned CREDIT_W = $clog2(CREDIT_MAX + 1);
-  localparam int unsigned LEVEL_W = $clog2(WORD_DEPTH + 1);
+  localparam int unsigned WORD_LEVEL_W = $clog2(WORD_DEPTH + 1);
 
   typedef logic [CREDIT_W-1:0] credit_t;
   typedef logic [1:0] sense_t;
 
   // queue
-  logic                                       start_valid;
-  logic                                       start_ready;
-  launch_t                                    start_launch;
-  logic                                       start;
-  logic                                       loading_cancel;
-  logic                                       loading_done;
-  logic                                       loading_cancelled;
-  kyl_prof_hdr0_t                             start_hdr;
-  logic           [BEAT_IDX_W:0]              start_words;
-  logic                                       unused_start;
+  logic                                            start_valid;
+  logic                                            start_ready;
+  launch_t                                         start_launch;
+  logic                                            start;
+  logic                                            loading_cancel;
+  logic                                            loading_done;
+  logic                                            loading_cancelled;
+  kyl_prof_hdr0_t                                  start_hdr;
+  logic           [BEAT_IDX_W:0]                   start_words;
+  logic                                            unused_start;
 
   // load settings
-  logic                                       load_active;
-  logic                                       cancelling;
-  logic                                       beat_sent;
-  soft_idx_t                                  load_core;
-  logic                                       three_sense;
-  slot_t          [  SENSES-1:0]              load_slots;
-  z_sel_e                                     load_z;
-  logic           [   COL_W-1:0]              last_column;
-  beat_idx_t                                  last_word;
-  kyl_llr_map_t                               start_map;
-  logic           [         1:0][  LLR_W-1:0] one_sense_llr;
-  logic           [         7:0][  LLR_W-1:0] three_sense_llr;
-  credit_t                                    credit_limit;
+  logic                                            load_active;
+  logic                                            cancelling;
+  logic                                            beat_sent;
+  soft_idx_t                                       load_core;
+  logic                                            three_sense;
+  slot_t          [  SENSES-1:0]                   load_slots;
+  z_sel_e                                          load_z;
+  logic           [   COL_W-1:0]                   last_column;
+  beat_idx_t                                       last_word;
+  kyl_llr_map_t                                    start_map;
+  logic           [         1:0][       LLR_W-1:0] one_sense_llr;
+  logic           [         7:0][       LLR_W-1:0] three_sense_llr;
+  credit_t                                         credit_limit;
 
   // reads
-  logic                                       read_active;
-  beat_idx_t                                  read_word;
-  sense_t                                     read_sense;
-  logic                                       read_held;
-  logic                                       read_accept;
-  logic                                       read_final;
-  sense_t                                     rsp_sense;
-  credit_t                                    credit;
-  credit_t                                    credit_next;
+  logic                                            read_active;
+  beat_idx_t                                       read_word;
+  sense_t                                          read_sense;
+  logic                                            read_held;
+  logic                                            read_accept;
+  logic                                            read_final;
+  sense_t                                          rsp_sense;
+  credit_t                                         credit;
+  credit_t                                         credit_next;
 
   // words
-  logic           [  SENSES-1:0]              word_push;
-  logic           [  SENSES-1:0]              word_push_ready;
-  logic           [  SENSES-1:0]              word_valid;
-  logic           [  SENSES-1:0]              word_pop;
-  beat_t          [  SENSES-1:0]              words;
-  logic           [  SENSES-1:0][LEVEL_W-1:0] word_level;
-  logic                                       words_ready;
-  logic                                       lanes_pop;
+  logic           [  SENSES-1:0]                   word_push;
+  logic           [  SENSES-1:0]                   word_push_ready;
+  logic           [  SENSES-1:0]                   word_valid;
+  logic           [  SENSES-1:0]                   word_pop;
+  beat_t          [  SENSES-1:0]                   words;
+  logic           [  SENSES-1:0][WORD_LEVEL_W-1:0] word_level;
+  logic                                            words_ready;
+  logic                                            lanes_pop;
 
   // columns
-  logic                                       column_valid;
-  logic                                       column_take;
-  logic                                       cancel_finish;
+  logic                                            column_valid;
+  logic                                            column_take;
+  logic                                            cancel_finish;
 
   kyl_llr_gen_queue #(
       .launch_t(launch_t),
