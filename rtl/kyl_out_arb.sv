@@ -19,7 +19,7 @@ module kyl_out_arb
 );
 
   localparam int unsigned QUEUE_DEPTH = 2;
-  localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
 
   typedef struct packed {
     beat_t        data;
@@ -49,12 +49,12 @@ module kyl_out_arb
   assign pick.hdr  = hdr_held[owner];
 
   // output queue
-  logic                       push_ready;
-  logic                       pop;
-  logic         [LEVEL_W-1:0] level;
-  logic         [LEVEL_W-1:0] level_next;
-  logic                       room_next;
-  stream_beat_t               out_beat;
+  logic                             push_ready;
+  logic                             pop;
+  logic         [QUEUE_LEVEL_W-1:0] level;
+  logic         [QUEUE_LEVEL_W-1:0] level_next;
+  logic                             room_next;
+  stream_beat_t                     out_beat;
 
   kyl_fifo #(
       .T    (stream_beat_t),
@@ -72,8 +72,8 @@ module kyl_out_arb
   );
 
   assign pop        = out_valid && out_ready;
-  assign level_next = level + LEVEL_W'(take) - LEVEL_W'(pop);
-  assign room_next  = (level_next != LEVEL_W'(QUEUE_DEPTH));
+  assign level_next = level + QUEUE_LEVEL_W'(take) - QUEUE_LEVEL_W'(pop);
+  assign room_next  = (level_next != QUEUE_LEVEL_W'(QUEUE_DEPTH));
 
   assign out_data   = out_beat.data;
   assign out_last   = out_beat.last;
