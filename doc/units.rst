@@ -669,7 +669,7 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``core_out_hdr``
      - ``kyl_hard_core``
      - ``kyl_out_arb``
-     - receiver
+     - neither
    * - ``core_out_last``
      - ``kyl_hard_core``
      - ``kyl_out_arb``
@@ -985,7 +985,7 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``core_out_ready``
      - ``kyl_out_arb``
      - ``kyl_hard_core``, ``kyl_soft_core``
-     - driver
+     - neither
    * - ``stream_data``
      - ``kyl_out_arb``
      - ``kyl_post_check``
@@ -1249,7 +1249,7 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``core_out_hdr``
      - ``kyl_soft_core``
      - ``kyl_out_arb``
-     - receiver
+     - neither
    * - ``core_out_last``
      - ``kyl_soft_core``
      - ``kyl_out_arb``
