@@ -65,6 +65,19 @@ package kyl_job_pkg;
     stamp_t                  stamp;
   } job_entry_t;
 
+  // retry lookup of the read of a step
+  typedef struct packed {
+    logic                     bank;
+    logic [RETRY_W-1:0]       list;
+    logic [RETRY_INDEX_W-1:0] index;
+  } retry_lookup_t;
+
+  // a job due to read, with the lookup of its offset
+  typedef struct packed {
+    job_id_t       job;
+    retry_lookup_t lookup;
+  } read_entry_t;
+
   // time totals ram entry, each total saturated at 2^32 - 1
   typedef struct packed {
     stamp_t wait_cycles;
@@ -112,6 +125,7 @@ package kyl_job_pkg;
   // what an event does to its job, decided before the write-back
   typedef struct packed {
     logic                write;
+    logic                admission;
     job_entry_t          entry;
     logic                set_state;
     job_state_e          next_state;
@@ -123,7 +137,6 @@ package kyl_job_pkg;
     logic                read;
     logic                three_sense;
     logic                release_slot;
-    logic [OFFSET_W-1:0] offset_idx;
     logic [BEAT_IDX_W:0] beats;
     logic                launch;
     hcore_id_t           core;

@@ -25,7 +25,8 @@ module kyl_job_source
     input  job_id_t                         abort_job,
     input  stamp_t           [NUM_JOBS-1:0] job_since,
     input  logic                            queue_push,
-    input  job_id_t                         queue_job,
+    input  read_entry_t                     queue_entry,
+    output retry_lookup_t                   queue_lookup,
     // unit events
     input  logic                            read_done_valid,
     output logic                            read_done_ready,
@@ -67,6 +68,8 @@ module kyl_job_source
   localparam int unsigned DISPATCH_LEVEL_W = $clog2(DISPATCH_DEPTH + 1);
   localparam int unsigned SOFT_DISPATCH_LEVEL_W = $clog2(SOFT_DISPATCH_DEPTH + 1);
   localparam int unsigned QUEUE_LEVEL_W = $clog2(NUM_JOBS + 1);
+  // two entries take a beat in every cycle, which steps without data need at out_done
+  localparam int unsigned SLICE_DEPTH = 2;
 
   typedef struct packed {
     job_id_t   job;
@@ -185,25 +188,137 @@ module kyl_job_source
       .level     (abort_level)
   );
 
-  // jobs waiting to issue the read of their step, each at most once
-  logic    queue_valid;
-  logic    queue_ready;
-  job_id_t queue_head;
+  // jobs waiting to issue the read of their step, each at most once, with the retry lookup that
+  // the read sends from stage 0
+  logic        queue_valid;
+  logic        queue_ready;
+  read_entry_t queue_head;
 
   kyl_fifo #(
-      .T    (job_id_t),
+      .T    (read_entry_t),
       .DEPTH(NUM_JOBS)
   ) u_read_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(queue_push),
       .push_ready(queue_push_ready),
-      .push_data (queue_job),
+      .push_data (queue_entry),
       .pop_valid (queue_valid),
       .pop_ready (queue_ready),
       .pop_data  (queue_head),
       .level     (queue_level)
   );
+
+  assign queue_lookup = queue_head.lookup;
+
+  // Input registers of the unit events. Each takes its pins straight into flops and drives its
+  // ready from a flop, so the event stage sees the event a cycle after its handshake.
+  logic                            held_read_done_valid;
+  logic                            held_read_done_ready;
+  kyl_read_done_t                  held_read_done;
+  logic                            held_out_done_valid;
+  logic                            held_out_done_ready;
+  kyl_out_done_t                   held_out_done;
+  logic                            held_llr_return_valid;
+  logic                            held_llr_return_ready;
+  kyl_soft_return_t                held_llr_return;
+  logic             [NUM_SOFT-1:0] held_soft_result_valid;
+  logic             [NUM_SOFT-1:0] held_soft_result_ready;
+  kyl_dec_result_t  [NUM_SOFT-1:0] held_soft_result;
+  logic             [NUM_SOFT-1:0] held_soft_return_valid;
+  logic             [NUM_SOFT-1:0] held_soft_return_ready;
+  kyl_soft_return_t [NUM_SOFT-1:0] held_soft_return;
+  logic             [NUM_HARD-1:0] held_hard_result_valid;
+  logic             [NUM_HARD-1:0] held_hard_result_ready;
+  kyl_dec_result_t  [NUM_HARD-1:0] held_hard_result;
+
+  kyl_rx_slice #(
+      .T    (kyl_read_done_t),
+      .DEPTH(SLICE_DEPTH)
+  ) u_read_done_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_done_valid),
+      .in_ready (read_done_ready),
+      .in_data  (read_done),
+      .out_valid(held_read_done_valid),
+      .out_ready(held_read_done_ready),
+      .out_data (held_read_done)
+  );
+
+  kyl_rx_slice #(
+      .T    (kyl_out_done_t),
+      .DEPTH(SLICE_DEPTH)
+  ) u_out_done_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_done_valid),
+      .in_ready (out_done_ready),
+      .in_data  (out_done),
+      .out_valid(held_out_done_valid),
+      .out_ready(held_out_done_ready),
+      .out_data (held_out_done)
+  );
+
+  kyl_rx_slice #(
+      .T    (kyl_soft_return_t),
+      .DEPTH(SLICE_DEPTH)
+  ) u_llr_return_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (llr_return_valid),
+      .in_ready (llr_return_ready),
+      .in_data  (llr_return),
+      .out_valid(held_llr_return_valid),
+      .out_ready(held_llr_return_ready),
+      .out_data (held_llr_return)
+  );
+
+  for (genvar core = 0; core < NUM_SOFT; core++) begin : g_soft_slices
+    kyl_rx_slice #(
+        .T    (kyl_dec_result_t),
+        .DEPTH(SLICE_DEPTH)
+    ) u_result_slice (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (soft_result_valid[core]),
+        .in_ready (soft_result_ready[core]),
+        .in_data  (soft_result[core]),
+        .out_valid(held_soft_result_valid[core]),
+        .out_ready(held_soft_result_ready[core]),
+        .out_data (held_soft_result[core])
+    );
+
+    kyl_rx_slice #(
+        .T    (kyl_soft_return_t),
+        .DEPTH(SLICE_DEPTH)
+    ) u_return_slice (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (soft_return_valid[core]),
+        .in_ready (soft_return_ready[core]),
+        .in_data  (soft_return[core]),
+        .out_valid(held_soft_return_valid[core]),
+        .out_ready(held_soft_return_ready[core]),
+        .out_data (held_soft_return[core])
+    );
+  end
+
+  for (genvar core = 0; core < NUM_HARD; core++) begin : g_hard_slices
+    kyl_rx_slice #(
+        .T    (kyl_dec_result_t),
+        .DEPTH(SLICE_DEPTH)
+    ) u_result_slice (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (hard_result_valid[core]),
+        .in_ready (hard_result_ready[core]),
+        .in_data  (hard_result[core]),
+        .out_valid(held_hard_result_valid[core]),
+        .out_ready(held_hard_result_ready[core]),
+        .out_data (held_hard_result[core])
+    );
+  end
 
   // source heads
   logic    [NUM_SOURCES-1:0] source_valid;
@@ -230,38 +345,38 @@ module kyl_job_source
     source_room[SRC_ABORT] = cpl_room;
 
     source_valid[SRC_READ] = queue_valid;
-    source_job[SRC_READ] = queue_head;
+    source_job[SRC_READ] = queue_head.job;
     source_room[SRC_READ] = cpl_room && read_room && release_room;
 
-    source_valid[SRC_READ_DONE] = read_done_valid;
-    source_job[SRC_READ_DONE] = read_done.job;
+    source_valid[SRC_READ_DONE] = held_read_done_valid;
+    source_job[SRC_READ_DONE] = held_read_done.job;
     source_room[SRC_READ_DONE] = cpl_room;
 
-    source_valid[SRC_OUT_DONE] = out_done_valid;
-    source_job[SRC_OUT_DONE] = out_done.job;
-    source_suspended[SRC_OUT_DONE] = out_done.suspended;
+    source_valid[SRC_OUT_DONE] = held_out_done_valid;
+    source_job[SRC_OUT_DONE] = held_out_done.job;
+    source_suspended[SRC_OUT_DONE] = held_out_done.suspended;
     source_room[SRC_OUT_DONE] = cpl_room;
 
-    source_valid[SRC_LLR_RETURN] = llr_return_valid;
-    source_job[SRC_LLR_RETURN] = llr_return.job;
-    source_suspended[SRC_LLR_RETURN] = llr_return.suspended;
+    source_valid[SRC_LLR_RETURN] = held_llr_return_valid;
+    source_job[SRC_LLR_RETURN] = held_llr_return.job;
+    source_suspended[SRC_LLR_RETURN] = held_llr_return.suspended;
     source_room[SRC_LLR_RETURN] = cpl_room;
 
     for (int core = 0; core < NUM_SOFT; core++) begin
-      source_valid[SRC_SOFT_RESULT+core] = soft_result_valid[core];
-      source_job[SRC_SOFT_RESULT+core] = soft_result[core].job;
-      source_suspended[SRC_SOFT_RESULT+core] = soft_result[core].suspended;
+      source_valid[SRC_SOFT_RESULT+core] = held_soft_result_valid[core];
+      source_job[SRC_SOFT_RESULT+core] = held_soft_result[core].job;
+      source_suspended[SRC_SOFT_RESULT+core] = held_soft_result[core].suspended;
       source_room[SRC_SOFT_RESULT+core] = cpl_room;
-      source_valid[SRC_SOFT_RETURN+core] = soft_return_valid[core];
-      source_job[SRC_SOFT_RETURN+core] = soft_return[core].job;
-      source_suspended[SRC_SOFT_RETURN+core] = soft_return[core].suspended;
+      source_valid[SRC_SOFT_RETURN+core] = held_soft_return_valid[core];
+      source_job[SRC_SOFT_RETURN+core] = held_soft_return[core].job;
+      source_suspended[SRC_SOFT_RETURN+core] = held_soft_return[core].suspended;
       source_room[SRC_SOFT_RETURN+core] = cpl_room;
     end
 
     for (int core = 0; core < NUM_HARD; core++) begin
-      source_valid[SRC_RESULT+core] = hard_result_valid[core];
-      source_job[SRC_RESULT+core] = hard_result[core].job;
-      source_suspended[SRC_RESULT+core] = hard_result[core].suspended;
+      source_valid[SRC_RESULT+core] = held_hard_result_valid[core];
+      source_job[SRC_RESULT+core] = held_hard_result[core].job;
+      source_suspended[SRC_RESULT+core] = held_hard_result[core].suspended;
       source_room[SRC_RESULT+core] = cpl_room;
     end
   end
@@ -299,25 +414,31 @@ module kyl_job_source
   assign soft_dispatch_pop_ready = issue && grant[SRC_SOFT_DISPATCH];
   assign abort_ready = issue && grant[SRC_ABORT];
   assign queue_ready = issue && grant[SRC_READ];
-  assign read_done_ready = issue && grant[SRC_READ_DONE];
-  assign out_done_ready = issue && grant[SRC_OUT_DONE];
-  assign llr_return_ready = issue && grant[SRC_LLR_RETURN];
+  assign held_read_done_ready = issue && grant[SRC_READ_DONE];
+  assign held_out_done_ready = issue && grant[SRC_OUT_DONE];
+  assign held_llr_return_ready = issue && grant[SRC_LLR_RETURN];
 
   always_comb begin
     for (int core = 0; core < NUM_SOFT; core++) begin
-      soft_result_ready[core] = issue && grant[SRC_SOFT_RESULT+core];
-      soft_return_ready[core] = issue && grant[SRC_SOFT_RETURN+core];
+      held_soft_result_ready[core] = issue && grant[SRC_SOFT_RESULT+core];
+      held_soft_return_ready[core] = issue && grant[SRC_SOFT_RETURN+core];
     end
     for (int core = 0; core < NUM_HARD; core++) begin
-      hard_result_ready[core] = issue && grant[SRC_RESULT+core];
+      held_hard_result_ready[core] = issue && grant[SRC_RESULT+core];
     end
   end
 
-  // an event is timed from the cycle its source first offered it, so the cycles it waits for
-  // the event stage are not charged to the job's execution
+  // An event is timed from the cycle its input register took it, the cycle before the register
+  // offers it here, so the cycles it waits for the event stage are not charged to the job's
+  // execution.
   logic   [NUM_SOURCES-1:0] source_waiting;
   stamp_t [NUM_SOURCES-1:0] source_offered;
   stamp_t                   offered_at;
+  stamp_t                   taken_at;
+
+  always_ff @(posedge clk) begin
+    taken_at <= now;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,13 +451,13 @@ module kyl_job_source
   always_ff @(posedge clk) begin
     for (int source = 0; source < NUM_SOURCES; source++) begin
       if (!source_waiting[source]) begin
-        source_offered[source] <= now;
+        source_offered[source] <= taken_at;
       end
     end
   end
 
   always_comb begin
-    offered_at = now;
+    offered_at = taken_at;
     for (int source = 0; source < NUM_SOURCES; source++) begin
       if (grant[source] && source_waiting[source]) begin
         offered_at = source_offered[source];
@@ -356,7 +477,7 @@ module kyl_job_source
     // a read counts as in from the end of its last packet, not from its turn here, and a dispatch
     // from its own cycle
     if (grant[SRC_READ_DONE]) begin
-      event_data.taken = read_done.ready_at;
+      event_data.taken = held_read_done.ready_at;
     end else if (grant[SRC_DISPATCH]) begin
       event_data.taken = dispatch_head.taken;
     end else if (grant[SRC_SOFT_DISPATCH]) begin
@@ -366,8 +487,8 @@ module kyl_job_source
     end else begin
       event_data.taken = offered_at;
     end
-    event_data.read_done = read_done;
-    event_data.out_done  = out_done;
+    event_data.read_done = held_read_done;
+    event_data.out_done  = held_out_done;
     for (int source = 0; source < NUM_SOURCES; source++) begin
       if (grant[source]) begin
         event_data.job       = source_job[source];
@@ -377,7 +498,7 @@ module kyl_job_source
     event_data.core      = dispatch_head.core;
     event_data.soft_core = soft_dispatch_head.core;
     event_data.ctx       = soft_dispatch_head.ctx;
-    event_data.result    = hard_result[0];
+    event_data.result    = held_hard_result[0];
     event_data.kind      = EVENT_HARD_RESULT;
 
     if (grant[SRC_DISPATCH]) begin
@@ -398,7 +519,7 @@ module kyl_job_source
       for (int core = 0; core < NUM_SOFT; core++) begin
         if (grant[SRC_SOFT_RESULT+core]) begin
           event_data.kind   = EVENT_SOFT_RESULT;
-          event_data.result = soft_result[core];
+          event_data.result = held_soft_result[core];
         end
         if (grant[SRC_SOFT_RETURN+core]) begin
           event_data.kind = EVENT_SOFT_RETURN;
@@ -406,7 +527,7 @@ module kyl_job_source
       end
       for (int core = 0; core < NUM_HARD; core++) begin
         if (grant[SRC_RESULT+core]) begin
-          event_data.result = hard_result[core];
+          event_data.result = held_hard_result[core];
           event_data.core   = hcore_id_t'(core);
         end
       end

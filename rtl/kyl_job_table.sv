@@ -5,101 +5,101 @@ module kyl_job_table
     parameter type sub_t = kyl_sub_t,
     parameter type cpl_t = kyl_cpl_t
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
     // submission
-    input  logic                                                sub_valid,
-    output logic                                                sub_ready,
-    input  sub_t                                                sub_data,
+    input  logic                                                 sub_valid,
+    output logic                                                 sub_ready,
+    input  sub_t                                                 sub_data,
     // binding
-    input  logic             [ NUM_PROFILES-1:0]                cur_profile_bank,
-    input  gen_t             [ NUM_PROFILES-1:0]                cur_profile_gen,
-    input  logic             [ NUM_PROFILES-1:0]                prof_valid,
-    input  logic                                                cur_llr_bank,
-    input  logic                                                cur_retry_bank,
-    output logic                                                ref_inc_valid,
-    output prof_idx_t                                           ref_inc_profile,
-    output kyl_binding_t                                        ref_inc_binding,
-    output logic                                                ref_dec_valid,
-    output prof_idx_t                                           ref_dec_profile,
-    output kyl_binding_t                                        ref_dec_binding,
+    input  logic              [ NUM_PROFILES-1:0]                cur_profile_bank,
+    input  gen_t              [ NUM_PROFILES-1:0]                cur_profile_gen,
+    input  logic              [ NUM_PROFILES-1:0]                prof_valid,
+    input  logic                                                 cur_llr_bank,
+    input  logic                                                 cur_retry_bank,
+    output logic                                                 ref_inc_valid,
+    output prof_idx_t                                            ref_inc_profile,
+    output kyl_binding_t                                         ref_inc_binding,
+    output logic                                                 ref_dec_valid,
+    output prof_idx_t                                            ref_dec_profile,
+    output kyl_binding_t                                         ref_dec_binding,
     // retry lookup and profile headers
-    output logic                                                retry_bank,
-    output logic             [      RETRY_W-1:0]                retry_list,
-    output logic             [RETRY_INDEX_W-1:0]                retry_index,
-    input  logic             [     OFFSET_W-1:0]                retry_offset,
-    input  logic             [  RETRY_LEN_W-1:0]                retry_length,
-    input  kyl_prof_hdr_t    [ NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr,
+    output logic                                                 retry_bank,
+    output logic              [      RETRY_W-1:0]                retry_list,
+    output logic              [RETRY_INDEX_W-1:0]                retry_index,
+    input  logic              [     OFFSET_W-1:0]                retry_offset,
+    input  logic              [  RETRY_LEN_W-1:0]                retry_length,
+    input  kyl_prof_hdr_t     [ NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr,
     // elections
-    output logic             [     NUM_JOBS-1:0]                hard_eligible,
-    output logic             [     NUM_JOBS-1:0]                soft_eligible,
-    output logic             [     NUM_JOBS-1:0]                job_abort_mark,
-    output job_class_e       [     NUM_JOBS-1:0]                job_class,
-    output stamp_t           [     NUM_JOBS-1:0]                job_deadline,
-    output stamp_t           [     NUM_JOBS-1:0]                job_since,
-    output stamp_t                                              now,
+    output logic              [     NUM_JOBS-1:0]                hard_eligible,
+    output logic              [     NUM_JOBS-1:0]                soft_eligible,
+    output logic              [     NUM_JOBS-1:0]                job_abort_mark,
+    output job_class_e        [     NUM_JOBS-1:0]                job_class,
+    output stamp_t            [     NUM_JOBS-1:0]                job_deadline,
+    output stamp_t            [     NUM_JOBS-1:0]                job_since,
+    output stamp_t                                               now,
     // dispatch, always taken
-    input  logic                                                hard_dispatch_valid,
-    input  job_id_t                                             hard_dispatch_job,
-    input  hcore_id_t                                           hard_dispatch_core,
-    input  logic                                                soft_dispatch_valid,
-    input  job_id_t                                             soft_dispatch_job,
-    input  soft_idx_t                                           soft_dispatch_core,
-    input  ctx_idx_t                                            soft_dispatch_ctx,
+    input  logic                                                 hard_dispatch_valid,
+    input  job_id_t                                              hard_dispatch_job,
+    input  hcore_id_t                                            hard_dispatch_core,
+    input  logic                                                 soft_dispatch_valid,
+    input  job_id_t                                              soft_dispatch_job,
+    input  soft_idx_t                                            soft_dispatch_core,
+    input  ctx_idx_t                                             soft_dispatch_ctx,
     // launches
-    output logic                                                launch_valid,
-    input  logic                                                launch_ready,
-    output kyl_hard_launch_t                                    launch_data,
-    output logic                                                soft_launch_valid,
-    input  logic                                                soft_launch_ready,
-    output kyl_soft_launch_t                                    soft_launch,
+    output logic                                                 launch_valid,
+    input  logic                                                 launch_ready,
+    output kyl_hard_launch_t                                     launch_data,
+    output logic                                                 soft_launch_valid,
+    input  logic                                                 soft_launch_ready,
+    output kyl_soft_launch_t                                     soft_launch,
     // reads
-    output logic                                                read_req_valid,
-    input  logic                                                read_req_ready,
-    output kyl_read_req_t                                       read_req,
-    input  logic                                                read_done_valid,
-    output logic                                                read_done_ready,
-    input  kyl_read_done_t                                      read_done,
-    output logic                                                slot_release_valid,
-    output logic             [ SLOT_COUNT_W-1:0]                slot_release_count,
-    output slot_t            [              2:0]                slot_release_slots,
+    output logic                                                 read_req_valid,
+    input  logic                                                 read_req_ready,
+    output kyl_read_req_t                                        read_req,
+    input  logic                                                 read_done_valid,
+    output logic                                                 read_done_ready,
+    input  kyl_read_done_t                                       read_done,
+    output logic                                                 slot_release_valid,
+    output logic              [ SLOT_COUNT_W-1:0]                slot_release_count,
+    output slot_t             [              2:0]                slot_release_slots,
     // results and returns
-    input  logic             [     NUM_HARD-1:0]                hard_result_valid,
-    output logic             [     NUM_HARD-1:0]                hard_result_ready,
-    input  kyl_dec_result_t  [     NUM_HARD-1:0]                hard_result,
-    input  logic             [     NUM_SOFT-1:0]                soft_result_valid,
-    output logic             [     NUM_SOFT-1:0]                soft_result_ready,
-    input  kyl_dec_result_t  [     NUM_SOFT-1:0]                soft_result,
-    input  logic             [     NUM_SOFT-1:0]                soft_return_valid,
-    output logic             [     NUM_SOFT-1:0]                soft_return_ready,
-    input  kyl_soft_return_t [     NUM_SOFT-1:0]                soft_return,
-    input  logic                                                llr_return_valid,
-    output logic                                                llr_return_ready,
-    input  kyl_soft_return_t                                    llr_return,
-    input  logic                                                out_done_valid,
-    output logic                                                out_done_ready,
-    input  kyl_out_done_t                                       out_done,
+    input  logic              [     NUM_HARD-1:0]                hard_result_valid,
+    output logic              [     NUM_HARD-1:0]                hard_result_ready,
+    input  kyl_dec_result_t   [     NUM_HARD-1:0]                hard_result,
+    input  logic              [     NUM_SOFT-1:0]                soft_result_valid,
+    output logic              [     NUM_SOFT-1:0]                soft_result_ready,
+    input  kyl_dec_result_t   [     NUM_SOFT-1:0]                soft_result,
+    input  logic              [     NUM_SOFT-1:0]                soft_return_valid,
+    output logic              [     NUM_SOFT-1:0]                soft_return_ready,
+    input  kyl_soft_return_t  [     NUM_SOFT-1:0]                soft_return,
+    input  logic                                                 llr_return_valid,
+    output logic                                                 llr_return_ready,
+    input  kyl_soft_return_t                                     llr_return,
+    input  logic                                                 out_done_valid,
+    output logic                                                 out_done_ready,
+    input  kyl_out_done_t                                        out_done,
     // completion
-    output logic                                                cpl_valid,
-    input  logic                                                cpl_ready,
-    output cpl_t                                                cpl_data,
+    output logic                                                 cpl_valid,
+    input  logic                                                 cpl_ready,
+    output cpl_t                                                 cpl_data,
     // read-level tracking
     input  level_t            [   NUM_GROUPS-1:0]                group_shift,
-    output logic                                                sample_valid,
-    output kyl_track_sample_t                                   sample,
+    output logic                                                 sample_valid,
+    output kyl_track_sample_t                                    sample,
     // control
-    input  logic                                                abort_valid,
-    input  job_id_t                                             abort_job,
-    output logic                                                abort_ack,
-    output logic                                                abort_refused,
-    output logic                                                evt_dup,
-    output job_id_t                                             dup_job,
-    output logic                                                evt_rejected,
-    output logic                                                evt_miscorrection,
-    output logic                                                evt_uncorrectable,
-    output logic             [     NUM_HARD-1:0]                evt_hard_decode,
-    output logic             [     NUM_HARD-1:0]                evt_hard_fail,
-    output logic                                                evt_completion
+    input  logic                                                 abort_valid,
+    input  job_id_t                                              abort_job,
+    output logic                                                 abort_ack,
+    output logic                                                 abort_refused,
+    output logic                                                 evt_dup,
+    output job_id_t                                              dup_job,
+    output logic                                                 evt_rejected,
+    output logic                                                 evt_miscorrection,
+    output logic                                                 evt_uncorrectable,
+    output logic              [     NUM_HARD-1:0]                evt_hard_decode,
+    output logic              [     NUM_HARD-1:0]                evt_hard_fail,
+    output logic                                                 evt_completion
 );
 
   // completion queue entry with what is released as it leaves
@@ -207,18 +207,20 @@ module kyl_job_table
   assign abort_take    = abort_ack && abort_live;
 
   // stage 0: one event a cycle, an admission first
-  logic       queue_push;
-  logic       issue;
-  job_event_t granted;
-  job_event_t s0_event;
-  logic       s1_valid;
-  job_event_t s1_event;
-  sub_t       s1_sub;
-  logic       cpl_room;
-  logic       read_room;
-  logic       launch_room;
-  logic       soft_launch_room;
-  logic       release_room;
+  logic          queue_push;
+  read_entry_t   queue_entry;
+  retry_lookup_t queue_lookup;
+  logic          issue;
+  job_event_t    granted;
+  job_event_t    s0_event;
+  logic          s1_valid;
+  job_event_t    s1_event;
+  sub_t          s1_sub;
+  logic          cpl_room;
+  logic          read_room;
+  logic          launch_room;
+  logic          soft_launch_room;
+  logic          release_room;
 
   kyl_job_source u_source (
       .clk                (clk),
@@ -241,7 +243,8 @@ module kyl_job_table
       .abort_job          (abort_job),
       .job_since          (job_since),
       .queue_push         (queue_push),
-      .queue_job          (s2_job),
+      .queue_entry        (queue_entry),
+      .queue_lookup       (queue_lookup),
       .read_done_valid    (read_done_valid),
       .read_done_ready    (read_done_ready),
       .read_done          (read_done),
@@ -359,6 +362,30 @@ module kyl_job_table
     end
   end
 
+  // The retry lookup leaves flops in stage 1 and its answer enters flops for stage 2. A submission
+  // looks up the length of its list in the current bank, a read the offset of its step.
+  retry_lookup_t                   lookup;
+  logic          [   OFFSET_W-1:0] lookup_offset;
+  logic          [RETRY_LEN_W-1:0] lookup_length;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup        <= '0;
+      lookup_offset <= '0;
+      lookup_length <= '0;
+    end else begin
+      lookup <= submit_hold ?
+      '{bank: cur_retry_bank, list: sub_data.retry_list, index: '0}
+      : queue_lookup;
+      lookup_offset <= retry_offset;
+      lookup_length <= retry_length;
+    end
+  end
+
+  assign retry_bank  = lookup.bank;
+  assign retry_list  = lookup.list;
+  assign retry_index = lookup.index;
+
   // a duplicate loads stage 1 too, with its valid bit low
   always_ff @(posedge clk) begin
     if (submit_hold || issue) begin
@@ -393,11 +420,6 @@ module kyl_job_table
       .stored_totals(stored_totals),
       .level_shift  (s1_bound_shift),
       .prof_hdr0    (prof_hdr0),
-      .retry_bank   (retry_bank),
-      .retry_list   (retry_list),
-      .retry_index  (retry_index),
-      .retry_offset (retry_offset),
-      .retry_length (retry_length),
       .outcome      (s1_outcome)
   );
 
@@ -419,6 +441,8 @@ module kyl_job_table
   // stage 2: time totals, write-back and outputs
   logic             aborted;
   logic             complete;
+  logic             admission_rejected;
+  step_t            read_step;
   cpl_t             record;
   cpl_entry_t       cpl_push_data;
   kyl_read_req_t    read_push_data;
@@ -436,21 +460,35 @@ module kyl_job_table
   kyl_job_commit #(
       .cpl_t(cpl_t)
   ) u_commit (
-      .job             (s2_job),
-      .outcome         (s2_outcome),
-      .aborted         (aborted),
-      .write_entry     (write_entry),
-      .wait_sum        (wait_sum),
-      .exec_sum        (exec_sum),
-      .record          (record),
-      .read_data       (read_push_data),
-      .launch_data     (launch_push_data),
-      .soft_launch_data(soft_launch_push_data)
+      .job               (s2_job),
+      .outcome           (s2_outcome),
+      .aborted           (aborted),
+      .retry_offset      (lookup_offset),
+      .retry_length      (lookup_length),
+      .admission_rejected(admission_rejected),
+      .write_entry       (write_entry),
+      .wait_sum          (wait_sum),
+      .exec_sum          (exec_sum),
+      .record            (record),
+      .read_data         (read_push_data),
+      .launch_data       (launch_push_data),
+      .soft_launch_data  (soft_launch_push_data)
   );
 
   assign update_valid = s2_valid && s2_outcome.set_state;
   assign update_state = aborted ? JOB_DONE : s2_outcome.next_state;
-  assign queue_push   = s2_valid && s2_outcome.enqueue && !aborted;
+  assign queue_push = s2_valid && s2_outcome.enqueue && !aborted;
+
+  // the read queue carries the lookup of the offset of the step the job reads next
+  assign read_step = s2_outcome.advance ? s2_outcome.next_step : s2_outcome.entry.step;
+  assign queue_entry = '{
+          job: s2_job,
+          lookup: '{
+              bank: s2_outcome.entry.binding.retry_bank,
+              list: s2_outcome.entry.retry_list,
+              index: RETRY_INDEX_W'(read_step - 1'b1)
+          }
+      };
 
   // stage 3: high halves of the totals, their write and the completion record
   logic       s3_write;
@@ -494,16 +532,16 @@ module kyl_job_table
   end
 
   always_comb begin
-    cpl_push_data            = '0;
-    cpl_push_data.record     = record;
+    cpl_push_data             = '0;
+    cpl_push_data.record      = record;
     cpl_push_data.track_group = s2_outcome.entry.track_group;
     cpl_push_data.track_en    = s2_outcome.entry.track_en;
     cpl_push_data.read_shift  = s2_outcome.entry.read_shift;
-    cpl_push_data.counted    = !s2_outcome.entry.rejected;
-    cpl_push_data.profile    = s2_outcome.entry.profile;
-    cpl_push_data.binding    = s2_outcome.entry.binding;
-    cpl_push_data.slot_count = s2_outcome.entry.slot_count;
-    cpl_push_data.slots      = s2_outcome.entry.slots;
+    cpl_push_data.counted     = !s2_outcome.entry.rejected;
+    cpl_push_data.profile     = s2_outcome.entry.profile;
+    cpl_push_data.binding     = s2_outcome.entry.binding;
+    cpl_push_data.slot_count  = s2_outcome.entry.slot_count;
+    cpl_push_data.slots       = s2_outcome.entry.slots;
   end
 
   kyl_job_outq #(
@@ -548,9 +586,9 @@ module kyl_job_table
   );
 
   // ids and references are freed as the record leaves the completion queue
-  assign free_valid      = cpl_valid && cpl_ready;
-  assign cpl_data        = cpl_head.record;
-  assign ref_dec_valid   = free_valid && cpl_head.counted;
+  assign free_valid = cpl_valid && cpl_ready;
+  assign cpl_data = cpl_head.record;
+  assign ref_dec_valid = free_valid && cpl_head.counted;
   assign ref_dec_profile = cpl_head.profile;
   assign ref_dec_binding = cpl_head.binding;
 
@@ -564,14 +602,15 @@ module kyl_job_table
           corr_1to0: cpl_data.corr_1to0
       };
 
-  // references of an admitted job, raised in the cycle after the banks were sampled
-  logic s1_submit;
+  // references of an admitted job, raised two cycles after the banks were sampled, once the
+  // length of its retry list is in
+  logic s2_submit;
 
-  assign s1_submit       = s1_valid && (s1_event.kind == EVENT_SUBMIT);
-  assign ref_inc_valid   = s1_submit && !s1_outcome.entry.rejected;
-  assign ref_inc_profile = s1_sub.profile;
-  assign ref_inc_binding = s1_event.binding;
-  assign evt_rejected    = s1_submit && s1_outcome.entry.rejected;
+  assign s2_submit       = s2_valid && s2_outcome.admission;
+  assign ref_inc_valid   = s2_submit && !admission_rejected;
+  assign ref_inc_profile = s2_outcome.entry.profile;
+  assign ref_inc_binding = s2_outcome.entry.binding;
+  assign evt_rejected    = s2_submit && admission_rejected;
 
   // counter events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -642,6 +681,18 @@ module kyl_job_table
   assert property (@(posedge clk) disable iff (!rst_n)
     s1_valid && s1_event.kind == EVENT_ABORT |-> s1_event.taken == job_since[s1_event.job])
   else $error("kyl_job_table: abort of job %0d timed from another cycle", s1_event.job);
+
+  // the retry lookup of stage 1 is the one of its event
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && (s1_event.kind == EVENT_SUBMIT) |->
+    (lookup.bank == s1_event.binding.retry_bank) && (lookup.list == s1_sub.retry_list))
+  else $error("kyl_job_table: admission of job %0d looks up another list", s1_event.job);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && (s1_event.kind == EVENT_READ) && (stored.step != STEP_FIRST) &&
+    (stored.step != STEP_SOFT) |->
+    (lookup.bank == stored.binding.retry_bank) && (lookup.list == stored.retry_list) &&
+    (lookup.index == RETRY_INDEX_W'(stored.step - 1'b1)))
+  else $error("kyl_job_table: read of job %0d looks up another offset", s1_event.job);
 
   // one payload event per cycle, never two of one job in flight
   assert property (@(posedge clk) disable iff (!rst_n) !(submit_hold && issue))
@@ -764,9 +815,9 @@ module kyl_job_table
       if (submit_take) record_owed[sub_data.job] <= 1'b1;
       if (complete) record_queued[s2_job] <= 1'b1;
       if (ref_inc_valid) begin
-        refs_held[s1_event.job]    <= 1'b1;
-        refs_profile[s1_event.job] <= ref_inc_profile;
-        refs_binding[s1_event.job] <= ref_inc_binding;
+        refs_held[s2_job]    <= 1'b1;
+        refs_profile[s2_job] <= ref_inc_profile;
+        refs_binding[s2_job] <= ref_inc_binding;
       end
     end
   end
@@ -786,8 +837,8 @@ module kyl_job_table
   assert property (@(posedge clk) disable iff (!rst_n)
     soft_dispatch_valid |-> record_owed[soft_dispatch_job] && !record_queued[soft_dispatch_job])
   else $error("kyl_job_table: soft dispatch of job %0d after its completion", soft_dispatch_job);
-  assert property (@(posedge clk) disable iff (!rst_n) ref_inc_valid |-> !refs_held[s1_event.job])
-  else $error("kyl_job_table: references of job %0d raised twice", s1_event.job);
+  assert property (@(posedge clk) disable iff (!rst_n) ref_inc_valid |-> !refs_held[s2_job])
+  else $error("kyl_job_table: references of job %0d raised twice", s2_job);
   assert property (@(posedge clk) disable iff (!rst_n)
     free_valid |-> (ref_dec_valid == refs_held[cpl_data.job]) &&
     (!ref_dec_valid || ((ref_dec_profile == refs_profile[cpl_data.job]) &&
@@ -880,11 +931,10 @@ module kyl_job_table
 
   always_ff @(posedge clk) begin
     if (submit_take) begin
-      track_en_model[sub_data.job]    <= sub_data.track_en;
+      track_en_model[sub_data.job] <= sub_data.track_en;
       track_group_model[sub_data.job] <= sub_data.track_group;
-      read_shift_model[sub_data.job]  <= sub_data.read_shift;
-      bound_model[sub_data.job]       <= group_shift[sub_data.track_group] &
-          {LEVEL_W{sub_data.track_en}};
+      read_shift_model[sub_data.job] <= sub_data.read_shift;
+      bound_model[sub_data.job] <= group_shift[sub_data.track_group] & {LEVEL_W{sub_data.track_en}};
     end
   end
 
