@@ -102,8 +102,12 @@ module kyl_recovery_alloc
   assign gather_entry = '{job: intake_job, background: intake_background};
   assign reread_entry = '{job: intake_job, slot: intake_slot};
 
-  assign intake_ready = host_push_ready && background_push_ready &&
-      gather_push_ready && reread_push_ready;
+  // No queue can fill, because a job has at most one read outstanding, so the intake is ready in
+  // every cycle out of reset. The ready is a flop of its own to keep logic off the job table's port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) intake_ready <= 1'b0;
+    else intake_ready <= 1'b1;
+  end
 
   assign reread_push = intake_valid && intake_ready && intake_holds_slot;
   assign gather_push = intake_valid && intake_ready && !intake_holds_slot && intake_three;
@@ -398,6 +402,10 @@ module kyl_recovery_alloc
   // handshakes and invariants
   a_intake_never_waits :
   assert property (intake_valid |-> intake_ready);
+
+  a_intake_room :
+  assert property (intake_valid |-> host_push_ready && background_push_ready &&
+                   gather_push_ready && reread_push_ready);
 
   a_free_count :
   assert property (free_total == COUNT_W'($countones(slot_free)));
