@@ -58,6 +58,19 @@ module kyl_ingest
     end
   end
 
+  // arm register, so the arm enters flops only
+  logic          armed_valid;
+  kyl_slot_arm_t armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_valid <= 1'b0;
+    else armed_valid <= arm_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    armed <= arm;
+  end
+
   // tag check, every slot against its own open request
   slot_state_t                 slot_state    [NUM_SLOTS];
   beat_idx_t                   current_count;
@@ -97,12 +110,12 @@ module kyl_ingest
       for (int s = 0; s < NUM_SLOTS; s++) slot_state[s] <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (arm_valid && (arm.slot == slot_t'(s))) begin
+        if (armed_valid && (armed.slot == slot_t'(s))) begin
           slot_state[s].open      <= 1'b1;
-          slot_state[s].seq       <= arm.seq;
-          slot_state[s].epoch     <= arm.epoch;
-          slot_state[s].sense_idx <= arm.sense_idx;
-          slot_state[s].beats     <= arm.beats;
+          slot_state[s].seq       <= armed.seq;
+          slot_state[s].epoch     <= armed.epoch;
+          slot_state[s].sense_idx <= armed.sense_idx;
+          slot_state[s].beats     <= armed.beats;
           slot_state[s].count     <= '0;
           slot_state[s].failed    <= 1'b0;
         end else if (advance && slot_match[s]) begin
@@ -134,6 +147,13 @@ module kyl_ingest
     end
   end
 
+  // The end is reported from a flop in the first cycle of its write, so a write that port 0 refused
+  // would not report it twice. Port 0 never refuses, so the write always goes in that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) done_valid <= 1'b0;
+    else done_valid <= advance && match && packet_end;
+  end
+
   always_ff @(posedge clk) begin
     if (update) begin
       sb_req.write <= 1'b1;
@@ -143,10 +163,9 @@ module kyl_ingest
     end
   end
 
-  assign sb_req_valid = write_valid;
-  assign done_valid = end_valid && advance;
+  assign sb_req_valid   = write_valid;
   assign evt_read_error = end_valid && advance && done.read_error;
-  assign evt_tag_drop = drop_valid && advance;
+  assign evt_tag_drop   = drop_valid && advance;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk);
@@ -158,13 +177,13 @@ module kyl_ingest
   assert property (sb_req_valid |-> sb_req_ready);
 
   a_arm_closed_slot :
-  assert property (arm_valid |-> !slot_state[arm.slot].open);
+  assert property (armed_valid |-> !slot_state[armed.slot].open);
 
   a_arm_length :
-  assert property (arm_valid |-> arm.beats != '0 && arm.beats <= beat_count_t'(SLOT_BEATS));
+  assert property (armed_valid |-> armed.beats != '0 && armed.beats <= beat_count_t'(SLOT_BEATS));
 
   a_arm_not_beside_beat :
-  assert property (arm_valid && update |-> arm.slot != beat_tag.slot);
+  assert property (armed_valid && update |-> armed.slot != beat_tag.slot);
 
   a_count_in_range :
   assert property (update |-> {1'b0, current_count} < slot_state[beat_tag.slot].beats);
@@ -174,6 +193,9 @@ module kyl_ingest
 
   a_end_with_write :
   assert property (done_valid |-> sb_req_valid);
+
+  a_end_once :
+  assert property (done_valid == (end_valid && $past(advance)));
 `endif
 
 endmodule
