@@ -44,11 +44,11 @@ Ports
    * - ``retry_bank``, ``retry_list``, ``retry_index``
      - out
      - 1, 3, 4
-     - retry lookup
+     - retry lookup, from flops
    * - ``retry_offset``, ``retry_length``
      - in
      - 8, 4
-     - answer of the retry lookup in the same cycle
+     - answer of the retry lookup, taken into flops at the end of the lookup's cycle
    * - ``prof_hdr``
      - in
      - ``kyl_prof_hdr_t`` [4][2]
@@ -94,7 +94,7 @@ Ports
    * - ``read_done_valid``, ``read_done_ready``, ``read_done``
      - in, out, in
      - ``kyl_read_done_t``
-     - read of a step ended
+     - read of a step ended, through an input register
    * - ``slot_release_valid``, ``slot_release_count``, ``slot_release_slots``
      - out
      - 1, 2, 3 × 6
@@ -102,23 +102,23 @@ Ports
    * - ``hard_result_valid``, ``hard_result_ready``, ``hard_result``
      - in, out, in
      - [6], ``kyl_dec_result_t``
-     - failed decode of each hard core
+     - failed decode of each hard core, through an input register
    * - ``soft_result_valid``, ``soft_result_ready``, ``soft_result``
      - in, out, in
      - [2], ``kyl_dec_result_t``
-     - failed decode of each soft core
+     - failed decode of each soft core, through an input register
    * - ``soft_return_valid``, ``soft_return_ready``, ``soft_return``
      - in, out, in
      - [2], ``kyl_soft_return_t``
-     - job handed back by each soft core
+     - job handed back by each soft core, through an input register
    * - ``llr_return_valid``, ``llr_return_ready``, ``llr_return``
      - in, out, in
      - ``kyl_soft_return_t``
-     - job handed back by the LLR generator
+     - job handed back by the LLR generator, through an input register
    * - ``out_done_valid``, ``out_done_ready``, ``out_done``
      - in, out, in
      - ``kyl_out_done_t``
-     - output of a step written
+     - output of a step written, through an input register
    * - ``cpl_valid``, ``cpl_ready``, ``cpl_data``
      - out, in, out
      - ``cpl_t``
@@ -142,6 +142,14 @@ Ports
 
 The type parameters ``sub_t`` and ``cpl_t`` default to ``kyl_sub_t`` and ``kyl_cpl_t``. A
 replacement must have at least the fields of the default, with the same names and widths.
+
+Each of the thirteen event channels from other units (``read_done``, ``out_done``, ``llr_return``,
+and ``hard_result``, ``soft_result`` and ``soft_return`` of every core) enters the table through a
+``kyl_rx_slice`` of two entries. Its ready is a flop and its valid and data pins go straight into
+flops, so the whole channel is registered at the table's side. The register takes a beat in every
+cycle while the event stage keeps up, and it offers a beat to the event stage in the cycle after
+the handshake. The retry lookup to the profile store is registered in both directions as well, as
+described under Event pipeline.
 
 .. list-table:: ``kyl_sched``
    :header-rows: 1
@@ -283,8 +291,8 @@ The wait and execution totals are held in the totals RAM, which every event that
 also writes, one cycle later.
 
 The retry list length is looked up once at admission, in the bound retry bank. Later steps use the
-stored length, and a re-read looks up its offset in the bound bank. Both are stable because the bank
-keeps a nonzero reference count while the job is live.
+stored length, and a re-read looks up its offset in the bound bank when its read event issues. Both
+are stable because the bank keeps a nonzero reference count while the job is live.
 
 Event pipeline
 --------------
@@ -312,22 +320,22 @@ event queues. In any other cycle the sources below are served in rotation.
    * - read queue (128 entries)
      - read of a step, or completion of a job that never reads
      - completion, read request and release queues
-   * - ``read_done``
+   * - input register of ``read_done``
      - read done
      - completion queue
-   * - ``out_done``
+   * - input register of ``out_done``
      - out done
      - completion queue
-   * - ``llr_return``
+   * - input register of ``llr_return``
      - return
      - completion queue
-   * - ``soft_result`` of soft core 0 and 1
+   * - input registers of ``soft_result`` of soft core 0 and 1
      - failed soft decode
      - completion queue
-   * - ``soft_return`` of soft core 0 and 1
+   * - input registers of ``soft_return`` of soft core 0 and 1
      - return
      - completion queue
-   * - ``hard_result`` of hard core 0 to 5
+   * - input registers of ``hard_result`` of hard core 0 to 5
      - failed hard decode
      - completion queue
 
@@ -338,12 +346,20 @@ most one dispatch waiting for its load start, and the soft dispatch queue never 
 scheduler dispatches only to a free context and there are four. The abort and read queues never
 fill, because a job waits in at most one of them.
 
-Stage 1 decides the outcome from the event and the entry. It drives the retry lookup, computes the
-packet length from the profile header of the bound bank, and forms the low 16 bits of the event time
-less the timestamp and of that difference less the event's suspended cycles, each with its borrow.
-Stage 2 forms the high 16 bits of both differences and adds the low halves of the wait and execution
-parts to the totals. It also writes the entry back to the payload RAM, updates the job state and
-pushes the read request, launch or release. Stage 3 adds the high halves, saturates both totals,
+Stage 1 decides the outcome from the event and the entry. It computes the packet length from the
+profile header of the bound bank, and forms the low 16 bits of the event time less the timestamp
+and of that difference less the event's suspended cycles, each with its borrow. Stage 2 forms the
+high 16 bits of both differences and adds the low halves of the wait and execution parts to the
+totals. It also writes the entry back to the payload RAM, updates the job state and pushes the read
+request, launch or release.
+
+The retry lookup leaves flops loaded in stage 0 and is sent during stage 1, and its answer enters
+flops at the end of stage 1 for stage 2. A submission looks up its list in the current retry bank,
+for the length. A read looks up the offset of its step in the bound bank. The payload of the read
+arrives only in stage 1, so every entry of the read queue carries the lookup of its job's next read
+(bound retry bank, retry list and the step less one), which the event that queues the job forms in
+its stage 2. Stage 2 then checks the start step of an admission against the length, stores the
+length and the rejected flag with the entry, and places the offset in the read request. Stage 3 adds the high halves, saturates both totals,
 writes them to the totals RAM and places them in the completion record, which enters the completion
 queue from there. The completion queue counts that record with the events of stages 1 and 2 when it
 decides whether an event may issue. The time arithmetic is split in halves because a 32-bit carry
@@ -468,10 +484,11 @@ Admission and completion
 
 A submission whose id is live is dropped. ``evt_dup`` pulses with ``dup_job`` in the next cycle.
 Any other submission binds to the current profile bank and generation, LLR bank and retry bank of
-its cycle. Its descriptor is checked in the next cycle, in stage 1. For a job that passes,
-``ref_inc`` names the profile and binding in that cycle. For a job that fails, ``evt_rejected``
-pulses instead, and the job holds no references. The absolute deadline is the submission cycle plus
-``deadline``.
+its cycle. Its descriptor is checked in stages 1 and 2, the start step in stage 2 because the
+length of its retry list comes back from the registered lookup then. For a job that passes,
+``ref_inc`` names the profile and binding two cycles after the submission, in stage 2. For a job
+that fails, ``evt_rejected`` pulses instead, in the same cycle, and the job holds no references.
+The absolute deadline is the submission cycle plus ``deadline``.
 
 The record is built in stage 2 and, after stage 3, waits in the completion queue of the table. In
 the cycle that ``kyl_cpl`` takes it, the state returns to free and ``ref_dec`` names the profile and
@@ -522,9 +539,12 @@ there.
      -
 
 ``ready_at`` is the cycle in which recovery saw the read's last packet end, so the cycles that the
-read's completion spends queued in recovery and in the event pipeline count as wait. The offer cycle
-is the first cycle in which the source offered the event. A register per event source holds it while
-the source waits for the event stage, so that wait is not charged to execution. A failed decode
+read's completion spends queued in recovery, in the input register and in the event pipeline count
+as wait. The offer cycle is the cycle before the one in which the event first stands at the head of
+its input register. That is the cycle of the handshake on the port, and so the first cycle in
+which the source offered the event, unless the input register still held an earlier event of the
+same source. A register per event source holds the offer cycle while the event waits for the event
+stage, so that wait is not charged to execution. A failed decode
 leaves the job soft-ready with the offer cycle as its timestamp, so the cycles up to the soft
 dispatch count as wait, and a returned job does the same. ``suspended`` is the number of cycles the
 job spent suspended in its soft context, which the core reports with every result, return and

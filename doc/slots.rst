@@ -45,7 +45,8 @@ Allocator
 ---------
 
 A read request (``kyl_read_req_t``) is always accepted in the cycle it is offered, and joins one of
-four queues in order of arrival.
+four queues in order of arrival. ``read_req_ready`` is a flop that is high in every cycle out of
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -95,9 +96,10 @@ Nothing is issued while the sense request FIFO (``sense_req_fifo_depth`` entries
 build) together with the packet in the issue stage would fill it. Back-pressure on the sense request
 port therefore stops new grants only. Releases, packet ends and read completions go on.
 
-A grant in cycle t reads the request's fields from a payload memory indexed by job, arms the slot in
-ingest and pushes the sense request in cycle t + 1. The request is offered on ``sreq_valid`` from
-cycle t + 2. A read request accepted in cycle t can be granted in cycle t + 1 at the earliest, or
+A grant in cycle t reads the request's fields from a payload memory indexed by job, sends the arm
+to ingest and pushes the sense request in cycle t + 1. The request is offered on ``sreq_valid`` from
+cycle t + 2. Ingest takes the arm into its input register in cycle t + 2, so the slot is open from
+cycle t + 3, before any beat of the packet can reach the check stage. A read request accepted in cycle t can be granted in cycle t + 1 at the earliest, or
 in cycle t + 2 for a gathering request.
 
 Read completion
@@ -145,11 +147,12 @@ Ingest is a three-stage pipeline with one beat per stage.
      - compares the tag with the open request of every slot at once and updates the state of the
        slot that matches
    * - write
-     - offers the accepted beat to sense-buffer port 0 and reports a packet end to recovery
+     - offers the accepted beat to sense-buffer port 0 and reports a packet end to recovery from a
+       flop
 
 The state of each slot is an open bit, the sequence number, epoch and sense index of the open
-request, the expected beats, the beats accepted so far and a failure flag. An arm opens the slot and
-clears the count and flag. A beat is accepted when the slot is open and its sequence number, epoch
+request, the expected beats, the beats accepted so far and a failure flag. An arm is taken into an
+input register and, in the next cycle, opens the slot and clears the count and flag. A beat is accepted when the slot is open and its sequence number, epoch
 and sense index match the open request. It is written at word = beats accepted
 before it. Every other beat is dropped and pulses ``evt_tag_drop``.
 
@@ -178,7 +181,8 @@ A beat with ``read_fail`` set is still written. Every packet end gives one ``kyl
 every packet that ends with an error also pulses ``evt_read_error``.
 
 ``s_axis_tready`` is low in reset and otherwise low only in a cycle where the write stage holds a
-beat that port 0 refuses. Port 0 has priority in every bank, so this never happens in the shipped
+beat that port 0 refuses. The packet end is reported in the first cycle of its write, so a refused
+write would not report it twice. Port 0 has priority in every bank, so this never happens in the shipped
 build, and an assertion checks it. The epoch of the open request is the one recovery put into the
 sense request, so a write of ``EPOCH`` while packets are outstanding does not drop them.
 
@@ -240,7 +244,8 @@ Requests that meet
      - every single-slot grant waits, and each freed slot goes to the gathering request
    * - a marked gathering request and a packet end
      - the request leaves its queue in the next cycle without a packet end
-   * - an arm and a beat for the same slot in the same cycle
+   * - an arm leaving ingest's input register and a beat checked for the same slot in the same
+       cycle
      - the beat is checked against the state before the arm, so it is dropped
    * - the tail of a long packet after its slot was armed again
      - dropped, because its sequence number is the old one

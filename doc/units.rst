@@ -466,6 +466,15 @@ leave flops of the job table, and the dispatches leave flops of the scheduler. T
 the job table one cycle after the pick, and the scheduler covers that cycle as Job table and
 hard-pool scheduler, section Scheduler, describes.
 
+The job table takes each failed decode, return, ``out_done`` and ``read_done`` through an input
+register of its own (``kyl_rx_slice`` of two entries), so the valid, data and ready of these
+channels are registered at the table. It sends the retry lookup from flops and takes its answer
+into flops, which moves the admission's start-step check and ``ref_inc`` to two cycles after the
+submission (Job table and hard-pool scheduler, section Admission and completion). Recovery drives
+``read_req_ready`` from a flop that is high in every cycle out of reset, because no intake queue can
+fill. Ingest takes the arm into an input register before its slot states and drives
+``slot_done_valid`` from a flop.
+
 .. list-table::
    :header-rows: 1
 
@@ -608,11 +617,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``out_done``
      - ``kyl_dma``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``out_done_valid``
      - ``kyl_dma``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``ring_rsp_error``
      - ``kyl_dma``
      - ``kyl_cpl``
@@ -660,11 +669,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``hard_result``
      - ``kyl_hard_core``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``hard_result_valid``
      - ``kyl_hard_core``
      - ``kyl_job_table``
-     - driver
+     - both
    * - ``load_ready``
      - ``kyl_hard_core``
      - ``kyl_hard_loader``
@@ -724,7 +733,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``slot_done_valid``
      - ``kyl_ingest``
      - ``kyl_recovery``
-     - neither
+     - driver
    * - ``abort_ack``
      - ``kyl_job_table``
      - ``kyl_regs``
@@ -776,7 +785,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``hard_result_ready``
      - ``kyl_job_table``
      - ``kyl_hard_core``
-     - neither
+     - driver
    * - ``job_abort_mark``
      - ``kyl_job_table``
      - ``kyl_recovery``, ``kyl_sched``
@@ -804,7 +813,7 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``llr_return_ready``
      - ``kyl_job_table``
      - ``kyl_llr_gen``
-     - neither
+     - driver
    * - ``now``
      - ``kyl_job_table``
      - ``kyl_recovery``, ``kyl_regs``, ``kyl_sched``
@@ -812,11 +821,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``out_done_ready``
      - ``kyl_job_table``
      - ``kyl_dma``
-     - neither
+     - driver
    * - ``read_done_ready``
      - ``kyl_job_table``
      - ``kyl_recovery``
-     - neither
+     - driver
    * - ``read_req``
      - ``kyl_job_table``
      - ``kyl_recovery``
@@ -852,15 +861,15 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``retry_bank``
      - ``kyl_job_table``
      - ``kyl_profile_store``
-     - neither
+     - driver
    * - ``retry_index``
      - ``kyl_job_table``
      - ``kyl_profile_store``
-     - neither
+     - driver
    * - ``retry_list``
      - ``kyl_job_table``
      - ``kyl_profile_store``
-     - neither
+     - driver
    * - ``slot_release_count``
      - ``kyl_job_table``
      - ``kyl_recovery``
@@ -888,11 +897,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``soft_result_ready``
      - ``kyl_job_table``
      - ``kyl_soft_core``
-     - neither
+     - driver
    * - ``soft_return_ready``
      - ``kyl_job_table``
      - ``kyl_soft_core``
-     - neither
+     - driver
    * - ``llr_core_pending`` (OR of the top)
      - ``kyl_llr_gen``
      - ``kyl_cfg_mgr``
@@ -904,11 +913,11 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``llr_return``
      - ``kyl_llr_gen``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``llr_return_valid``
      - ``kyl_llr_gen``
      - ``kyl_job_table``
-     - driver
+     - both
    * - ``sb_req``
      - ``kyl_llr_gen``
      - ``kyl_sense_buf``
@@ -1040,19 +1049,19 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``retry_length``
      - ``kyl_profile_store``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``retry_offset``
      - ``kyl_profile_store``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``arm``
      - ``kyl_recovery``
      - ``kyl_ingest``
-     - neither
+     - receiver
    * - ``arm_valid``
      - ``kyl_recovery``
      - ``kyl_ingest``
-     - driver
+     - both
    * - ``background_slots``
      - ``kyl_recovery``
      - ``kyl_regs``
@@ -1068,15 +1077,15 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``read_done``
      - ``kyl_recovery``
      - ``kyl_job_table``
-     - driver
+     - both
    * - ``read_done_valid``
      - ``kyl_recovery``
      - ``kyl_job_table``
-     - driver
+     - both
    * - ``read_req_ready``
      - ``kyl_recovery``
      - ``kyl_job_table``
-     - neither
+     - driver
    * - ``abort_job``
      - ``kyl_regs``
      - ``kyl_job_table``
@@ -1268,19 +1277,19 @@ hard-pool scheduler, section Scheduler, describes.
    * - ``soft_result``
      - ``kyl_soft_core``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``soft_result_valid``
      - ``kyl_soft_core``
      - ``kyl_job_table``
-     - driver
+     - both
    * - ``soft_return``
      - ``kyl_soft_core``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``soft_return_valid``
      - ``kyl_soft_core``
      - ``kyl_job_table``
-     - driver
+     - both
 
 
 Event counters
