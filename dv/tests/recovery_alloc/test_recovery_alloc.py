@@ -136,6 +136,8 @@ async def release_traffic(dut, rng, quota, cycles):
         dut.release_slots.value = pack_slots(released)
 
         await ReadOnly()
+        assert int(dut.intake_ready.value) == 1, \
+            f"cycle {cycle}: intake_ready low out of reset"
         free = model.free_slots()
         assert int(dut.free_count.value) == len(free), \
             f"cycle {cycle}: free count {int(dut.free_count.value)}, expected {len(free)}"
@@ -185,8 +187,8 @@ async def release_traffic(dut, rng, quota, cycles):
 @cocotb.test()
 async def test_release_rules(dut):
     """Releases of held slots, of slots whose packet is outstanding and of slots whose packet
-    ends in the same cycle free each slot in the cycle that the slots document gives, and the
-    counts and grants follow."""
+    ends in the same cycle free each slot in the cycle that the slots document gives, the counts
+    and grants follow, and the intake is ready in every cycle out of reset."""
     rng = random.Random(f"{cocotb.RANDOM_SEED}:release_rules")
     seen = await release_traffic(dut, rng, quota=24, cycles=6000)
     dut._log.info("release cases: %s", dict(seen))
