@@ -33,6 +33,7 @@ module kyl_job_commit
   logic        [      HALF_W:0] wait_low;
   logic        [      HALF_W:0] exec_low;
   logic                         exec_counted;
+  logic        [  OFFSET_W-1:0] read_offset;
   logic        [AXI_ADDR_W-1:0] buf_addr;
 
   assign entry = outcome.entry;
@@ -111,21 +112,23 @@ module kyl_job_commit
     record.miscorrections  = entry.miscorrections;
   end
 
-  // read of the step
+  // read of the step, offset zero for a first read and the soft attempt
+  assign read_offset = ((entry.step == STEP_FIRST) || (entry.step == STEP_SOFT)) ? '0 :
+      retry_offset;
+
   always_comb begin
-    read_data = '0;
-    read_data.job = job;
-    read_data.job_class = entry.job_class;
-    read_data.die = entry.die;
-    read_data.page = entry.page;
-    read_data.offset_idx    = ((entry.step == STEP_FIRST) || (entry.step == STEP_SOFT)) ? '0 :
-        retry_offset;
-    read_data.level_shift = entry.level_shift;
+    read_data               = '0;
+    read_data.job           = job;
+    read_data.job_class     = entry.job_class;
+    read_data.die           = entry.die;
+    read_data.page          = entry.page;
+    read_data.offset_idx    = read_offset;
+    read_data.level_shift   = entry.level_shift;
     read_data.transfer_only = (entry.step == STEP_FIRST);
-    read_data.three_sense = outcome.three_sense;
-    read_data.holds_slot = (entry.slot_count != '0) && !outcome.three_sense;
-    read_data.slot = entry.slots[0];
-    read_data.beats = outcome.beats;
+    read_data.three_sense   = outcome.three_sense;
+    read_data.holds_slot    = (entry.slot_count != '0) && !outcome.three_sense;
+    read_data.slot          = entry.slots[0];
+    read_data.beats         = outcome.beats;
   end
 
   // launch to the hard loader
