@@ -103,7 +103,7 @@ module kyl_recovery_alloc
   assign reread_entry = '{job: intake_job, slot: intake_slot};
 
   // No queue can fill, because a job has at most one read outstanding, so the intake is ready in
-  // every cycle out of reset. The ready is a flop of its own to keep logic off the job table's port.
+  // every cycle out of reset. The ready is a flop of its own, which keeps logic off the port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) intake_ready <= 1'b0;
     else intake_ready <= 1'b1;
