@@ -365,8 +365,16 @@ module kyl_job_table
   // The retry lookup leaves flops in stage 1 and its answer enters flops for stage 2. A submission
   // looks up the length of its list in the current bank, a read the offset of its step.
   retry_lookup_t                   lookup;
+  retry_lookup_t                   lookup_next;
   logic          [   OFFSET_W-1:0] lookup_offset;
   logic          [RETRY_LEN_W-1:0] lookup_length;
+
+  always_comb begin
+    lookup_next = queue_lookup;
+    if (submit_hold) begin
+      lookup_next = '{bank: cur_retry_bank, list: sub_data.retry_list, index: '0};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,9 +382,7 @@ module kyl_job_table
       lookup_offset <= '0;
       lookup_length <= '0;
     end else begin
-      lookup <= submit_hold ?
-      '{bank: cur_retry_bank, list: sub_data.retry_list, index: '0}
-      : queue_lookup;
+      lookup        <= lookup_next;
       lookup_offset <= retry_offset;
       lookup_length <= retry_length;
     end
