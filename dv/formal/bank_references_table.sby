@@ -12,7 +12,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang -DKYL_PROVE_REFERENCES kyl_pkg.sv kyl_job_pkg.sv kyl_ram_pkg.sv kyl_fifo.sv kyl_rr_arb.sv kyl_ram_2p_free.sv kyl_job_state.sv kyl_job_step.sv kyl_job_source.sv kyl_job_outq.sv kyl_job_commit.sv kyl_job_table.sv kyl_cpl.sv kyl_fifo_jobs.sv kyl_job_env.sv kyl_job_table_formal.sv --top kyl_job_table_formal
+read_slang -DKYL_PROVE_REFERENCES kyl_pkg.sv kyl_job_pkg.sv kyl_ram_pkg.sv kyl_fifo.sv kyl_rx_slice.sv kyl_rr_arb.sv kyl_ram_2p_free.sv kyl_job_state.sv kyl_job_step.sv kyl_job_source.sv kyl_job_outq.sv kyl_job_commit.sv kyl_job_table.sv kyl_cpl.sv kyl_fifo_jobs.sv kyl_job_env.sv kyl_job_table_formal.sv --top kyl_job_table_formal
 prep -top kyl_job_table_formal
 
 [files]
@@ -20,6 +20,7 @@ kyl_pkg.sv ../../build/formal/kyl_pkg.sv
 ../../rtl/kyl_job_pkg.sv
 ../../rtl/kyl_ram_pkg.sv
 ../../rtl/kyl_fifo.sv
+../../rtl/kyl_rx_slice.sv
 ../../rtl/kyl_rr_arb.sv
 kyl_ram_2p_free.sv
 ../../rtl/kyl_job_state.sv

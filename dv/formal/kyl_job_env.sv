@@ -40,6 +40,31 @@ module kyl_job_env
     input kyl_out_done_t                          out_done
 );
 
+  // The table takes every event source into a register of its own, so two sources could hand it one
+  // job in one cycle. A job is held in one place, so at most one source offers it.
+  logic [NUM_JOBS-1:0][3:0] offers;
+
+  always_comb begin
+    offers = '0;
+    for (int core = 0; core < NUM_HARD; core++) begin
+      if (hard_result_valid[core]) offers[hard_result[core].job] += 4'd1;
+    end
+    for (int core = 0; core < NUM_SOFT; core++) begin
+      if (soft_result_valid[core]) offers[soft_result[core].job] += 4'd1;
+      if (soft_return_valid[core]) offers[soft_return[core].job] += 4'd1;
+    end
+    if (llr_return_valid) offers[llr_return.job] += 4'd1;
+    if (out_done_valid) offers[out_done.job] += 4'd1;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        assume (offers[job] <= 4'd1);
+      end
+    end
+  end
+
   // what the units hold of each job
   logic [NUM_JOBS-1:0] read_out;
   logic [NUM_JOBS-1:0] hard_held;

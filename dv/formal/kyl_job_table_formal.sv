@@ -287,12 +287,95 @@ module kyl_job_table_formal
   `KYL_FIFO_JOBS(dispatch, u_table.u_source.u_dispatch_fifo, 8, .job)
   `KYL_FIFO_JOBS(soft_dispatch, u_table.u_source.u_soft_dispatch_fifo, NUM_SOFT * NUM_CTX, .job)
   `KYL_FIFO_JOBS(abort, u_table.u_source.u_abort_fifo, NUM_JOBS, )
-  `KYL_FIFO_JOBS(read_queue, u_table.u_source.u_read_queue, NUM_JOBS, )
+  `KYL_FIFO_JOBS(read_queue, u_table.u_source.u_read_queue, NUM_JOBS, .job)
   `KYL_FIFO_JOBS(read_request, u_table.u_outq.u_read_fifo, 4, .job)
   `KYL_FIFO_JOBS(launch, u_table.u_outq.u_launch_fifo, 8, .job)
   `KYL_FIFO_JOBS(soft_launch, u_table.u_outq.u_soft_launch_fifo, 4, .job)
   `KYL_FIFO_JOBS(record, u_table.u_outq.u_cpl_fifo, 4, .record.job)
   `KYL_FIFO_JOBS(sent, u_cpl.u_queue, 2, .job)
+
+  // job ids in the table's input registers of two entries, and the registers' own invariants
+  `define KYL_SLICE_JOBS(NAME, SLICE) \
+    logic [NUM_JOBS-1:0][3:0] NAME``_count; \
+    always_comb begin \
+      NAME``_count = '0; \
+      if (SLICE.take_valid && SLICE.take_ready) NAME``_count[SLICE.take_data.job] += 4'd1; \
+      for (int entry = 0; entry < 2; entry++) begin \
+        if (2'(entry) < SLICE.count) begin \
+          NAME``_count[SLICE.entries[(int'(SLICE.head) + entry) % 2].job] += 4'd1; \
+        end \
+      end \
+    end \
+    always_comb begin \
+      if (rst_n) begin \
+        assert (SLICE.count <= 2'd2); \
+        assert (int'(SLICE.tail) == (int'(SLICE.head) + int'(SLICE.count)) % 2); \
+        assert (!SLICE.in_ready || ((int'(SLICE.count) + int'(SLICE.take_ready)) < 2)); \
+        assert (!SLICE.take_ready || (SLICE.count < 2'd2)); \
+      end \
+    end
+
+  `KYL_SLICE_JOBS(read_done_slice, u_table.u_source.u_read_done_slice)
+  `KYL_SLICE_JOBS(out_done_slice, u_table.u_source.u_out_done_slice)
+  `KYL_SLICE_JOBS(llr_return_slice, u_table.u_source.u_llr_return_slice)
+
+  logic [NUM_SOFT-1:0][NUM_JOBS-1:0][3:0] soft_slice_count;
+  logic [NUM_HARD-1:0][NUM_JOBS-1:0][3:0] hard_slice_count;
+
+  for (genvar core = 0; core < NUM_SOFT; core++) begin : g_soft_slices
+    `KYL_SLICE_JOBS(result, u_table.u_source.g_soft_slices[core].u_result_slice)
+    `KYL_SLICE_JOBS(return, u_table.u_source.g_soft_slices[core].u_return_slice)
+    assign soft_slice_count[core] = result_count | return_count;
+    always_comb begin
+      if (rst_n) begin
+        for (int job = 0; job < NUM_JOBS; job++) begin
+          assert ((result_count[job] == '0) || (return_count[job] == '0));
+        end
+      end
+    end
+  end
+
+  for (genvar core = 0; core < NUM_HARD; core++) begin : g_hard_slices
+    `KYL_SLICE_JOBS(result, u_table.u_source.g_hard_slices[core].u_result_slice)
+    assign hard_slice_count[core] = result_count;
+  end
+
+  // what the table's input registers hold of each job, and in which state the job waits
+  logic [NUM_JOBS-1:0][7:0] held_decode;
+  logic [NUM_JOBS-1:0][7:0] held_soft;
+
+  always_comb begin
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      held_decode[job] = 8'(out_done_slice_count[job]);
+      held_soft[job] = 8'(llr_return_slice_count[job]);
+      for (int core = 0; core < NUM_SOFT; core++) begin
+        held_soft[job] += 8'(soft_slice_count[core][job]);
+      end
+      for (int core = 0; core < NUM_HARD; core++) begin
+        held_decode[job] += 8'(hard_slice_count[core][job]);
+      end
+    end
+  end
+
+  // an out_done in its register names the pool of its decoder
+  logic [NUM_JOBS-1:0] out_done_soft;
+
+  always_comb begin
+    out_done_soft = '0;
+    if (u_table.u_source.u_out_done_slice.take_valid &&
+        u_table.u_source.u_out_done_slice.take_ready &&
+        (u_table.u_source.u_out_done_slice.take_data.decoder == DECODER_SOFT)) begin
+      out_done_soft[u_table.u_source.u_out_done_slice.take_data.job] = 1'b1;
+    end
+    for (int entry = 0; entry < 2; entry++) begin
+      if ((2'(entry) < u_table.u_source.u_out_done_slice.count) &&
+          (u_table.u_source.u_out_done_slice.entries[(int'(
+          u_table.u_source.u_out_done_slice.head) + entry) % 2].decoder == DECODER_SOFT)) begin
+        out_done_soft[u_table.u_source.u_out_done_slice.entries[(int'(
+            u_table.u_source.u_out_done_slice.head) + entry) % 2].job] = 1'b1;
+      end
+    end
+  end
 
   job_state_e [NUM_JOBS-1:0] state;
   logic                      s1_valid;
@@ -348,6 +431,7 @@ module kyl_job_table_formal
           8'(abort_count[job]) + 8'(read_queue_count[job]) + 8'(read_request_count[job]) +
           8'(launch_count[job]) + 8'(soft_launch_count[job]) + 8'(record_count[job]) +
           8'(u_env.read_out[job]) + 8'(u_env.hard_held[job]) + 8'(u_env.soft_held[job]) +
+          8'(read_done_slice_count[job]) + held_decode[job] + held_soft[job] +
           8'(s1_valid && (s1_event.job == job_id_t'(job))) +
           8'(s2_valid && (s2_job == job_id_t'(job))) +
           8'(s3_valid && (s3_job == job_id_t'(job))) +
@@ -371,6 +455,10 @@ module kyl_job_table_formal
         assert ((read_queue_count[job] == '0) || (state[job] == JOB_QUEUED));
         assert ((read_request_count[job] == '0) || (state[job] == JOB_READING));
         assert (!u_env.read_out[job] || (state[job] == JOB_READING));
+        assert ((read_done_slice_count[job] == '0) || (state[job] == JOB_READING));
+        assert ((held_soft[job] == '0) || (state[job] == JOB_SOFT));
+        assert ((held_decode[job] == '0) || (state[job] ==
+                                           (out_done_soft[job] ? JOB_SOFT : JOB_CORE)));
         assert ((record_count[job] == '0) || (state[job] == JOB_DONE));
         assert (!(s3_valid && (s3_job == job_id_t'(job))) || (state[job] == JOB_DONE));
         assert (!(abort_staged && (abort_staged_job == job_id_t'(job))) ||
@@ -438,6 +526,10 @@ module kyl_job_table_formal
   prof_idx_t                   last_profile;
   kyl_binding_t                last_binding;
   logic                        last_valid;
+  job_id_t                     admit_job;
+  prof_idx_t                   admit_profile;
+  kyl_binding_t                admit_binding;
+  logic                        admit_valid;
   logic         [NUM_JOBS-1:0] counted;
   prof_idx_t    [NUM_JOBS-1:0] counted_profile;
   kyl_binding_t [NUM_JOBS-1:0] counted_binding;
@@ -457,15 +549,23 @@ module kyl_job_table_formal
     last_valid   <= sub_valid && prof_valid[sub_data.profile] && (state[sub_data.job] == JOB_FREE);
   end
 
+  // the references are raised in stage 2, once the retry list length is in
+  always_ff @(posedge clk) begin
+    admit_job     <= last_job;
+    admit_profile <= last_profile;
+    admit_binding <= last_binding;
+    admit_valid   <= last_valid;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       counted <= '0;
     end else begin
       if (record_leaves) counted[record.job] <= 1'b0;
       if (ref_inc_valid) begin
-        counted[last_job]         <= 1'b1;
-        counted_profile[last_job] <= ref_inc_profile;
-        counted_binding[last_job] <= ref_inc_binding;
+        counted[admit_job]         <= 1'b1;
+        counted_profile[admit_job] <= ref_inc_profile;
+        counted_binding[admit_job] <= ref_inc_binding;
       end
     end
   end
@@ -521,9 +621,9 @@ module kyl_job_table_formal
   always_comb begin
     if (rst_n) begin
       // an admission is counted once, with the banks current when it was submitted
-      assert (!ref_inc_valid || (last_valid && !counted[last_job] &&
-                                 (ref_inc_profile == last_profile) &&
-                                 (ref_inc_binding == last_binding)));
+      assert (!ref_inc_valid || (admit_valid && !counted[admit_job] &&
+                                 (ref_inc_profile == admit_profile) &&
+                                 (ref_inc_binding == admit_binding)));
       // a release names the counted banks of the job whose record leaves, and every counted
       // job is released
       assert (!ref_dec_valid || (record_leaves && counted[record.job] &&
@@ -544,10 +644,19 @@ module kyl_job_table_formal
         end
       end
       assert (!s1_submit || !counted[s1_event.job]);
+      assert (!s2_submit || !counted[s2_job]);
+      // helpers: an admission carries the banks of its submission cycle to stage 2
+      assert (!s1_submit || ((s1_event.job == last_job) && (u_table.s1_sub.profile == last_profile) &&
+                             (s1_event.binding == last_binding) &&
+                             (!s1_event.prof_valid || last_valid)));
+      assert (!s2_submit || ((s2_job == admit_job) && (s2_outcome.entry.profile == admit_profile) &&
+                             (s2_outcome.entry.binding == admit_binding) &&
+                             (s2_outcome.entry.rejected || admit_valid)));
       assert (!s1_valid || s1_submit ||
               fields_match(s1_event.job, stored.rejected, stored.profile, stored.binding));
-      assert (!s2_valid || fields_match(s2_job, s2_outcome.entry.rejected,
-                                        s2_outcome.entry.profile, s2_outcome.entry.binding));
+      assert (!s2_valid || s2_submit || fields_match(s2_job, s2_outcome.entry.rejected,
+                                                     s2_outcome.entry.profile,
+                                                     s2_outcome.entry.binding));
       assert (!s2_submit || s2_outcome.write);
       cover (ref_dec_valid);
       assert (!u_table.u_outq.u_cpl_fifo.g_flops.head_valid ||
