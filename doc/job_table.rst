@@ -48,7 +48,7 @@ Ports
    * - ``retry_offset``, ``retry_length``
      - in
      - 8, 4
-     - answer of the retry lookup, taken into flops at the end of the lookup's cycle
+     - answer of the retry lookup in the same cycle
    * - ``prof_hdr``
      - in
      - ``kyl_prof_hdr_t`` [4][2]
@@ -148,8 +148,11 @@ and ``hard_result``, ``soft_result`` and ``soft_return`` of every core) enters t
 ``kyl_rx_slice`` of two entries. Its ready is a flop and its valid and data pins go straight into
 flops, so the whole channel is registered at the table's side. The register takes a beat in every
 cycle while the event stage keeps up, and it offers a beat to the event stage in the cycle after
-the handshake. The retry lookup to the profile store is registered in both directions as well, as
-described under Event pipeline.
+the handshake. The retry lookup leaves flops of the table, as described under Event pipeline. Its
+answer is taken in the same cycle, because an admission raises ``ref_inc`` in the cycle after it
+samples the banks (Kyllini-LDPC configuration path, section Reference counts) and its start step is
+checked against the length that the lookup returns. ``retry_offset`` and ``retry_length`` are
+therefore registered at neither side.
 
 .. list-table:: ``kyl_sched``
    :header-rows: 1
@@ -346,20 +349,19 @@ most one dispatch waiting for its load start, and the soft dispatch queue never 
 scheduler dispatches only to a free context and there are four. The abort and read queues never
 fill, because a job waits in at most one of them.
 
-Stage 1 decides the outcome from the event and the entry. It computes the packet length from the
-profile header of the bound bank, and forms the low 16 bits of the event time less the timestamp
-and of that difference less the event's suspended cycles, each with its borrow. Stage 2 forms the
+Stage 1 decides the outcome from the event and the entry. It takes the answer of the retry lookup,
+computes the packet length from the profile header of the bound bank, and forms the low 16 bits of
+the event time less the timestamp and of that difference less the event's suspended cycles, each
+with its borrow. Stage 2 forms the
 high 16 bits of both differences and adds the low halves of the wait and execution parts to the
 totals. It also writes the entry back to the payload RAM, updates the job state and pushes the read
 request, launch or release.
 
-The retry lookup leaves flops loaded in stage 0 and is sent during stage 1, and its answer enters
-flops at the end of stage 1 for stage 2. A submission looks up its list in the current retry bank,
-for the length. A read looks up the offset of its step in the bound bank. The payload of the read
-arrives only in stage 1, so every entry of the read queue carries the lookup of its job's next read
-(bound retry bank, retry list and the step less one), which the event that queues the job forms in
-its stage 2. Stage 2 then checks the start step of an admission against the length, stores the
-length and the rejected flag with the entry, and places the offset in the read request. Stage 3 adds the high halves, saturates both totals,
+The retry lookup of stage 1 leaves flops loaded in stage 0. A submission looks up its list in the
+current retry bank, for the length. A read looks up the offset of its step in the bound bank. The
+payload of the read arrives only in stage 1, so every entry of the read queue carries the lookup of
+its job's next read (bound retry bank, retry list and the step less one), which the event that
+queues the job forms in its stage 2. Stage 3 adds the high halves, saturates both totals,
 writes them to the totals RAM and places them in the completion record, which enters the completion
 queue from there. The completion queue counts that record with the events of stages 1 and 2 when it
 decides whether an event may issue. The time arithmetic is split in halves because a 32-bit carry
@@ -484,11 +486,10 @@ Admission and completion
 
 A submission whose id is live is dropped. ``evt_dup`` pulses with ``dup_job`` in the next cycle.
 Any other submission binds to the current profile bank and generation, LLR bank and retry bank of
-its cycle. Its descriptor is checked in stages 1 and 2, the start step in stage 2 because the
-length of its retry list comes back from the registered lookup then. For a job that passes,
-``ref_inc`` names the profile and binding two cycles after the submission, in stage 2. For a job
-that fails, ``evt_rejected`` pulses instead, in the same cycle, and the job holds no references.
-The absolute deadline is the submission cycle plus ``deadline``.
+its cycle. Its descriptor is checked in the next cycle, in stage 1. For a job that passes,
+``ref_inc`` names the profile and binding in that cycle. For a job that fails, ``evt_rejected``
+pulses instead, and the job holds no references. The absolute deadline is the submission cycle plus
+``deadline``.
 
 The record is built in stage 2 and, after stage 3, waits in the completion queue of the table. In
 the cycle that ``kyl_cpl`` takes it, the state returns to free and ``ref_dec`` names the profile and

@@ -99,7 +99,8 @@ port therefore stops new grants only. Releases, packet ends and read completions
 A grant in cycle t reads the request's fields from a payload memory indexed by job, sends the arm
 to ingest and pushes the sense request in cycle t + 1. The request is offered on ``sreq_valid`` from
 cycle t + 2. Ingest takes the arm into its input register in cycle t + 2, so the slot is open from
-cycle t + 3, before any beat of the packet can reach the check stage. A read request accepted in cycle t can be granted in cycle t + 1 at the earliest, or
+cycle t + 3, before any beat of the packet can reach the check stage. A read request accepted in
+cycle t can be granted in cycle t + 1 at the earliest, or
 in cycle t + 2 for a gathering request.
 
 Read completion
@@ -152,7 +153,8 @@ Ingest is a three-stage pipeline with one beat per stage.
 
 The state of each slot is an open bit, the sequence number, epoch and sense index of the open
 request, the expected beats, the beats accepted so far and a failure flag. An arm is taken into an
-input register and, in the next cycle, opens the slot and clears the count and flag. A beat is accepted when the slot is open and its sequence number, epoch
+input register and, in the next cycle, opens the slot and clears the count and flag. A beat is
+accepted when the slot is open and its sequence number, epoch
 and sense index match the open request. It is written at word = beats accepted
 before it. Every other beat is dropped and pulses ``evt_tag_drop``.
 
@@ -182,9 +184,9 @@ every packet that ends with an error also pulses ``evt_read_error``.
 
 ``s_axis_tready`` is low in reset and otherwise low only in a cycle where the write stage holds a
 beat that port 0 refuses. The packet end is reported in the first cycle of its write, so a refused
-write would not report it twice. Port 0 has priority in every bank, so this never happens in the shipped
-build, and an assertion checks it. The epoch of the open request is the one recovery put into the
-sense request, so a write of ``EPOCH`` while packets are outstanding does not drop them.
+write would not report it twice. Port 0 has priority in every bank, so this never happens in the
+shipped build, and an assertion checks it. The epoch of the open request is the one recovery put
+into the sense request, so a write of ``EPOCH`` while packets are outstanding does not drop them.
 
 Sense buffer
 ------------

@@ -468,9 +468,10 @@ hard-pool scheduler, section Scheduler, describes.
 
 The job table takes each failed decode, return, ``out_done`` and ``read_done`` through an input
 register of its own (``kyl_rx_slice`` of two entries), so the valid, data and ready of these
-channels are registered at the table. It sends the retry lookup from flops and takes its answer
-into flops, which moves the admission's start-step check and ``ref_inc`` to two cycles after the
-submission (Job table and hard-pool scheduler, section Admission and completion). Recovery drives
+channels are registered at the table. It sends the retry lookup from flops and uses the answer in
+the same cycle. Registering the answer as well would move ``ref_inc`` to two cycles after the
+admission samples the banks, later than Kyllini-LDPC configuration path, section Reference counts,
+allows, so ``retry_offset`` and ``retry_length`` stay unregistered. Recovery drives
 ``read_req_ready`` from a flop that is high in every cycle out of reset, because no intake queue can
 fill. Ingest takes the arm into an input register before its slot states and drives
 ``slot_done_valid`` from a flop.
@@ -1049,11 +1050,11 @@ fill. Ingest takes the arm into an input register before its slot states and dri
    * - ``retry_length``
      - ``kyl_profile_store``
      - ``kyl_job_table``
-     - receiver
+     - neither
    * - ``retry_offset``
      - ``kyl_profile_store``
      - ``kyl_job_table``
-     - receiver
+     - neither
    * - ``arm``
      - ``kyl_recovery``
      - ``kyl_ingest``
