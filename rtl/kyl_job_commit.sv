@@ -4,23 +4,19 @@ module kyl_job_commit
 #(
     parameter type cpl_t = kyl_cpl_t
 ) (
-    input  job_id_t                            job,
+    input  job_id_t          job,
     // the flags of the outcome that drive the table itself are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_outcome_t                       outcome,
+    input  job_outcome_t     outcome,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               aborted,
-    // retry lookup of the event, answered in stage 1 into flops
-    input  logic             [   OFFSET_W-1:0] retry_offset,
-    input  logic             [RETRY_LEN_W-1:0] retry_length,
-    output logic                               admission_rejected,
-    output job_entry_t                         write_entry,
-    output job_sum_t                           wait_sum,
-    output job_sum_t                           exec_sum,
-    output cpl_t                               record,
-    output kyl_read_req_t                      read_data,
-    output kyl_hard_launch_t                   launch_data,
-    output kyl_soft_launch_t                   soft_launch_data
+    input  logic             aborted,
+    output job_entry_t       write_entry,
+    output job_sum_t         wait_sum,
+    output job_sum_t         exec_sum,
+    output cpl_t             record,
+    output kyl_read_req_t    read_data,
+    output kyl_hard_launch_t launch_data,
+    output kyl_soft_launch_t soft_launch_data
 );
 
   job_entry_t                   entry;
@@ -33,7 +29,6 @@ module kyl_job_commit
   logic        [      HALF_W:0] wait_low;
   logic        [      HALF_W:0] exec_low;
   logic                         exec_counted;
-  logic        [  OFFSET_W-1:0] read_offset;
   logic        [AXI_ADDR_W-1:0] buf_addr;
 
   assign entry = outcome.entry;
@@ -76,18 +71,9 @@ module kyl_job_commit
     exec_sum.low      = exec_counted ? exec_low[HALF_W-1:0] : totals.exec_cycles[HALF_W-1:0];
   end
 
-  // An admission is rejected here for a start step past its retry list, because the length comes
-  // back from the profile store a cycle after the lookup leaves the table.
-  assign admission_rejected = entry.rejected || ((entry.step != STEP_SOFT) &&
-                                       ({1'b0, entry.step} > (STEP_W + 1)'(retry_length)));
-
   // write-back, an aborted job keeps its step and slots for the record
   always_comb begin
     write_entry = entry;
-    if (outcome.admission) begin
-      write_entry.rejected     = admission_rejected;
-      write_entry.retry_length = retry_length;
-    end
     if (outcome.advance && !aborted) begin
       write_entry.step = outcome.next_step;
     end
@@ -112,17 +98,14 @@ module kyl_job_commit
     record.miscorrections  = entry.miscorrections;
   end
 
-  // read of the step, offset zero for a first read and the soft attempt
-  assign read_offset = ((entry.step == STEP_FIRST) || (entry.step == STEP_SOFT)) ? '0 :
-      retry_offset;
-
+  // read of the step
   always_comb begin
     read_data               = '0;
     read_data.job           = job;
     read_data.job_class     = entry.job_class;
     read_data.die           = entry.die;
     read_data.page          = entry.page;
-    read_data.offset_idx    = read_offset;
+    read_data.offset_idx    = outcome.offset_idx;
     read_data.level_shift   = entry.level_shift;
     read_data.transfer_only = (entry.step == STEP_FIRST);
     read_data.three_sense   = outcome.three_sense;

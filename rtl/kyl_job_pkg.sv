@@ -125,7 +125,6 @@ package kyl_job_pkg;
   // what an event does to its job, decided before the write-back
   typedef struct packed {
     logic                write;
-    logic                admission;
     job_entry_t          entry;
     logic                set_state;
     job_state_e          next_state;
@@ -137,6 +136,7 @@ package kyl_job_pkg;
     logic                read;
     logic                three_sense;
     logic                release_slot;
+    logic [OFFSET_W-1:0] offset_idx;
     logic [BEAT_IDX_W:0] beats;
     logic                launch;
     hcore_id_t           core;

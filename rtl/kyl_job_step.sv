@@ -13,11 +13,15 @@ module kyl_job_step
     input  job_totals_t                                      stored_totals,
     input  level_t                                           level_shift,
     input  kyl_prof_hdr0_t [NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr0,
+    // answer of the lookup that the table sends from flops in this stage
+    input  logic           [    OFFSET_W-1:0]                retry_offset,
+    input  logic           [ RETRY_LEN_W-1:0]                retry_length,
     output job_outcome_t                                     outcome
 );
 
   job_entry_t                admitted;
   logic                      budget_ok;
+  logic                      start_ok;
   logic                      descriptor_ok;
   logic                      more_steps;
   logic                      soft_attempt;
@@ -27,9 +31,12 @@ module kyl_job_step
   job_time_t                 time_parts;
   kyl_prof_hdr0_t            header;
 
-  // admission checks, the start step against its retry list follows in stage 2
+  // admission checks
   assign budget_ok = (sub.iter_budget != '0) && (sub.iter_budget <= ITER_W'(MAX_ITER));
-  assign descriptor_ok = event_data.prof_valid && budget_ok && (sub.buf_addr[LINE_SHIFT-1:0] == '0);
+  assign start_ok = (sub.start_step == STEP_SOFT) ||
+      ({1'b0, sub.start_step} <= (STEP_W + 1)'(retry_length));
+  assign descriptor_ok = event_data.prof_valid && budget_ok && start_ok &&
+      (sub.buf_addr[LINE_SHIFT-1:0] == '0);
 
   always_comb begin
     admitted = '0;
@@ -48,6 +55,7 @@ module kyl_job_step
     admitted.iter_budget = sub.iter_budget;
     admitted.binding = event_data.binding;
     admitted.rejected = !descriptor_ok;
+    admitted.retry_length = retry_length;
     admitted.step = sub.start_step;
     admitted.decoder = DECODER_NONE;
     admitted.stamp = event_data.taken;
@@ -83,6 +91,7 @@ module kyl_job_step
     outcome.time_parts = time_parts;
     outcome.next_state = JOB_DONE;
     outcome.status = STATUS_OK;
+    outcome.offset_idx = ((stored.step == STEP_FIRST) || soft_attempt) ? '0 : retry_offset;
     outcome.beats = beats_of(header);
     outcome.core = event_data.core;
     outcome.soft_core = event_data.soft_core;
@@ -92,7 +101,6 @@ module kyl_job_step
     case (event_data.kind)
       EVENT_SUBMIT: begin
         outcome.write = 1'b1;
-        outcome.admission = 1'b1;
         outcome.entry = admitted;
         outcome.totals = '0;
         outcome.enqueue = 1'b1;

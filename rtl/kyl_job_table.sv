@@ -362,12 +362,10 @@ module kyl_job_table
     end
   end
 
-  // The retry lookup leaves flops in stage 1 and its answer enters flops for stage 2. A submission
-  // looks up the length of its list in the current bank, a read the offset of its step.
-  retry_lookup_t                   lookup;
-  retry_lookup_t                   lookup_next;
-  logic          [   OFFSET_W-1:0] lookup_offset;
-  logic          [RETRY_LEN_W-1:0] lookup_length;
+  // The retry lookup of stage 1 leaves flops loaded in stage 0, and stage 1 takes its answer. A
+  // submission looks up the length of its list in the current bank, a read the offset of its step.
+  retry_lookup_t lookup;
+  retry_lookup_t lookup_next;
 
   always_comb begin
     lookup_next = queue_lookup;
@@ -378,13 +376,9 @@ module kyl_job_table
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup        <= '0;
-      lookup_offset <= '0;
-      lookup_length <= '0;
+      lookup <= '0;
     end else begin
-      lookup        <= lookup_next;
-      lookup_offset <= retry_offset;
-      lookup_length <= retry_length;
+      lookup <= lookup_next;
     end
   end
 
@@ -426,6 +420,8 @@ module kyl_job_table
       .stored_totals(stored_totals),
       .level_shift  (s1_bound_shift),
       .prof_hdr0    (prof_hdr0),
+      .retry_offset (retry_offset),
+      .retry_length (retry_length),
       .outcome      (s1_outcome)
   );
 
@@ -447,7 +443,6 @@ module kyl_job_table
   // stage 2: time totals, write-back and outputs
   logic             aborted;
   logic             complete;
-  logic             admission_rejected;
   step_t            read_step;
   cpl_t             record;
   cpl_entry_t       cpl_push_data;
@@ -466,19 +461,16 @@ module kyl_job_table
   kyl_job_commit #(
       .cpl_t(cpl_t)
   ) u_commit (
-      .job               (s2_job),
-      .outcome           (s2_outcome),
-      .aborted           (aborted),
-      .retry_offset      (lookup_offset),
-      .retry_length      (lookup_length),
-      .admission_rejected(admission_rejected),
-      .write_entry       (write_entry),
-      .wait_sum          (wait_sum),
-      .exec_sum          (exec_sum),
-      .record            (record),
-      .read_data         (read_push_data),
-      .launch_data       (launch_push_data),
-      .soft_launch_data  (soft_launch_push_data)
+      .job             (s2_job),
+      .outcome         (s2_outcome),
+      .aborted         (aborted),
+      .write_entry     (write_entry),
+      .wait_sum        (wait_sum),
+      .exec_sum        (exec_sum),
+      .record          (record),
+      .read_data       (read_push_data),
+      .launch_data     (launch_push_data),
+      .soft_launch_data(soft_launch_push_data)
   );
 
   assign update_valid = s2_valid && s2_outcome.set_state;
@@ -608,15 +600,14 @@ module kyl_job_table
           corr_1to0: cpl_data.corr_1to0
       };
 
-  // references of an admitted job, raised two cycles after the banks were sampled, once the
-  // length of its retry list is in
-  logic s2_submit;
+  // references of an admitted job, raised in the cycle after the banks were sampled
+  logic s1_submit;
 
-  assign s2_submit       = s2_valid && s2_outcome.admission;
-  assign ref_inc_valid   = s2_submit && !admission_rejected;
-  assign ref_inc_profile = s2_outcome.entry.profile;
-  assign ref_inc_binding = s2_outcome.entry.binding;
-  assign evt_rejected    = s2_submit && admission_rejected;
+  assign s1_submit       = s1_valid && (s1_event.kind == EVENT_SUBMIT);
+  assign ref_inc_valid   = s1_submit && !s1_outcome.entry.rejected;
+  assign ref_inc_profile = s1_sub.profile;
+  assign ref_inc_binding = s1_event.binding;
+  assign evt_rejected    = s1_submit && s1_outcome.entry.rejected;
 
   // counter events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -749,30 +740,26 @@ module kyl_job_table
 
   // a job holds at most one soft context, from its soft dispatch to the event that ends the
   // decode, and soft events come only from the context that holds the job
+  // The input registers take events of several sources in one cycle, so every soft end of a cycle
+  // is followed.
   logic      [NUM_JOBS-1:0] in_context;
   soft_idx_t [NUM_JOBS-1:0] context_core;
-  logic                     soft_end;
-  job_id_t                  soft_end_job;
+  logic      [NUM_JOBS-1:0] soft_ended;
 
   always_comb begin
-    soft_end     = 1'b0;
-    soft_end_job = '0;
+    soft_ended = '0;
     if (out_done_valid && out_done_ready && (out_done.decoder == DECODER_SOFT)) begin
-      soft_end     = 1'b1;
-      soft_end_job = out_done.job;
+      soft_ended[out_done.job] = 1'b1;
     end
     if (llr_return_valid && llr_return_ready) begin
-      soft_end     = 1'b1;
-      soft_end_job = llr_return.job;
+      soft_ended[llr_return.job] = 1'b1;
     end
     for (int core = 0; core < NUM_SOFT; core++) begin
       if (soft_result_valid[core] && soft_result_ready[core]) begin
-        soft_end     = 1'b1;
-        soft_end_job = soft_result[core].job;
+        soft_ended[soft_result[core].job] = 1'b1;
       end
       if (soft_return_valid[core] && soft_return_ready[core]) begin
-        soft_end     = 1'b1;
-        soft_end_job = soft_return[core].job;
+        soft_ended[soft_return[core].job] = 1'b1;
       end
     end
   end
@@ -782,9 +769,7 @@ module kyl_job_table
       in_context   <= '0;
       context_core <= '0;
     end else begin
-      if (soft_end) begin
-        in_context[soft_end_job] <= 1'b0;
-      end
+      in_context <= in_context & ~soft_ended;
       if (soft_dispatch_valid) begin
         in_context[soft_dispatch_job]   <= 1'b1;
         context_core[soft_dispatch_job] <= soft_dispatch_core;
@@ -795,8 +780,8 @@ module kyl_job_table
   assert property (@(posedge clk) disable iff (!rst_n)
     soft_dispatch_valid |-> !in_context[soft_dispatch_job])
   else $error("kyl_job_table: job %0d placed in a second soft context", soft_dispatch_job);
-  assert property (@(posedge clk) disable iff (!rst_n) soft_end |-> in_context[soft_end_job])
-  else $error("kyl_job_table: soft event of job %0d that holds no soft context", soft_end_job);
+  assert property (@(posedge clk) disable iff (!rst_n) (soft_ended & ~in_context) == '0)
+  else $error("kyl_job_table: soft event of a job that holds no soft context");
   assert property (@(posedge clk) disable iff (!rst_n) (soft_eligible & in_context) == '0)
   else $error("kyl_job_table: a soft-eligible job is held by a soft context");
 
@@ -821,9 +806,9 @@ module kyl_job_table
       if (submit_take) record_owed[sub_data.job] <= 1'b1;
       if (complete) record_queued[s2_job] <= 1'b1;
       if (ref_inc_valid) begin
-        refs_held[s2_job]    <= 1'b1;
-        refs_profile[s2_job] <= ref_inc_profile;
-        refs_binding[s2_job] <= ref_inc_binding;
+        refs_held[s1_event.job]    <= 1'b1;
+        refs_profile[s1_event.job] <= ref_inc_profile;
+        refs_binding[s1_event.job] <= ref_inc_binding;
       end
     end
   end
@@ -843,8 +828,8 @@ module kyl_job_table
   assert property (@(posedge clk) disable iff (!rst_n)
     soft_dispatch_valid |-> record_owed[soft_dispatch_job] && !record_queued[soft_dispatch_job])
   else $error("kyl_job_table: soft dispatch of job %0d after its completion", soft_dispatch_job);
-  assert property (@(posedge clk) disable iff (!rst_n) ref_inc_valid |-> !refs_held[s2_job])
-  else $error("kyl_job_table: references of job %0d raised twice", s2_job);
+  assert property (@(posedge clk) disable iff (!rst_n) ref_inc_valid |-> !refs_held[s1_event.job])
+  else $error("kyl_job_table: references of job %0d raised twice", s1_event.job);
   assert property (@(posedge clk) disable iff (!rst_n)
     free_valid |-> (ref_dec_valid == refs_held[cpl_data.job]) &&
     (!ref_dec_valid || ((ref_dec_profile == refs_profile[cpl_data.job]) &&
