@@ -526,10 +526,6 @@ module kyl_job_table_formal
   prof_idx_t                   last_profile;
   kyl_binding_t                last_binding;
   logic                        last_valid;
-  job_id_t                     admit_job;
-  prof_idx_t                   admit_profile;
-  kyl_binding_t                admit_binding;
-  logic                        admit_valid;
   logic         [NUM_JOBS-1:0] counted;
   prof_idx_t    [NUM_JOBS-1:0] counted_profile;
   kyl_binding_t [NUM_JOBS-1:0] counted_binding;
@@ -549,23 +545,15 @@ module kyl_job_table_formal
     last_valid   <= sub_valid && prof_valid[sub_data.profile] && (state[sub_data.job] == JOB_FREE);
   end
 
-  // the references are raised in stage 2, once the retry list length is in
-  always_ff @(posedge clk) begin
-    admit_job     <= last_job;
-    admit_profile <= last_profile;
-    admit_binding <= last_binding;
-    admit_valid   <= last_valid;
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       counted <= '0;
     end else begin
       if (record_leaves) counted[record.job] <= 1'b0;
       if (ref_inc_valid) begin
-        counted[admit_job]         <= 1'b1;
-        counted_profile[admit_job] <= ref_inc_profile;
-        counted_binding[admit_job] <= ref_inc_binding;
+        counted[last_job]         <= 1'b1;
+        counted_profile[last_job] <= ref_inc_profile;
+        counted_binding[last_job] <= ref_inc_binding;
       end
     end
   end
@@ -621,9 +609,9 @@ module kyl_job_table_formal
   always_comb begin
     if (rst_n) begin
       // an admission is counted once, with the banks current when it was submitted
-      assert (!ref_inc_valid || (admit_valid && !counted[admit_job] &&
-                                 (ref_inc_profile == admit_profile) &&
-                                 (ref_inc_binding == admit_binding)));
+      assert (!ref_inc_valid || (last_valid && !counted[last_job] &&
+                                 (ref_inc_profile == last_profile) &&
+                                 (ref_inc_binding == last_binding)));
       // a release names the counted banks of the job whose record leaves, and every counted
       // job is released
       assert (!ref_dec_valid || (record_leaves && counted[record.job] &&
@@ -644,19 +632,10 @@ module kyl_job_table_formal
         end
       end
       assert (!s1_submit || !counted[s1_event.job]);
-      assert (!s2_submit || !counted[s2_job]);
-      // helpers: an admission carries the banks of its submission cycle to stage 2
-      assert (!s1_submit || ((s1_event.job == last_job) && (u_table.s1_sub.profile == last_profile) &&
-                             (s1_event.binding == last_binding) &&
-                             (!s1_event.prof_valid || last_valid)));
-      assert (!s2_submit || ((s2_job == admit_job) && (s2_outcome.entry.profile == admit_profile) &&
-                             (s2_outcome.entry.binding == admit_binding) &&
-                             (s2_outcome.entry.rejected || admit_valid)));
       assert (!s1_valid || s1_submit ||
               fields_match(s1_event.job, stored.rejected, stored.profile, stored.binding));
-      assert (!s2_valid || s2_submit || fields_match(s2_job, s2_outcome.entry.rejected,
-                                                     s2_outcome.entry.profile,
-                                                     s2_outcome.entry.binding));
+      assert (!s2_valid || fields_match(s2_job, s2_outcome.entry.rejected,
+                                        s2_outcome.entry.profile, s2_outcome.entry.binding));
       assert (!s2_submit || s2_outcome.write);
       cover (ref_dec_valid);
       assert (!u_table.u_outq.u_cpl_fifo.g_flops.head_valid ||
