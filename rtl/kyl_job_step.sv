@@ -6,20 +6,17 @@ module kyl_job_step
 ) (
     // the job ids of the event are used by the table only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_event_t                                        event_data,
-    input  sub_t                                              sub,
+    input  job_event_t                                       event_data,
+    input  sub_t                                             sub,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  job_entry_t                                        stored,
-    input  job_totals_t                                       stored_totals,
-    input  level_t                                            level_shift,
-    input  kyl_prof_hdr0_t [ NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr0,
-    // retry lookup, answered in the same cycle
-    output logic                                              retry_bank,
-    output logic           [      RETRY_W-1:0]                retry_list,
-    output logic           [RETRY_INDEX_W-1:0]                retry_index,
-    input  logic           [     OFFSET_W-1:0]                retry_offset,
-    input  logic           [  RETRY_LEN_W-1:0]                retry_length,
-    output job_outcome_t                                      outcome
+    input  job_entry_t                                       stored,
+    input  job_totals_t                                      stored_totals,
+    input  level_t                                           level_shift,
+    input  kyl_prof_hdr0_t [NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr0,
+    // answer of the lookup that the table sends from flops in this stage
+    input  logic           [    OFFSET_W-1:0]                retry_offset,
+    input  logic           [ RETRY_LEN_W-1:0]                retry_length,
+    output job_outcome_t                                     outcome
 );
 
   job_entry_t                admitted;
@@ -62,19 +59,6 @@ module kyl_job_step
     admitted.step = sub.start_step;
     admitted.decoder = DECODER_NONE;
     admitted.stamp = event_data.taken;
-  end
-
-  // retry lookup, the submission's list or the next re-read's offset
-  always_comb begin
-    if (event_data.kind == EVENT_SUBMIT) begin
-      retry_bank  = event_data.binding.retry_bank;
-      retry_list  = sub.retry_list;
-      retry_index = '0;
-    end else begin
-      retry_bank  = stored.binding.retry_bank;
-      retry_list  = stored.retry_list;
-      retry_index = RETRY_INDEX_W'(stored.step - 1'b1);
-    end
   end
 
   // ladder position

@@ -5,101 +5,101 @@ module kyl_job_table
     parameter type sub_t = kyl_sub_t,
     parameter type cpl_t = kyl_cpl_t
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
     // submission
-    input  logic                                                sub_valid,
-    output logic                                                sub_ready,
-    input  sub_t                                                sub_data,
+    input  logic                                                 sub_valid,
+    output logic                                                 sub_ready,
+    input  sub_t                                                 sub_data,
     // binding
-    input  logic             [ NUM_PROFILES-1:0]                cur_profile_bank,
-    input  gen_t             [ NUM_PROFILES-1:0]                cur_profile_gen,
-    input  logic             [ NUM_PROFILES-1:0]                prof_valid,
-    input  logic                                                cur_llr_bank,
-    input  logic                                                cur_retry_bank,
-    output logic                                                ref_inc_valid,
-    output prof_idx_t                                           ref_inc_profile,
-    output kyl_binding_t                                        ref_inc_binding,
-    output logic                                                ref_dec_valid,
-    output prof_idx_t                                           ref_dec_profile,
-    output kyl_binding_t                                        ref_dec_binding,
+    input  logic              [ NUM_PROFILES-1:0]                cur_profile_bank,
+    input  gen_t              [ NUM_PROFILES-1:0]                cur_profile_gen,
+    input  logic              [ NUM_PROFILES-1:0]                prof_valid,
+    input  logic                                                 cur_llr_bank,
+    input  logic                                                 cur_retry_bank,
+    output logic                                                 ref_inc_valid,
+    output prof_idx_t                                            ref_inc_profile,
+    output kyl_binding_t                                         ref_inc_binding,
+    output logic                                                 ref_dec_valid,
+    output prof_idx_t                                            ref_dec_profile,
+    output kyl_binding_t                                         ref_dec_binding,
     // retry lookup and profile headers
-    output logic                                                retry_bank,
-    output logic             [      RETRY_W-1:0]                retry_list,
-    output logic             [RETRY_INDEX_W-1:0]                retry_index,
-    input  logic             [     OFFSET_W-1:0]                retry_offset,
-    input  logic             [  RETRY_LEN_W-1:0]                retry_length,
-    input  kyl_prof_hdr_t    [ NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr,
+    output logic                                                 retry_bank,
+    output logic              [      RETRY_W-1:0]                retry_list,
+    output logic              [RETRY_INDEX_W-1:0]                retry_index,
+    input  logic              [     OFFSET_W-1:0]                retry_offset,
+    input  logic              [  RETRY_LEN_W-1:0]                retry_length,
+    input  kyl_prof_hdr_t     [ NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr,
     // elections
-    output logic             [     NUM_JOBS-1:0]                hard_eligible,
-    output logic             [     NUM_JOBS-1:0]                soft_eligible,
-    output logic             [     NUM_JOBS-1:0]                job_abort_mark,
-    output job_class_e       [     NUM_JOBS-1:0]                job_class,
-    output stamp_t           [     NUM_JOBS-1:0]                job_deadline,
-    output stamp_t           [     NUM_JOBS-1:0]                job_since,
-    output stamp_t                                              now,
+    output logic              [     NUM_JOBS-1:0]                hard_eligible,
+    output logic              [     NUM_JOBS-1:0]                soft_eligible,
+    output logic              [     NUM_JOBS-1:0]                job_abort_mark,
+    output job_class_e        [     NUM_JOBS-1:0]                job_class,
+    output stamp_t            [     NUM_JOBS-1:0]                job_deadline,
+    output stamp_t            [     NUM_JOBS-1:0]                job_since,
+    output stamp_t                                               now,
     // dispatch, always taken
-    input  logic                                                hard_dispatch_valid,
-    input  job_id_t                                             hard_dispatch_job,
-    input  hcore_id_t                                           hard_dispatch_core,
-    input  logic                                                soft_dispatch_valid,
-    input  job_id_t                                             soft_dispatch_job,
-    input  soft_idx_t                                           soft_dispatch_core,
-    input  ctx_idx_t                                            soft_dispatch_ctx,
+    input  logic                                                 hard_dispatch_valid,
+    input  job_id_t                                              hard_dispatch_job,
+    input  hcore_id_t                                            hard_dispatch_core,
+    input  logic                                                 soft_dispatch_valid,
+    input  job_id_t                                              soft_dispatch_job,
+    input  soft_idx_t                                            soft_dispatch_core,
+    input  ctx_idx_t                                             soft_dispatch_ctx,
     // launches
-    output logic                                                launch_valid,
-    input  logic                                                launch_ready,
-    output kyl_hard_launch_t                                    launch_data,
-    output logic                                                soft_launch_valid,
-    input  logic                                                soft_launch_ready,
-    output kyl_soft_launch_t                                    soft_launch,
+    output logic                                                 launch_valid,
+    input  logic                                                 launch_ready,
+    output kyl_hard_launch_t                                     launch_data,
+    output logic                                                 soft_launch_valid,
+    input  logic                                                 soft_launch_ready,
+    output kyl_soft_launch_t                                     soft_launch,
     // reads
-    output logic                                                read_req_valid,
-    input  logic                                                read_req_ready,
-    output kyl_read_req_t                                       read_req,
-    input  logic                                                read_done_valid,
-    output logic                                                read_done_ready,
-    input  kyl_read_done_t                                      read_done,
-    output logic                                                slot_release_valid,
-    output logic             [ SLOT_COUNT_W-1:0]                slot_release_count,
-    output slot_t            [              2:0]                slot_release_slots,
+    output logic                                                 read_req_valid,
+    input  logic                                                 read_req_ready,
+    output kyl_read_req_t                                        read_req,
+    input  logic                                                 read_done_valid,
+    output logic                                                 read_done_ready,
+    input  kyl_read_done_t                                       read_done,
+    output logic                                                 slot_release_valid,
+    output logic              [ SLOT_COUNT_W-1:0]                slot_release_count,
+    output slot_t             [              2:0]                slot_release_slots,
     // results and returns
-    input  logic             [     NUM_HARD-1:0]                hard_result_valid,
-    output logic             [     NUM_HARD-1:0]                hard_result_ready,
-    input  kyl_dec_result_t  [     NUM_HARD-1:0]                hard_result,
-    input  logic             [     NUM_SOFT-1:0]                soft_result_valid,
-    output logic             [     NUM_SOFT-1:0]                soft_result_ready,
-    input  kyl_dec_result_t  [     NUM_SOFT-1:0]                soft_result,
-    input  logic             [     NUM_SOFT-1:0]                soft_return_valid,
-    output logic             [     NUM_SOFT-1:0]                soft_return_ready,
-    input  kyl_soft_return_t [     NUM_SOFT-1:0]                soft_return,
-    input  logic                                                llr_return_valid,
-    output logic                                                llr_return_ready,
-    input  kyl_soft_return_t                                    llr_return,
-    input  logic                                                out_done_valid,
-    output logic                                                out_done_ready,
-    input  kyl_out_done_t                                       out_done,
+    input  logic              [     NUM_HARD-1:0]                hard_result_valid,
+    output logic              [     NUM_HARD-1:0]                hard_result_ready,
+    input  kyl_dec_result_t   [     NUM_HARD-1:0]                hard_result,
+    input  logic              [     NUM_SOFT-1:0]                soft_result_valid,
+    output logic              [     NUM_SOFT-1:0]                soft_result_ready,
+    input  kyl_dec_result_t   [     NUM_SOFT-1:0]                soft_result,
+    input  logic              [     NUM_SOFT-1:0]                soft_return_valid,
+    output logic              [     NUM_SOFT-1:0]                soft_return_ready,
+    input  kyl_soft_return_t  [     NUM_SOFT-1:0]                soft_return,
+    input  logic                                                 llr_return_valid,
+    output logic                                                 llr_return_ready,
+    input  kyl_soft_return_t                                     llr_return,
+    input  logic                                                 out_done_valid,
+    output logic                                                 out_done_ready,
+    input  kyl_out_done_t                                        out_done,
     // completion
-    output logic                                                cpl_valid,
-    input  logic                                                cpl_ready,
-    output cpl_t                                                cpl_data,
+    output logic                                                 cpl_valid,
+    input  logic                                                 cpl_ready,
+    output cpl_t                                                 cpl_data,
     // read-level tracking
     input  level_t            [   NUM_GROUPS-1:0]                group_shift,
-    output logic                                                sample_valid,
-    output kyl_track_sample_t                                   sample,
+    output logic                                                 sample_valid,
+    output kyl_track_sample_t                                    sample,
     // control
-    input  logic                                                abort_valid,
-    input  job_id_t                                             abort_job,
-    output logic                                                abort_ack,
-    output logic                                                abort_refused,
-    output logic                                                evt_dup,
-    output job_id_t                                             dup_job,
-    output logic                                                evt_rejected,
-    output logic                                                evt_miscorrection,
-    output logic                                                evt_uncorrectable,
-    output logic             [     NUM_HARD-1:0]                evt_hard_decode,
-    output logic             [     NUM_HARD-1:0]                evt_hard_fail,
-    output logic                                                evt_completion
+    input  logic                                                 abort_valid,
+    input  job_id_t                                              abort_job,
+    output logic                                                 abort_ack,
+    output logic                                                 abort_refused,
+    output logic                                                 evt_dup,
+    output job_id_t                                              dup_job,
+    output logic                                                 evt_rejected,
+    output logic                                                 evt_miscorrection,
+    output logic                                                 evt_uncorrectable,
+    output logic              [     NUM_HARD-1:0]                evt_hard_decode,
+    output logic              [     NUM_HARD-1:0]                evt_hard_fail,
+    output logic                                                 evt_completion
 );
 
   // completion queue entry with what is released as it leaves
@@ -207,18 +207,20 @@ module kyl_job_table
   assign abort_take    = abort_ack && abort_live;
 
   // stage 0: one event a cycle, an admission first
-  logic       queue_push;
-  logic       issue;
-  job_event_t granted;
-  job_event_t s0_event;
-  logic       s1_valid;
-  job_event_t s1_event;
-  sub_t       s1_sub;
-  logic       cpl_room;
-  logic       read_room;
-  logic       launch_room;
-  logic       soft_launch_room;
-  logic       release_room;
+  logic          queue_push;
+  read_entry_t   queue_entry;
+  retry_lookup_t queue_lookup;
+  logic          issue;
+  job_event_t    granted;
+  job_event_t    s0_event;
+  logic          s1_valid;
+  job_event_t    s1_event;
+  sub_t          s1_sub;
+  logic          cpl_room;
+  logic          read_room;
+  logic          launch_room;
+  logic          soft_launch_room;
+  logic          release_room;
 
   kyl_job_source u_source (
       .clk                (clk),
@@ -241,7 +243,8 @@ module kyl_job_table
       .abort_job          (abort_job),
       .job_since          (job_since),
       .queue_push         (queue_push),
-      .queue_job          (s2_job),
+      .queue_entry        (queue_entry),
+      .queue_lookup       (queue_lookup),
       .read_done_valid    (read_done_valid),
       .read_done_ready    (read_done_ready),
       .read_done          (read_done),
@@ -359,6 +362,30 @@ module kyl_job_table
     end
   end
 
+  // The retry lookup of stage 1 leaves flops loaded in stage 0, and stage 1 takes its answer. A
+  // submission looks up the length of its list in the current bank, a read the offset of its step.
+  retry_lookup_t lookup;
+  retry_lookup_t lookup_next;
+
+  always_comb begin
+    lookup_next = queue_lookup;
+    if (submit_hold) begin
+      lookup_next = '{bank: cur_retry_bank, list: sub_data.retry_list, index: '0};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup <= '0;
+    end else begin
+      lookup <= lookup_next;
+    end
+  end
+
+  assign retry_bank  = lookup.bank;
+  assign retry_list  = lookup.list;
+  assign retry_index = lookup.index;
+
   // a duplicate loads stage 1 too, with its valid bit low
   always_ff @(posedge clk) begin
     if (submit_hold || issue) begin
@@ -393,9 +420,6 @@ module kyl_job_table
       .stored_totals(stored_totals),
       .level_shift  (s1_bound_shift),
       .prof_hdr0    (prof_hdr0),
-      .retry_bank   (retry_bank),
-      .retry_list   (retry_list),
-      .retry_index  (retry_index),
       .retry_offset (retry_offset),
       .retry_length (retry_length),
       .outcome      (s1_outcome)
@@ -419,6 +443,7 @@ module kyl_job_table
   // stage 2: time totals, write-back and outputs
   logic             aborted;
   logic             complete;
+  step_t            read_step;
   cpl_t             record;
   cpl_entry_t       cpl_push_data;
   kyl_read_req_t    read_push_data;
@@ -450,7 +475,18 @@ module kyl_job_table
 
   assign update_valid = s2_valid && s2_outcome.set_state;
   assign update_state = aborted ? JOB_DONE : s2_outcome.next_state;
-  assign queue_push   = s2_valid && s2_outcome.enqueue && !aborted;
+  assign queue_push = s2_valid && s2_outcome.enqueue && !aborted;
+
+  // the read queue carries the lookup of the offset of the step the job reads next
+  assign read_step = s2_outcome.advance ? s2_outcome.next_step : s2_outcome.entry.step;
+  assign queue_entry = '{
+          job: s2_job,
+          lookup: '{
+              bank: s2_outcome.entry.binding.retry_bank,
+              list: s2_outcome.entry.retry_list,
+              index: RETRY_INDEX_W'(read_step - 1'b1)
+          }
+      };
 
   // stage 3: high halves of the totals, their write and the completion record
   logic       s3_write;
@@ -494,16 +530,16 @@ module kyl_job_table
   end
 
   always_comb begin
-    cpl_push_data            = '0;
-    cpl_push_data.record     = record;
+    cpl_push_data             = '0;
+    cpl_push_data.record      = record;
     cpl_push_data.track_group = s2_outcome.entry.track_group;
     cpl_push_data.track_en    = s2_outcome.entry.track_en;
     cpl_push_data.read_shift  = s2_outcome.entry.read_shift;
-    cpl_push_data.counted    = !s2_outcome.entry.rejected;
-    cpl_push_data.profile    = s2_outcome.entry.profile;
-    cpl_push_data.binding    = s2_outcome.entry.binding;
-    cpl_push_data.slot_count = s2_outcome.entry.slot_count;
-    cpl_push_data.slots      = s2_outcome.entry.slots;
+    cpl_push_data.counted     = !s2_outcome.entry.rejected;
+    cpl_push_data.profile     = s2_outcome.entry.profile;
+    cpl_push_data.binding     = s2_outcome.entry.binding;
+    cpl_push_data.slot_count  = s2_outcome.entry.slot_count;
+    cpl_push_data.slots       = s2_outcome.entry.slots;
   end
 
   kyl_job_outq #(
@@ -548,9 +584,9 @@ module kyl_job_table
   );
 
   // ids and references are freed as the record leaves the completion queue
-  assign free_valid      = cpl_valid && cpl_ready;
-  assign cpl_data        = cpl_head.record;
-  assign ref_dec_valid   = free_valid && cpl_head.counted;
+  assign free_valid = cpl_valid && cpl_ready;
+  assign cpl_data = cpl_head.record;
+  assign ref_dec_valid = free_valid && cpl_head.counted;
   assign ref_dec_profile = cpl_head.profile;
   assign ref_dec_binding = cpl_head.binding;
 
@@ -643,6 +679,18 @@ module kyl_job_table
     s1_valid && s1_event.kind == EVENT_ABORT |-> s1_event.taken == job_since[s1_event.job])
   else $error("kyl_job_table: abort of job %0d timed from another cycle", s1_event.job);
 
+  // the retry lookup of stage 1 is the one of its event
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && (s1_event.kind == EVENT_SUBMIT) |->
+    (lookup.bank == s1_event.binding.retry_bank) && (lookup.list == s1_sub.retry_list))
+  else $error("kyl_job_table: admission of job %0d looks up another list", s1_event.job);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && (s1_event.kind == EVENT_READ) && (stored.step != STEP_FIRST) &&
+    (stored.step != STEP_SOFT) |->
+    (lookup.bank == stored.binding.retry_bank) && (lookup.list == stored.retry_list) &&
+    (lookup.index == RETRY_INDEX_W'(stored.step - 1'b1)))
+  else $error("kyl_job_table: read of job %0d looks up another offset", s1_event.job);
+
   // one payload event per cycle, never two of one job in flight
   assert property (@(posedge clk) disable iff (!rst_n) !(submit_hold && issue))
   else $error("kyl_job_table: submission and event issued together");
@@ -692,30 +740,26 @@ module kyl_job_table
 
   // a job holds at most one soft context, from its soft dispatch to the event that ends the
   // decode, and soft events come only from the context that holds the job
+  // The input registers take events of several sources in one cycle, so every soft end of a cycle
+  // is followed.
   logic      [NUM_JOBS-1:0] in_context;
   soft_idx_t [NUM_JOBS-1:0] context_core;
-  logic                     soft_end;
-  job_id_t                  soft_end_job;
+  logic      [NUM_JOBS-1:0] soft_ended;
 
   always_comb begin
-    soft_end     = 1'b0;
-    soft_end_job = '0;
+    soft_ended = '0;
     if (out_done_valid && out_done_ready && (out_done.decoder == DECODER_SOFT)) begin
-      soft_end     = 1'b1;
-      soft_end_job = out_done.job;
+      soft_ended[out_done.job] = 1'b1;
     end
     if (llr_return_valid && llr_return_ready) begin
-      soft_end     = 1'b1;
-      soft_end_job = llr_return.job;
+      soft_ended[llr_return.job] = 1'b1;
     end
     for (int core = 0; core < NUM_SOFT; core++) begin
       if (soft_result_valid[core] && soft_result_ready[core]) begin
-        soft_end     = 1'b1;
-        soft_end_job = soft_result[core].job;
+        soft_ended[soft_result[core].job] = 1'b1;
       end
       if (soft_return_valid[core] && soft_return_ready[core]) begin
-        soft_end     = 1'b1;
-        soft_end_job = soft_return[core].job;
+        soft_ended[soft_return[core].job] = 1'b1;
       end
     end
   end
@@ -725,9 +769,7 @@ module kyl_job_table
       in_context   <= '0;
       context_core <= '0;
     end else begin
-      if (soft_end) begin
-        in_context[soft_end_job] <= 1'b0;
-      end
+      in_context <= in_context & ~soft_ended;
       if (soft_dispatch_valid) begin
         in_context[soft_dispatch_job]   <= 1'b1;
         context_core[soft_dispatch_job] <= soft_dispatch_core;
@@ -738,8 +780,8 @@ module kyl_job_table
   assert property (@(posedge clk) disable iff (!rst_n)
     soft_dispatch_valid |-> !in_context[soft_dispatch_job])
   else $error("kyl_job_table: job %0d placed in a second soft context", soft_dispatch_job);
-  assert property (@(posedge clk) disable iff (!rst_n) soft_end |-> in_context[soft_end_job])
-  else $error("kyl_job_table: soft event of job %0d that holds no soft context", soft_end_job);
+  assert property (@(posedge clk) disable iff (!rst_n) (soft_ended & ~in_context) == '0)
+  else $error("kyl_job_table: soft event of a job that holds no soft context");
   assert property (@(posedge clk) disable iff (!rst_n) (soft_eligible & in_context) == '0)
   else $error("kyl_job_table: a soft-eligible job is held by a soft context");
 
@@ -880,11 +922,10 @@ module kyl_job_table
 
   always_ff @(posedge clk) begin
     if (submit_take) begin
-      track_en_model[sub_data.job]    <= sub_data.track_en;
+      track_en_model[sub_data.job] <= sub_data.track_en;
       track_group_model[sub_data.job] <= sub_data.track_group;
-      read_shift_model[sub_data.job]  <= sub_data.read_shift;
-      bound_model[sub_data.job]       <= group_shift[sub_data.track_group] &
-          {LEVEL_W{sub_data.track_en}};
+      read_shift_model[sub_data.job] <= sub_data.read_shift;
+      bound_model[sub_data.job] <= group_shift[sub_data.track_group] & {LEVEL_W{sub_data.track_en}};
     end
   end
 

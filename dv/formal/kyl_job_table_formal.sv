@@ -287,12 +287,95 @@ module kyl_job_table_formal
   `KYL_FIFO_JOBS(dispatch, u_table.u_source.u_dispatch_fifo, 8, .job)
   `KYL_FIFO_JOBS(soft_dispatch, u_table.u_source.u_soft_dispatch_fifo, NUM_SOFT * NUM_CTX, .job)
   `KYL_FIFO_JOBS(abort, u_table.u_source.u_abort_fifo, NUM_JOBS, )
-  `KYL_FIFO_JOBS(read_queue, u_table.u_source.u_read_queue, NUM_JOBS, )
+  `KYL_FIFO_JOBS(read_queue, u_table.u_source.u_read_queue, NUM_JOBS, .job)
   `KYL_FIFO_JOBS(read_request, u_table.u_outq.u_read_fifo, 4, .job)
   `KYL_FIFO_JOBS(launch, u_table.u_outq.u_launch_fifo, 8, .job)
   `KYL_FIFO_JOBS(soft_launch, u_table.u_outq.u_soft_launch_fifo, 4, .job)
   `KYL_FIFO_JOBS(record, u_table.u_outq.u_cpl_fifo, 4, .record.job)
   `KYL_FIFO_JOBS(sent, u_cpl.u_queue, 2, .job)
+
+  // job ids in the table's input registers of two entries, and the registers' own invariants
+  `define KYL_SLICE_JOBS(NAME, SLICE) \
+    logic [NUM_JOBS-1:0][3:0] NAME``_count; \
+    always_comb begin \
+      NAME``_count = '0; \
+      if (SLICE.take_valid && SLICE.take_ready) NAME``_count[SLICE.take_data.job] += 4'd1; \
+      for (int entry = 0; entry < 2; entry++) begin \
+        if (2'(entry) < SLICE.count) begin \
+          NAME``_count[SLICE.entries[(int'(SLICE.head) + entry) % 2].job] += 4'd1; \
+        end \
+      end \
+    end \
+    always_comb begin \
+      if (rst_n) begin \
+        assert (SLICE.count <= 2'd2); \
+        assert (int'(SLICE.tail) == (int'(SLICE.head) + int'(SLICE.count)) % 2); \
+        assert (!SLICE.in_ready || ((int'(SLICE.count) + int'(SLICE.take_ready)) < 2)); \
+        assert (!SLICE.take_ready || (SLICE.count < 2'd2)); \
+      end \
+    end
+
+  `KYL_SLICE_JOBS(read_done_slice, u_table.u_source.u_read_done_slice)
+  `KYL_SLICE_JOBS(out_done_slice, u_table.u_source.u_out_done_slice)
+  `KYL_SLICE_JOBS(llr_return_slice, u_table.u_source.u_llr_return_slice)
+
+  logic [NUM_SOFT-1:0][NUM_JOBS-1:0][3:0] soft_slice_count;
+  logic [NUM_HARD-1:0][NUM_JOBS-1:0][3:0] hard_slice_count;
+
+  for (genvar core = 0; core < NUM_SOFT; core++) begin : g_soft_slices
+    `KYL_SLICE_JOBS(result, u_table.u_source.g_soft_slices[core].u_result_slice)
+    `KYL_SLICE_JOBS(return, u_table.u_source.g_soft_slices[core].u_return_slice)
+    assign soft_slice_count[core] = result_count | return_count;
+    always_comb begin
+      if (rst_n) begin
+        for (int job = 0; job < NUM_JOBS; job++) begin
+          assert ((result_count[job] == '0) || (return_count[job] == '0));
+        end
+      end
+    end
+  end
+
+  for (genvar core = 0; core < NUM_HARD; core++) begin : g_hard_slices
+    `KYL_SLICE_JOBS(result, u_table.u_source.g_hard_slices[core].u_result_slice)
+    assign hard_slice_count[core] = result_count;
+  end
+
+  // what the table's input registers hold of each job, and in which state the job waits
+  logic [NUM_JOBS-1:0][7:0] held_decode;
+  logic [NUM_JOBS-1:0][7:0] held_soft;
+
+  always_comb begin
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      held_decode[job] = 8'(out_done_slice_count[job]);
+      held_soft[job] = 8'(llr_return_slice_count[job]);
+      for (int core = 0; core < NUM_SOFT; core++) begin
+        held_soft[job] += 8'(soft_slice_count[core][job]);
+      end
+      for (int core = 0; core < NUM_HARD; core++) begin
+        held_decode[job] += 8'(hard_slice_count[core][job]);
+      end
+    end
+  end
+
+  // an out_done in its register names the pool of its decoder
+  logic [NUM_JOBS-1:0] out_done_soft;
+
+  always_comb begin
+    out_done_soft = '0;
+    if (u_table.u_source.u_out_done_slice.take_valid &&
+        u_table.u_source.u_out_done_slice.take_ready &&
+        (u_table.u_source.u_out_done_slice.take_data.decoder == DECODER_SOFT)) begin
+      out_done_soft[u_table.u_source.u_out_done_slice.take_data.job] = 1'b1;
+    end
+    for (int entry = 0; entry < 2; entry++) begin
+      if ((2'(entry) < u_table.u_source.u_out_done_slice.count) &&
+          (u_table.u_source.u_out_done_slice.entries[(int'(
+          u_table.u_source.u_out_done_slice.head) + entry) % 2].decoder == DECODER_SOFT)) begin
+        out_done_soft[u_table.u_source.u_out_done_slice.entries[(int'(
+            u_table.u_source.u_out_done_slice.head) + entry) % 2].job] = 1'b1;
+      end
+    end
+  end
 
   job_state_e [NUM_JOBS-1:0] state;
   logic                      s1_valid;
@@ -348,6 +431,7 @@ module kyl_job_table_formal
           8'(abort_count[job]) + 8'(read_queue_count[job]) + 8'(read_request_count[job]) +
           8'(launch_count[job]) + 8'(soft_launch_count[job]) + 8'(record_count[job]) +
           8'(u_env.read_out[job]) + 8'(u_env.hard_held[job]) + 8'(u_env.soft_held[job]) +
+          8'(read_done_slice_count[job]) + held_decode[job] + held_soft[job] +
           8'(s1_valid && (s1_event.job == job_id_t'(job))) +
           8'(s2_valid && (s2_job == job_id_t'(job))) +
           8'(s3_valid && (s3_job == job_id_t'(job))) +
@@ -371,6 +455,10 @@ module kyl_job_table_formal
         assert ((read_queue_count[job] == '0) || (state[job] == JOB_QUEUED));
         assert ((read_request_count[job] == '0) || (state[job] == JOB_READING));
         assert (!u_env.read_out[job] || (state[job] == JOB_READING));
+        assert ((read_done_slice_count[job] == '0) || (state[job] == JOB_READING));
+        assert ((held_soft[job] == '0) || (state[job] == JOB_SOFT));
+        assert ((held_decode[job] == '0) || (state[job] ==
+                                           (out_done_soft[job] ? JOB_SOFT : JOB_CORE)));
         assert ((record_count[job] == '0) || (state[job] == JOB_DONE));
         assert (!(s3_valid && (s3_job == job_id_t'(job))) || (state[job] == JOB_DONE));
         assert (!(abort_staged && (abort_staged_job == job_id_t'(job))) ||
