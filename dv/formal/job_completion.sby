@@ -9,7 +9,8 @@ prove: depth 2
 cover: depth 16
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DKYL_PROVE_COMPLETION kyl_pkg.sv kyl_job_pkg.sv kyl_ram_pkg.sv kyl_fifo.sv kyl_rx_slice.sv kyl_rr_arb.sv kyl_ram_2p_free.sv kyl_job_state.sv kyl_job_step.sv kyl_job_source.sv kyl_job_outq.sv kyl_job_commit.sv kyl_job_table.sv kyl_cpl.sv kyl_fifo_jobs.sv kyl_job_env.sv kyl_job_table_formal.sv --top kyl_job_table_formal
