@@ -8,7 +8,7 @@ spending of a protected core's credit), the cycle bound of a soft core's pass, a
 read-level tracking (in five proofs, of the outcome of each sample with the shift moves, of the
 accumulated values, of the decisions, of the level-update port and of the shifts bound at
 submission). Every proof is complete. It runs k-induction with the
-``smtbmc`` engine and Yices, except for the prove task of ``bank_references_table``, which uses
+``smtbmc`` engine and Yices, except for the prove tasks of the two job table proofs, which use
 Bitwuzla, and passes only when both the base case and the induction step pass.
 Each proof also has a cover task, which must reach the events that its assertions check, so that
 assumptions which exclude every run cannot pass unnoticed. ``make formal`` runs the prove and cover
@@ -178,6 +178,10 @@ them.
        soft cores and the LLR generator end each soft launch with one failed result, return or
        ``out_done``
      - Job table and hard-pool scheduler, section Job states
+   * - job table proofs
+     - in a cycle at most one of the result, return, ``llr_return`` and ``out_done`` channels
+       offers a given job, because only the unit that holds the job can end its launch
+     - Job table and hard-pool scheduler, section Job states
    * - ``job_completion``
      - the ring answers only writes that it has taken
      - Kyllini-LDPC output path
@@ -228,7 +232,11 @@ every outcome of stage 2 moves the job to exactly one place; each queue's level 
 pointers; the registered room of the completion queue is set only while the queue has a free
 entry; and the followed fields of every live job match what its admission counted. The places
 include the completion record in stage 3, which fits the done state, and the abort register in
-front of the abort queue, which fits the aborting state. A job that was eligible in the cycle
+front of the abort queue, which fits the aborting state. They also include the input register of
+every event channel, with its capture stage and its two entries, which fit the state that the
+channel's event expects. Each input register's count is at most 2, its write pointer follows its
+read pointer and count, and its ready and capture stage are set only while a beat can still find
+room. The result and return registers of one soft core never hold the same job. A job that was eligible in the cycle
 before and not dispatched then is still eligible or waits in that register, and the eligibility
 flops agree with the state. Without these two places the induction
 step of both job table proofs fails from a state that the design reaches, and a bounded run from
