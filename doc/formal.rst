@@ -232,15 +232,16 @@ every outcome of stage 2 moves the job to exactly one place; each queue's level 
 pointers; the registered room of the completion queue is set only while the queue has a free
 entry; and the followed fields of every live job match what its admission counted. The places
 include the completion record in stage 3, which fits the done state, and the abort register in
-front of the abort queue, which fits the aborting state. They also include the input register of
-every event channel, with its capture stage and its two entries, which fit the state that the
-channel's event expects. Each input register's count is at most 2, its write pointer follows its
-read pointer and count, and its ready and capture stage are set only while a beat can still find
-room. The result and return registers of one soft core never hold the same job. A job that was eligible in the cycle
+front of the abort queue, which fits the aborting state. A job that was eligible in the cycle
 before and not dispatched then is still eligible or waits in that register, and the eligibility
 flops agree with the state. Without these two places the induction
 step of both job table proofs fails from a state that the design reaches, and a bounded run from
-reset fails the helper itself. ``bank_references_table`` also asserts that a submission in stage 1
+reset fails the helper itself.
+The places also include the input register of every event channel, with its capture stage and its
+two entries, which fit the state that the channel's event expects. Each input register's count is
+at most 2, its write pointer follows its read pointer and count, and its ready and capture stage
+are set only while a beat can still find room. The result and return registers of one soft core
+never hold the same job. ``bank_references_table`` also asserts that a submission in stage 1
 carries the job, profile, banks and profile validity that the harness recorded for the submission
 of the cycle before. With it the induction step passes at depth 1, and the proof still runs its
 base case to depth 2.
@@ -372,6 +373,15 @@ with Yices alone it had taken 1,636 s of its 1,800 s limit on a loaded machine. 
 form took 166 s and 320 s with Yices in two runs and 114 s with Bitwuzla, and with the stage 1
 invariant it took 373 s with Yices and 30 s to 56 s with Bitwuzla over five runs. Its cover task
 stays on Yices, which reaches the release in 11 s to 13 s against 56 s with Bitwuzla.
+
+With the input registers of the event channels, the prove task of ``job_completion`` took 1,919 s
+with Yices, and it now runs with Bitwuzla as well. With Bitwuzla the induction step of both job
+table proofs passes at depth 1, so the helper invariants above are enough and the time went to the
+solver. The two proofs were run with ``make formal``, two tasks at a time and pinned to two cores
+of the eight-core machine under a load of about 4 runnable processes, in 51 s of wall time. The
+prove tasks took 33 s (``job_completion``) and 34 s (``bank_references_table``), and the cover
+tasks, on Yices, 17 s and 7 s. Each prove task run once more on its own, pinned in the same way,
+took 29 s and 40 s.
 
 The tracking proofs and ``bank_references_table`` were run together with ``make formal``, two tasks
 at a time and pinned to two cores, under the same load, in 4 min 10 s of wall time. Every task
