@@ -375,7 +375,7 @@ invariant it took 373 s with Yices and 30 s to 56 s with Bitwuzla over five runs
 stays on Yices, which reaches the release in 11 s to 13 s against 56 s with Bitwuzla.
 
 With the input registers of the event channels, the prove task of ``job_completion`` took 1,919 s
-with Yices, and it now runs with Bitwuzla as well. With Bitwuzla the induction step of both job
+with Yices, and 1,783 s in a later run pinned to two cores, so it now runs with Bitwuzla as well. With Bitwuzla the induction step of both job
 table proofs passes at depth 1, so the helper invariants above are enough and the time went to the
 solver. The two proofs were run with ``make formal``, two tasks at a time and pinned to two cores
 of the eight-core machine under a load of about 4 runnable processes, in 51 s of wall time. The
