@@ -8,7 +8,7 @@ spending of a protected core's credit), the cycle bound of a soft core's pass, a
 read-level tracking (in five proofs, of the outcome of each sample with the shift moves, of the
 accumulated values, of the decisions, of the level-update port and of the shifts bound at
 submission). Every proof is complete. It runs k-induction with the
-``smtbmc`` engine and Yices, except for the prove task of ``bank_references_table``, which uses
+``smtbmc`` engine and Yices, except for the prove tasks of the two job table proofs, which use
 Bitwuzla, and passes only when both the base case and the induction step pass.
 Each proof also has a cover task, which must reach the events that its assertions check, so that
 assumptions which exclude every run cannot pass unnoticed. ``make formal`` runs the prove and cover
@@ -178,6 +178,10 @@ them.
        soft cores and the LLR generator end each soft launch with one failed result, return or
        ``out_done``
      - Job table and hard-pool scheduler, section Job states
+   * - job table proofs
+     - in a cycle at most one of the result, return, ``llr_return`` and ``out_done`` channels
+       offers a given job, because only the unit that holds the job can end its launch
+     - Job table and hard-pool scheduler, section Job states
    * - ``job_completion``
      - the ring answers only writes that it has taken
      - Kyllini-LDPC output path
@@ -232,7 +236,12 @@ front of the abort queue, which fits the aborting state. A job that was eligible
 before and not dispatched then is still eligible or waits in that register, and the eligibility
 flops agree with the state. Without these two places the induction
 step of both job table proofs fails from a state that the design reaches, and a bounded run from
-reset fails the helper itself. ``bank_references_table`` also asserts that a submission in stage 1
+reset fails the helper itself.
+The places also include the input register of every event channel, with its capture stage and its
+two entries, which fit the state that the channel's event expects. Each input register's count is
+at most 2, its write pointer follows its read pointer and count, and its ready and capture stage
+are set only while a beat can still find room. The result and return registers of one soft core
+never hold the same job. ``bank_references_table`` also asserts that a submission in stage 1
 carries the job, profile, banks and profile validity that the harness recorded for the submission
 of the cycle before. With it the induction step passes at depth 1, and the proof still runs its
 base case to depth 2.
@@ -364,6 +373,15 @@ with Yices alone it had taken 1,636 s of its 1,800 s limit on a loaded machine. 
 form took 166 s and 320 s with Yices in two runs and 114 s with Bitwuzla, and with the stage 1
 invariant it took 373 s with Yices and 30 s to 56 s with Bitwuzla over five runs. Its cover task
 stays on Yices, which reaches the release in 11 s to 13 s against 56 s with Bitwuzla.
+
+With the input registers of the event channels, the prove task of ``job_completion`` took 1,919 s
+with Yices, and 1,783 s in a later run pinned to two cores, so it now runs with Bitwuzla as well. With Bitwuzla the induction step of both job
+table proofs passes at depth 1, so the helper invariants above are enough and the time went to the
+solver. The two proofs were run with ``make formal``, two tasks at a time and pinned to two cores
+of the eight-core machine under a load of about 4 runnable processes, in 51 s of wall time. The
+prove tasks took 33 s (``job_completion``) and 34 s (``bank_references_table``), and the cover
+tasks, on Yices, 17 s and 7 s. Each prove task run once more on its own, pinned in the same way,
+took 29 s and 40 s.
 
 The tracking proofs and ``bank_references_table`` were run together with ``make formal``, two tasks
 at a time and pinned to two cores, under the same load, in 4 min 10 s of wall time. Every task

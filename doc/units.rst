@@ -495,6 +495,16 @@ into flops, the completion queue takes the ring responses into flops, and the pr
 the fill requests into flops and answers them from a flop. The cycles that these registers add are
 given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
 
+The job table takes each failed decode, return, ``out_done`` and ``read_done`` through an input
+register of its own (``kyl_rx_slice`` of two entries), so the valid, data and ready of these
+channels are registered at the table. It sends the retry lookup from flops and uses the answer in
+the same cycle. Registering the answer as well would move ``ref_inc`` to two cycles after the
+admission samples the banks, later than Kyllini-LDPC configuration path, section Reference counts,
+allows, so ``retry_offset`` and ``retry_length`` stay unregistered. Recovery drives
+``read_req_ready`` from a flop that is high in every cycle out of reset, because no intake queue can
+fill. Ingest takes the arm into an input register before its slot states and drives
+``slot_done_valid`` from a flop.
+
 .. list-table::
    :header-rows: 1
 
@@ -637,11 +647,11 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``out_done``
      - ``kyl_dma``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``out_done_valid``
      - ``kyl_dma``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``ring_rsp_error``
      - ``kyl_dma``
      - ``kyl_cpl``
@@ -689,11 +699,11 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``hard_result``
      - ``kyl_hard_core``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``hard_result_valid``
      - ``kyl_hard_core``
      - ``kyl_job_table``
-     - driver
+     - both
    * - ``load_ready``
      - ``kyl_hard_core``
      - ``kyl_hard_loader``
@@ -753,7 +763,7 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``slot_done_valid``
      - ``kyl_ingest``
      - ``kyl_recovery``
-     - neither
+     - driver
    * - ``abort_ack``
      - ``kyl_job_table``
      - ``kyl_regs``
@@ -805,7 +815,7 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``hard_result_ready``
      - ``kyl_job_table``
      - ``kyl_hard_core``
-     - neither
+     - driver
    * - ``job_abort_mark``
      - ``kyl_job_table``
      - ``kyl_recovery``, ``kyl_sched``
@@ -833,7 +843,7 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``llr_return_ready``
      - ``kyl_job_table``
      - ``kyl_llr_gen``
-     - neither
+     - driver
    * - ``now``
      - ``kyl_job_table``
      - ``kyl_recovery``, ``kyl_regs``, ``kyl_sched``
@@ -841,11 +851,11 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``out_done_ready``
      - ``kyl_job_table``
      - ``kyl_dma``
-     - neither
+     - driver
    * - ``read_done_ready``
      - ``kyl_job_table``
      - ``kyl_recovery``
-     - neither
+     - driver
    * - ``read_req``
      - ``kyl_job_table``
      - ``kyl_recovery``
@@ -881,15 +891,15 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``retry_bank``
      - ``kyl_job_table``
      - ``kyl_profile_store``
-     - neither
+     - driver
    * - ``retry_index``
      - ``kyl_job_table``
      - ``kyl_profile_store``
-     - neither
+     - driver
    * - ``retry_list``
      - ``kyl_job_table``
      - ``kyl_profile_store``
-     - neither
+     - driver
    * - ``slot_release_count``
      - ``kyl_job_table``
      - ``kyl_recovery``
@@ -917,11 +927,11 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``soft_result_ready``
      - ``kyl_job_table``
      - ``kyl_soft_core``
-     - neither
+     - driver
    * - ``soft_return_ready``
      - ``kyl_job_table``
      - ``kyl_soft_core``
-     - neither
+     - driver
    * - ``llr_core_pending`` (OR of the top)
      - ``kyl_llr_gen``
      - ``kyl_cfg_mgr``
@@ -933,11 +943,11 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``llr_return``
      - ``kyl_llr_gen``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``llr_return_valid``
      - ``kyl_llr_gen``
      - ``kyl_job_table``
-     - driver
+     - both
    * - ``sb_req``
      - ``kyl_llr_gen``
      - ``kyl_sense_buf``
@@ -1077,11 +1087,11 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``arm``
      - ``kyl_recovery``
      - ``kyl_ingest``
-     - neither
+     - receiver
    * - ``arm_valid``
      - ``kyl_recovery``
      - ``kyl_ingest``
-     - driver
+     - both
    * - ``background_slots``
      - ``kyl_recovery``
      - ``kyl_regs``
@@ -1097,15 +1107,15 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``read_done``
      - ``kyl_recovery``
      - ``kyl_job_table``
-     - driver
+     - both
    * - ``read_done_valid``
      - ``kyl_recovery``
      - ``kyl_job_table``
-     - driver
+     - both
    * - ``read_req_ready``
      - ``kyl_recovery``
      - ``kyl_job_table``
-     - neither
+     - driver
    * - ``abort_job``
      - ``kyl_regs``
      - ``kyl_job_table``
@@ -1297,19 +1307,19 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
    * - ``soft_result``
      - ``kyl_soft_core``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``soft_result_valid``
      - ``kyl_soft_core``
      - ``kyl_job_table``
-     - driver
+     - both
    * - ``soft_return``
      - ``kyl_soft_core``
      - ``kyl_job_table``
-     - neither
+     - receiver
    * - ``soft_return_valid``
      - ``kyl_soft_core``
      - ``kyl_job_table``
-     - driver
+     - both
 
 
 Event counters
