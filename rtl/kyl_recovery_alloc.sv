@@ -35,7 +35,7 @@ module kyl_recovery_alloc
 
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = NUM_SLOTS / GROUP;
-  localparam int unsigned GROUP_W = $clog2(GROUP);
+  localparam int unsigned PICK_W = $clog2(GROUP);
   localparam logic [1:0] LAST_GATHER = 2'd2;
 
   typedef struct packed {
@@ -56,10 +56,10 @@ module kyl_recovery_alloc
     PICK_BACKGROUND
   } pick_e;
 
-  function automatic logic [GROUP_W-1:0] first_of_group(input logic [GROUP-1:0] bits);
+  function automatic logic [PICK_W-1:0] first_of_group(input logic [GROUP-1:0] bits);
     first_of_group = '0;
     for (int i = GROUP - 1; i >= 0; i--) begin
-      if (bits[i]) first_of_group = GROUP_W'(i);
+      if (bits[i]) first_of_group = PICK_W'(i);
     end
   endfunction
 
@@ -193,10 +193,10 @@ module kyl_recovery_alloc
   assign end_job = slot_owner[end_slot];
 
   // lowest free slot, eight groups of eight
-  logic  [ GROUPS-1:0] group_any;
-  logic  [GROUP_W-1:0] group_pick;
-  logic  [GROUP_W-1:0] member_pick;
-  slot_t               free_slot;
+  logic  [GROUPS-1:0] group_any;
+  logic  [PICK_W-1:0] group_pick;
+  logic  [PICK_W-1:0] member_pick;
+  slot_t              free_slot;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) group_any[g] = |slot_free[g*GROUP+:GROUP];

@@ -12,7 +12,3 @@ lint_off -rule DECLFILENAME -file "*dv/macros/*"
 // the cells are linted one at a time from one file list, and the skid and the arbiter use no RAM
 // constant
 lint_off -rule UNUSEDPARAM -file "*kyl_ram_pkg.sv"
-
-// the package's tracking widths GROUP_W and LEVEL_W share their names with local constants of
-// these older units, which mean other widths there and take precedence inside them
-lint_off -rule VARHIDDEN -file "*rtl/kyl_recovery_alloc.sv" -match "*upper scope: 'GROUP_W'"

@@ -5,10 +5,10 @@ module kyl_fifo_jobs
     localparam int unsigned RING_DEPTH   = (DEPTH > 1) ? DEPTH - 1 : 1,
     localparam int unsigned PTR_W        = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1,
     localparam int unsigned RING_LEVEL_W = $clog2(RING_DEPTH + 1),
-    localparam int unsigned LEVEL_W      = $clog2(DEPTH + 1)
+    localparam int unsigned FIFO_LEVEL_W      = $clog2(DEPTH + 1)
 ) (
     input  logic                                rst_n,
-    input  logic        [     LEVEL_W-1:0]      level,
+    input  logic        [     FIFO_LEVEL_W-1:0]      level,
     input  logic                                head_valid,
     input  job_id_t                             head_job,
     input  logic        [RING_LEVEL_W-1:0]      ring_level,
