@@ -932,6 +932,14 @@ fill. Ingest takes the arm into an input register before its slot states and dri
      - ``kyl_job_table``
      - ``kyl_soft_core``
      - driver
+   * - ``track_sample``
+     - ``kyl_job_table``
+     - ``kyl_track``
+     - driver
+   * - ``track_sample_valid``
+     - ``kyl_job_table``
+     - ``kyl_track``
+     - receiver
    * - ``llr_core_pending`` (OR of the top)
      - ``kyl_llr_gen``
      - ``kyl_cfg_mgr``
@@ -1176,6 +1184,30 @@ fill. Ingest takes the arm into an input register before its slot states and dri
      - ``kyl_regs``
      - ``kyl_cfg_mgr``
      - driver
+   * - ``acc_rd_group``
+     - ``kyl_regs``
+     - ``kyl_track``
+     - driver
+   * - ``acc_rd_valid``
+     - ``kyl_regs``
+     - ``kyl_track``
+     - driver
+   * - ``shift_wr_group``
+     - ``kyl_regs``
+     - ``kyl_track``
+     - driver
+   * - ``shift_wr_shift``
+     - ``kyl_regs``
+     - ``kyl_track``
+     - driver
+   * - ``shift_wr_valid``
+     - ``kyl_regs``
+     - ``kyl_track``
+     - driver
+   * - ``track_cfg``
+     - ``kyl_regs``
+     - ``kyl_track``
+     - driver
    * - ``cancel_req_core``
      - ``kyl_sched``
      - ``kyl_llr_gen``
@@ -1320,6 +1352,30 @@ fill. Ingest takes the arm into an input register before its slot states and dri
      - ``kyl_soft_core``
      - ``kyl_job_table``
      - both
+   * - ``acc_rd_data``
+     - ``kyl_track``
+     - ``kyl_regs``
+     - driver
+   * - ``acc_rd_done``
+     - ``kyl_track``
+     - ``kyl_regs``
+     - driver
+   * - ``evt_shift_change``
+     - ``kyl_track``
+     - ``kyl_regs``
+     - driver
+   * - ``evt_track_sample``
+     - ``kyl_track``
+     - ``kyl_regs``
+     - driver
+   * - ``evt_track_stale``
+     - ``kyl_track``
+     - ``kyl_regs``
+     - driver
+   * - ``group_shift``
+     - ``kyl_track``
+     - ``kyl_job_table``, ``kyl_regs``
+     - driver
 
 
 Event counters

@@ -91,10 +91,9 @@ module kyl_track
     end
   end
 
+  // The sample is copied in every cycle, so the port sees only flops, and read behind check_valid.
   always_ff @(posedge clk) begin
-    if (sample_valid) begin
-      check_sample <= sample;
-    end
+    check_sample <= sample;
   end
 
   assign check_group = check_sample.group[INDEX_W-1:0];

@@ -144,7 +144,7 @@ def main():
             row[9], row[10])))
         if left is not None:
             key = (driver, receiver)
-            if key not in worst or left < worst[key][-2]:
+            if key not in worst or left < worst[key][7]:
                 worst[key] = row
     lines.append("")
     lines.append("worst per pair: driver receiver signal out_slack_ps in_slack_ps left_for_wires_ps")
