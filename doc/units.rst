@@ -639,7 +639,7 @@ fill. Ingest takes the arm into an input register before its slot states and dri
    * - ``check_ready``
      - ``kyl_dma``
      - ``kyl_post_check``
-     - driver
+     - neither
    * - ``evt_dma_error``
      - ``kyl_dma``
      - ``kyl_regs``
@@ -663,11 +663,11 @@ fill. Ingest takes the arm into an input register before its slot states and dri
    * - ``ring_wr_ready``
      - ``kyl_dma``
      - ``kyl_cpl``
-     - driver
+     - neither
    * - ``wr_ready``
      - ``kyl_dma``
      - ``kyl_post_check``
-     - driver
+     - neither
    * - ``core_free``
      - ``kyl_hard_core``
      - ``kyl_sched``

@@ -48,7 +48,6 @@ module kyl_dma
   localparam int unsigned OUTSTANDING = int'(CFG.dma_outstanding);
   localparam int unsigned STEP_DEPTH = (OUTSTANDING > 2) ? OUTSTANDING : 2;
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
-  localparam int unsigned STEP_LEVEL_W = $clog2(STEP_DEPTH + 1);
   localparam int unsigned MAX_BURST = 16;
   localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int unsigned PAGE_BEATS_W = $clog2(PAGE_BEATS + 1);
@@ -89,49 +88,40 @@ module kyl_dma
     $error("kyl_dma: dma_outstanding must be at least 1");
   end
 
-  localparam int unsigned QUEUE_DEPTH = 2;
-  localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
-
   // queues toward the bus
-  logic                     aw_push_valid;
-  logic                     aw_push_ready;
-  aw_t                      aw_push_data;
-  aw_t                      aw_head;
-  logic [QUEUE_LEVEL_W-1:0] aw_level;
-  logic                     w_push_valid;
-  logic                     w_push_ready;
-  w_t                       w_push_data;
-  w_t                       w_head;
-  logic [QUEUE_LEVEL_W-1:0] w_level;
+  logic aw_push_valid;
+  logic aw_push_ready;
+  aw_t  aw_push_data;
+  aw_t  aw_head;
+  logic w_push_valid;
+  logic w_push_ready;
+  w_t   w_push_data;
+  w_t   w_head;
 
-  kyl_fifo #(
-      .T    (aw_t),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_aw_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(aw_push_valid),
-      .push_ready(aw_push_ready),
-      .push_data (aw_push_data),
-      .pop_valid (m_axi_awvalid),
-      .pop_ready (m_axi_awready),
-      .pop_data  (aw_head),
-      .level     (aw_level)
+  kyl_skid #(
+      .T(aw_t)
+  ) u_aw_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_push_valid),
+      .in_ready (aw_push_ready),
+      .in_data  (aw_push_data),
+      .out_valid(m_axi_awvalid),
+      .out_ready(m_axi_awready),
+      .out_data (aw_head)
   );
 
-  kyl_fifo #(
-      .T    (w_t),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_w_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(w_push_valid),
-      .push_ready(w_push_ready),
-      .push_data (w_push_data),
-      .pop_valid (m_axi_wvalid),
-      .pop_ready (m_axi_wready),
-      .pop_data  (w_head),
-      .level     (w_level)
+  kyl_skid #(
+      .T(w_t)
+  ) u_w_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_push_valid),
+      .in_ready (w_push_ready),
+      .in_data  (w_push_data),
+      .out_valid(m_axi_wvalid),
+      .out_ready(m_axi_wready),
+      .out_data (w_head)
   );
 
   assign m_axi_awid    = aw_head.id;
@@ -225,60 +215,27 @@ module kyl_dma
 
   // issue, ring writes between bursts
   logic [OUTSTANDING_W-1:0] outstanding;
-  logic [OUTSTANDING_W-1:0] outstanding_next;
+  logic                     credit;
   logic                     step_push_ready;
+  logic                     ring_turn;
   logic                     data_fire;
   logic                     ring_fire;
   logic                     b_fire;
   logic                     data_b;
 
-  assign data_fire        = wr_valid && wr_ready;
-  assign ring_fire        = ring_wr_valid && ring_wr_ready;
-  assign outstanding_next = outstanding + OUTSTANDING_W'(aw_push_valid) - OUTSTANDING_W'(b_fire);
-
-  // Both readies are registers, set for the next cycle from the room that the queues, the write
-  // credit and the step queue keep after the pushes and pops of this cycle. A ring write that
-  // waits at a burst boundary holds off the data there.
-  burst_len_t                     burst_left_next;
-  logic                           burst_start_next;
-  logic       [QUEUE_LEVEL_W-1:0] aw_level_next;
-  logic       [QUEUE_LEVEL_W-1:0] w_level_next;
-  logic       [ STEP_LEVEL_W-1:0] step_level;
-  logic       [ STEP_LEVEL_W-1:0] step_level_next;
-  logic                           queues_room_next;
-  logic                           credit_next;
-  logic                           ring_turn_next;
+  assign credit        = (outstanding < OUTSTANDING_W'(OUTSTANDING));
+  assign ring_turn     = ring_wr_valid && burst_start;
+  assign ring_wr_ready = ring_turn && aw_push_ready && w_push_ready && credit;
+  assign ring_fire     = ring_wr_valid && ring_wr_ready;
 
   always_comb begin
-    burst_left_next = burst_left;
-    if (data_fire && !skip) begin
-      burst_left_next = burst_start ? burst_len - 1'b1 : burst_left - 1'b1;
+    wr_ready = !ring_turn && (!wr_last || step_push_ready);
+    if (!skip) begin
+      wr_ready = wr_ready && w_push_ready && (!burst_start || (aw_push_ready && credit));
     end
   end
 
-  assign burst_start_next = (burst_left_next == '0);
-  assign aw_level_next = aw_level + QUEUE_LEVEL_W'(aw_push_valid) -
-      QUEUE_LEVEL_W'(m_axi_awvalid && m_axi_awready);
-  assign w_level_next = w_level + QUEUE_LEVEL_W'(w_push_valid) -
-      QUEUE_LEVEL_W'(m_axi_wvalid && m_axi_wready);
-  assign step_level_next = step_level + STEP_LEVEL_W'(data_fire && wr_last) -
-      STEP_LEVEL_W'(out_done_valid && out_done_ready);
-  assign queues_room_next = (aw_level_next != QUEUE_LEVEL_W'(QUEUE_DEPTH)) &&
-      (w_level_next != QUEUE_LEVEL_W'(QUEUE_DEPTH));
-  assign credit_next = (outstanding_next < OUTSTANDING_W'(OUTSTANDING));
-  assign ring_turn_next = ring_wr_valid && !ring_fire && burst_start_next;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_wr_ready <= 1'b0;
-      wr_ready      <= 1'b0;
-    end else begin
-      ring_wr_ready <= ring_turn_next && queues_room_next && credit_next;
-      wr_ready <= !ring_turn_next && (w_level_next != QUEUE_LEVEL_W'(QUEUE_DEPTH)) &&
-          (step_level_next != STEP_LEVEL_W'(STEP_DEPTH)) &&
-          (!burst_start_next || (queues_room_next && credit_next));
-    end
-  end
+  assign data_fire = wr_valid && wr_ready;
 
   always_comb begin
     aw_push_valid = 1'b0;
@@ -317,7 +274,9 @@ module kyl_dma
       beat_index  <= wr_last ? '0 : beat_index + 1'b1;
       first_beat  <= wr_last;
       step_bursts <= wr_last ? '0 : step_bursts + beat_count_t'(burst_start && !skip);
-      burst_left  <= burst_left_next;
+      if (!skip) begin
+        burst_left <= burst_start ? burst_len - 1'b1 : burst_left - 1'b1;
+      end
     end
   end
 
@@ -333,15 +292,16 @@ module kyl_dma
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
-    end else begin
-      outstanding <= outstanding_next;
+    end else if (aw_push_valid != b_fire) begin
+      outstanding <= aw_push_valid ? outstanding + 1'b1 : outstanding - 1'b1;
     end
   end
 
   // steps waiting for their responses
-  step_entry_t step_push_data;
-  logic        step_valid;
-  step_entry_t step_head;
+  step_entry_t                            step_push_data;
+  logic                                   step_valid;
+  logic        [$clog2(STEP_DEPTH+1)-1:0] step_level;
+  step_entry_t                            step_head;
 
   always_comb begin
     step_push_data.job        = wr_hdr.job;
@@ -394,17 +354,8 @@ module kyl_dma
   end
 
   // checks arrive in step order, usually well before the last response
-  // The check is taken in the cycle after its out_done, from a register, and the next out_done
-  // waits out that cycle because the check queue still shows the old head.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_ready <= 1'b0;
-    end else begin
-      check_ready <= out_done_valid && out_done_ready;
-    end
-  end
-
-  assign out_done_valid      = head_complete && check_valid && !check_ready;
+  assign out_done_valid      = head_complete && check_valid;
+  assign check_ready         = out_done_valid && out_done_ready;
   assign out_done.job        = step_head.job;
   assign out_done.crc_ok     = check_data.crc_ok;
   assign out_done.dma_error  = head_error;
@@ -422,7 +373,7 @@ module kyl_dma
   logic unused_fields;
 
   assign unused_fields = ^{wr_hdr.core, wr_hdr.slot, wr_hdr.profile, wr_hdr.bank, wr_hdr.step,
-                           m_axi_bresp[0], step_push_ready};
+                           m_axi_bresp[0], step_level};
 
 `ifndef SYNTHESIS
   // data input
@@ -477,12 +428,6 @@ module kyl_dma
   else $error("kyl_dma: data queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) !(ring_fire && data_fire))
   else $error("kyl_dma: ring write inside a data beat");
-  assert property (@(posedge clk) disable iff (!rst_n) data_fire && wr_last |-> step_push_ready)
-  else $error("kyl_dma: step queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) ring_wr_ready |-> ring_wr_valid)
-  else $error("kyl_dma: ring ready without a waiting ring write");
-  assert property (@(posedge clk) disable iff (!rst_n) check_ready |-> check_valid)
-  else $error("kyl_dma: check taken from an empty check queue");
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_W'(OUTSTANDING))
   else $error("kyl_dma: outstanding count out of range");
 
