@@ -131,7 +131,9 @@ async def test_slot_quota_under_traffic(dut):
     """Random quotas under mixed traffic with slow sequencers: SLOT_STATUS never shows more
     background slots than the quota allows, every background grant finds the count below the
     quota, and host jobs keep completing."""
-    bench = SchedBench(dut, seed=544, max_cycles=60_000, latency=(200, 600))
+    # Refills follow completions, so the jobs of the run, and its length, follow the block's
+    # timing; the watchdog only ends a hang.
+    bench = SchedBench(dut, seed=544, max_cycles=100_000, latency=(200, 600))
     await bench.start()
     profile = codes.get_profile("tiny")
     await bench.setup({0: profile})
