@@ -337,15 +337,17 @@ not check the unit's own port names, which only synthesis gives.
 Results
 -------
 
-Every unit was laid out from the RTL of commit ``e636d53`` with ``make pnr UNIT=<unit>`` on two
-cores (``PNR_CORES=2``), on a machine whose load average from other jobs was 14 to 16 on 8
-cores, so the wall times are longer than those of an idle machine. Slacks are in ps after the
-final extraction. Cells exclude fill and tap cells and macros, and include the buffers of the
-layout. Wall time and peak memory cover synthesis and layout together. The layouts of
-``kyl_hard_core`` and ``kyl_job_table`` are their first runs on this RTL, and the other units were
-laid out again for this table.
+Every unit was laid out with ``make pnr UNIT=<unit>`` on three cores (``PNR_CORES=3``), up to three
+units at a time, on a machine whose load average from other jobs was 4 to 20 on 8 cores, so the
+wall times are longer than those of an idle machine. The RTL of each unit is that of commit
+``cbcb6b9``: twelve units were laid out from commit ``1ee863d``, ``kyl_out_arb``, ``kyl_track``,
+``kyl_recovery``, ``kyl_ingest`` and ``kyl_job_table`` from commit ``471ae26``, and ``kyl_dma``
+from commit ``cbcb6b9`` on one core, and the RTL of none of them changed between its layout and
+commit ``cbcb6b9``. Slacks are in ps after the final
+extraction. Cells exclude fill and tap cells and macros, and include the buffers of the layout.
+Wall time and peak memory cover synthesis and layout together.
 
-.. list-table:: ``make pnr`` on the RTL of commit e636d53
+.. list-table:: ``make pnr`` on the RTL of commit cbcb6b9
    :header-rows: 1
 
    * - Unit
@@ -358,168 +360,165 @@ laid out again for this table.
      - DRC, antenna violations
      - Wall time, peak memory
    * - ``kyl_soft_core``
-     - +831, 0
-     - +12.6
-     - +1,182, +39.6
-     - 331,513
+     - +831.1, 0
+     - +12.9
+     - +1,182, +31.4
+     - 335,210
      - 346
-     - 134,243 µm², 44 %
+     - 134,559 µm², 44 %
      - 0, 0
-     - 43 min 41 s, 5.3 GB
+     - 12 min 13 s, 5.4 GB
    * - ``kyl_sched``
-     - +53.6, 0
-     - +6.2
-     - +481, +43.6
-     - 189,411
+     - +187.7, 0
+     - +6
+     - +1,098, +45.5
+     - 193,469
      - 0
-     - 22,230 µm², 20 %
+     - 22,967 µm², 20 %
      - 0, 0
-     - 26 min 26 s, 3.3 GB
+     - 4 min 37 s, 3.4 GB
    * - ``kyl_hard_core``
-     - +975, 0
-     - +5.7
-     - +1,222, +59.0
-     - 186,055
+     - +1,128, 0
+     - +6.1
+     - +1,298, +24
+     - 185,844
      - 48
-     - 37,611 µm², 45 %
+     - 37,735 µm², 45 %
      - 0, 0
-     - 10 min 27 s, 3.4 GB
+     - 7 min 52 s, 3.3 GB
    * - ``kyl_job_table``
-     - +293, 0
-     - +13.0
-     - +548, +30.8
-     - 106,512
-     - 5
-     - 14,467 µm², 8 %
+     - +510.8, 0
+     - +14.7
+     - +1,005, +57.5
+     - 131,299
+     - 6
+     - 18,128 µm², 8 %
      - 0, 0
-     - 7 min 37 s, 2.0 GB
+     - 6 min 49 s, 2.5 GB
    * - ``kyl_llr_gen``
-     - +605, 0
-     - +2.2
-     - +1,301, +45.0
-     - 65,516
+     - +622.3, 0
+     - +4
+     - +1,306, +45.9
+     - 66,131
      - 0
-     - 8,451 µm², 32 %
+     - 8,423 µm², 31 %
      - 0, 0
-     - 7 min 4 s, 1.1 GB
+     - 3 min 38 s, 1.2 GB
    * - ``kyl_recovery``
-     - +512, 0
-     - +0.1
-     - +1,229, +32.6
-     - 58,908
+     - +587.5, 0
+     - +2.6
+     - +1,286, +27
+     - 59,481
      - 1
-     - 8,381 µm², 47 %
+     - 8,389 µm², 48 %
      - 0, 0
-     - 5 min 51 s, 1.0 GB
+     - 3 min 21 s, 1 GB
    * - ``kyl_post_check``
-     - +1,048, 0
-     - +1.7
-     - +1,282, +27.2
-     - 48,716
+     - +962.9, 0
+     - +2.4
+     - +1,464, +40.8
+     - 54,504
      - 0
-     - 6,470 µm², 23 %
+     - 7,369 µm², 23 %
      - 0, 0
-     - 4 min 25 s, 0.9 GB
+     - 1 min 36 s, 1 GB
    * - ``kyl_sense_buf``
-     - +573, 0
-     - +6.6
-     - +1,022, +27.3
-     - 32,448
+     - +1,020, 0
+     - +1.1
+     - +1,586, +37.2
+     - 37,270
      - 48
-     - 139,327 µm², 41 %
+     - 139,839 µm², 41 %
      - 0, 0
-     - 11 min 21 s, 2.4 GB
+     - 4 min 12 s, 2.5 GB
    * - ``kyl_profile_store``
-     - +749, 0
-     - +8.2
-     - +1,110, +9.4
-     - 27,730
+     - +760.2, 0
+     - +7.2
+     - +1,109, +23.1
+     - 28,797
      - 8
-     - 31,290 µm², 37 %
+     - 31,322 µm², 37 %
      - 0, 0
-     - 3 min 11 s, 0.8 GB
+     - 1 min 25 s, 0.9 GB
+   * - ``kyl_track``
+     - +800.8, 0
+     - +7.6
+     - +1,425, +42.3
+     - 21,525
+     - 2
+     - 3,460 µm², 28 %
+     - 0, 0
+     - 2 min 22 s, 0.6 GB
    * - ``kyl_hard_loader``
-     - +1,078, 0
-     - +3.0
-     - +1,377, +45.3
-     - 18,988
+     - +1,169, 0
+     - +2.4
+     - +1,569, +38.1
+     - 19,442
      - 0
-     - 2,380 µm², 13 %
+     - 2,399 µm², 13 %
      - 0, 0
-     - 2 min 12 s, 0.5 GB
-   * - ``kyl_cpl``
-     - +607, 0
-     - +9.8
-     - +1,189, +51.9
-     - 16,848
-     - 0
-     - 2,090 µm², 52 %
-     - 0, 0
-     - 1 min 55 s, 0.5 GB
+     - 0 min 49 s, 0.5 GB
    * - ``kyl_ingest``
-     - +1,038, 0
-     - +4.1
-     - +1,250, +48.9
-     - 18,440
+     - +1,295, 0
+     - +3.9
+     - +1,374, +48.4
+     - 18,244
      - 0
-     - 2,443 µm², 50 %
+     - 2,446 µm², 50 %
      - 0, 0
-     - 2 min 0 s, 0.5 GB
-   * - ``kyl_dma``
-     - +837, 0
-     - +2.2
-     - +1,176, +14.0
-     - 12,365
+     - 1 min 39 s, 0.5 GB
+   * - ``kyl_cpl``
+     - +738.6, 0
+     - +10
+     - +1,227, +53.9
+     - 16,840
      - 0
-     - 1,552 µm², 17 %
+     - 2,089 µm², 52 %
      - 0, 0
-     - 2 min 1 s, 0.5 GB
+     - 0 min 49 s, 0.5 GB
    * - ``kyl_out_arb``
-     - +821, 0
+     - +820.8, 0
      - +7.8
      - +1,151, +45.4
      - 14,935
      - 0
      - 1,792 µm², 4 %
      - 0, 0
-     - 3 min 0 s, 0.6 GB
+     - 1 min 20 s, 0.7 GB
+   * - ``kyl_dma``
+     - +837.5, 0
+     - +2.2
+     - +1,176, +14
+     - 12,365
+     - 0
+     - 1,552 µm², 17 %
+     - 0, 0
+     - 1 min 8 s, 0.5 GB
    * - ``kyl_regs``
-     - +906, 0
-     - +4.6
-     - +1,446, +49.2
-     - 4,803
+     - +616, 0
+     - +5.2
+     - +1,295, +44.9
+     - 9,539
      - 0
-     - 636 µm², 49 %
+     - 1,146 µm², 27 %
      - 0, 0
-     - 1 min 26 s, 0.4 GB
+     - 0 min 57 s, 0.4 GB
    * - ``kyl_cfg_mgr``
-     - +989, 0
-     - +5.4
-     - +1,226, +39.7
-     - 4,861
+     - +1,142, 0
+     - +4.1
+     - +1,556, +46.8
+     - 5,510
      - 0
-     - 590 µm², 11 %
+     - 708 µm², 11 %
      - 0, 0
-     - 1 min 9 s, 0.4 GB
+     - 0 min 48 s, 0.4 GB
 
 Every unit meets every target: setup and hold at both corners, no DRC violation and no antenna
-violation. The thinnest margins are the hold slack of ``kyl_recovery`` at BC (+0.09 ps) and the
-setup slack of the scheduler at WC (+53.6 ps).
-
-The scheduler was laid out twice on this RTL, and the table gives the second run. The first run
-missed setup at WC by 2.75 ps (TNS −6.08 ps) on four bits of ``soft_dispatch_job``, with +6.3 ps of
-hold slack at BC and +36.0 ps at WC, 189,721 cells and 22,298 µm², in 17 min 32 s. Each failing path
-ran through logic alone, from an input ``soft_eligible`` to ``soft_dispatch_job``, and the split
-budgets of Boundaries leave such a path 950 ps inside the unit. The pin placer had spread the 128
-eligibility inputs over all four edges, near the per-job logic that they also feed. The worst path
-entered at the right end of the bottom edge, about 320 µm across and 236 µm up from the dispatch
-outputs on the left edge. The repair after global route ended 12.6 ps short by its own estimate, and
-stopped there because by its own measure further steps cost more area than the slack that they
-gained was worth. The second run changes one setting. ``syn/pnr/kyl_sched/pins.tcl``, which the flow
-reads before pin placement (``PRE_IO_PLACEMENT_TCL``), keeps the ``soft_eligible`` inputs on the
-left edge between 170 and 300 µm, around the dispatch outputs. That run meets setup at WC with +53.6
-ps, and its worst path is now the one of the hard cores, from ``job_class`` to
-``hard_dispatch_job``. The constraint, the clock and the port budgets are those of the first run.
+violation. The thinnest margins are the hold slack of ``kyl_sense_buf`` at BC (+1.1 ps) and the
+setup slack of the scheduler at WC (+187.7 ps). ``kyl_regs`` has a larger core than before
+(``CORE_UTILIZATION`` 20), because its registered answers raised its port bits to 2,643, more than
+the pin positions of the earlier core. ``kyl_out_arb`` missed hold at BC by 0.05 ps once, in a
+layout of registered readies that this RTL does not hold; its present form meets without a margin.
 
 Three other settings came from runs on the RTL of commit ``8fa1433``. Hold repair aims 10 ps above
 zero in ``kyl_cpl``, which missed hold at BC by 0.23 ps without it, and 20 ps above zero in
@@ -533,50 +532,17 @@ is more than the clock-to-output delay and logic of short register paths give at
 Boundaries
 ^^^^^^^^^^
 
-The figures of this section come from the layouts of the RTL of commit ``e636d53``, made before
-the dispatch between the scheduler and the job table was registered. The split budgets that they
-describe are no longer in the constraints, and those layouts have no port_logic figures, so the
-check as it stands cannot run on them.
+``make pnr-boundaries`` checked 241 signals between 79 pairs of units from the layouts above, all
+under the common budget of 500 ps at every port. No signal overruns the period: the least left for
+the wires of the top is 57.3 ps (``retry_length``, profile store to job table), then 183.5 ps
+(``job_since``, job table to scheduler). The check fails on eight signals that pass logic in both
+of their units, as the units document lists them: ``core_out_hdr`` from both core types and
+``core_out_ready`` between the cores and the output arbiter, ``check_ready``, ``wr_ready`` and
+``ring_wr_ready`` of the DMA, and ``retry_offset`` and ``retry_length`` of the retry lookup. Inputs with no timed path inside their unit are listed
+without a sum.
 
-The scheduler (RTL of commit ``e637dea``) and the job table (commit ``783fdf9``) were laid out again
-under the common budget, without the pin placement. The scheduler meets setup at WC by 130.5 ps and
-hold by 5.6 ps at BC and 37.8 ps at WC, with 198,956 cells and 23,329 µm² in 11 min 27 s. The job
-table meets setup at WC by 525.7 ps and hold by 13.8 ps at BC and 31.0 ps at WC, with 108,363
-cells and 14,780 µm². Both have no DRC or antenna violation. Between the two units every one of
-the 14 signals is registered in the driver, and the sum of the two inner parts leaves 74.1 ps
-(``job_since``) to 1,767.2 ps for the wires of the top. The job table's first layout on this RTL
-left −277.0 ps on ``now``, because the port took the count that every stamp of the table loads
-and the path out of the unit took 1,127 ps. The port now has a copy of the count of its own.
-``make pnr-boundaries`` needs the figures of all 16 units, so it was not run on these two alone.
-
-``make pnr-boundaries`` checked 227 signals between 75 pairs of units, from the layouts above, all of
-the RTL of commit ``e636d53``. Under the common budget of 500 ps at every port, five signals between
-the scheduler and the job table overran the period, by up to 591 ps in layouts of the RTL of commit
-``8fa1433``: the time stamp ``now`` (job table to scheduler) and the four dispatch signals
-(scheduler to job table). Each of these is combinational on both sides, so the two layouts were
-given split budgets. The scheduler's dispatch outputs keep 1,000 ps for the outside and the job
-table's dispatch inputs 1,550 ps, so that 1,450 ps and 900 ps are left inside the two units. The
-time stamp keeps 1,700 ps outside the job table and 850 ps outside the scheduler. The script reads
-these budgets from ``PNR_PORT_BUDGETS`` in the Makefile, which must match the two ``constraint.sdc``
-files.
-
-With the split budgets those five signals fit, and so do ``core_free`` (hard core to scheduler) and
-``job_since`` (job table to scheduler), which overran the period with the layouts of the RTL of
-commit ``8fa1433``. One signal overruns it, so ``make pnr-boundaries`` fails: ``hard_eligible`` from
-the job table to the scheduler, by 17.2 ps. Its input slack in the scheduler (+53.6 ps) is that of
-the scheduler's worst path, which runs through logic alone to ``hard_dispatch_job``, so the sum
-counts the 1,000 ps kept outside that output as if it were spent inside the scheduler. Added in
-three parts from the job table's worst figures at both of its ports, the path from the job table
-through the scheduler and back into the job table takes 570.8 ps, 896.4 ps and 607.0 ps, and leaves
-375.8 ps for the two wires of the top. The script does not add such paths in three parts, and the
-failure stands. With the first layout of the scheduler on this RTL the same signal would have
-overrun the period by 27.9 ps. A third layout of the scheduler placed ``hard_eligible``,
-``job_class`` and the hard dispatch outputs together on its right edge. It met setup at WC by
-13.4 ps, but two signals then overran the period (``core_free`` by 135.5 ps and ``hard_eligible``
-by 57.4 ps), so its settings were not kept. The input ``sb_rsp_valid`` of ``kyl_post_check`` has no timed path
-inside that unit, so its signal is listed without a sum.
-
-.. list-table:: ``make pnr-boundaries`` on the layouts of the RTL of commit e636d53
+.. list-table:: ``make pnr-boundaries`` on the layouts of the RTL of commit cbcb6b9, worst signal of
+   each pair
    :header-rows: 1
 
    * - Driver
@@ -588,453 +554,477 @@ inside that unit, so its signal is listed without a sum.
    * - ``kyl_cfg_mgr``
      - ``kyl_hard_core``
      - ``commit_profile``
-     - +1,785
-     - +1,646
-     - +1,980
+     - +1,786.6
+     - +1,659.2
+     - +1,995.8
    * - ``kyl_cfg_mgr``
      - ``kyl_job_table``
-     - ``cur_gen``
-     - +1,577
-     - +1,597
-     - +1,724
+     - ``cur_bank``
+     - +1,755.3
+     - +1,578.4
+     - +1,883.7
    * - ``kyl_cfg_mgr``
      - ``kyl_profile_store``
      - ``store``
-     - +1,786
-     - +1,086
-     - +1,422
+     - +1,751.0
+     - +962.5
+     - +1,263.5
    * - ``kyl_cfg_mgr``
      - ``kyl_regs``
-     - ``tbl_req_refused``
-     - +1,042
-     - +1,428
-     - +1,020
+     - ``commit_req_ack``
+     - +1,787.4
+     - +1,130.3
+     - +1,467.7
    * - ``kyl_cfg_mgr``
      - ``kyl_sched``
-     - ``core_enabled``
-     - +1,339
-     - +348
-     - +238
+     - ``class_mask``
+     - +1,781.3
+     - +840.2
+     - +1,171.5
    * - ``kyl_cfg_mgr``
      - ``kyl_soft_core``
      - ``commit_profile``
-     - +1,785
-     - +1,614
-     - +1,949
+     - +1,786.6
+     - +1,615.0
+     - +1,951.6
    * - ``kyl_cpl``
      - ``kyl_dma``
      - ``ring_wr_valid``
-     - +1,734
-     - +1,141
-     - +1,425
+     - +1,735.3
+     - +1,141.2
+     - +1,426.5
    * - ``kyl_cpl``
      - ``kyl_job_table``
      - ``entry_ready``
-     - +1,782
-     - +810
-     - +1,142
+     - +1,775.1
+     - +679.5
+     - +1,004.6
    * - ``kyl_cpl``
      - ``kyl_regs``
      - ``evt_completion``
-     - +1,323
-     - +928
-     - +800
+     - +1,333.2
+     - +1,793.8
+     - +1,677.0
    * - ``kyl_dma``
      - ``kyl_cpl``
      - ``ring_wr_ready``
-     - +891
-     - +966
-     - +408
+     - +891.2
+     - +924.2
+     - +365.4
    * - ``kyl_dma``
      - ``kyl_job_table``
-     - ``out_done_valid``
-     - +1,346
-     - +481
-     - +377
+     - ``out_done``
+     - +1,393.4
+     - +1,467.7
+     - +1,411.1
    * - ``kyl_dma``
      - ``kyl_post_check``
      - ``wr_ready``
-     - +938
-     - +1,090
-     - +578
+     - +938.4
+     - +1,131.2
+     - +619.7
    * - ``kyl_dma``
      - ``kyl_regs``
      - ``evt_dma_error``
-     - +1,094
-     - +1,809
-     - +1,453
+     - +1,093.9
+     - +1,788.0
+     - +1,431.9
    * - ``kyl_hard_core``
      - ``kyl_hard_loader``
      - ``load_ready``
-     - +993
-     - +1,198
-     - +741
+     - +1,761.2
+     - +1,175.0
+     - +1,486.2
    * - ``kyl_hard_core``
      - ``kyl_job_table``
-     - ``hard_result_valid``
-     - +1,709
-     - +409
-     - +668
+     - ``hard_result``
+     - +1,376.1
+     - +1,433.0
+     - +1,359.1
    * - ``kyl_hard_core``
      - ``kyl_out_arb``
      - ``core_out_valid``
-     - +1,719
-     - +821
-     - +1,090
+     - +1,742.9
+     - +820.8
+     - +1,113.7
    * - ``kyl_hard_core``
      - ``kyl_profile_store``
      - ``fill_req``
-     - +1,656
-     - +749
-     - +955
+     - +1,633.6
+     - +1,771.9
+     - +1,955.6
    * - ``kyl_hard_core``
      - ``kyl_sched``
      - ``core_free``
-     - +1,006
-     - +495
-     - +51.7
+     - +1,732.5
+     - +1,126.1
+     - +1,408.6
    * - ``kyl_hard_loader``
      - ``kyl_hard_core``
      - ``load_valid``
-     - +1,664
-     - +1,103
-     - +1,317
+     - +1,782.0
+     - +1,131.6
+     - +1,463.6
    * - ``kyl_hard_loader``
      - ``kyl_job_table``
      - ``launch_ready``
-     - +1,298
-     - +942
-     - +790
+     - +1,789.3
+     - +926.5
+     - +1,265.8
    * - ``kyl_hard_loader``
      - ``kyl_sched``
      - ``core_load_start``
-     - +1,808
-     - +1,713
-     - +2,071
+     - +1,793.7
+     - +1,726.8
+     - +2,070.5
    * - ``kyl_hard_loader``
      - ``kyl_sense_buf``
      - ``sb_req``
-     - +1,753
-     - +573
-     - +876
+     - +1,748.4
+     - +1,628.7
+     - +1,927.1
    * - ``kyl_ingest``
      - ``kyl_recovery``
-     - ``slot_done_valid``
-     - +1,290
-     - +591
-     - +431
+     - ``slot_done``
+     - +1,767.2
+     - +587.5
+     - +904.7
    * - ``kyl_ingest``
      - ``kyl_regs``
      - ``evt_read_error``
-     - +1,268
-     - +1,792
-     - +1,610
+     - +1,294.7
+     - +1,779.8
+     - +1,624.4
    * - ``kyl_ingest``
      - ``kyl_sense_buf``
      - ``sb_req``
-     - +1,755
-     - +573
-     - +878
+     - +1,745.0
+     - +1,628.7
+     - +1,923.7
    * - ``kyl_job_table``
      - ``kyl_cfg_mgr``
      - ``ref_inc_valid``
-     - +1,031
-     - +1,226
-     - +807
+     - +556.4
+     - +1,797.7
+     - +904.1
    * - ``kyl_job_table``
      - ``kyl_cpl``
      - ``entry_valid``
-     - +1,722
-     - +1,217
-     - +1,489
+     - +1,619.4
+     - +1,114.9
+     - +1,284.3
    * - ``kyl_job_table``
      - ``kyl_dma``
      - ``out_done_ready``
-     - +422
-     - +1,232
-     - +204
+     - +1,543.2
+     - +1,231.9
+     - +1,325.1
    * - ``kyl_job_table``
      - ``kyl_hard_core``
      - ``hard_result_ready``
-     - +336
-     - +1,506
-     - +392
+     - +1,484.0
+     - +1,534.1
+     - +1,568.1
    * - ``kyl_job_table``
      - ``kyl_hard_loader``
-     - ``launch_valid``
-     - +1,705
-     - +1,384
-     - +1,639
+     - ``launch_data``
+     - +1,548.0
+     - +1,510.2
+     - +1,608.2
    * - ``kyl_job_table``
      - ``kyl_llr_gen``
-     - ``llr_return_ready``
-     - +393
-     - +1,610
-     - +553
+     - ``soft_launch``
+     - +1,389.9
+     - +1,220.0
+     - +1,159.9
    * - ``kyl_job_table``
      - ``kyl_profile_store``
-     - ``retry_index``
-     - +1,289
-     - +774
-     - +612
+     - ``retry_list``
+     - +1,610.4
+     - +760.2
+     - +920.6
    * - ``kyl_job_table``
      - ``kyl_recovery``
-     - ``read_done_ready``
-     - +521
-     - +1,226
-     - +298
+     - ``slot_release_slots``
+     - +1,603.7
+     - +657.0
+     - +810.7
    * - ``kyl_job_table``
      - ``kyl_regs``
-     - ``abort_refused``
-     - +827
-     - +1,697
-     - +1,074
+     - ``evt_rejected``
+     - +586.5
+     - +1,783.8
+     - +920.3
    * - ``kyl_job_table``
      - ``kyl_sched``
-     - ``hard_eligible``
-     - +1,379
-     - +53.6
-     - −17.2
+     - ``job_since``
+     - +1,418.5
+     - +214.9
+     - +183.5
    * - ``kyl_job_table``
      - ``kyl_soft_core``
-     - ``soft_return_ready``
-     - +388
-     - +1,450
-     - +388
+     - ``soft_result_ready``
+     - +1,542.8
+     - +1,524.0
+     - +1,616.8
+   * - ``kyl_job_table``
+     - ``kyl_track``
+     - ``track_sample_valid``
+     - +865.1
+     - +1,783.8
+     - +1,198.9
    * - ``kyl_llr_gen``
      - ``kyl_cfg_mgr``
      - ``llr_core_pending``
-     - +1,668
-     - +1,707
-     - +1,924
+     - +1,790.9
+     - +1,789.7
+     - +2,130.7
    * - ``kyl_llr_gen``
      - ``kyl_job_table``
-     - ``llr_return_valid``
-     - +1,715
-     - +476
-     - +740
+     - ``soft_launch_ready``
+     - +1,785.3
+     - +704.6
+     - +1,039.9
    * - ``kyl_llr_gen``
      - ``kyl_sched``
      - ``llr_pending``
-     - +1,668
-     - +228
-     - +445
+     - +1,790.9
+     - +776.3
+     - +1,117.3
    * - ``kyl_llr_gen``
      - ``kyl_sense_buf``
      - ``sb_req``
-     - +1,486
-     - +573
-     - +610
+     - +1,517.8
+     - +1,628.7
+     - +1,696.5
    * - ``kyl_llr_gen``
      - ``kyl_soft_core``
-     - ``soft_load_desc``
-     - +1,756
-     - +845
-     - +1,151
+     - ``soft_cancel_ctx``
+     - +1,789.0
+     - +872.2
+     - +1,211.2
    * - ``kyl_out_arb``
      - ``kyl_hard_core``
      - ``core_out_ready``
-     - +821
-     - +1,008
-     - +379
+     - +820.8
+     - +1,157.5
+     - +528.2
    * - ``kyl_out_arb``
      - ``kyl_post_check``
      - ``stream_hdr``
-     - +1,666
-     - +1,079
-     - +1,295
+     - +1,665.6
+     - +1,042.9
+     - +1,258.5
    * - ``kyl_out_arb``
      - ``kyl_soft_core``
      - ``core_out_ready``
-     - +821
-     - +1,008
-     - +379
+     - +820.8
+     - +1,015.7
+     - +386.4
    * - ``kyl_post_check``
      - ``kyl_dma``
      - ``wr_beats``
-     - +1,764
-     - +838
-     - +1,151
+     - +1,767.3
+     - +837.5
+     - +1,154.8
    * - ``kyl_post_check``
      - ``kyl_out_arb``
      - ``stream_ready``
-     - +1,125
-     - +938
-     - +613
+     - +1,777.2
+     - +938.5
+     - +1,265.8
    * - ``kyl_post_check``
      - ``kyl_sense_buf``
      - ``sb_req_valid``
-     - +1,569
-     - +671
-     - +790
+     - +1,495.7
+     - +1,714.7
+     - +1,760.5
    * - ``kyl_profile_store``
      - ``kyl_cfg_mgr``
      - ``prof_hdr``
-     - +1,684
-     - +1,235
-     - +1,469
+     - +1,692.5
+     - +1,260.8
+     - +1,503.3
    * - ``kyl_profile_store``
      - ``kyl_hard_core``
-     - ``fill_req_ready``
-     - +749
-     - +1,163
-     - +462
+     - ``fill_word``
+     - +1,760.4
+     - +1,127.7
+     - +1,438.1
    * - ``kyl_profile_store``
      - ``kyl_hard_loader``
      - ``prof_hdr``
-     - +1,684
-     - +1,211
-     - +1,444
+     - +1,692.5
+     - +1,169.2
+     - +1,411.7
    * - ``kyl_profile_store``
      - ``kyl_job_table``
      - ``retry_length``
-     - +1,074
-     - +960
-     - +585
+     - +950.8
+     - +556.4
+     - +57.3
    * - ``kyl_profile_store``
      - ``kyl_llr_gen``
      - ``prof_hdr``
-     - +1,684
-     - +1,210
-     - +1,444
+     - +1,692.5
+     - +1,248.9
+     - +1,491.5
    * - ``kyl_profile_store``
      - ``kyl_post_check``
      - ``prof_hdr``
-     - +1,684
-     - +1,048
-     - +1,281
+     - +1,692.5
+     - +1,092.8
+     - +1,335.3
    * - ``kyl_profile_store``
      - ``kyl_soft_core``
-     - ``fill_req_ready``
-     - +749
-     - +990
-     - +289
+     - ``fill_word``
+     - +1,760.4
+     - +954.7
+     - +1,265.2
    * - ``kyl_recovery``
      - ``kyl_ingest``
      - ``arm``
-     - +1,280
-     - +1,416
-     - +1,246
+     - +1,275.0
+     - +1,793.1
+     - +1,618.1
    * - ``kyl_recovery``
      - ``kyl_job_table``
      - ``read_req_ready``
-     - +983
-     - +1,062
-     - +594
+     - +1,794.8
+     - +672.9
+     - +1,017.7
    * - ``kyl_recovery``
      - ``kyl_regs``
      - ``evt_sense_req``
-     - +1,316
-     - +1,791
-     - +1,657
+     - +1,298.5
+     - +1,789.4
+     - +1,637.9
    * - ``kyl_regs``
      - ``kyl_cfg_mgr``
      - ``tbl_req``
-     - +1,727
-     - +1,042
-     - +1,319
+     - +1,717.7
+     - +1,145.5
+     - +1,413.2
    * - ``kyl_regs``
      - ``kyl_cpl``
      - ``ring_base``
-     - +1,736
-     - +607
-     - +893
+     - +1,717.1
+     - +738.6
+     - +1,005.8
    * - ``kyl_regs``
      - ``kyl_job_table``
      - ``abort_job``
-     - +1,789
-     - +417
-     - +755
+     - +1,748.5
+     - +516.1
+     - +814.6
    * - ``kyl_regs``
      - ``kyl_recovery``
      - ``slot_quota``
-     - +1,749
-     - +613
-     - +912
+     - +1,721.6
+     - +649.5
+     - +921.1
+   * - ``kyl_regs``
+     - ``kyl_track``
+     - ``shift_wr_shift``
+     - +1,743.1
+     - +859.1
+     - +1,152.2
    * - ``kyl_sched``
      - ``kyl_cfg_mgr``
      - ``dispatch_pending``
-     - +1,674
-     - +1,709
-     - +1,932
+     - +1,666.6
+     - +1,791.3
+     - +2,007.8
    * - ``kyl_sched``
      - ``kyl_job_table``
      - ``hard_dispatch_job``
-     - +53.6
-     - +293
-     - +447
+     - +1,678.5
+     - +553.3
+     - +781.8
    * - ``kyl_sched``
      - ``kyl_llr_gen``
      - ``cancel_req_ctx``
-     - +1,792
-     - +605
-     - +947
+     - +1,798.5
+     - +622.3
+     - +970.8
    * - ``kyl_sched``
      - ``kyl_soft_core``
-     - ``yield_ctx``
-     - +1,791
-     - +833
-     - +1,174
+     - ``yield_valid``
+     - +1,788.1
+     - +890.0
+     - +1,228.0
    * - ``kyl_sense_buf``
      - ``kyl_hard_loader``
      - ``sb_req_ready``
-     - +596
-     - +1,292
-     - +438
+     - +1,644.5
+     - +1,289.1
+     - +1,483.6
    * - ``kyl_sense_buf``
      - ``kyl_ingest``
      - ``sb_req_ready``
-     - +596
-     - +1,268
-     - +414
+     - +1,644.5
+     - +1,294.7
+     - +1,489.2
    * - ``kyl_sense_buf``
      - ``kyl_llr_gen``
-     - ``sb_req_ready``
-     - +596
-     - +1,268
-     - +414
+     - ``sb_rsp_valid``
+     - +1,703.9
+     - +1,001.1
+     - +1,255.0
    * - ``kyl_sense_buf``
      - ``kyl_post_check``
-     - ``sb_req_ready``
-     - +596
-     - +1,138
-     - +283
+     - ``sb_rsp_data``
+     - +1,451.7
+     - +1,067.9
+     - +1,069.7
    * - ``kyl_soft_core``
      - ``kyl_cfg_mgr``
      - ``soft_idle``
-     - +1,063
-     - +1,706
-     - +1,319
+     - +912.6
+     - +1,789.5
+     - +1,252.2
    * - ``kyl_soft_core``
      - ``kyl_job_table``
-     - ``soft_return_valid``
-     - +1,627
-     - +393
-     - +570
+     - ``soft_result``
+     - +1,448.8
+     - +1,396.6
+     - +1,395.4
    * - ``kyl_soft_core``
      - ``kyl_llr_gen``
      - ``soft_load_ready``
-     - +883
-     - +862
-     - +295
+     - +1,689.1
+     - +726.2
+     - +965.3
    * - ``kyl_soft_core``
      - ``kyl_out_arb``
      - ``core_out_valid``
-     - +1,749
-     - +821
-     - +1,120
+     - +1,722.9
+     - +820.8
+     - +1,093.6
    * - ``kyl_soft_core``
      - ``kyl_profile_store``
      - ``fill_req``
-     - +1,491
-     - +749
-     - +790
+     - +1,658.0
+     - +1,771.9
+     - +1,979.9
    * - ``kyl_soft_core``
      - ``kyl_sched``
      - ``ctx_state``
-     - +1,470
-     - +58.1
-     - +78.3
+     - +1,666.1
+     - +272.0
+     - +488.1
+   * - ``kyl_track``
+     - ``kyl_job_table``
+     - ``group_shift``
+     - +1,654.5
+     - +1,191.1
+     - +1,395.7
+   * - ``kyl_track``
+     - ``kyl_regs``
+     - ``evt_shift_change``
+     - +1,733.1
+     - +616.0
+     - +899.2
 
 Known limits
 ------------
@@ -1057,8 +1047,9 @@ The port delays and the boundary check assume that the top's clock tree reaches 
 pin of every unit at the same time. The units' own trees have insertion delays of several hundred
 picoseconds (529.0 to 655.6 ps in ``kyl_soft_core`` when its tree was built), which the top's tree would have to balance.
 
-The time left between the job table and the scheduler is not met by the boundary check (see
-Results), so the block is not yet shown to close at 400 MHz across its units.
+Eight signals still pass logic in both of their units, so the boundary check fails (see Results)
+and the block is not yet shown to close at 400 MHz across its units, although every signal fits
+the period.
 
 The job table drives 8,864 input bits of the scheduler, and the output arbiter takes 5,131 input
 bits. As separate layouts the job table and the arbiter are sized by their pins and end 8 % and
