@@ -40,6 +40,17 @@ OUTPUT_SLACK = 32
 
 RESET_LOW_OUTPUTS = ["sub_ready", "cpl_valid", "sreq_valid", "s_axis_tready", "m_axi_awvalid",
                      "m_axi_wvalid", "m_axi_bready", "apb_pready"]
+CONTROL_OUTPUTS = RESET_LOW_OUTPUTS + ["apb_pslverr", "irq"]
+
+
+async def expect_known(bench, cycles, when):
+    """Every control output is known at each of the next rising edges."""
+    for _ in range(cycles):
+        await RisingEdge(bench.dut.clk)
+        for name in CONTROL_OUTPUTS:
+            value = getattr(bench.dut, name).value
+            if not value.is_resolvable:
+                bench.error(f"{name} is {value} {when}")
 
 # Where the entry cycle of a record is not known, tracking is judged untimed: the level-update
 # port may stay idle this long while a group is dirty, and a TRACK_SHIFT read may show the shift of

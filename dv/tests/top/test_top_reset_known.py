@@ -1,18 +1,6 @@
 import cocotb
-from cocotb.triggers import RisingEdge
 
-from bench import RESET_LOW_OUTPUTS, Bench
-
-CONTROL_OUTPUTS = RESET_LOW_OUTPUTS + ["apb_pslverr", "irq"]
-
-
-async def expect_known(bench, cycles, when):
-    for _ in range(cycles):
-        await RisingEdge(bench.dut.clk)
-        for name in CONTROL_OUTPUTS:
-            value = getattr(bench.dut, name).value
-            if not value.is_resolvable:
-                bench.error(f"{name} is {value} {when}")
+from bench import Bench, expect_known
 
 
 @cocotb.test()

@@ -1,22 +1,11 @@
 import cocotb
-from cocotb.triggers import RisingEdge
 
 from kyl_model.block import STATUS_OK
 
 import codes
-from bench import RESET_LOW_OUTPUTS, Bench
+from bench import Bench, expect_known
 
-CONTROL_OUTPUTS = RESET_LOW_OUTPUTS + ["apb_pslverr", "irq"]
 CODEWORDS = 8
-
-
-async def expect_known(bench, cycles, when):
-    for _ in range(cycles):
-        await RisingEdge(bench.dut.clk)
-        for name in CONTROL_OUTPUTS:
-            value = getattr(bench.dut, name).value
-            if not value.is_resolvable:
-                bench.error(f"{name} is {value} {when}")
 
 
 @cocotb.test()
