@@ -52,6 +52,7 @@ async def expect_known(bench, cycles, when):
             if not value.is_resolvable:
                 bench.error(f"{name} is {value} {when}")
 
+
 # Where the entry cycle of a record is not known, tracking is judged untimed: the level-update
 # port may stay idle this long while a group is dirty, and a TRACK_SHIFT read may show the shift of
 # any of its last cycles.
