@@ -359,6 +359,36 @@ arrive at most once in three cycles, a fill always proceeds at two thirds of a w
 faster, and a table word never waits. A fill never names a bank that can be written, because the
 requesting core holds a job bound to that bank.
 
+Cross-page parity
+-----------------
+
+The configuration path's part of cross-page parity is specified here and not yet built into
+``kyl_top``. The registers and their refusal rules are those of the interface document, section
+Cross-page parity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Rule with the feature
+   * - LLR map words
+     - The profile store keeps bits 65:50 of each word, the four parity weights, and clears only
+       bits 71:66. The weights follow the bank rules of the LLR table: they are written into the
+       shadow bank, take effect at its commit, and a bank with references is never written.
+   * - ``llr_map`` to the job table
+     - The profile store drives the maps of both banks to the job table from the same flops as to
+       the LLR generator, for the weight that an admission binds.
+   * - ``PAR_OPEN``, ``PAR_CLOSE`` writes
+     - Owner ``kyl_job_table``, a pulse of ``par_req_valid`` in the first access cycle answered in
+       that cycle, ``pready`` in access cycle 2, as for ``ABORT``.
+   * - ``PAR_STATUS0`` to ``PAR_STATUS3``, ``PAR_COUNTS0`` to ``PAR_COUNTS3`` reads
+     - No owner, ``pready`` in access cycle 1, from ``acc_open``, ``acc_members`` and
+       ``acc_combine`` of the job table and ``acc_fresh``, ``acc_words``, ``acc_added``,
+       ``acc_failed`` and ``acc_lost`` of ``kyl_parity``.
+   * - ``evt_par_commit``, ``evt_par_drop``
+     - From ``kyl_parity``, counted in ``CNT_PAR_COMMITS`` and ``CNT_PAR_DROPS`` under the rules
+       of Events and counters.
+
 When requests meet
 ------------------
 

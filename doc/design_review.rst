@@ -8,7 +8,8 @@ way. A reading of the code of the soft-pool share and timing changes gave four f
 every signal between two units, and the read-level tracking engine, were reviewed once more in the
 same way, which gave the last five.
 Each finding below is a case that failed on the plan or the code, the fix now in the specification,
-and the test or run that covers it. Every covering test named here runs in ``make test``. The runs
+and the test or run that covers it. Every covering test named here runs in ``make test``, except
+those of cross-page parity, which are not yet written. The runs
 named here (the protocol and pipeline models, the hard sweep model, synthesis and the equivalence
 check) are made outside CI by their own make targets.
 
@@ -332,3 +333,64 @@ Registered unit boundaries and read-level tracking
      - medium
      - Reset sets every dirty mark, so the level-update port sends all 256 shifts once reset ends.
      - ``test_reset_with_shifts_in_traffic``
+
+Cross-page parity and erasure-aware decoding
+--------------------------------------------
+
+Cross-page parity was reviewed once from the requirements and the plan, before its design work.
+The feature is specified and not yet in ``kyl_top``. The covering tests named below are planned in
+the test plan, section Cross-page parity, and not yet written, so no finding of this section is
+covered yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - Stripe D1, D2 and parity page P = D1 XOR D2. The CRC-32 is affine, so P stores the CRC of its
+       data XOR the CRC of D zero bytes. P reaches a zero syndrome, fails its CRC at every step as
+       a miscorrection, runs the whole ladder and completes uncorrectable, so it can never be
+       added or rebuilt.
+     - high
+     - The submission bit ``par_even`` marks the parity page of a stripe with an even data count,
+       and the check then expects the CRC offset of the profile's byte count. An all-zero codeword
+       passes that check, so a lost-read combine whose weight is 0 is rejected.
+     - ``test_parity_stripe_even_odd``, ``test_parity_lost_read_weight_zero`` (not yet written)
+   * - X2
+     - A member's last three-sense decode reaches a wrong codeword (zero syndrome, bad CRC). Its
+       stream is dropped as a miscorrection, the member is counted failed, and the combine applies
+       the one-failure weight to an image that lacks the member.
+     - high
+     - The stream of the ladder's last decode (step 16) is committed whatever its CRC and counted
+       failed. Only streams of steps that the ladder goes on from are dropped.
+     - ``test_parity_member_last_miscorrects`` (not yet written)
+   * - X3
+     - A member's stream is committed, then the member is aborted while its writes wait for their
+       responses and counts as lost, so the weight drops to 0 although the image is exact. Or a
+       dropped stream ends with a DMA error and the member counts as added to an image that lacks
+       it.
+     - high
+     - ``kyl_parity`` records what each member committed (added, failed or nothing), and the
+       counts follow that record when the member's record enters the completion queue, whatever
+       the completion status.
+     - ``test_parity_abort_around_commit``, ``test_parity_dma_error_after_commit_and_drop`` and
+       the unit test ``test_counts_at_free`` (not yet written)
+   * - X4
+     - Firmware rewrites a parity weight during a combine's load, or between a cancelled load and
+       its reload, so one codeword is loaded with two weights.
+     - high
+     - The four weights are part of each LLR map and are bound with the map at admission.
+     - ``test_parity_weight_bank_swap`` (not yet written)
+   * - X5
+     - The rebuild rate was planned as the hard pool's rate over the members of a stripe, but every
+       rebuild also needs a combining soft decode, and two soft cores within the background share
+       cannot keep up with small stripes.
+     - medium
+     - The rebuild rate is the lower of the hard pool's rate over the members per stripe and the
+       soft pool's combining rate within its share, and both are measured.
+     - ``test_parity_rebuild_rate`` (not yet written)

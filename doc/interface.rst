@@ -791,6 +791,317 @@ After a reset the port sends all 256 shifts (0) once, so the sequencers, which a
 the block, return to the block's values. Firmware can then write saved shifts through
 ``TRACK_SHIFT``.
 
+Cross-page parity
+-----------------
+
+This section specifies cross-page parity and erasure-aware decoding. The feature is specified and
+not yet part of ``kyl_top``: the unit ``kyl_parity`` is built on its own, and the fields, registers
+and rules of this section are not in the shipped build, whose types and register map are those of
+the sections above. An access to one of the registers below is refused as undefined until the
+feature is integrated.
+
+Firmware protects each codeword with an XOR parity across a stripe of pages on other dies, so the
+codewords of one stripe at one position XOR to zero. The block adds decoded codewords of a stripe
+(members) into one of four parity accumulators, and decodes a codeword that stayed uncorrectable,
+or could not be read, from its own sensings and that accumulator (a combine). Firmware runs the
+stripe, and the block never learns its addresses.
+
+Each accumulator holds a codeword image of up to 76 words of 512 bits, with codeword bit i in bit
+i mod 512 of word i / 512. It is either open or closed, and it keeps a fresh flag, a word count and
+three counts of members: added, failed and lost. While the accumulator is fresh its image reads as
+zero and its word count as 0. The counts are 8 bits and saturate at 255.
+
+Fields
+~~~~~~
+
+The submission and completion types grow at their most significant end, so every existing field
+keeps its bit position. ``kyl_sub_t`` grows from 188 to 194 bits and ``kyl_cpl_t`` from 154 to 184
+bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Field
+     - Bits
+     - Meaning
+   * - submission
+     - ``par_role``
+     - 189:188
+     - 0 none, 1 member, 2 combine, 3 reserved
+   * - submission
+     - ``par_acc``
+     - 191:190
+     - accumulator of a member or combine
+   * - submission
+     - ``read_lost``
+     - 192
+     - the combine's own read is lost: no sensing, every channel LLR 0
+   * - submission
+     - ``par_even``
+     - 193
+     - the codeword is the parity page of a stripe with an even number of data pages
+   * - completion
+     - reserved
+     - 159:154
+     - zero
+   * - completion
+     - ``par_added``
+     - 167:160
+     - added count of the accumulator, for an admitted combine; 0 otherwise
+   * - completion
+     - ``par_failed``
+     - 175:168
+     - failed count, as ``par_added``
+   * - completion
+     - ``par_lost``
+     - 183:176
+     - lost count, as ``par_added``
+
+In the ring record the counts are bytes 20, 21 and 22. ``par_acc`` is ignored when ``par_role`` is
+0, and ``par_even`` applies with any role.
+
+The four parity weights are part of each LLR map. Word m of table 4 holds the weight for k failed
+members of map m in bits 53 + 4k to 50 + 4k (k = 0 to 3, the last for three or more), as an
+unsigned value 0 to 15. Bits 71:66 are reserved. The weights are written, committed and bound with
+the map under the rules of Table window and Banks, so a job keeps the weights of the LLR bank it was
+bound to at admission.
+
+Members
+~~~~~~~
+
+A member job is an ordinary job of any class. It runs the ladder from its start step, and each
+stream of its decisions through the output path is a member stream of its accumulator.
+``kyl_parity`` reads word k of the accumulator's image, XORs beat k of the stream into it and
+writes the result into a second copy, one word a cycle. The verdict of the post-decode check
+decides at the end of the stream:
+
+* A stream whose CRC passes, or that belongs to a decode of step 16 (the ladder's last), is
+  committed: the written copy becomes the image, the fresh flag clears and, on the first commit
+  since the accumulator was opened, the word count is set to the stream's words.
+* A stream whose CRC fails at a step below 16 is dropped, because the ladder goes on from it. The
+  image stays as it was.
+* A stream whose words differ from the word count of an accumulator that is not fresh is dropped
+  whatever its verdict.
+
+The soft decode of step 16 of a member always streams, also when it fails with a nonzero
+syndrome. That stream carries the decisions x_B of the algorithms document, section Soft decoder,
+writes no host memory, and the job completes uncorrectable with that decode's syndrome weight, as
+it does without the feature. Every other stream writes host memory as without the feature. The job table takes the
+result of a member's step only after its stream has been committed or dropped, so when firmware
+sees the completion of every member the accumulator is final.
+
+``kyl_parity`` records for every member job what it committed: added (a committed stream whose
+decode succeeded with a passing CRC), failed (any other committed stream) or nothing. A member
+commits at most one stream, because a commit always ends its ladder. At the end of the cycle after
+the member's record enters the completion queue, the accumulator's added, failed or lost count is
+raised by one as its record says, whatever the completion status, and the record is cleared. An abort or a DMA error
+therefore changes the counts only through what was committed. A rejected member was never a
+member and is not counted.
+
+Member streams run at one beat a cycle and never stall the output stream. A member stream of an
+accumulator whose previous stream still waits for its verdict is not granted by the output arbiter
+until that stream has been committed or dropped, and streams of other cores are granted in the
+meantime. The check of every stream passes through ``kyl_parity`` on its way to the write master,
+which makes the check end 10 cycles after the core's last word, 2 cycles later than Time
+accounting gives for the build without the feature.
+
+Combine jobs
+~~~~~~~~~~~~
+
+A combine job decodes one codeword on a soft core with the three-sense map, starting at step 16
+whatever its ``start_step``, which is not checked. With ``read_lost`` clear it senses three times
+as the soft attempt does. With ``read_lost`` set it requests no sensing, holds no slot and becomes
+eligible for a soft decode at its read event. Its decodes follow the soft attempt of the ladder:
+status ok after a decode whose CRC passes, uncorrectable otherwise.
+
+The LLR generator reads the accumulator's image beside the slot words. For every lane of a column
+below Z, with a the accumulator bit of the lane's codeword bit and L the channel LLR (the map's
+``three_sense[p]`` as a 5-bit two's-complement value, or 0 when the read is lost), the lane's LLR is
+
+   L' = max(−15, min(15, L + W)) for a = 0, and L' = max(−15, min(15, L − W)) for a = 1.
+
+Lanes at and above Z stay zero. W is bound at admission: it is 0 when the accumulator's lost count
+is above 0, and otherwise the weight for min(failed, 3) failed members of the job's map in the
+LLR bank that the job binds. The counts and the image cannot change while a combine is live, so a
+reload of the job after a cancel, a yield or a drain uses the same image and weight.
+
+The completion of an admitted combine carries the accumulator's three counts. Its correction counts
+are against its sense-0 read, and 0 when its read is lost. A combine is never a tracking sample,
+since its final step is 16.
+
+With no failed member the image is the codeword itself. With one failed member it is the codeword
+plus that member's residual errors, so where the image and the sensed read disagree their LLRs
+cancel towards zero and the decoder sees erasures rather than errors.
+
+CRC of a parity page
+~~~~~~~~~~~~~~~~~~~~
+
+The CRC-32 is affine. The parity page of a stripe with an even number of data pages therefore
+stores the CRC of its data XOR C0(D), the zlib CRC-32 of D zero bytes, where D is ``user_bytes`` +
+``meta_bytes`` of the job's profile bank. With ``par_even`` set the post-decode check passes when
+the stored CRC S equals crc32(data) XOR C0(D). The raw CRC register after the message and S then
+ends at R0(D), the raw register after D + 4 zero bytes, where an unmarked codeword ends at
+DEBB20E3h.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - D
+     - C0(D)
+     - R0(D)
+   * - ``production``
+     - 4,284
+     - AD27039Dh
+     - E175CAF3h
+   * - ``z128``
+     - 2,140
+     - B3636F01h
+     - 393411C9h
+   * - ``z64``
+     - 1,068
+     - B708328Ah
+     - E66CEB65h
+   * - ``heavy``
+     - 236
+     - 00676D9Ch
+     - 439EDBECh
+
+A profile with D of 0 has C0 of 0, so the mark changes nothing for it. Because an all-zero codeword
+passes the marked check, a combine whose read is lost and whose weight is 0 is rejected (see
+Admission).
+
+Admission
+~~~~~~~~~
+
+A member or combine job is live for the rules below from the check of its submission until the end
+of the cycle after its record enters the completion queue. Its completion is offered no earlier
+than that cycle, so a submission made after firmware has seen the completion sees the job gone
+and the counts updated. A submission is checked in the cycle after its transfer and sees every
+submission transferred before it and every change that took effect at the end of an earlier cycle,
+so the live counts are exact at admission.
+
+Besides the checks of Submission, a job is rejected when any of these holds:
+
+* ``par_role`` is 3, or ``read_lost`` is set and ``par_role`` is not 2;
+* it is a member or combine and its accumulator is closed;
+* it is a member and a combine of its accumulator is live;
+* it is a combine and a member or another combine of its accumulator is live;
+* it is a combine and its accumulator is fresh (no stream committed since it was opened);
+* it is a combine and the accumulator's word count differs from ceil(N / 512) of the current bank
+  of its profile;
+* it is a combine, ``read_lost`` is set and its weight W is 0.
+
+A rejected job is not live for these rules and its completion carries counts of 0.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0D8
+     - ``CNT_PAR_COMMITS``
+     - RC
+     - 0
+     - member streams committed
+   * - 0x0DC
+     - ``CNT_PAR_DROPS``
+     - RC
+     - 0
+     - member streams dropped
+   * - 0x140
+     - ``PAR_OPEN``
+     - WO
+     - n/a
+     - 1:0 accumulator to open
+   * - 0x144
+     - ``PAR_CLOSE``
+     - WO
+     - n/a
+     - 1:0 accumulator to close
+   * - 0x150 + 4a
+     - ``PAR_STATUS0`` to ``PAR_STATUS3``
+     - RO
+     - 2
+     - bit 0 ``OPEN``, bit 1 ``FRESH``, bit 2 ``COMBINE`` (a combine is live), 15:8 ``MEMBERS``
+       (live members), 22:16 ``WORDS`` (word count) of accumulator a
+   * - 0x160 + 4a
+     - ``PAR_COUNTS0`` to ``PAR_COUNTS3``
+     - RO
+     - 0
+     - 7:0 added, 15:8 failed, 23:16 lost of accumulator a
+
+A write of ``PAR_OPEN`` opens the accumulator, sets its fresh flag and clears its word count and
+counts. A write of ``PAR_CLOSE`` closes it and keeps its counts for reading. Both are refused with
+``pslverr`` while a member or combine of the accumulator is live, and a submission transferred in
+the cycle before the first access cycle of the write counts as live for this rule when it names the
+accumulator as member or combine, even if it is then rejected. Opening an open accumulator that no
+live job names starts it afresh, and closing a closed one is accepted and changes nothing. Both
+writes complete like ``ABORT``, two cycles after the setup cycle, and take effect for admissions at
+the end of their first access cycle: a submission transferred in that cycle or later sees the new
+state. Reads of both return 0. The status and counts registers return the state of the first
+access cycle of the read. Counts raised at the end of cycle t are seen by a read whose first access
+cycle is t + 1 or later, and an open clears the counts and word count at the end of the cycle after
+its first access cycle.
+
+When requests meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - verdict of a member stream and a new member stream of the same accumulator in one cycle
+     - the new stream is granted only after the commit or drop, and reads the image that it left;
+       a stream of another accumulator, or one that is not a member stream, is not held
+   * - ``PAR_OPEN`` or ``PAR_CLOSE`` whose first access cycle is the check cycle of a submission
+       naming the accumulator
+     - the write is refused; the submission sees the accumulator as before the write
+   * - ``PAR_OPEN`` or ``PAR_CLOSE`` around cycle f, in which the record of the accumulator's last
+       live member enters the completion queue
+     - refused when its first access cycle is f + 1 or earlier, accepted from f + 2; the member is
+       counted at the end of f + 1, before an accepted open clears the counts
+   * - abort of a member before its last stream is granted
+     - the decode is stopped or finishes as Abort gives; a stream that is granted is committed or
+       dropped by its verdict, and a member with nothing committed is counted lost
+   * - abort of a member after its commit
+     - the commit stands and the member is counted by its record when its record enters the
+       completion queue
+   * - member stream whose words differ from the word count
+     - dropped and counted in ``CNT_PAR_DROPS``; the member completes as its check gives and is
+       counted lost
+   * - combine whose profile gives another word count
+     - rejected at admission
+   * - DMA error on a member's write after its stream was committed
+     - completion with status DMA error; the member is counted added or failed by its record
+   * - DMA error on a member's write after its stream was dropped
+     - completion with status DMA error; the member is counted lost
+   * - drain of a soft core that holds a combine context
+     - a host combine finishes on the core; a background combine is handed back and reloaded
+       elsewhere from its channel LLRs, the same image and the same weight
+   * - bank commit of the LLR table during a combine's load, or between a cancelled load and its
+       reload
+     - no effect on the job, which keeps its bound bank and weight
+   * - reset in any of these cases
+     - every accumulator is closed and fresh, every count, word count, record and live count is
+       cleared, and a stream or verdict in flight is discarded; jobs in flight get no completion,
+       as for any reset, and firmware opens the accumulators again and restarts its stripes
+
+Reset
+~~~~~
+
+Reset closes the four accumulators, sets their fresh flags and clears their word counts, counts and
+the records of all jobs, so nothing depends on the content of the accumulator RAMs.
+``PAR_STATUS`` reads 2 (fresh, closed) after reset.
+
 Cores and drains
 ----------------
 

@@ -723,6 +723,70 @@ Every soft dispatch must be answered by a launch to the generator. The scheduler
 of a dispatch until the generator's ``pending`` or the core shows it, so a dispatch that the job
 table dropped would keep its context taken for good.
 
+Cross-page parity
+-----------------
+
+The job table's part of cross-page parity is specified here and not yet built into ``kyl_top``.
+The rules are those of the interface document, section Cross-page parity. This section gives where
+the table keeps the state and when it acts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Held in
+     - Changed by
+   * - ``par_role``, ``par_acc``, ``par_even``, ``read_lost``, bound weight (4 bits)
+     - payload
+     - the submission
+   * - open flag of each accumulator
+     - flops, closed at reset
+     - an accepted open or close, at the end of its check cycle
+   * - live members of each accumulator (8 bits) and live combine (1 bit)
+     - flops, 0 at reset
+     - raised at the end of the check cycle (stage 1) of an admitted member or combine, lowered
+       at the end of the cycle after its record is taken
+
+Stage 1 of a submission applies the parity checks beside the existing ones. It reads the open
+flags and live counts of its own cycle, and the fresh flag, word count and counts that
+``kyl_parity`` drives from its flops. The word count of a combine is compared with ``beats_of`` of
+the profile header of the current bank. The bound weight is 0 when the lost count is above 0, and
+otherwise the weight for min(failed, 3) failed members of the job's map in the current LLR bank,
+which the table reads from the profile store's ``llr_map``. A combine's step is set to 16.
+
+``par_req_valid`` with ``par_req_acc`` and ``par_req_close`` is a one-cycle request from the
+register slave, answered in the same cycle on ``par_req_ack`` and ``par_req_refused`` as an abort is.
+It is refused while the live counts of the accumulator are not zero, or while a submission that
+names the accumulator as member or combine is in stage 1. An accepted open also drives
+``open_valid`` and ``open_acc`` to ``kyl_parity`` from a flop in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Condition
+     - Outcome with the feature
+   * - read
+     - combine with ``read_lost`` set
+     - no read request and no slot; state soft-ready, with the read event's cycle as timestamp
+   * - read
+     - combine with ``read_lost`` clear
+     - as the read of step 16
+   * - out done
+     - ``failed`` set (the streamed failed decode of step 16 of a member)
+     - as a failed soft decode of step 16: completion, status uncorrectable, with the syndrome
+       weight of ``out_done``
+   * - record taken
+     - member, not rejected
+     - ``free_valid``, ``free_job`` and ``free_acc`` to ``kyl_parity`` from a flop in the next
+       cycle
+
+The soft launch of a combine carries ``par_acc``, ``read_lost`` and the bound weight, and every hard
+and soft launch carries ``par_role``, ``par_acc`` and ``par_even`` for the stream header. A combine's
+record takes ``par_added``, ``par_failed`` and ``par_lost`` from ``kyl_parity`` when it is built in
+stage 2. The member's result waits for nothing in the table, because its ``out_done`` passes the
+write master only after ``kyl_parity`` has forwarded the stream's check.
+
 Limits
 ------
 

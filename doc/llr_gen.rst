@@ -125,6 +125,26 @@ because ingest or another reader has it, delays a soft attempt at Z = 256 by tha
 load at Z = 256 reads one word per two columns, so its buffer absorbs such waits. A host load that
 finds another host load streaming waits for it to end.
 
+Combining loads
+---------------
+
+Combining loads belong to cross-page parity, which is specified and not yet in ``kyl_top`` or in
+this unit. The launch of a combine job carries ``par_acc``, ``read_lost`` and its bound weight, and
+is latched with the rest of the launch at the start of the load, so a reload after a cancel or a
+drain uses the same weight.
+
+A combining load reads word w of the accumulator through ``rd_valid``, ``rd_acc`` and ``rd_word``
+of ``kyl_parity`` beside the slot words of word w. The accumulator word returns two cycles after
+the request without backpressure, into a fourth word buffer of four words with a credit count of its
+own, and is used with the slot words of the same codeword word. A load whose read is lost reads
+no slot and takes every channel LLR as 0.
+
+The map lookup is followed by one added stage, which adds the weight for an accumulator bit of 0 and
+subtracts it for a bit of 1, and saturates to −15 to 15, as the interface document gives under
+Combine jobs. Lanes at and above Z stay zero. The stage takes no cycle per column, so a combining
+load takes one cycle more than the soft attempt of Load times, and a lost-read load one cycle more
+than a one-sense load, because its accumulator reads are issued on the timing of slot reads.
+
 Cancels and returns
 -------------------
 

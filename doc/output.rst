@@ -206,6 +206,35 @@ on a cycle after its response, this can be a write that was offered in the cycle
 ``RING_EN``, writes resume at the failed entry. Responses to writes made before ``RING_EN`` was
 cleared still advance the tail.
 
+Cross-page parity
+-----------------
+
+The output path's part of cross-page parity is specified here and not yet built into ``kyl_top``.
+The rules are those of the interface document, section Cross-page parity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rule with the feature
+   * - output arbiter
+     - A core whose stream is a member stream of a marked accumulator takes no part in the
+       rotation. The arbiter marks the accumulator when it grants a member stream's first beat and
+       clears the mark on ``settle_valid`` of ``kyl_parity``, so other streams pass while one waits.
+   * - post-decode check
+     - A stream with ``par_even`` set starts its CRC register at 0, in place of the constant
+       A · FFFFFFFFh of its first beat, and passes when the register ends at 0. A failed member stream (header ``failed`` set) sends one beat with every
+       strobe low and a beat count of 0, so the write master makes no write for it, as for a
+       profile with D of 0. A lost-read combine issues no sense-buffer read and reports correction
+       counts of 0. The check channel goes to ``kyl_parity``.
+   * - write master
+     - The check channel comes from ``kyl_parity`` through an input register. ``out_done`` carries
+       the header's ``failed`` bit and syndrome weight.
+
+The register is affine in the message and the zero message of D + 4 bytes is a valid marked
+codeword, so a register started at 0 ends at 0 exactly when the register started at FFFFFFFFh ends
+at R0(D). The check therefore needs no constant per byte count.
+
 Reset
 -----
 

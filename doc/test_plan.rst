@@ -1230,6 +1230,98 @@ cold one must fill it.
        ahead of a cold one
      - start order of two host contexts, wait for the load and schedule-cache fill of the first
 
+Cross-page parity
+-----------------
+
+Cross-page parity is specified and not yet in ``kyl_top``, so none of its top-level tests is
+written yet. They are planned for a ``top_parity`` suite whose model keeps the four accumulators as
+the interface document gives them (section Cross-page parity): an image per accumulator, its fresh
+flag, word count and counts, a record per member job, and the admission rules with the live counts.
+The model XORs each member stream's decisions into the image of its accumulator at the verdict and
+counts each member at the entry of its record, and every combine is decoded by the soft decoder
+model with the LLRs of Combine jobs. The testbench reads the accumulators only through the
+completion records and ``PAR_STATUS`` and ``PAR_COUNTS``. Stripes are built by the encoder of the
+model: data pages of random data, and a parity page that is their XOR, CRC field included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test (not yet written)
+     - Stimulus and checks
+   * - ``test_parity_stripe_even_odd``
+     - X1. Stripes of 2 and 3 data pages at the production profile, each page a member with the
+       parity page marked for the even stripe. One page of each stripe is then rebuilt by a combine
+       with its read sensed and with its read lost, the parity page among the rebuilt targets.
+       Host data, completions and counts equal the model's.
+   * - ``test_parity_lost_read_weight_zero``
+     - X1. A lost-read combine of an accumulator with a lost member, and one whose map has weight 0
+       for its failed count, are rejected; a sensed combine of the same accumulator is admitted.
+   * - ``test_parity_member_last_miscorrects``
+     - X2. A member whose step-16 decode reaches a wrong codeword, forced with a test code of small
+       distance: it is committed and counted failed, and the image equals the model's.
+   * - ``test_parity_abort_around_commit``
+     - X3. Aborts of a member in every cycle from 20 cycles before its verdict to 20 cycles after
+       its completion; counts equal the model's in each run.
+   * - ``test_parity_dma_error_after_commit_and_drop``
+     - X3. SLVERR on a member's data write after a committed stream and after a dropped
+       miscorrection stream: status DMA error, counted added and lost.
+   * - ``test_parity_weight_bank_swap``
+     - X4. A commit of the LLR table with new weights during a combine's load, between a cancelled
+       load and its reload, and before the restart of a combine handed back by a drain; the job
+       decodes with its bound weight.
+   * - ``test_parity_rebuild_rate``
+     - X5. Stripes of 4 and 16 members at the production profile with a rebuild per stripe,
+       reporting the hard pool's rate over the members per stripe and the combining rate on the
+       soft pool within the background share.
+   * - ``test_parity_admission_rules``
+     - Every rejection rule of Admission, each also in the cycle after the submission or free
+       that changes its outcome, against the model's live counts.
+   * - ``test_parity_open_close_meetings``
+     - ``PAR_OPEN`` and ``PAR_CLOSE`` with their first access cycle around the check of a
+       submission and around the entry of a member's record, each cycle from two before to two
+       after; refusals and status equal the model's.
+   * - ``test_parity_length_mismatch``
+     - Members of two profiles into one accumulator, and a combine of a third profile: the second
+       length is dropped and counted lost, and the combine is rejected.
+   * - ``test_parity_member_streams_interleaved``
+     - Member streams of all four accumulators with streams of other jobs in between, and a member
+       stream that waits for the verdict of its accumulator while other streams pass.
+   * - ``test_parity_drain_combine``
+     - Drains of the soft core that holds a host and a background combine context.
+   * - ``test_parity_reset_mid_stripe``
+     - Reset during a member stream, between a stream and its verdict, during a combine load and
+       around ``PAR_OPEN``; afterwards every accumulator reads closed and fresh and a new stripe
+       runs as the model gives.
+
+The unit suite ``parity`` drives ``kyl_parity`` alone: the stream, the check channel with random
+waits of the write master, frees, opens and accumulator reads, against a reference written in
+Python from the same section and from Kyllini-LDPC units, section Cross-page parity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test (not yet written)
+     - Stimulus and checks
+   * - ``test_stream_xor``
+     - Member streams of random words into each accumulator, committed; every image read back
+       through ``rd_valid`` equals the XOR of the streams.
+   * - ``test_commit_and_drop``
+     - Streams with passing and failing CRC at steps below 16 and at step 16, failed streams, and
+       a stream of another length; images, records, ``settle_valid``, events and the forwarded
+       checks equal the reference.
+   * - ``test_fresh_reads``
+     - Reads of fresh accumulators after reset and after an open, over RAM content left by earlier
+       streams, return zero.
+   * - ``test_counts_at_free``
+     - Frees of members with each record, and of members that committed nothing; counts saturate
+       at 255.
+   * - ``test_verdict_meets_stream``
+     - A verdict of one accumulator in the cycle in which a stream of another accumulator or a
+       non-member stream passes, and the next stream of the same accumulator right after the
+       settle pulse; the images equal the reference.
+
 Unit corner cases
 -----------------
 

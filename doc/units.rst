@@ -474,6 +474,160 @@ binds a job's shift from ``group_shift`` in the cycle of its submission, keeps t
 group, ``track_en`` and ``read_shift`` with the job, and passes the bound shift in ``kyl_read_req_t``
 to ``kyl_recovery``, which copies it into every sense request.
 
+Cross-page parity
+-----------------
+
+``kyl_parity`` holds the four parity accumulators of the interface document, section Cross-page
+parity. It is specified and built as a unit, and not yet instantiated in ``kyl_top``: the signals
+below, and the rows of ``kyl_parity`` in the boundary table, describe the integration that is to
+come.
+
+Each accumulator is a ``kyl_ram_2p`` of 152 words of 512 bits, words 0 to 75 holding one copy and
+words 76 to 151 the other. The current copy, the fresh flag, the word count and the three counts of
+each accumulator are flops, and so is the record of every job (2 bits, nothing, added or failed).
+The unit sits beside the decoded-data stream between the output arbiter and the post-decode check,
+and in series on the check channel between the post-decode check and the write master.
+
+.. code-block:: text
+
+   out_arb --stream (tap)--> parity --settle--> out_arb
+   post_check --check--> parity --check--> dma
+   job_table --free, open--> parity --accumulator state--> job_table, regs
+   llr_gen --accumulator read--> parity --word--> llr_gen;  parity --events--> regs
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Function
+   * - ``stream_valid``, ``stream_ready``, ``stream_last``
+     - in
+     - 1 each
+     - the decoded-data stream between the output arbiter and the post-decode check; a beat
+       passes in a cycle in which both valid and ready are high
+   * - ``stream_data``, ``stream_hdr``
+     - in
+     - ``beat_t``, ``hdr_t``
+     - beat and its header (``job``, ``step``, ``failed``, ``par_role``, ``par_acc``)
+   * - ``check_in_valid``, ``check_in_ready``, ``check_in_data``
+     - in, out, in
+     - ``check_t`` (``crc_ok``)
+     - verdict of each stream from the post-decode check, in stream order
+   * - ``check_out_valid``, ``check_out_ready``, ``check_out_data``
+     - out, in, out
+     - ``check_t``
+     - the same check to the write master, after the commit or drop
+   * - ``settle_valid``, ``settle_acc``
+     - out
+     - 1, 2
+     - pulse when a member stream of that accumulator is committed or dropped
+   * - ``free_valid``, ``free_job``, ``free_acc``
+     - in
+     - 1, 7, 2
+     - a member's record entered the completion queue in the cycle before
+   * - ``open_valid``, ``open_acc``
+     - in
+     - 1, 2
+     - an accepted ``PAR_OPEN`` of the cycle before
+   * - ``rd_valid``, ``rd_acc``, ``rd_word``
+     - in
+     - 1, 2, 7
+     - read of one word of an accumulator's image for a combining load
+   * - ``rd_data_valid``, ``rd_data``
+     - out
+     - 1, ``beat_t``
+     - the word, zero while the accumulator is fresh, two cycles after ``rd_valid``
+   * - ``acc_fresh``, ``acc_words``
+     - out
+     - [4], [4] × 7
+     - fresh flag and word count of each accumulator
+   * - ``acc_added``, ``acc_failed``, ``acc_lost``
+     - out
+     - [4] × 8 each
+     - counts of each accumulator
+   * - ``evt_commit``, ``evt_drop``
+     - out
+     - 1 each
+     - counter events, one per member stream
+
+The header and check types are type parameters (``hdr_t``, ``check_t``) with the defaults of the
+package ``kyl_par_pkg``. A replacement must have at least the fields of the default, with the same
+names and widths. Every output leaves a flop, ``stream_data`` and ``stream_hdr`` go only into flops,
+and the check input passes through a ``kyl_rx_slice`` of two entries.
+
+Stream and verdict
+~~~~~~~~~~~~~~~~~~
+
+Cycle t below is the cycle in which a beat passes on the stream, and cycle c the handshake of its
+check on ``check_in``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t + 1
+     - the beat is in the input flops; for a member stream, read of word k of the current copy
+   * - t + 2
+     - the word, or zero while fresh, XOR the beat is written to word k of the other copy; the last
+       beat's stream entry is in the stream queue (16 entries)
+   * - c + 1
+     - the check is at the head of the input register and meets the head of the stream queue; the
+       commit or drop takes effect at the end of the cycle, and the record of a committed member is
+       written
+   * - c + 2
+     - the check is offered on ``check_out``; ``settle_valid`` and the counter event are high for
+       one cycle
+
+Every stream, member or not, has an entry in the stream queue, so checks and streams pair in
+order. The verdict of c + 1 waits while ``check_out`` holds a check that the write master has not
+taken, and while the last word of the same accumulator is still to be written. A member stream of
+an accumulator whose verdict is pending must not reach the unit: the output arbiter marks the
+accumulator at the grant of a member stream's first beat and clears the mark on ``settle_valid``,
+and grants no other member stream of a marked accumulator. An assertion checks this.
+
+``free_valid`` raises one count of ``free_acc`` by the record of ``free_job`` and clears the record
+at the end of its cycle. The job table drives it in the cycle after a member's record enters the
+completion queue. ``open_valid`` sets the fresh flag and clears the word count and counts at the end
+of its cycle. A read on ``rd_valid`` takes the accumulator's RAM read port in its cycle. The job
+table admits no combine while a member of its accumulator is live, so no member stream ever
+competes for that port, and an assertion checks it.
+
+Neighbours
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Change for the feature
+   * - ``kyl_out_arb``
+     - the accumulator marks above, set at a member stream's grant and cleared by ``settle_valid``
+   * - ``kyl_post_check``
+     - residue R0(D) for a ``par_even`` stream; no write for a failed member stream; no
+       sense-buffer read and counts of 0 for a lost-read combine; check channel to ``kyl_parity``
+   * - ``kyl_dma``
+     - check channel from ``kyl_parity`` through an input register; ``failed`` and syndrome weight
+       from the header into ``out_done``
+   * - ``kyl_job_table``
+     - parity fields, open flags, live counts and the admission rules; ``free`` and ``open`` to
+       ``kyl_parity``; the failed stream's ``out_done`` taken as the failed soft decode of step 16
+   * - ``kyl_llr_gen``
+     - combining loads with the accumulator word beside the slot words
+   * - ``kyl_soft_core``
+     - the failed decode of step 16 of a member is streamed with ``failed`` set, in place of its
+       result
+   * - ``kyl_profile_store``
+     - keeps the weights of the LLR map words and exports them to the job table
+   * - ``kyl_regs``
+     - ``PAR_OPEN`` and ``PAR_CLOSE`` passed to the job table like ``ABORT``, the status and
+       counts registers, ``CNT_PAR_COMMITS`` and ``CNT_PAR_DROPS``
+
 Unit boundaries
 ---------------
 
@@ -504,6 +658,10 @@ allows, so ``retry_offset`` and ``retry_length`` stay unregistered. Recovery dri
 ``read_req_ready`` from a flop that is high in every cycle out of reset, because no intake queue can
 fill. Ingest takes the arm into an input register before its slot states and drives
 ``slot_done_valid`` from a flop.
+
+The rows from ``stream_valid`` into ``kyl_parity`` to the end of the table are the signals of
+cross-page parity, which is specified and not yet in ``kyl_top``. They state the side that each
+signal will be registered on once the unit is integrated.
 
 .. list-table::
    :header-rows: 1
@@ -1375,6 +1533,78 @@ fill. Ingest takes the arm into an input register before its slot states and dri
    * - ``group_shift``
      - ``kyl_track``
      - ``kyl_job_table``, ``kyl_regs``
+     - driver
+   * - ``stream_valid``
+     - ``kyl_out_arb``
+     - ``kyl_parity``
+     - driver
+   * - ``stream_data``, ``stream_hdr``, ``stream_last``
+     - ``kyl_out_arb``
+     - ``kyl_parity``
+     - both
+   * - ``stream_ready``
+     - ``kyl_post_check``
+     - ``kyl_parity``
+     - driver
+   * - ``settle_valid``, ``settle_acc``
+     - ``kyl_parity``
+     - ``kyl_out_arb``
+     - driver
+   * - ``check_in_valid``, ``check_in_data``
+     - ``kyl_post_check``
+     - ``kyl_parity``
+     - both
+   * - ``check_in_ready``
+     - ``kyl_parity``
+     - ``kyl_post_check``
+     - driver
+   * - ``check_out_valid``, ``check_out_data``
+     - ``kyl_parity``
+     - ``kyl_dma``
+     - both
+   * - ``check_out_ready``
+     - ``kyl_dma``
+     - ``kyl_parity``
+     - driver
+   * - ``free_valid``, ``free_job``, ``free_acc``
+     - ``kyl_job_table``
+     - ``kyl_parity``
+     - driver
+   * - ``open_valid``, ``open_acc``
+     - ``kyl_job_table``
+     - ``kyl_parity``
+     - driver
+   * - ``rd_valid``, ``rd_acc``, ``rd_word``
+     - ``kyl_llr_gen``
+     - ``kyl_parity``
+     - driver
+   * - ``rd_data_valid``, ``rd_data``
+     - ``kyl_parity``
+     - ``kyl_llr_gen``
+     - driver
+   * - ``acc_fresh``, ``acc_words``, ``acc_added``, ``acc_failed``, ``acc_lost``
+     - ``kyl_parity``
+     - ``kyl_job_table``, ``kyl_regs``
+     - driver
+   * - ``evt_par_commit``, ``evt_par_drop``
+     - ``kyl_parity``
+     - ``kyl_regs``
+     - driver
+   * - ``par_req_valid``, ``par_req_acc``, ``par_req_close``
+     - ``kyl_regs``
+     - ``kyl_job_table``
+     - driver
+   * - ``par_req_ack``, ``par_req_refused``
+     - ``kyl_job_table``
+     - ``kyl_regs``
+     - receiver
+   * - ``acc_open``, ``acc_members``, ``acc_combine``
+     - ``kyl_job_table``
+     - ``kyl_regs``
+     - driver
+   * - ``llr_map``
+     - ``kyl_profile_store``
+     - ``kyl_job_table``
      - driver
 
 
