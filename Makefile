@@ -11,6 +11,9 @@ TEST_SUITES := cells hard_core soft_core llr_gen sched_soft recovery_alloc top t
 # builds that are shipped, each rtl/<name>.f with top module <name>
 SHIPPED_BUILDS ?= kyl_top kyl_hard_core kyl_soft_core
 
+# units built ahead of their integration into kyl_top, checked as the shipped builds are
+UNIT_BUILDS ?= kyl_parity
+
 CELL_TOPS := kyl_fifo kyl_skid kyl_rx_slice kyl_rr_arb kyl_ram_1p kyl_ram_2p
 MACRO_MODEL_FILES := dv/macros/fakeram_models.sv dv/macros/fakeregfile_models.sv
 MACRO_NAMES := $(shell sed -nE 's/^module (fake[a-z0-9_]+).*/\1/p' $(MACRO_MODEL_FILES))
@@ -75,7 +78,7 @@ lint:
 	  -f dv/macros/macros.f -f rtl/kyl_cells.f,syn/lint_synthesis.vlt)
 	$(call lint_one,kyl_ram_2p.tiled,kyl_ram_2p,-DSYNTHESIS -GWIDTH=100 -GDEPTH=300 \
 	  -f dv/macros/macros.f -f rtl/kyl_cells.f,syn/lint_synthesis.vlt)
-	$(foreach build,$(SHIPPED_BUILDS),$(call lint_build,$(build)))
+	$(foreach build,$(SHIPPED_BUILDS) $(UNIT_BUILDS),$(call lint_build,$(build)))
 	@if [ -s $(BUILD)/lint/failed ]; then \
 	  echo "lint failed: $$(tr '\n' ' ' <$(BUILD)/lint/failed)"; exit 1; fi
 	@echo "lint passed"
@@ -140,7 +143,7 @@ elab:
 	$(foreach top,$(CELL_TOPS),$(call elab_one,$(top),$(top),rtl/kyl_cells.f))
 	$(call elab_one,kyl_ram_1p.tiled,kyl_ram_1p,rtl/kyl_cells.f,-GWIDTH=72 -GDEPTH=100)
 	$(call elab_one,kyl_ram_2p.tiled,kyl_ram_2p,rtl/kyl_cells.f,-GWIDTH=100 -GDEPTH=300)
-	$(foreach build,$(SHIPPED_BUILDS),$(call elab_build,$(build)))
+	$(foreach build,$(SHIPPED_BUILDS) $(UNIT_BUILDS),$(call elab_build,$(build)))
 	@if [ -s $(BUILD)/elab/failed ]; then \
 	  echo "elab failed: $$(tr '\n' ' ' <$(BUILD)/elab/failed)"; exit 1; fi
 	@echo "elab passed"

@@ -589,7 +589,9 @@ order. The verdict of c + 1 waits while ``check_out`` holds a check that the wri
 taken, and while the last word of the same accumulator is still to be written. A member stream of
 an accumulator whose verdict is pending must not reach the unit: the output arbiter marks the
 accumulator at the grant of a member stream's first beat and clears the mark on ``settle_valid``,
-and grants no other member stream of a marked accumulator. An assertion checks this.
+and grants no other member stream of a marked accumulator. The first beat of the next member
+stream of the accumulator may pass in cycle c + 1 or later, because the read of t + 1 then sees
+the image that the verdict left. An assertion checks this.
 
 ``free_valid`` raises one count of ``free_acc`` by the record of ``free_job`` and clears the record
 at the end of its cycle. The job table drives it in the cycle after a member's record enters the
