@@ -593,6 +593,10 @@ and grants no other member stream of a marked accumulator. The first beat of the
 stream of the accumulator may pass in cycle c + 1 or later, because the read of t + 1 then sees
 the image that the verdict left. An assertion checks this.
 
+A commit writes only the words of its stream into the copy that becomes the image, so a read
+of a word at or above the word count returns undefined data. Every later stream that is committed
+has the same words, so the image below the word count is always whole.
+
 ``free_valid`` raises one count of ``free_acc`` by the record of ``free_job`` and clears the record
 at the end of its cycle. The job table drives it in the cycle after a member's record enters the
 completion queue. ``open_valid`` sets the fresh flag and clears the word count and counts at the end

@@ -7,7 +7,7 @@ package kyl_par_pkg;
   localparam int unsigned ACC_W         = $clog2(NUM_ACC);
   localparam int unsigned ACC_WORDS     = SLOT_BEATS;
   localparam int unsigned ACC_DEPTH     = 2 * ACC_WORDS;
-  localparam int unsigned ACC_WORDS_W   = BEAT_IDX_W + 1;
+  localparam int unsigned ACC_WORDS_W   = BEAT_IDX_W;
   localparam int unsigned PAR_COUNT_W   = 8;
   localparam int unsigned PAR_WEIGHT_W  = 4;
   localparam int unsigned PAR_QUEUE     = 16;
