@@ -102,12 +102,10 @@ module kyl_parity
       };
 
   // write of the other copy, one cycle after the read
-  logic      write_valid;
-  acc_idx_t  write_acc;
-  beat_idx_t write_word;
-  logic      write_copy;
-  logic      write_zero;
-  beat_t     write_beat;
+  logic     write_valid;
+  acc_idx_t write_acc;
+  logic     write_zero;
+  beat_t    write_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,8 +117,6 @@ module kyl_parity
 
   always_ff @(posedge clk) begin
     write_acc  <= beat_hdr.par_acc;
-    write_word <= beat_word;
-    write_copy <= !acc_current[beat_hdr.par_acc];
     write_zero <= acc_fresh[beat_hdr.par_acc];
     write_beat <= beat_data;
   end
@@ -153,7 +149,13 @@ module kyl_parity
     logic     ram_read;
     address_t ram_read_address;
     logic     ram_write;
+    address_t ram_write_address;
     beat_t    ram_write_data;
+
+    // one address register per accumulator, because each drives the tiles of its RAM only
+    always_ff @(posedge clk) begin
+      ram_write_address <= address_of(!acc_current[a], beat_word);
+    end
 
     assign stream_read      = beat_read && (beat_hdr.par_acc == acc_idx_t'(a));
     assign ram_read         = stream_read || (rd_valid && (rd_acc == acc_idx_t'(a)));
@@ -169,7 +171,7 @@ module kyl_parity
         .clk          (clk),
         .rst_n        (rst_n),
         .write_enable (ram_write),
-        .write_address(address_of(write_copy, write_word)),
+        .write_address(ram_write_address),
         .write_data   (ram_write_data),
         .read_enable  (ram_read),
         .read_address (ram_read_address),
@@ -261,10 +263,12 @@ module kyl_parity
     rd_valid |-> !acc_pending[rd_acc] && !acc_streaming[rd_acc] &&
     !(beat_valid && beat_member && (beat_hdr.par_acc == rd_acc)))
   else $error("kyl_parity: combining read of accumulator %0d during a member stream", rd_acc);
-  assert property (@(posedge clk) disable iff (!rst_n)
-    beat_read |-> !(write_valid && (write_acc == beat_hdr.par_acc) &&
-    (address_of(write_copy, write_word) == address_of(acc_current[beat_hdr.par_acc], beat_word))))
-  else $error("kyl_parity: read of the word written in the same cycle");
+  for (genvar a = 0; a < int'(NUM_ACC); a++) begin : g_acc_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      g_acc[a].ram_read && g_acc[a].ram_write |->
+      g_acc[a].ram_read_address != g_acc[a].ram_write_address)
+    else $error("kyl_parity: read of accumulator %0d at the word written in the same cycle", a);
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
     open_valid |-> !acc_streaming[open_acc])
   else $error("kyl_parity: accumulator %0d opened during a member stream", open_acc);
