@@ -5,7 +5,7 @@ PYTHON ?= python3
 include $(ROOT)/tools/tools.mk
 
 # suites run by make test, each a folder of dv/tests
-TEST_SUITES := cells hard_core soft_core llr_gen sched_soft recovery_alloc top top_sched top_drain \
+TEST_SUITES := cells hard_core soft_core llr_gen sched_soft recovery_alloc parity top top_sched top_drain \
   top_track top_start
 
 # builds that are shipped, each rtl/<name>.f with top module <name>

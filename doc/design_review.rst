@@ -9,7 +9,7 @@ every signal between two units, and the read-level tracking engine, were reviewe
 same way, which gave the last five.
 Each finding below is a case that failed on the plan or the code, the fix now in the specification,
 and the test or run that covers it. Every covering test named here runs in ``make test``, except
-those of cross-page parity, which are not yet written. The runs
+the top-level tests of cross-page parity, which are not yet written. The runs
 named here (the protocol and pipeline models, the hard sweep model, synthesis and the equivalence
 check) are made outside CI by their own make targets.
 
@@ -338,9 +338,10 @@ Cross-page parity and erasure-aware decoding
 --------------------------------------------
 
 Cross-page parity was reviewed once from the requirements and the plan, before its design work.
-The feature is specified and not yet in ``kyl_top``. The covering tests named below are planned in
+The feature is specified and not yet in ``kyl_top``. The top-level tests named below are planned in
 the test plan, section Cross-page parity, and not yet written, so no finding of this section is
-covered yet.
+covered at the ports of the block. Only the part of X3 inside ``kyl_parity`` is covered, by its
+unit suite.
 
 .. list-table::
    :header-rows: 1
@@ -378,8 +379,9 @@ covered yet.
      - ``kyl_parity`` records what each member committed (added, failed or nothing), and the
        counts follow that record when the member's record enters the completion queue, whatever
        the completion status.
-     - ``test_parity_abort_around_commit``, ``test_parity_dma_error_after_commit_and_drop`` and
-       the unit test ``test_counts_at_free`` (not yet written)
+     - ``test_parity_abort_around_commit`` and ``test_parity_dma_error_after_commit_and_drop``
+       (not yet written); the unit test ``test_counts_at_free`` of the ``parity`` suite covers the
+       counts that follow the records in ``kyl_parity`` alone
    * - X4
      - Firmware rewrites a parity weight during a combine's load, or between a cancelled load and
        its reload, so one codeword is loaded with two weights.

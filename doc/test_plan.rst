@@ -1294,15 +1294,21 @@ model: data pages of random data, and a parity page that is their XOR, CRC field
        around ``PAR_OPEN``; afterwards every accumulator reads closed and fresh and a new stripe
        runs as the model gives.
 
-The unit suite ``parity`` drives ``kyl_parity`` alone: the stream, the check channel with random
-waits of the write master, frees, opens and accumulator reads, against a reference written in
-Python from the same section and from Kyllini-LDPC units, section Cross-page parity.
+The unit suite ``parity`` drives ``kyl_parity`` alone, acting as the output arbiter, the
+post-decode check, the write master, the job table and the LLR generator. It checks every output in
+every cycle against a reference (``dv/tests/parity/parity_model.py``) written in Python from the
+same section and from Kyllini-LDPC units, section Cross-page parity: each check forwarded in
+order and unchanged, the settle pulse and counter event with the first offer of a member stream's
+check, the fresh flags, word counts and counts of all four accumulators, and the data of every
+accumulator read. It starts from the random start state of the seed. With check waits of zero
+(``test_commit_and_drop`` and ``test_verdict_meets_stream``) every check must be offered exactly
+two cycles after its handshake at the input.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Test (not yet written)
+   * - Test
      - Stimulus and checks
    * - ``test_stream_xor``
      - Member streams of random words into each accumulator, committed; every image read back
@@ -1318,9 +1324,14 @@ Python from the same section and from Kyllini-LDPC units, section Cross-page par
      - Frees of members with each record, and of members that committed nothing; counts saturate
        at 255.
    * - ``test_verdict_meets_stream``
-     - A verdict of one accumulator in the cycle in which a stream of another accumulator or a
-       non-member stream passes, and the next stream of the same accumulator right after the
-       settle pulse; the images equal the reference.
+     - The first beat of the next member stream of an accumulator in the cycle of the previous
+       stream's verdict, with streams of another accumulator and of other jobs between them; the
+       images equal the reference.
+
+``make test SUITES=parity`` passed all five tests on the simulator at seeds 1, 2 and 3 and with
+``FOUR_STATE=1``, and on Verilator at seed 1 (``SIM=verilator``), on the RTL of commit
+``75dead1``. Four changes planted in a copy of the RTL (no commit at step 16, every record added,
+no fresh read in the read-modify-write, no length check) each failed one to three of the tests.
 
 Unit corner cases
 -----------------

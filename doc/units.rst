@@ -604,6 +604,17 @@ of its cycle. A read on ``rd_valid`` takes the accumulator's RAM read port in it
 table admits no combine while a member of its accumulator is live, so no member stream ever
 competes for that port, and an assertion checks it.
 
+Implementation
+~~~~~~~~~~~~~~
+
+``make synth UNIT=kyl_parity FILELIST=rtl/kyl_parity.f`` on the RTL of commit ``75dead1`` maps each
+accumulator onto 16 register files of 128 × 64 bits and meets the 2.5 ns clock at the slow corner
+with 862 ps to spare by the synthesis tool's layout estimate, with 13,700 cells and an area of
+19,574 µm². The timing report of the same run, which buffers no net, misses by 119 ps on 128
+endpoints: the write-address bits 0 and 1, which synthesis merges into one register for all four
+accumulators because their values are equal, each drive the 64 tiles of the four RAMs. The unit
+has not been laid out.
+
 Neighbours
 ~~~~~~~~~~
 
