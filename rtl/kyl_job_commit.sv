@@ -4,19 +4,21 @@ module kyl_job_commit
 #(
     parameter type cpl_t = kyl_cpl_t
 ) (
-    input  job_id_t          job,
+    input  job_id_t                         job,
     // the flags of the outcome that drive the table itself are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_outcome_t     outcome,
+    input  job_outcome_t                    outcome,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             aborted,
-    output job_entry_t       write_entry,
-    output job_sum_t         wait_sum,
-    output job_sum_t         exec_sum,
-    output cpl_t             record,
-    output kyl_read_req_t    read_data,
-    output kyl_hard_launch_t launch_data,
-    output kyl_soft_launch_t soft_launch_data
+    input  logic                            aborted,
+    // offset of the read's lookup, answered by the profile store a cycle after stage 1 sent it
+    input  logic             [OFFSET_W-1:0] retry_offset,
+    output job_entry_t                      write_entry,
+    output job_sum_t                        wait_sum,
+    output job_sum_t                        exec_sum,
+    output cpl_t                            record,
+    output kyl_read_req_t                   read_data,
+    output kyl_hard_launch_t                launch_data,
+    output kyl_soft_launch_t                soft_launch_data
 );
 
   job_entry_t                   entry;
@@ -30,6 +32,7 @@ module kyl_job_commit
   logic        [      HALF_W:0] exec_low;
   logic                         exec_counted;
   logic        [AXI_ADDR_W-1:0] buf_addr;
+  logic        [  OFFSET_W-1:0] read_offset;
 
   assign entry = outcome.entry;
   assign totals = outcome.totals;
@@ -98,14 +101,17 @@ module kyl_job_commit
     record.miscorrections  = entry.miscorrections;
   end
 
-  // read of the step
+  // read of the step, offset zero for a first read and the soft attempt
+  assign read_offset = ((entry.step == STEP_FIRST) || (entry.step == STEP_SOFT)) ? '0 :
+      retry_offset;
+
   always_comb begin
     read_data               = '0;
     read_data.job           = job;
     read_data.job_class     = entry.job_class;
     read_data.die           = entry.die;
     read_data.page          = entry.page;
-    read_data.offset_idx    = outcome.offset_idx;
+    read_data.offset_idx    = read_offset;
     read_data.level_shift   = entry.level_shift;
     read_data.transfer_only = (entry.step == STEP_FIRST);
     read_data.three_sense   = outcome.three_sense;

@@ -136,7 +136,6 @@ package kyl_job_pkg;
     logic                read;
     logic                three_sense;
     logic                release_slot;
-    logic [OFFSET_W-1:0] offset_idx;
     logic [BEAT_IDX_W:0] beats;
     logic                launch;
     hcore_id_t           core;

@@ -13,13 +13,12 @@ module kyl_job_step
     input  job_totals_t                                      stored_totals,
     input  level_t                                           level_shift,
     input  kyl_prof_hdr0_t [NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr0,
-    // answer of the lookup that the table sends from flops in this stage
-    input  logic           [    OFFSET_W-1:0]                retry_offset,
-    input  logic           [ RETRY_LEN_W-1:0]                retry_length,
+    input  retry_len_t     [   NUM_BANKS-1:0][NUM_RETRY-1:0] retry_lengths,
     output job_outcome_t                                     outcome
 );
 
   job_entry_t                admitted;
+  retry_len_t                list_length;
   logic                      budget_ok;
   logic                      start_ok;
   logic                      descriptor_ok;
@@ -31,10 +30,11 @@ module kyl_job_step
   job_time_t                 time_parts;
   kyl_prof_hdr0_t            header;
 
-  // admission checks
+  // admission checks, the length in the bank bound in stage 0
+  assign list_length = retry_lengths[event_data.binding.retry_bank][sub.retry_list];
   assign budget_ok = (sub.iter_budget != '0) && (sub.iter_budget <= ITER_W'(MAX_ITER));
   assign start_ok = (sub.start_step == STEP_SOFT) ||
-      ({1'b0, sub.start_step} <= (STEP_W + 1)'(retry_length));
+      ({1'b0, sub.start_step} <= (STEP_W + 1)'(list_length));
   assign descriptor_ok = event_data.prof_valid && budget_ok && start_ok &&
       (sub.buf_addr[LINE_SHIFT-1:0] == '0);
 
@@ -55,7 +55,7 @@ module kyl_job_step
     admitted.iter_budget = sub.iter_budget;
     admitted.binding = event_data.binding;
     admitted.rejected = !descriptor_ok;
-    admitted.retry_length = retry_length;
+    admitted.retry_length = list_length;
     admitted.step = sub.start_step;
     admitted.decoder = DECODER_NONE;
     admitted.stamp = event_data.taken;
@@ -91,7 +91,6 @@ module kyl_job_step
     outcome.time_parts = time_parts;
     outcome.next_state = JOB_DONE;
     outcome.status = STATUS_OK;
-    outcome.offset_idx = ((stored.step == STEP_FIRST) || soft_attempt) ? '0 : retry_offset;
     outcome.beats = beats_of(header);
     outcome.core = event_data.core;
     outcome.soft_core = event_data.soft_core;

@@ -23,12 +23,12 @@ module kyl_job_table
     output logic                                                 ref_dec_valid,
     output prof_idx_t                                            ref_dec_profile,
     output kyl_binding_t                                         ref_dec_binding,
-    // retry lookup and profile headers
+    // retry lookup, list lengths and profile headers
     output logic                                                 retry_bank,
     output logic              [      RETRY_W-1:0]                retry_list,
     output logic              [RETRY_INDEX_W-1:0]                retry_index,
     input  logic              [     OFFSET_W-1:0]                retry_offset,
-    input  logic              [  RETRY_LEN_W-1:0]                retry_length,
+    input  retry_len_t        [    NUM_BANKS-1:0][NUM_RETRY-1:0] retry_lengths,
     input  kyl_prof_hdr_t     [ NUM_PROFILES-1:0][NUM_BANKS-1:0] prof_hdr,
     // elections
     output logic              [     NUM_JOBS-1:0]                hard_eligible,
@@ -362,23 +362,16 @@ module kyl_job_table
     end
   end
 
-  // The retry lookup of stage 1 leaves flops loaded in stage 0, and stage 1 takes its answer. A
-  // submission looks up the length of its list in the current bank, a read the offset of its step.
+  // The offset lookup of a read leaves flops loaded with the head of the read queue in stage 0,
+  // and the profile store's answer, registered there, reaches stage 2. A submission needs no
+  // lookup, because stage 1 selects its list length from the length flops of both banks.
   retry_lookup_t lookup;
-  retry_lookup_t lookup_next;
-
-  always_comb begin
-    lookup_next = queue_lookup;
-    if (submit_hold) begin
-      lookup_next = '{bank: cur_retry_bank, list: sub_data.retry_list, index: '0};
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup <= '0;
     end else begin
-      lookup <= lookup_next;
+      lookup <= queue_lookup;
     end
   end
 
@@ -420,8 +413,7 @@ module kyl_job_table
       .stored_totals(stored_totals),
       .level_shift  (s1_bound_shift),
       .prof_hdr0    (prof_hdr0),
-      .retry_offset (retry_offset),
-      .retry_length (retry_length),
+      .retry_lengths(retry_lengths),
       .outcome      (s1_outcome)
   );
 
@@ -464,6 +456,7 @@ module kyl_job_table
       .job             (s2_job),
       .outcome         (s2_outcome),
       .aborted         (aborted),
+      .retry_offset    (retry_offset),
       .write_entry     (write_entry),
       .wait_sum        (wait_sum),
       .exec_sum        (exec_sum),
@@ -679,11 +672,7 @@ module kyl_job_table
     s1_valid && s1_event.kind == EVENT_ABORT |-> s1_event.taken == job_since[s1_event.job])
   else $error("kyl_job_table: abort of job %0d timed from another cycle", s1_event.job);
 
-  // the retry lookup of stage 1 is the one of its event
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && (s1_event.kind == EVENT_SUBMIT) |->
-    (lookup.bank == s1_event.binding.retry_bank) && (lookup.list == s1_sub.retry_list))
-  else $error("kyl_job_table: admission of job %0d looks up another list", s1_event.job);
+  // the retry lookup of stage 1 is the one of its read
   assert property (@(posedge clk) disable iff (!rst_n)
     s1_valid && (s1_event.kind == EVENT_READ) && (stored.step != STEP_FIRST) &&
     (stored.step != STEP_SOFT) |->

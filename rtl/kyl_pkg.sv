@@ -102,6 +102,7 @@ package kyl_pkg;
   typedef logic [PS_WORD_W-1:0] ps_word_t;
   typedef logic [GROUP_W-1:0]   group_t;
   typedef logic signed [LEVEL_W-1:0] level_t;
+  typedef logic [$clog2(MAX_REREADS + 1)-1:0] retry_len_t;
 
   typedef enum logic [1:0] {
     CLASS_HOST     = 2'd0,

@@ -15,12 +15,14 @@ module kyl_profile_store
     output kyl_prof_hdr_t [NUM_PROFILES-1:0][ NUM_BANKS-1:0] prof_hdr,
     output kyl_llr_map_t  [   NUM_BANKS-1:0][NUM_LLR_MAPS-1:0] llr_map,
 
-    // retry lookup
+    // retry lookup, answered in the next cycle
     input  logic                   retry_bank,
     input  logic [    RETRY_W-1:0] retry_list,
     input  logic [RETRY_IDX_W-1:0] retry_index,
     output logic [   OFFSET_W-1:0] retry_offset,
-    output logic [RETRY_LEN_W-1:0] retry_length,
+
+    // retry list lengths in flops
+    output retry_len_t [NUM_BANKS-1:0][NUM_RETRY-1:0] retry_lengths,
 
     // fill bus
     input  logic           [NUM_CORES-1:0] fill_req_valid,
@@ -42,7 +44,6 @@ module kyl_profile_store
   localparam logic [PS_INDEX_W-1:0] HEADER_LAST = PS_INDEX_W'(HEADER_WORDS - 1);
 
   logic store_ram;
-  logic [NUM_RETRY-1:0][RETRY_LEN_W-1:0] retry_len_bank[NUM_BANKS];
   logic [NUM_RETRY-1:0][MAX_REREADS-1:0][OFFSET_W-1:0] retry_offsets_bank[NUM_BANKS];
   logic [2**RETRY_IDX_W-1:0][OFFSET_W-1:0] retry_row;
   prof_idx_t store_profile;
@@ -115,12 +116,12 @@ module kyl_profile_store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        retry_len_bank[b]     <= '0;
         retry_offsets_bank[b] <= '0;
       end
+      retry_lengths <= '0;
     end else if (store_valid && (store.table_id == TABLE_RETRY)) begin
       if (!store.index[0]) begin
-        retry_len_bank[store.bank][store_list] <= store.data[LENGTH_LSB+:RETRY_LEN_W];
+        retry_lengths[store.bank][store_list] <= store.data[LENGTH_LSB+:RETRY_LEN_W];
         for (int k = 0; k < FIRST_OFFSETS; k++) begin
           retry_offsets_bank[store.bank][store_list][k] <=
               store.data[RETRY_LEN_W+k*OFFSET_W+:OFFSET_W];
@@ -134,10 +135,16 @@ module kyl_profile_store
     end
   end
 
-  // offsets past the last reread read zero
-  assign retry_row    = RETRY_ROW_W'(retry_offsets_bank[retry_bank][retry_list]);
-  assign retry_length = retry_len_bank[retry_bank][retry_list];
-  assign retry_offset = retry_row[retry_index];
+  // offset of the lookup of the cycle before, zero past the last reread
+  assign retry_row = RETRY_ROW_W'(retry_offsets_bank[retry_bank][retry_list]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_offset <= '0;
+    end else begin
+      retry_offset <= retry_row[retry_index];
+    end
+  end
 
   // Fill requests are registered on entry and granted from the registers. A granted request
   // still shows in them for two cycles, while its fill holds the engine.

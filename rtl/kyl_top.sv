@@ -63,7 +63,6 @@ module kyl_top
   localparam int unsigned REF_W = 8;
   localparam int unsigned TABLE_ID_W = 3;
   localparam int unsigned RETRY_IDX_W = 4;
-  localparam int unsigned RETRY_LEN_W = 4;
   localparam int unsigned RELEASE_COUNT_W = 2;
 
   // registers
@@ -158,7 +157,7 @@ module kyl_top
   logic             [        RETRY_W-1:0]                   retry_list;
   logic             [    RETRY_IDX_W-1:0]                   retry_index;
   logic             [       OFFSET_W-1:0]                   retry_offset;
-  logic             [    RETRY_LEN_W-1:0]                   retry_length;
+  retry_len_t       [      NUM_BANKS-1:0][   NUM_RETRY-1:0] retry_lengths;
 
   // fill bus, one requester per core
   logic             [      NUM_CORES-1:0]                   fill_req_valid;
@@ -424,7 +423,7 @@ module kyl_top
       .retry_list     (retry_list),
       .retry_index    (retry_index),
       .retry_offset   (retry_offset),
-      .retry_length   (retry_length),
+      .retry_lengths  (retry_lengths),
       .fill_req_valid (fill_req_valid),
       .fill_req_ready (fill_req_ready),
       .fill_req       (fill_req),
@@ -457,7 +456,7 @@ module kyl_top
       .retry_list         (retry_list),
       .retry_index        (retry_index),
       .retry_offset       (retry_offset),
-      .retry_length       (retry_length),
+      .retry_lengths      (retry_lengths),
       .prof_hdr           (prof_hdr),
       .hard_eligible      (hard_eligible),
       .soft_eligible      (soft_eligible),
