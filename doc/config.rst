@@ -217,8 +217,10 @@ manager.
      - flops of the configuration manager
      - the fields of both words, per bank
 
-The retry lookup (``retry_bank``, ``retry_list``, ``retry_index`` to ``retry_offset`` and
-``retry_length``) is combinational from these flops. An index of 15 returns offset zero.
+The length of every retry list of both banks leaves these flops directly (``retry_lengths``), and
+the job table selects an admission's length in the cycle after the admission samples the banks,
+within the reference rule above. A retry lookup (``retry_bank``, ``retry_list``, ``retry_index``) is
+answered with ``retry_offset`` from a flop in the next cycle. An index of 15 returns offset zero.
 
 Commit
 ~~~~~~

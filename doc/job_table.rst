@@ -44,11 +44,15 @@ Ports
    * - ``retry_bank``, ``retry_list``, ``retry_index``
      - out
      - 1, 3, 4
-     - retry lookup, from flops
-   * - ``retry_offset``, ``retry_length``
+     - offset lookup of a re-read, from flops
+   * - ``retry_offset``
      - in
-     - 8, 4
-     - answer of the retry lookup in the same cycle
+     - 8
+     - answer of the offset lookup, from a flop of the profile store in the next cycle
+   * - ``retry_lengths``
+     - in
+     - ``retry_len_t`` [2][8]
+     - length of every retry list of both banks, from the flops of the profile store
    * - ``prof_hdr``
      - in
      - ``kyl_prof_hdr_t`` [4][2]
@@ -148,11 +152,9 @@ and ``hard_result``, ``soft_result`` and ``soft_return`` of every core) enters t
 ``kyl_rx_slice`` of two entries. Its ready is a flop and its valid and data pins go straight into
 flops, so the whole channel is registered at the table's side. The register takes a beat in every
 cycle while the event stage keeps up, and it offers a beat to the event stage in the cycle after
-the handshake. The retry lookup leaves flops of the table, as described under Event pipeline. Its
-answer is taken in the same cycle, because an admission raises ``ref_inc`` in the cycle after it
-samples the banks (Kyllini-LDPC configuration path, section Reference counts) and its start step is
-checked against the length that the lookup returns. ``retry_offset`` and ``retry_length`` are
-therefore registered at neither side.
+the handshake. The offset lookup leaves flops of the table and its answer leaves a flop of the
+profile store, as described under Event pipeline. The lengths of the retry lists come from flops
+of the profile store, so ``retry_offset`` and ``retry_lengths`` are registered at the driver.
 
 .. list-table:: ``kyl_sched``
    :header-rows: 1
@@ -293,7 +295,7 @@ Payload
 The wait and execution totals are held in the totals RAM, which every event that writes the payload
 also writes, one cycle later.
 
-The retry list length is looked up once at admission, in the bound retry bank. Later steps use the
+The retry list length is taken once at admission, from the bound retry bank. Later steps use the
 stored length, and a re-read looks up its offset in the bound bank when its read event issues. Both
 are stable because the bank keeps a nonzero reference count while the job is live.
 
@@ -349,23 +351,26 @@ most one dispatch waiting for its load start, and the soft dispatch queue never 
 scheduler dispatches only to a free context and there are four. The abort and read queues never
 fill, because a job waits in at most one of them.
 
-Stage 1 decides the outcome from the event and the entry. It takes the answer of the retry lookup,
+Stage 1 decides the outcome from the event and the entry. For a submission it selects the length
+of the retry list in the bound bank from ``retry_lengths`` and checks the start step against it. It
 computes the packet length from the profile header of the bound bank, and forms the low 16 bits of
 the event time less the timestamp and of that difference less the event's suspended cycles, each
-with its borrow. Stage 2 forms the
-high 16 bits of both differences and adds the low halves of the wait and execution parts to the
-totals. It also writes the entry back to the payload RAM, updates the job state and pushes the read
-request, launch or release.
+with its borrow. Stage 2 forms the high 16 bits of both differences and adds the low halves of the
+wait and execution parts to the totals. It also writes the entry back to the payload RAM, updates
+the job state and pushes the read request, launch or release.
 
-The retry lookup of stage 1 leaves flops loaded in stage 0. A submission looks up its list in the
-current retry bank, for the length. A read looks up the offset of its step in the bound bank. The
-payload of the read arrives only in stage 1, so every entry of the read queue carries the lookup of
-its job's next read (bound retry bank, retry list and the step less one), which the event that
-queues the job forms in its stage 2. Stage 3 adds the high halves, saturates both totals,
-writes them to the totals RAM and places them in the completion record, which enters the completion
-queue from there. The completion queue counts that record with the events of stages 1 and 2 when it
-decides whether an event may issue. The time arithmetic is split in halves because a 32-bit carry
-chain does not fit the cycle behind a RAM read or in front of a RAM write.
+A read looks up the offset of its step in the bound bank. The lookup flops are loaded in stage 0
+with the lookup of the head of the read queue, so the lookup of a read is sent during its stage 1,
+and the profile store answers from a flop during stage 2, where the offset enters the read request.
+The payload of the read arrives only in stage 1, so every entry of the read queue carries the lookup
+of its job's next read (bound retry bank, retry list and the step less one), which the event that
+queues the job forms in its stage 2.
+
+Stage 3 adds the high halves, saturates both totals, writes them to the totals RAM and places them
+in the completion record, which enters the completion queue from there. The completion queue counts
+that record with the events of stages 1 and 2 when it decides whether an event may issue. The time
+arithmetic is split in halves because a 32-bit carry chain does not fit the cycle behind a RAM read
+or in front of a RAM write.
 
 The reads of stage 0 and the writes of stages 2 and 3 share no port, so both RAMs serve one event per
 cycle with no stall. A read in the cycle of a write to the same address returns the old word, so an

@@ -137,7 +137,8 @@ fields, binding, slots and the results so far) in a ``kyl_ram_2p``. A free-runni
    * - binding
      - in, out
      - ``cur_bank``, ``cur_gen``, ``prof_valid`` from ``kyl_cfg_mgr``; ``ref_inc`` and ``ref_dec``
-       pulses with ``kyl_binding_t`` and profile to ``kyl_cfg_mgr``; retry list length lookup
+       pulses with ``kyl_binding_t`` and profile to ``kyl_cfg_mgr``; retry list lengths and the
+       offset lookup of re-reads from the profile store
    * - elections
      - out
      - ``hard_eligible[128]``, ``job_class[128]``, ``job_deadline[128]``, ``job_since[128]``,
@@ -254,8 +255,9 @@ because fill words name only the core.
 ``kyl_profile_store`` holds the profile RAM (``kyl_ram_1p``, 8,192 words of 72 bits), the LLR-map and
 retry tables in flops, and copies of every profile header in flops (``prof_hdr``). It serves table
 writes from ``kyl_cfg_mgr`` and fill requests, host soft fills first, then in rotation. It also
-answers retry lookups (``retry_bank``, ``retry_list``, ``retry_index`` to ``retry_offset`` and
-``retry_length``, combinational).
+answers a retry lookup (``retry_bank``, ``retry_list``, ``retry_index``) with ``retry_offset`` from a
+flop in the next cycle, and drives the length of every retry list of both banks
+(``retry_lengths``) from the flops that hold them.
 
 ``kyl_cfg_mgr`` holds the current bank, validity, generation and reference count of every table
 bank, the scheduling table, and the online and draining state of every core. It checks table writes
@@ -497,13 +499,14 @@ given in Kyllini-LDPC configuration path and Kyllini-LDPC output path.
 
 The job table takes each failed decode, return, ``out_done`` and ``read_done`` through an input
 register of its own (``kyl_rx_slice`` of two entries), so the valid, data and ready of these
-channels are registered at the table. It sends the retry lookup from flops and uses the answer in
-the same cycle. Registering the answer as well would move ``ref_inc`` to two cycles after the
-admission samples the banks, later than Kyllini-LDPC configuration path, section Reference counts,
-allows, so ``retry_offset`` and ``retry_length`` stay unregistered. Recovery drives
-``read_req_ready`` from a flop that is high in every cycle out of reset, because no intake queue can
-fill. Ingest takes the arm into an input register before its slot states and drives
-``slot_done_valid`` from a flop.
+channels are registered at the table. It sends the offset lookup of a re-read from flops, and the
+profile store answers it from a flop in the next cycle. An admission needs the length of its retry
+list in the cycle after it samples the banks, because the start-step check decides ``ref_inc``,
+which must be raised in that cycle (Kyllini-LDPC configuration path, section Reference counts). The
+store therefore drives the lengths of every list of both banks from their flops, and stage 1 of the
+table selects one of them. Recovery drives ``read_req_ready`` from a flop that is high in every
+cycle out of reset, because no intake queue can fill. Ingest takes the arm into an input register
+before its slot states and drives ``slot_done_valid`` from a flop.
 
 .. list-table::
    :header-rows: 1
@@ -1084,14 +1087,14 @@ fill. Ingest takes the arm into an input register before its slot states and dri
      - ``kyl_profile_store``
      - ``kyl_cfg_mgr``, ``kyl_hard_loader``, ``kyl_job_table``, ``kyl_llr_gen``, ``kyl_post_check``
      - driver
-   * - ``retry_length``
+   * - ``retry_lengths``
      - ``kyl_profile_store``
      - ``kyl_job_table``
-     - neither
+     - driver
    * - ``retry_offset``
      - ``kyl_profile_store``
      - ``kyl_job_table``
-     - neither
+     - driver
    * - ``arm``
      - ``kyl_recovery``
      - ``kyl_ingest``
