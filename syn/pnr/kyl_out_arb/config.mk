@@ -9,3 +9,7 @@ export CORE_UTILIZATION = 2
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.45
+
+# Hold repair aims 10 ps above zero, because a run ended 0.05 ps short at BC after the final
+# extraction.
+export HOLD_SLACK_MARGIN = 10
