@@ -13,9 +13,37 @@ Arbitration
 -----------
 
 The arbiter grants the first beat of a stream in rotation among the cores that offer one, then
-holds the grant until the beat with ``out_last``. The chosen beat enters a skid buffer, so a new
-stream can start in the cycle after the previous one ended and neither the core outputs nor the
-check see a combinational path through the other side. The two soft cores are sources 6 and 7.
+holds the grant until the beat with ``out_last``. The two soft cores are sources 6 and 7.
+
+Each core has its own ready, a flop of the arbiter, and at most one of them is high. The ready of
+the granted core is set for the next cycle while the output queue (two beats, its head on the
+stream to the check) will have room for a beat after the pushes and pops of the current cycle, so
+a stream passes at one beat per cycle. When a last beat is taken, the grant passes at the same
+edge to the next core that offers a first beat, and the new stream starts in the next cycle. The
+core whose last beat was taken does not request in that cycle, because its next beat can show only
+a cycle later. If no other core offers one, its ready stays high, so it can start its next stream
+without a gap. A first beat offered while no ready points at its core waits one cycle.
+
+.. list-table:: Arbiter timing while the check takes every beat
+   :header-rows: 1
+
+   * - Beat
+     - Taken
+     - On the stream to the check
+   * - any beat of the core that holds the ready
+     - in the cycle of its offer
+     - 1 cycle after its offer
+   * - first beat, no ready on its core, no stream in progress
+     - 1 cycle after its offer
+     - 2 cycles after its offer
+   * - first beat granted while another stream passes
+     - in the cycle after the last beat of that stream is taken
+     - 1 cycle after it is taken
+
+The header of every core is registered in every cycle, and a beat takes the registered copy of its
+core. A core must therefore hold the header of a stream from the cycle before its first beat to its
+last beat. Both cores set it when the unload starts, at least two cycles before the first beat,
+and an assertion of the arbiter checks the rule for every offered beat.
 
 Post-decode check
 -----------------

@@ -505,6 +505,11 @@ allows, so ``retry_offset`` and ``retry_length`` stay unregistered. Recovery dri
 fill. Ingest takes the arm into an input register before its slot states and drives
 ``slot_done_valid`` from a flop.
 
+The output arbiter drives the ready of each core from a flop of its own, set a cycle ahead, and
+registers the header of every core in every cycle. A beat takes the registered header of its core,
+so a core must hold the header of a stream from the cycle before its first beat, as Kyllini-LDPC
+output path, section Arbitration, describes.
+
 .. list-table::
    :header-rows: 1
 
@@ -679,7 +684,7 @@ fill. Ingest takes the arm into an input register before its slot states and dri
    * - ``core_out_hdr``
      - ``kyl_hard_core``
      - ``kyl_out_arb``
-     - neither
+     - receiver
    * - ``core_out_last``
      - ``kyl_hard_core``
      - ``kyl_out_arb``
@@ -1003,7 +1008,7 @@ fill. Ingest takes the arm into an input register before its slot states and dri
    * - ``core_out_ready``
      - ``kyl_out_arb``
      - ``kyl_hard_core``, ``kyl_soft_core``
-     - neither
+     - driver
    * - ``stream_data``
      - ``kyl_out_arb``
      - ``kyl_post_check``
@@ -1291,7 +1296,7 @@ fill. Ingest takes the arm into an input register before its slot states and dri
    * - ``core_out_hdr``
      - ``kyl_soft_core``
      - ``kyl_out_arb``
-     - neither
+     - receiver
    * - ``core_out_last``
      - ``kyl_soft_core``
      - ``kyl_out_arb``
