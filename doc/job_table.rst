@@ -357,6 +357,15 @@ high 16 bits of both differences and adds the low halves of the wait and executi
 totals. It also writes the entry back to the payload RAM, updates the job state and pushes the read
 request, launch or release.
 
+A job whose read-done event is taken into its input register in cycle r is in stage 0 in cycle
+r + 1 at the earliest, and its eligibility bit is high from the cycle after its stage 2, r + 4.
+``read_done_valid`` comes 4 cycles after the last beat of the read (Kyllini-LDPC slots, ingest and
+sense buffer, section Read completion), so a job becomes eligible 8 cycles after that beat when its
+event meets no other. The event is one cycle later for every event that the rotation serves ahead
+of it, at most one from each of the 16 other sources, for every cycle in which a submission or a
+duplicate holds stage 0 and for every cycle without room for it in the completion queue. It also
+waits for the read-done events ahead of it.
+
 The retry lookup of stage 1 leaves flops loaded in stage 0. A submission looks up its list in the
 current retry bank, for the length. A read looks up the offset of its step in the bound bank. The
 payload of the read arrives only in stage 1, so every entry of the read queue carries the lookup of

@@ -157,15 +157,15 @@ adds its load (one cycle per block column) and one cycle per circulant for every
 the count pass when no iteration was clean. Wait plus
 execution must not exceed the time from the last beat of each read to the end of its step, and
 must cover, within 16 cycles, the time from the last beat of a read to the last write response of
-its output. The interface document counts wait time from the end of a read, at most 4 cycles after
-its last beat, so this bound holds under any load; it is applied in the time-accounting test.
+its output. The interface document counts wait time from the end of a read, 2 cycles after its
+last beat, so this bound holds under any load; it is applied in the time-accounting test.
 
 Two events of one job that reach the job table in consecutive cycles are tested by sweeping an
 ``ABORT`` write, one cycle at a time, across the arrival of the job's read end, failed hard decode
 or soft return, on a testbench with every port ready and a fixed sense time. An abort that comes
 no later than the event's write to the table completes the job at that event, with the event's
 totals. A later one finds the job waiting, and its wait plus execution must equal the cycles from
-the read's end to the abort, within the 4 cycles of the read's end and one cycle of sampling. The
+the read's end to the abort, within the 2 cycles of the read's end and one cycle of sampling. The
 abort adds only wait, so the execution total must be the same in every trial of a sweep, and the
 read's end must lie the same number of cycles after its last beat in every late trial. A totals
 write that a following event of the same job does not see shows up as a changed execution total
@@ -448,11 +448,13 @@ Scheduling, banks and drains
 The ``top_sched`` suite checks the hard-pool election, the configuration banks and the core drains
 at the ports, on the same testbench and block model. Dispatch is not seen at the ports, so each
 single-step job is placed in time from the end of its packet, its ``wait_cycles`` and the fewest
-cycles that a hard core can hold it. Two jobs are compared with 6 cycles of slack, and every
-background sense request is judged against ``SLOT_QUOTA``. A failed hard decode goes on to the soft
-steps, so the long hard decodes of these tests come from pages that the hard decoder corrects after
-four sweeps or more, jobs whose read had a soft decode are left out of the timing checks, and every
-job has an iteration budget of 1 unless a test gives another.
+cycles that a hard core can hold it. The host-first check takes a host job as eligible from 8
+cycles after its last beat, the earliest that Kyllini-LDPC job table and hard-pool scheduler,
+section Event pipeline, allows, to its dispatch. Every background sense request is judged against
+``SLOT_QUOTA``. A failed hard decode goes on to the soft steps, so the long hard decodes of these
+tests come from pages that the hard decoder corrects after four sweeps or more, jobs whose read had
+a soft decode are left out of the timing checks, and every job has an iteration budget of 1 unless
+a test gives another.
 
 .. list-table::
    :header-rows: 1
