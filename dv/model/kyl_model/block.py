@@ -1133,8 +1133,8 @@ class BlockModel:
 
 # time accounting
 
-# a read ends at ingest at most this many cycles after the last beat of its last packet
-READ_END_LATENCY = 4
+# a read ends at ingest this many cycles after the last beat of its last packet
+READ_END_LATENCY = 2
 
 
 def abort_cycle(pready_cycle):

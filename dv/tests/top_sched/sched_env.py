@@ -5,7 +5,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from kyl_model import block, encoder, hard
-from kyl_model.block import CLASS_HOST, SCHED0, Value, sched_word1
+from kyl_model.block import CLASS_HOST, READ_END_LATENCY, SCHED0, Value, sched_word1
 from kyl_model.nand import Fault
 from kyl_model.profile import Profile
 from kyl_model.profile_gen import order_layers
@@ -25,8 +25,15 @@ ELIGIBLE_LATENCY = 24
 # stage serves the read queue in rotation with the hard and soft event sources
 READ_REQUEST_LATENCY = 48
 
-# spread of the eligible latency between two jobs
-PRIORITY_SLACK = 6
+# A job is hard-eligible 8 cycles after the last beat of its read when its read-done event meets
+# no other event on its way (Kyllini-LDPC job table and hard-pool scheduler, section Event
+# pipeline), and its wait counts from 2 cycles after that beat (Kyllini-LDPC interface, section
+# Time accounting). Read in plus wait is a job's dispatch less 2 cycles, so the host-first check
+# takes a host job as eligible from PRIORITY_SLACK cycles after its read in. A read-done event
+# that waits behind other events makes its job eligible later, and the check then reports a
+# dispatch that the election rules allow.
+READ_TO_ELIGIBLE = 8
+PRIORITY_SLACK = READ_TO_ELIGIBLE - READ_END_LATENCY
 
 # a page that the hard decoder corrects only after several sweeps; a failed hard decode would go
 # on to the soft pool and leave the hard cores idle
@@ -316,8 +323,9 @@ class SchedBench(Bench):
             if self.background_only_cores(background.klass, low, high):
                 continue
             for host in hosts:
-                if host.read_in + PRIORITY_SLACK < relative < \
-                        host.read_in + host.wait - PRIORITY_SLACK:
+                # both waits count from the same point of their reads and the pool makes one
+                # dispatch per cycle, so a smaller read in plus wait is the earlier dispatch
+                if host.read_in + PRIORITY_SLACK < relative < host.read_in + host.wait:
                     violations += 1
                     if violations <= 5:
                         self.error(f"background job {background.job.id} (class "
