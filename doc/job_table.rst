@@ -361,10 +361,26 @@ A job whose read-done event is taken into its input register in cycle r is in st
 r + 1 at the earliest, and its eligibility bit is high from the cycle after its stage 2, r + 4.
 ``read_done_valid`` comes 4 cycles after the last beat of the read (Kyllini-LDPC slots, ingest and
 sense buffer, section Read completion), so a job becomes eligible 8 cycles after that beat when its
-event meets no other. The event is one cycle later for every event that the rotation serves ahead
-of it, at most one from each of the 16 other sources, for every cycle in which a submission or a
-duplicate holds stage 0 and for every cycle without room for it in the completion queue. It also
-waits for the read-done events ahead of it.
+event meets no other. Read-done events issue in the order in which their reads ended. From the cycle
+in which a read-done event could first stand in stage 0 (5 cycles after the last beat) to the cycle
+in which it issues, every cycle is one of the following:
+
+* a cycle in which stage 0 takes another event,
+* a cycle in which an earlier read-done event issues, or the cycle after it, in which the next
+  read-done event moves to the head of the input register,
+* a cycle in which a submission or a duplicate holds stage 0,
+* a cycle without room in the completion queue.
+
+The rotation grants every other source at most once between two grants of the read-done source. A
+cycle without completion-queue room can restart the rotation at the dispatch sources, so the
+sources below the read-done source (hard dispatch, soft dispatch, abort and read queue) may be
+served once more after each such cycle. With the completion ring disabled, every cycle without
+room either passes a record to ``kyl_cpl`` or finds the head of the completion port offered, so in
+a span of cycles the number of such cycles is at most the records offered on the port in that
+span, the records that reach the port within 17 cycles after it, and the cycles in which the port
+was not ready, plus 16 when the port was not ready in the span or the 17 cycles after it. These
+rules bound a job's eligibility from the port events around its read, and the scheduler tests
+apply that bound.
 
 The retry lookup of stage 1 leaves flops loaded in stage 0. A submission looks up its list in the
 current retry bank, for the length. A read looks up the offset of its step in the bound bank. The

@@ -448,10 +448,15 @@ Scheduling, banks and drains
 The ``top_sched`` suite checks the hard-pool election, the configuration banks and the core drains
 at the ports, on the same testbench and block model. Dispatch is not seen at the ports, so each
 single-step job is placed in time from the end of its packet, its ``wait_cycles`` and the fewest
-cycles that a hard core can hold it. The host-first check takes a host job as eligible from 8
-cycles after its last beat, the earliest that Kyllini-LDPC job table and hard-pool scheduler,
-section Event pipeline, allows, to its dispatch. Every background sense request is judged against
-``SLOT_QUOTA``. A failed hard decode goes on to the soft steps, so the long hard decodes of these
+cycles that a hard core can hold it. The wait counts from the read's end, so the dispatch of such a
+job is exact. Its eligibility is not, and the host-first check takes each host job as waiting only
+from the latest cycle at which it is certainly eligible, derived from the rules of Kyllini-LDPC job
+table and hard-pool scheduler, section Event pipeline, and the port events around its read, to its
+pick. A background pick inside that window, for a class that no enabled core takes without also
+allowing host work, is a violation. The check logs the host jobs it judged, the cycles of their
+windows and the background picks compared with them. Soft work beside a read loosens the bound a
+great deal, so the stimulus of a test that needs judged windows keeps every decode in the hard
+pool. Every background sense request is judged against ``SLOT_QUOTA``. A failed hard decode goes on to the soft steps, so the long hard decodes of these
 tests come from pages that the hard decoder corrects after four sweeps or more, jobs whose read had
 a soft decode are left out of the timing checks, and every job has an iteration budget of 1 unless
 a test gives another.
@@ -465,8 +470,10 @@ a test gives another.
      - R7. All six hard cores freed at once by a mask commit, with 30 host and 24 background jobs
        eligible; no background job completes before every host job could have left the queue
    * - ``test_host_priority_bursts``
-     - R7. Host bursts into a table kept full of background jobs; no background dispatch or slot
-       while a host job waits, and a bounded time from read to completion for every host job
+     - R7. Host bursts into a table kept full of long background decodes, every page corrected by
+       the hard decoder; no background dispatch or slot while a host job waits, and a bounded time
+       from read to completion for every host job. The host-first check must judge at least 30 host
+       jobs and 200 background picks
    * - ``test_background_aging_one_core``, ``test_background_aging_six_cores``
      - S2. A class 3 job against a class 2 stream, for five weight and shift settings; the class 3
        job goes exactly when its key is the largest
