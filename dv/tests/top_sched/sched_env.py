@@ -18,22 +18,23 @@ NO_CLASSES = [0] * 8
 HARD_CORES = 6
 DRAIN_BIT = 0x4
 
-# packet end at the port to the job being eligible, as an upper bound
-ELIGIBLE_LATENCY = 24
-
 # admission to the read request reaching the allocator, as an upper bound; the job table's event
 # stage serves the read queue in rotation with the hard and soft event sources
 READ_REQUEST_LATENCY = 48
 
-# A job is hard-eligible 8 cycles after the last beat of its read when its read-done event meets
-# no other event on its way (Kyllini-LDPC job table and hard-pool scheduler, section Event
-# pipeline), and its wait counts from 2 cycles after that beat (Kyllini-LDPC interface, section
-# Time accounting). Read in plus wait is a job's dispatch less 2 cycles, so the host-first check
-# takes a host job as eligible from PRIORITY_SLACK cycles after its read in. A read-done event
-# that waits behind other events makes its job eligible later, and the check then reports a
-# dispatch that the election rules allow.
+# A job is eligible 8 cycles after its read's last beat at the earliest (Kyllini-LDPC job table and
+# hard-pool scheduler, section Event pipeline). The latest cycle depends on the events around each
+# read, so it has no constant and SchedBench.eligible_bounds derives it per read from the same
+# section. A fixed allowance of 24 cycles was exceeded by 5 under load.
 READ_TO_ELIGIBLE = 8
 PRIORITY_SLACK = READ_TO_ELIGIBLE - READ_END_LATENCY
+
+# read-done service of the event stage
+READ_DONE_AT_HEAD = 5
+READ_DONE_FOLLOWS = 2
+STAGE_TO_ELIGIBLE = 3
+SOFT_SOURCES = 12
+CPL_PORT_DEPTH = 16
 
 # a page that the hard decoder corrects only after several sweeps; a failed hard decode would go
 # on to the soft pool and leave the hard cores idle
@@ -120,13 +121,18 @@ class Decode:
     complete: int
     busy_floor: int
 
+    # the wait counts from the read's end, so the pick and the dispatch at the job table are exact
+    @property
+    def pick(self):
+        return self.read_in + READ_END_LATENCY - 1 + self.wait
+
     @property
     def dispatch_low(self):
-        return self.read_in + 1 + self.wait
+        return self.pick
 
     @property
     def dispatch_high(self):
-        return self.read_in + ELIGIBLE_LATENCY + self.wait
+        return self.pick + 1
 
 
 class SchedBench(Bench):
@@ -144,6 +150,10 @@ class SchedBench(Bench):
         self.page_faults = {}
         self.quota_checked = 0
         self.long_pages = {}
+        self.submission_cycles = []
+        self.cpl_stall_cycles = []
+        self.ring_enabled = False
+        self.host_first_counts = []
         self.on_submit.append(self.admission_seen)
 
     async def start(self):
@@ -157,6 +167,8 @@ class SchedBench(Bench):
         if not access["write"] or access["slverr"]:
             return
         cycle, address, data = access["cycle"], access["addr"], access["wdata"]
+        if address == block.REG_CTRL and data & 1:
+            self.ring_enabled = True
         if address == block.REG_CORE_ENABLE:
             self.enable_history.append((cycle, data & 0xFF))
         elif address == block.REG_SLOT_QUOTA:
@@ -167,6 +179,8 @@ class SchedBench(Bench):
 
     def sample(self):
         super().sample()
+        if self.high("cpl_valid") and not self.cpl_ready_now:
+            self.cpl_stall_cycles.append(self.cycle)
         level = int(self.high("irq"))
         if level != self.irq_level:
             self.irq_edges.append((self.cycle, level))
@@ -241,6 +255,7 @@ class SchedBench(Bench):
         return x, x.copy(), user, meta
 
     def admission_seen(self, sub, kind, job):
+        self.submission_cycles.append(self.cycle)
         if job is not None and not hasattr(job, "completion"):
             job.completion = None
         if kind != "admitted":
@@ -282,7 +297,7 @@ class SchedBench(Bench):
                        f"background packets were outstanding, quota {quota}")
 
     # ports-level view of single-step decodes
-    def decodes(self, jobs=None):
+    def decodes(self, jobs=None, quiet=False):
         found = []
         for job in jobs if jobs is not None else self.admitted:
             record = job.completion
@@ -303,37 +318,148 @@ class SchedBench(Bench):
                 floor = profile.beats + profile.hard_words * (1 + profile.sweep_limit)
             found.append(Decode(job, job.sub["job_class"], step.read_in_cycle,
                                 record["wait_cycles"], job.complete_cycle, floor))
-        for item in found:
+        for item in [] if quiet else found:
             if item.dispatch_low + item.busy_floor > item.complete:
                 self.error(f"job {item.job.id}: read in at {item.read_in}, {item.wait} wait "
                            f"cycles and at least {item.busy_floor} cycles on a core do not fit "
                            f"before its completion at {item.complete}")
         return found
 
-    def check_host_first(self, decodes):
-        """No background dispatch while an eligible host job waits and every core that could
-        take the background job also allows host work."""
-        hosts = [d for d in decodes if d.klass == CLASS_HOST]
+    # latest eligibility of every read from the port events
+    def eligible_bounds(self):
+        """The cycle from which each read's job is certainly eligible, keyed by the read's step
+        record. Every cycle from the read-done event's earliest turn to its issue goes to another
+        event, an earlier read-done event and its hand-over, a submission, or a cycle without
+        completion-queue room, and each kind is counted from the port events around it."""
+        if self.ring_enabled:
+            self.error("the eligibility bound needs the completion ring disabled, and the ring "
+                       "was enabled")
+        never = float("inf")
+        reads = []
+        read_spans = []
+        dispatch_spans = []
+        out_spans = []
+        for job in self.admitted:
+            end = getattr(job, "complete_cycle", None) or never
+            opened = job.admit_cycle
+            requested = False
+            for step in job.steps:
+                if step.request_cycle is not None:
+                    read_spans.append((opened, step.request_cycle))
+                    requested = True
+                if step.read_in_cycle is None:
+                    continue
+                reads.append((step.read_in_cycle, id(step)))
+                opened = step.read_in_cycle
+                for output in step.outputs:
+                    if output.last_b_cycle is not None:
+                        out_spans.append((output.last_b_cycle, end))
+            if not requested:
+                read_spans.append((opened, end))
+        for item in self.decodes(quiet=True):
+            first = item.job.steps[0].first_aw_cycle
+            dispatch_spans.append((item.pick + 1, first if first is not None else item.complete))
+        reads.sort()
+        submissions = sorted(self.submission_cycles)
+        completions = sorted(cycle for cycle, _ in self.completions)
+        stalls = sorted(self.cpl_stall_cycles)
+        soft_spans = [span for span in map(soft_span, self.admitted) if span is not None]
+        abort_spans = [(job.admit_cycle, getattr(job, "complete_cycle", None) or never)
+                       for job in self.admitted if job.abort_requested]
+
+        def count(cycles, low, high):
+            return bisect.bisect_right(cycles, high) - bisect.bisect_left(cycles, low)
+
+        def overlaps(spans, low, high):
+            return sum(1 for start, end in spans if start <= high and low <= end)
+
+        latest = {}
+        served = []
+        for last_beat, key in reads:
+            head = last_beat + READ_DONE_AT_HEAD
+            bound = head
+            while True:
+                earlier = len(served) - bisect.bisect_left(served, head)
+                rounds = earlier + 1
+                tail = bound + 1 + CPL_PORT_DEPTH
+                no_room = count(completions, head, bound) + count(completions, head + 1, tail) + \
+                    count(stalls, head, bound)
+                if count(stalls, head, tail):
+                    no_room += CPL_PORT_DEPTH
+                # a cycle without room may restart the rotation below the read-done source
+                cap = rounds + no_room
+                soft = overlaps(soft_spans, head, bound) > 0
+                aborts = overlaps(abort_spans, head, bound) > 0
+                others = overlaps(out_spans, head, bound)
+                if soft:
+                    others += 2 * cap + SOFT_SOURCES * rounds + no_room
+                else:
+                    others += min(cap, overlaps(dispatch_spans, head, bound))
+                    others += min(cap, overlaps(read_spans, head, bound))
+                if aborts:
+                    others += cap
+                widened = head + others + READ_DONE_FOLLOWS * earlier + \
+                    count(submissions, head, bound) + no_room
+                if widened <= bound:
+                    break
+                bound = widened
+            bisect.insort(served, bound)
+            latest[key] = bound + STAGE_TO_ELIGIBLE
+        return latest
+
+    def eligible_latest(self, item, bounds=None):
+        bounds = bounds if bounds is not None else self.eligible_bounds()
+        return bounds[id(item.job.steps[0])]
+
+    def check_host_first(self, decodes, min_hosts=0, min_backgrounds=0):
+        """No background pick for a core that allows host work while a host job is certainly
+        eligible and not yet picked. Returns the violations; the judged counts are logged and
+        kept in host_first_counts."""
+        bounds = self.eligible_bounds()
+        windows = []
+        for host in decodes:
+            if host.klass != CLASS_HOST:
+                continue
+            certain = self.eligible_latest(host, bounds)
+            if certain < host.pick:
+                windows.append((certain, host))
         violations = 0
+        compared = 0
+        during = 0
         for background in decodes:
             if background.klass == CLASS_HOST:
                 continue
-            relative = background.read_in + background.wait
-            low, high = background.dispatch_low - 2, background.dispatch_high + 2
-            if self.background_only_cores(background.klass, low, high):
+            pick = background.pick
+            if self.background_only_cores(background.klass, pick - 2, pick + 2):
                 continue
-            for host in hosts:
-                # both waits count from the same point of their reads and the pool makes one
-                # dispatch per cycle, so a smaller read in plus wait is the earlier dispatch
-                if host.read_in + PRIORITY_SLACK < relative < host.read_in + host.wait:
-                    violations += 1
-                    if violations <= 5:
-                        self.error(f"background job {background.job.id} (class "
-                                   f"{background.klass}) was dispatched near cycle "
-                                   f"{background.dispatch_low} while host job {host.job.id} "
-                                   f"waited from about {host.dispatch_low - host.wait} to "
-                                   f"{host.dispatch_low}")
-                    break
+            if not windows:
+                break
+            compared += 1
+            waiting = [(certain, host) for certain, host in windows
+                       if host.read_in <= pick < host.pick]
+            if waiting:
+                during += 1
+            guilty = next((host for certain, host in waiting if certain <= pick), None)
+            if guilty is None:
+                continue
+            violations += 1
+            if violations <= 5:
+                self.error(f"background job {background.job.id} (class {background.klass}) was "
+                           f"picked in cycle {pick} while host job {guilty.job.id}, certainly "
+                           f"eligible from cycle {self.eligible_latest(guilty, bounds)}, waited "
+                           f"for its pick in cycle {guilty.pick}")
+        window_cycles = sum(host.pick - certain for certain, host in windows)
+        self.log.info("host-first check: %d host jobs judged over %d cycles of certain "
+                      "eligibility, %d background picks judged against them (%d while a judged "
+                      "host job was in from its read), %d violations", len(windows),
+                      window_cycles, compared, during, violations)
+        self.host_first_counts.append((len(windows), window_cycles, compared, violations))
+        if len(windows) < min_hosts:
+            self.error(f"the host-first check judged {len(windows)} host jobs, fewer than "
+                       f"{min_hosts}")
+        if compared < min_backgrounds:
+            self.error(f"the host-first check judged {compared} background picks, fewer than "
+                       f"{min_backgrounds}")
         return violations
 
     def background_only_cores(self, klass, low, high):
@@ -382,6 +508,19 @@ class SchedBench(Bench):
                     self.error(f"at cycle {start} these jobs hold hard cores at once, more than "
                                f"their allowed cores can hold: {listing}")
         return len(spans)
+
+
+def soft_span(job):
+    """From the read whose hard decode failed, or whose data went to a soft core, to the job's
+    completion; None for a job that never left the hard pool."""
+    for step in job.steps:
+        if step.read_in_cycle is None:
+            continue
+        failed = step.decode is not None and not step.decode.success
+        if failed or step.soft is not None or step.step != 0 or len(step.outputs) > 1:
+            end = getattr(job, "complete_cycle", None) or float("inf")
+            return step.read_in_cycle, end
+    return None
 
 
 def fits(allowed_sets, capacity=2):

@@ -4,7 +4,7 @@ from kyl_model import block
 from kyl_model.block import CLASS_HOST
 
 import codes
-from sched_env import (ALL_CLASSES, ELIGIBLE_LATENCY, LONG, LONG_SWEEPS, PRIORITY_SLACK,
+from sched_env import (ALL_CLASSES, LONG, LONG_SWEEPS, PRIORITY_SLACK,
                        READ_REQUEST_LATENCY, SchedBench, Traffic, engine_cycles, sched_word0,
                        slowest_clean_decode)
 
@@ -94,8 +94,9 @@ async def test_host_priority_release(dut):
 
 @cocotb.test()
 async def test_host_priority_bursts(dut):
-    """Host bursts into a table full of background jobs: no background dispatch and no
-    background slot while a host job waits."""
+    """Host bursts into a table full of long background decodes: no background dispatch and no
+    background slot while a host job waits. Every page decodes in the hard pool, because soft
+    work loosens the eligibility bound of every read beside it."""
     bench = SchedBench(dut, seed=502, max_cycles=80_000, cpl_ready=1.0, sreq_ready=1.0)
     await bench.start()
     profile = codes.get_profile("mid")
@@ -105,7 +106,7 @@ async def test_host_priority_bursts(dut):
     filling = [True]
 
     def background_page():
-        return bench.page_at(profile, bench.rng.choice([LONG, LONG, 0.002, 0.0]))
+        return bench.page_at(profile, bench.rng.choice([LONG, LONG, LONG, 0.0]))
 
     def refill(job, record):
         if filling[0] and not job.host:
@@ -122,14 +123,14 @@ async def test_host_priority_bursts(dut):
         for _ in range(size):
             if len(traffic.free) < 2:
                 break
-            traffic.submit(bench.page_at(profile, bench.rng.choice([LONG, 0.002, 0.0])),
+            traffic.submit(bench.page_at(profile, bench.rng.choice([LONG, 0.0])),
                            deadline=bench.rng.randrange(200, 20_000))
         await bench.cycles(bench.rng.randint(500, 1500))
     filling[0] = False
     await bench.drain()
 
     decodes = bench.decodes()
-    bench.check_host_first(decodes)
+    bench.check_host_first(decodes, min_hosts=30, min_backgrounds=200)
     bench.check_occupancy(decodes)
     check_slot_order(bench, bench.admitted)
 
@@ -137,12 +138,14 @@ async def test_host_priority_bursts(dut):
     # its read came in and for the host jobs with earlier deadlines beside it, then decodes
     longest = profile.beats + engine_cycles(profile) + slowest_clean_decode(profile)
     hosts = [d for d in decodes if d.klass == CLASS_HOST]
+    bounds = bench.eligible_bounds()
     for item in hosts:
         deadline = item.job.admit_cycle + item.job.sub["deadline"]
         ahead = sum(1 for other in hosts if other is not item
                     and other.read_in < item.complete and item.read_in < other.complete
                     and other.job.admit_cycle + other.job.sub["deadline"] <= deadline)
-        bound = (3 + -(-ahead // 6)) * longest + ELIGIBLE_LATENCY
+        eligible = bench.eligible_latest(item, bounds) - item.read_in
+        bound = (3 + -(-ahead // 6)) * longest + eligible
         latency = item.complete - item.read_in
         host_latency.append(latency)
         if latency > bound:
@@ -254,7 +257,8 @@ async def test_background_aging_one_core(dut):
         if mine.wait > bound:
             bench.error(f"class 3 job waited {mine.wait} cycles against a weight difference of "
                         f"{delta}, bound {bound}")
-        if latency > bound + slowest_clean_decode(profile) + ELIGIBLE_LATENCY:
+        eligible = bench.eligible_latest(mine) - mine.read_in
+        if latency > bound + slowest_clean_decode(profile) + eligible:
             bench.error(f"class 3 job completed {latency} cycles after its read came in, bound "
                         f"{bound} plus its own decode")
     await bench.write(block.REG_CORE_ENABLE, 0xFF)
@@ -300,7 +304,8 @@ async def test_background_aging_six_cores(dut):
                        latency, bound)
         if mine.wait > bound:
             bench.error(f"class 3 job waited {mine.wait} cycles on six cores, bound {bound}")
-        if latency > bound + slowest_clean_decode(profile) + ELIGIBLE_LATENCY:
+        eligible = bench.eligible_latest(mine) - mine.read_in
+        if latency > bound + slowest_clean_decode(profile) + eligible:
             bench.error(f"class 3 job completed {latency} cycles after its read came in, bound "
                         f"{bound} plus its own decode")
     await bench.finish()
