@@ -359,6 +359,31 @@ with its borrow. Stage 2 forms the high 16 bits of both differences and adds the
 wait and execution parts to the totals. It also writes the entry back to the payload RAM, updates
 the job state and pushes the read request, launch or release.
 
+A job whose read-done event is taken into its input register in cycle r is in stage 0 in cycle
+r + 1 at the earliest, and its eligibility bit is high from the cycle after its stage 2, r + 4.
+``read_done_valid`` comes 4 cycles after the last beat of the read (Kyllini-LDPC slots, ingest and
+sense buffer, section Read completion), so a job becomes eligible 8 cycles after that beat when its
+event meets no other. Read-done events issue in the order in which their reads ended. From the cycle
+in which a read-done event could first stand in stage 0 (5 cycles after the last beat) to the cycle
+in which it issues, every cycle is one of the following:
+
+* a cycle in which stage 0 takes another event,
+* a cycle in which an earlier read-done event issues, or the cycle after it, in which the next
+  read-done event moves to the head of the input register,
+* a cycle in which a submission or a duplicate holds stage 0,
+* a cycle without room in the completion queue.
+
+The rotation grants every other source at most once between two grants of the read-done source. A
+cycle without completion-queue room can restart the rotation at the dispatch sources, so the
+sources below the read-done source (hard dispatch, soft dispatch, abort and read queue) may be
+served once more after each such cycle. With the completion ring disabled, every cycle without
+room either passes a record to ``kyl_cpl`` or finds the head of the completion port offered, so in
+a span of cycles the number of such cycles is at most the records offered on the port in that
+span, the records that reach the port within 17 cycles after it, and the cycles in which the port
+was not ready, plus 16 when the port was not ready in the span or the 17 cycles after it. These
+rules bound a job's eligibility from the port events around its read, and the scheduler tests
+apply that bound.
+
 A read looks up the offset of its step in the bound bank. The lookup flops are loaded in stage 0
 with the lookup of the head of the read queue, so the lookup of a read is sent during its stage 1,
 and the profile store answers from a flop during stage 2, where the offset enters the read request.

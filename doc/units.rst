@@ -683,6 +683,11 @@ The rows from ``stream_valid`` into ``kyl_parity`` to the end of the table are t
 cross-page parity, which is specified and not yet in ``kyl_top``. They state the side that each
 signal will be registered on once the unit is integrated.
 
+The output arbiter drives the ready of each core from a flop of its own, set a cycle ahead, and
+registers the header of every core in every cycle. A beat takes the registered header of its core,
+so a core must hold the header of a stream from the cycle before its first beat, as Kyllini-LDPC
+output path, section Arbitration, describes.
+
 .. list-table::
    :header-rows: 1
 
@@ -857,7 +862,7 @@ signal will be registered on once the unit is integrated.
    * - ``core_out_hdr``
      - ``kyl_hard_core``
      - ``kyl_out_arb``
-     - neither
+     - receiver
    * - ``core_out_last``
      - ``kyl_hard_core``
      - ``kyl_out_arb``
@@ -1181,7 +1186,7 @@ signal will be registered on once the unit is integrated.
    * - ``core_out_ready``
      - ``kyl_out_arb``
      - ``kyl_hard_core``, ``kyl_soft_core``
-     - neither
+     - driver
    * - ``stream_data``
      - ``kyl_out_arb``
      - ``kyl_post_check``
@@ -1469,7 +1474,7 @@ signal will be registered on once the unit is integrated.
    * - ``core_out_hdr``
      - ``kyl_soft_core``
      - ``kyl_out_arb``
-     - neither
+     - receiver
    * - ``core_out_last``
      - ``kyl_soft_core``
      - ``kyl_out_arb``
