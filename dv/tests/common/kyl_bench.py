@@ -7,6 +7,7 @@ from collections import deque
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, with_timeout
 
 from kyl_model.block import Struct
@@ -272,6 +273,10 @@ class UnitBench:
             getattr(self.dut, name).value = 0
 
     def start_clock(self):
+        # rst_n and clk are written at once, ahead of the first evaluation of the start state, where
+        # a queued write would land too late to keep a clock edge there from meeting rst_n high
+        self.dut.rst_n.set(Immediate(0))
+        self.dut.clk.set(Immediate(0))
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
 
     async def hold_reset(self, cycles, outputs=()):

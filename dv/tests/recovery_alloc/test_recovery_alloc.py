@@ -3,6 +3,7 @@ from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly
 
 CLOCK_PERIOD_NS = 2.5
@@ -81,12 +82,14 @@ def pack_slots(slots):
 
 
 async def start(dut, quota):
+    # written at once, ahead of the first evaluation of the start state
+    dut.rst_n.set(Immediate(0))
+    dut.clk.set(Immediate(0))
     for name in ("intake_valid", "intake_job", "intake_background", "intake_three",
                  "intake_holds_slot", "intake_slot", "abort_mark", "release_valid",
                  "release_count", "release_slots", "end_valid", "end_slot", "issue_room"):
         getattr(dut, name).value = 0
     dut.quota.value = quota
-    dut.rst_n.value = 0
     cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
     for _ in range(3):
         await FallingEdge(dut.clk)

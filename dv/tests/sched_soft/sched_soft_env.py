@@ -2,6 +2,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly
 
 CLOCK_PERIOD_NS = 2.5
@@ -356,8 +357,10 @@ class Bench:
             self.written[name] = value
 
     async def start(self):
+        # written at once, ahead of the first evaluation of the start state
+        self.dut.rst_n.set(Immediate(0))
+        self.dut.clk.set(Immediate(0))
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
-        self.dut.rst_n.value = 0
         self.drive()
         for _ in range(3):
             await FallingEdge(self.dut.clk)
