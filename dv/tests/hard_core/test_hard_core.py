@@ -89,6 +89,37 @@ def long_column_profile():
         thresholds=[3, 3, 2, 2, 2, 2, 2, 2])
 
 
+def pending_flip_reads(bench, profile, batches=10, batch=20):
+    """Read words with three to five errors in the first column of five words. The column's flips
+    clear the syndrome when its last word lands, while the flips that the next long column drew
+    from the rows not yet landed are still on their way. Returns (codeword, read, step) of one
+    such read that then decodes and of one other."""
+    column = next(col for col, _, _ in profile.hard_list
+                  if sum(word[0] == col for word in profile.hard_list) == hard.MAX_COLUMN_WORDS)
+    decoded = other = None
+    for _ in range(batches):
+        codewords, reads = [], []
+        for _ in range(batch):
+            x, _, _ = encoder.random_codeword(profile, bench.np_rng)
+            y = x.copy()
+            lanes = bench.np_rng.choice(profile.z, int(bench.np_rng.integers(3, 6)), replace=False)
+            y[column * profile.z + lanes] ^= 1
+            codewords.append(x)
+            reads.append(y)
+        reads = np.array(reads)
+        found = hard.zero_syndrome_with_pending(profile, reads)
+        success = hard.decode_batch(profile, reads)[0]
+        for index in np.flatnonzero(found >= 0):
+            pick = (codewords[index], reads[index], int(found[index]))
+            if decoded is None and success[index]:
+                decoded = pick
+            elif other is None:
+                other = pick
+        if decoded is not None and other is not None:
+            break
+    return [pick for pick in (decoded, other) if pick is not None]
+
+
 @cocotb.test()
 async def test_long_columns(dut):
     """Columns of up to five words, landing delay 10, with a zero syndrome read while flips of a
@@ -102,21 +133,11 @@ async def test_long_columns(dut):
         x, y = noisy(bench, profile, rber)
         jobs.append(bench.make_job(job_id + 80, 1, 0, y, codeword=x))
 
-    candidates = []
-    codewords = []
-    for _ in range(300):
-        x, _, _ = encoder.random_codeword(profile, bench.np_rng)
-        y = x.copy()
-        spots = bench.np_rng.integers(0, profile.n, int(bench.np_rng.integers(2, 6)))
-        y[spots] ^= 1
-        candidates.append(y)
-        codewords.append(x)
-    found = hard.zero_syndrome_with_pending(profile, np.array(candidates))
-    picks = [i for i in np.flatnonzero(found >= 0)][:2]
+    picks = pending_flip_reads(bench, profile)
     assert picks, "no read word makes the syndrome zero with a flip pending"
-    for index, pick in enumerate(picks):
-        job = bench.make_job(90 + index, 1, 0, candidates[pick], codeword=codewords[pick])
-        assert job.expected.steps > found[pick], "the model must go on past the zero syndrome"
+    for index, (codeword, read, step) in enumerate(picks):
+        job = bench.make_job(90 + index, 1, 0, read, codeword=codeword)
+        assert job.expected.steps > step, "the model must go on past the zero syndrome"
         jobs.append(job)
     await run_jobs(bench, jobs)
     if not any(job.expected.success and job.expected.sweeps > 1 for job in jobs):
