@@ -6,7 +6,8 @@ include $(ROOT)/tools/tools.mk
 
 # suites run by make test, each a folder of dv/tests
 TEST_SUITES := cells hard_core soft_core llr_gen sched_soft recovery_alloc top top_sched top_drain \
-  top_track top_start
+  top_track top_start hard_core_start soft_core_start llr_gen_start sched_soft_start \
+  recovery_alloc_start
 
 # builds that are shipped, each rtl/<name>.f with top module <name>
 SHIPPED_BUILDS ?= kyl_top kyl_hard_core kyl_soft_core
@@ -209,10 +210,14 @@ SUITE_PARAMS :=
 SUITE_DEFINES :=
 SUITE_PYTHONPATH :=
 SUITE_RANDOM_INIT :=
+SUITE_FILTER :=
 -include $(ROOT)/dv/tests/$(SUITE)/suite.mk
 ifneq ($(TEST_MODULES),)
 SUITE_MODULES := $(filter $(TEST_MODULES),$(SUITE_MODULES))
 endif
+
+# a suite may run only the tests of SUITE_FILTER, unless make is given a filter of its own
+SHARD_FILTER := $(or $(TEST_FILTER),$(SUITE_FILTER))
 
 empty :=
 space := $(empty) $(empty)
@@ -224,7 +229,7 @@ cocotb_env = COCOTB_TEST_MODULES=$(1) \
   COCOTB_TOPLEVEL=$(SUITE_TOPLEVEL) \
   COCOTB_RESULTS_FILE=$(2)/results.xml \
   COCOTB_RANDOM_SEED=$(SEED) \
-  $(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
+  $(if $(SHARD_FILTER),COCOTB_TEST_FILTER='$(SHARD_FILTER)') \
   PYTHONPATH=$(SUITE_PATH)$(if $(PYTHONPATH),:$(PYTHONPATH)) \
   PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
   GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
