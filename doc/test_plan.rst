@@ -1389,11 +1389,13 @@ differences below.
        so they fail on Verilator by design and are listed in
        ``dv/tests/known_failures.verilator.txt``, which ``make test`` reads with ``SIM=verilator``
    * - clock start value
-     - X in the cells suite, and the drawn value in the hard-core suite, becomes 0 at time 0
-     - 0 from the start in the cells suite, and the drawn value in the hard-core suite
+     - X in the cells suite, which becomes 0 at time 0
+     - 0 from the start in the cells suite
      - a change to 0 at time 0 counts as the first falling edge of the reset wait, so the first
-       test of these two suites holds reset one cycle less on the simulator and ends 2.5 ns
-       earlier. Every later test lasts as long on both, and no verdict changes
+       test of the cells suite holds reset one cycle less on the simulator and ends 2.5 ns
+       earlier. The unit testbenches write the clock low before the first evaluation (section
+       Random start state), so their first tests last as long on both (``test_error_free`` of the
+       hard-core suite at seed 5 ends at 2,220 ns on each). No verdict changes
    * - combinational loops
      - none reported
      - the stage arrays of the hard and soft rotators are reported as circular
@@ -1469,24 +1471,104 @@ every control output must be known for 20 cycles, and eight production codewords
 rate of 1e-3 are then decoded and checked against the model, about 6,000 cycles in all. The shards
 are named ``test_top_start.seed2`` and so on.
 
-On Verilator a random start can also give a clock edge at time 0, because the top-level clock and
-its copy inside ``kyl_top`` draw separate start values and the edge detector starts from the copy.
-``rst_n`` is random at that edge too, so before the first reset an assertion could see the start
-state either with ``rst_n`` low, where the port checks in reset fired (seed 2, APB ready), or with
-it high, where any other check could fire (seed 5, the pointer of a sense-buffer arbiter). Neither
-came from the RTL. The assertions of ``kyl_top`` are therefore off until the first clock edge in
-reset after ``rst_n`` has fallen. The unit suites have no such gate, and ``hard_core`` at seed 5 on
-Verilator still stops at time 0 on the read address check of a decision RAM.
+The unit suites start their unit from random values as well (the module named by
+``SUITE_RANDOM_INIT`` and below), and CI runs them at seed 1. Only the first test of a simulation
+meets the start state, because every later test begins with a reset of its own. Five more suites
+run that first test once for each of the seeds 2, 5 and 9, as ``top_start`` does. Each takes the
+test module from the unit suite's folder and names the one test it runs by ``SUITE_FILTER``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Simulator
+   * - Suite
+     - Unit
+     - Test
+   * - ``hard_core_start``
+     - ``kyl_hard_core``
+     - ``test_hard_core.test_error_free``
+   * - ``soft_core_start``
+     - ``kyl_soft_core``
+     - ``test_soft_core.test_error_free_every_z``
+   * - ``llr_gen_start``
+     - ``kyl_llr_gen``
+     - ``test_llr_gen.test_reset_state``
+   * - ``sched_soft_start``
+     - ``kyl_sched``
+     - ``test_sched_reset.test_no_request_around_reset``
+   * - ``recovery_alloc_start``
+     - ``kyl_recovery_alloc``
+     - ``test_recovery_alloc.test_release_rules``
+
+A whole second seed of the five unit suites was not added to CI, because it would cost about as
+much as their run at seed 1, about 8 minutes of CPU time on the simulator, where the 15 shards of
+the start suites take 44 s.
+
+On Verilator a random start can also give a clock edge at time 0, because a top-level port and
+its copy inside the top module draw separate start values and the edge detector starts from the
+copy. ``rst_n`` is random at that edge too, so before the first reset an assertion could see the
+start state either with ``rst_n`` low, where the port checks of ``kyl_top`` in reset fired (seed 2,
+APB ready), or with it high, where any other check could fire (seed 5, the pointer of a
+sense-buffer arbiter). Neither came from the RTL. The assertions of ``kyl_top`` are therefore off
+until the first clock edge in reset after ``rst_n`` has fallen.
+
+The unit testbenches write ``rst_n`` and the clock low at once, before the simulator first
+evaluates the start state, so reset is held from time 0. cocotb queues a write made in the usual
+way to the read-write region of the time step, which comes after that evaluation. With queued
+writes every unit suite
+stopped at time 0 on Verilator at seed 5, each on an assertion of its own unit with ``rst_n`` still
+high, while seeds 2 and 9 passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Assertion at time 0, seed 5
+   * - ``hard_core``
+     - read address of a decision bank of a codeword buffer (``kyl_hard_cwbuf``)
+   * - ``soft_core``
+     - write address of a posterior memory (``kyl_soft_post``)
+   * - ``llr_gen``
+     - level of a word FIFO
+   * - ``sched_soft``
+     - one-hot identifier of a class winner of the soft election
+   * - ``recovery_alloc``
+     - level of the background queue
+
+Every assertion of these units is disabled while ``rst_n`` is low, so they need no gate like that of
+``kyl_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suites
+     - Simulator
      - Result
      - Time
-   * - simulator
+   * - ``top_start``
+     - simulator
      - 3 passed
      - 16 to 24 s per shard, 47 s of CPU time for the three with compilation
-   * - Verilator
+   * - ``top_start``
+     - Verilator
      - 3 passed
      - 29 to 45 s per shard once the model is built, about 10 minutes for the model
+   * - the five unit start suites
+     - simulator
+     - 15 passed
+     - 44 s of CPU time for the 15 shards with compilation, 45 s at two jobs
+   * - the five unit start suites
+     - Verilator
+     - 15 passed
+     - 40 s of CPU time for the 15 shards, 51 s at two jobs, with the unit models built
+   * - the five unit suites, seed 1
+     - simulator
+     - 84 passed
+     - 8.7 minutes of CPU time together with the start suites, 7 min 30 s at two jobs
+   * - the five unit suites, seeds 2, 5 and 9
+     - Verilator
+     - 84 passed at each seed
+     - 8.7 to 9.5 minutes of CPU time a seed, 6 min 7 s to 7 min 44 s at two jobs, with the unit
+       models built
+
+The unit rows were measured by ``make test SUITES=<suites> SIM=<simulator> SEED=<seed> -j2`` on
+commit 3f99fc0, on a machine shared with other work.
