@@ -42,8 +42,8 @@ class Codec:
     def soft_decode(self, profile, llr, budget):
         return soft.decode_fixed(profile, llr, budget)
 
-    def check(self, profile, x, read0):
-        return CheckResult(*crc.check(profile, x, read0))
+    def check(self, profile, x, read0, even=False):
+        return CheckResult(*crc.check(profile, x, read0, even))
 
 
 def load_profile(name):
