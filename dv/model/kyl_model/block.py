@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import parity as par
 from .profile import (HDR0_WIDTHS, HDR1_WIDTHS, SOFT_ENTRY_WIDTHS, Profile, decode_hard_word,
                       unpack_fields)
 from .track import NUM_GROUPS, TrackConfig, TrackModel, to_bits, to_signed
@@ -82,6 +83,12 @@ CPL = Struct("kyl_cpl_t", [
     ("job", 7), ("tag", 16), ("status", 4), ("job_class", 2), ("decoder", 2),
     ("final_step", 5), ("iterations", 5), ("syndrome_weight", 13), ("corr_0to1", 16),
     ("corr_1to0", 16), ("miscorrections", 4), ("wait_cycles", 32), ("exec_cycles", 32)])
+
+# the types of cross-page parity grow at their most significant end
+PAR_SUB = Struct("kyl_par_sub_t", [("par_even", 1), ("read_lost", 1), ("par_acc", 2),
+                                   ("par_role", 2)] + SUB.fields)
+PAR_CPL = Struct("kyl_par_cpl_t", [("par_lost", 8), ("par_failed", 8), ("par_added", 8),
+                                   ("reserved", 6)] + CPL.fields)
 
 SENSE_REQ = Struct("kyl_sense_req_t", [
     ("job", 7), ("die", 8), ("page", 24), ("offset_idx", 8), ("level_shift", 8), ("sense_idx", 2),
@@ -248,6 +255,19 @@ REGISTERS[REG_CNT_SHIFT_CHANGES] = ("CNT_SHIFT_CHANGES", "RC", 0, 0xFFFFFFFF)
 
 REGISTER_NAMES = {name: address for address, (name, *_rest) in REGISTERS.items()}
 
+# registers of cross-page parity, defined only in a model built with the feature
+PAR_COUNTERS = {par.REG_CNT_PAR_COMMITS: "par_commits", par.REG_CNT_PAR_DROPS: "par_drops"}
+PAR_REGISTERS = {
+    par.REG_PAR_OPEN: ("PAR_OPEN", "WO", None, 0x3),
+    par.REG_PAR_CLOSE: ("PAR_CLOSE", "WO", None, 0x3),
+}
+for _acc in range(par.NUM_ACC):
+    PAR_REGISTERS[par.REG_PAR_STATUS + 4 * _acc] = (f"PAR_STATUS{_acc}", "RO", par.PAR_STATUS_RESET,
+                                                    0x7FFF07)
+    PAR_REGISTERS[par.REG_PAR_COUNTS + 4 * _acc] = (f"PAR_COUNTS{_acc}", "RO", 0, 0xFFFFFF)
+for _address, _name in PAR_COUNTERS.items():
+    PAR_REGISTERS[_address] = ("CNT_" + _name.upper(), "RC", 0, 0xFFFFFFFF)
+
 
 def header_fields(hdr0, hdr1):
     (_, meta_bytes, user_bytes, hard_words, soft_count, kb, nb, mb,
@@ -400,6 +420,7 @@ class Output:
     last_b_cycle: int = None
     writes_seen: dict = field(default_factory=dict)
     dma_error: bool = False
+    verdict: object = None
 
 
 @dataclass
@@ -480,6 +501,19 @@ class Job:
         self.reject_reason = None
         self.completion = None
         self.level_shift = 0
+        self.par_weight = 0
+
+    @property
+    def par_role(self):
+        return self.sub.get("par_role", par.ROLE_NONE)
+
+    @property
+    def par_acc(self):
+        return self.sub.get("par_acc", 0)
+
+    @property
+    def read_lost(self):
+        return bool(self.sub.get("read_lost", 0))
 
     @property
     def host(self):
@@ -491,18 +525,26 @@ class Job:
 
 
 class BlockModel:
-    def __init__(self, codec, soft_cores=0):
+    """With parity set the model is that of the build with cross-page parity: its submission and
+    completion types, registers, admission rules, member streams and combine jobs."""
+
+    def __init__(self, codec, soft_cores=0, parity=False):
         self.codec = codec
         self.soft_cores = soft_cores
+        self.parity_on = parity
+        self.registers = {**REGISTERS, **(PAR_REGISTERS if parity else {})}
+        self.counter_names = {**COUNTERS, **(PAR_COUNTERS if parity else {})}
+        self.sub_type = PAR_SUB if parity else SUB
+        self.cpl_type = PAR_CPL if parity else CPL
         self.reset()
 
     # reset
     def reset(self):
-        self.regs = {address: spec[2] for address, spec in REGISTERS.items()
+        self.regs = {address: spec[2] for address, spec in self.registers.items()
                      if spec[2] is not None}
         self.tables = [Table(t) for t in range(NUM_TABLES)]
         self.jobs = {}
-        self.counters = {name: [0, 0] for name in COUNTERS.values()}
+        self.counters = {name: [0, 0] for name in self.counter_names.values()}
         self.irq_cpl_count = 0
         self.ring_tail = 0
         self.ring_issue = 0
@@ -512,6 +554,7 @@ class BlockModel:
         self.ring_entry = 0
         self.profile_cache = {}
         self.track = TrackModel()
+        self.parity = par.ParityModel() if self.parity_on else None
 
     def count(self, name, low=1, high=None):
         low_high = self.counters[name]
@@ -590,12 +633,14 @@ class BlockModel:
         return value
 
     # registers
-    def write_refusal(self, address, data, live_ids=None):
-        """Reason an APB write is refused, or None. live_ids overrides the set of live jobs."""
+    def write_refusal(self, address, data, live_ids=None, pending_parity=()):
+        """Reason an APB write is refused, or None. live_ids overrides the set of live jobs, and
+        pending_parity holds the accumulators named as member or combine by a submission
+        transferred in the cycle before the first access cycle."""
         data &= 0xFFFFFFFF
-        if address not in REGISTERS:
+        if address not in self.registers:
             return "undefined address"
-        _, access, _, _ = REGISTERS[address]
+        _, access, _, _ = self.registers[address]
         if access in ("RO", "RC"):
             return "read-only register"
         ring_on = self.regs[REG_CTRL] & 1
@@ -625,11 +670,19 @@ class BlockModel:
             return self.table_write_refusal()
         if address == REG_COMMIT:
             return self.commit_refusal(data & 7)
+        if self.parity_on and address in (par.REG_PAR_OPEN, par.REG_PAR_CLOSE):
+            return self.parity.open_refusal(data & 3, pending_parity)
         return None
 
     def apply_write(self, address, data):
         data &= 0xFFFFFFFF
-        _, access, _, mask = REGISTERS[address]
+        _, access, _, mask = self.registers[address]
+        if self.parity_on and address == par.REG_PAR_OPEN:
+            self.parity.open(data & 3)
+            return
+        if self.parity_on and address == par.REG_PAR_CLOSE:
+            self.parity.close(data & 3)
+            return
         if address == REG_ABORT:
             if (data & 0x7F) in self.jobs:
                 self.abort(self.jobs[data & 0x7F])
@@ -663,9 +716,9 @@ class BlockModel:
                                           regs[REG_TRACK_FRACTION], regs[REG_TRACK_FLOOR],
                                           regs[REG_TRACK_STEP], regs[REG_TRACK_LIMITS])
 
-    def reg_write(self, address, data, live_ids=None):
+    def reg_write(self, address, data, live_ids=None, pending_parity=()):
         """Apply an APB write unless it is refused; returns the refusal reason or None."""
-        reason = self.write_refusal(address, data, live_ids)
+        reason = self.write_refusal(address, data, live_ids, pending_parity)
         if reason is None:
             self.apply_write(address, data)
         return reason
@@ -674,9 +727,9 @@ class BlockModel:
         """Expected value (a Value) and refusal reason of an APB read at a quiet moment. The
         tracking counters and window are read in the engine's current cycle; seen is the value
         read, which decides the events that a tracking counter read takes off."""
-        if address not in REGISTERS:
+        if address not in self.registers:
             return Value(), "undefined address"
-        name, access, _, mask = REGISTERS[address]
+        name, access, _, mask = self.registers[address]
         if access == "WO":
             return Value(0), None
         if address in TRACK_COUNTERS:
@@ -694,13 +747,17 @@ class BlockModel:
             value = self.regs[address] & mask
             return Value(choices={value, value & ~IRQ_TRACK}, reason="a shift change"), None
         if access == "RC":
-            low, high = self.counters[COUNTERS[address]]
-            self.counters[COUNTERS[address]] = [0, 0]
+            low, high = self.counters[self.counter_names[address]]
+            self.counters[self.counter_names[address]] = [0, 0]
             if low == high:
                 return Value(low), None
             return Value(choices=set(range(low, high + 1))), None
         if address == REG_TIME:
             return Value(), None
+        if self.parity_on and par.REG_PAR_STATUS <= address < par.REG_PAR_STATUS + 16:
+            return Value(self.parity.status((address - par.REG_PAR_STATUS) // 4)), None
+        if self.parity_on and par.REG_PAR_COUNTS <= address < par.REG_PAR_COUNTS + 16:
+            return Value(self.parity.counts_word((address - par.REG_PAR_COUNTS) // 4)), None
         if address == REG_BANK_STATUS:
             return Value(self.bank_status()), None
         if address == REG_REFCOUNT:
@@ -774,10 +831,14 @@ class BlockModel:
             reason = "iteration budget"
         elif sub["buf_addr"] & 0x3F:
             reason = "buffer not aligned"
-        elif sub["start_step"] > STEP_SOFT or (
-                1 <= sub["start_step"] <= MAX_REREADS and sub["start_step"] > len(offsets)):
+        elif sub.get("par_role", 0) != par.ROLE_COMBINE and (sub["start_step"] > STEP_SOFT or (
+                1 <= sub["start_step"] <= MAX_REREADS and sub["start_step"] > len(offsets))):
             reason = "start step"
         profile = None if reason else self.bank_profile(sub["profile"], binding.profile_bank)
+        if self.parity_on and reason is None:
+            reason = self.parity.admission_refusal(
+                sub.get("par_role", 0), sub.get("par_acc", 0), sub.get("read_lost", 0),
+                beats_of(profile.n), self.map_word(binding.llr_bank, sub["llr_map"]))
         job = Job(sub, binding, profile, offsets, cycle)
         job.reject_reason = reason
         if sub.get("track_en"):
@@ -791,6 +852,12 @@ class BlockModel:
         profile_table.refcount[binding.profile_bank] += 1
         self.tables[TABLE_LLR].refcount[binding.llr_bank] += 1
         self.tables[TABLE_RETRY].refcount[binding.retry_bank] += 1
+        if self.parity_on and job.par_role != par.ROLE_NONE:
+            self.parity.admit(job.id, job.par_role, job.par_acc)
+            if job.par_role == par.ROLE_COMBINE:
+                job.step = STEP_SOFT
+                job.par_weight = self.parity.weight(
+                    job.par_acc, self.map_word(binding.llr_bank, sub["llr_map"]))
         if job.step == STEP_SOFT and not self.soft_cores:
             self.finish(job, STATUS_UNCORRECTABLE)
         return "admitted", job
@@ -875,7 +942,7 @@ class BlockModel:
         job.prefixes = [self.prefix(job)]
         if record.step == STEP_SOFT:
             reads = sensings if sensings is not None else [y, y, y]
-            llr = self.llr_map(job).map_three(*reads[:3])
+            llr = self.soft_llrs(job, reads)
             if self.soft_decode(job, record, llr, reads[0]):
                 return record
             self.finish(job, STATUS_UNCORRECTABLE)
@@ -886,8 +953,8 @@ class BlockModel:
         record.decode = result
         job.last_decode = (DECODER_HARD, record.step, result.sweeps, result.syndrome_weight)
         if result.success:
-            check = self.codec.check(job.profile, result.x, y)
-            self.add_output(job, record, DECODER_HARD, check)
+            check = self.post_check(job, result.x, y)
+            self.add_output(job, record, DECODER_HARD, check, result.x)
             if check.crc_ok:
                 self.finish(job, STATUS_OK, check=check)
                 return record
@@ -913,7 +980,54 @@ class BlockModel:
     def llr_map(self, job):
         from .soft import LlrMap
         words = self.tables[TABLE_LLR].words[job.binding.llr_bank]
-        return LlrMap.from_word(words.get(job.sub["llr_map"], 0))
+        return LlrMap.from_word(words.get(job.sub["llr_map"], 0) & ((1 << 50) - 1))
+
+    def map_word(self, bank, index):
+        """An LLR map word as the profile store keeps it: bits 65:0 with the feature."""
+        word = self.tables[TABLE_LLR].words[bank].get(index, 0)
+        return word & par.MAP_KEPT_MASK if self.parity_on else word & ((1 << 50) - 1)
+
+    # cross-page parity
+    def is_member(self, job):
+        return self.parity_on and job.par_role == par.ROLE_MEMBER
+
+    def is_combine(self, job):
+        return self.parity_on and job.par_role == par.ROLE_COMBINE
+
+    def post_check(self, job, x, read0):
+        if self.parity_on and job.sub.get("par_even"):
+            return self.codec.check(job.profile, x, read0, even=True)
+        return self.codec.check(job.profile, x, read0)
+
+    def soft_llrs(self, job, reads):
+        """Channel LLRs of a soft attempt, with the accumulator and bound weight of a combine;
+        reads is None for a combine whose read is lost."""
+        if not self.is_combine(job):
+            return self.llr_map(job).map_three(*reads[:3])
+        image = self.parity.accs[job.par_acc].image_bits(job.profile.n)
+        return par.combining_llrs(self.map_word(job.binding.llr_bank, job.sub["llr_map"]),
+                                  None if reads is None else reads[:3], image, job.par_weight)
+
+    def member_stream(self, job, step, x, crc_ok, failed=False):
+        verdict = self.parity.stream(job.id, job.par_acc, step, x, crc_ok, failed)
+        self.count("par_commits" if verdict.committed else "par_drops")
+        return verdict
+
+    def lost_read(self, job, cycle=None):
+        """The read event of a combine whose read is lost: no sensing and no slot, and the soft
+        decode runs on channel LLRs of 0."""
+        if not (self.is_combine(job) and job.read_lost):
+            raise ValueError(f"job {job.id} is not a combine with its read lost")
+        record = StepRecord(STEP_SOFT, 0, None, cycle)
+        job.steps.append(record)
+        record.read_in_cycle = cycle
+        if job.abort_requested:
+            self.finish(job, STATUS_ABORTED, failed_step=STEP_SOFT)
+            return record
+        job.prefixes = [self.prefix(job)]
+        if not self.soft_decode(job, record, self.soft_llrs(job, None), None):
+            self.finish(job, STATUS_UNCORRECTABLE)
+        return record
 
     def soft_decode(self, job, record, llr, read0):
         """A soft decode of the step's data; True when it completes the job with status ok."""
@@ -922,13 +1036,18 @@ class BlockModel:
         weight = 0 if result.success else result.syndrome_weight
         job.last_decode = (DECODER_SOFT, record.step, result.iterations, weight)
         if result.success:
-            check = self.codec.check(job.profile, result.x, read0)
-            self.add_output(job, record, DECODER_SOFT, check)
+            check = self.post_check(job, result.x, read0)
+            self.add_output(job, record, DECODER_SOFT, check, result.x)
             if check.crc_ok:
                 self.finish(job, STATUS_OK, check=check)
                 return True
             job.miscorrections = min(job.miscorrections + 1, 15)
             self.count("miscorrections")
+        elif self.is_member(job) and record.step == STEP_SOFT:
+            # the failed decode of the ladder's last step streams x_B and writes no host memory
+            check = self.post_check(job, result.x, read0)
+            record.verdict = self.member_stream(job, record.step, result.x, check.crc_ok,
+                                                failed=True)
         job.prefixes.append(self.prefix(job))
         return False
 
@@ -940,8 +1059,10 @@ class BlockModel:
         decoder, step, iterations, weight = job.last_decode
         return (decoder, step, iterations, weight, job.miscorrections)
 
-    def add_output(self, job, record, decoder, check):
+    def add_output(self, job, record, decoder, check, x=None):
         output = Output(record.step, decoder, check, self.output_beats(job, check.data))
+        if self.is_member(job):
+            output.verdict = self.member_stream(job, record.step, x, check.crc_ok)
         output.state = (job.last_decode, job.miscorrections,
                         {name: list(value) for name, value in self.counters.items()})
         record.outputs.append(output)
@@ -978,6 +1099,8 @@ class BlockModel:
             self.counters["dma_errors"] = dma_errors
             del job.outputs[job.outputs.index(output) + 1:]
             del record.outputs[record.outputs.index(output) + 1:]
+            if self.is_member(job) and not (output.verdict and output.verdict.committed):
+                self.parity.undo_commit(job.id)
         job.step = record.step
         self.finish(job, STATUS_DMA_ERROR)
 
@@ -1054,6 +1177,13 @@ class BlockModel:
             expected["corr_1to0"] = Value(reason="set only for status ok")
         expected["wait_cycles"] = Value()
         expected["exec_cycles"] = Value()
+        if self.parity_on:
+            counts = (0, 0, 0)
+            if self.is_combine(job) and job.reject_reason is None:
+                counts = self.parity.accs[job.par_acc].counts()
+            for name, value in zip(("par_added", "par_failed", "par_lost"), counts):
+                expected[name] = Value(value)
+            expected["reserved"] = Value(0)
         job.expected = expected
         job.done = True
 
@@ -1063,6 +1193,8 @@ class BlockModel:
             self.tables[job.sub["profile"]].refcount[job.binding.profile_bank] -= 1
             self.tables[TABLE_LLR].refcount[job.binding.llr_bank] -= 1
             self.tables[TABLE_RETRY].refcount[job.binding.retry_bank] -= 1
+            if self.parity_on and job.par_role != par.ROLE_NONE:
+                job.par_record = self.parity.free(job.id, job.par_role, job.par_acc)
         if job.expected["status"].exact == STATUS_UNCORRECTABLE:
             self.count("uncorrectable")
         elif job.expected["status"].choices and STATUS_UNCORRECTABLE in job.expected["status"].choices:
@@ -1073,7 +1205,7 @@ class BlockModel:
     def compare(self, job, record):
         """Field names of a completion record that the model does not accept."""
         wrong = []
-        for name, _ in CPL.fields:
+        for name, _ in self.cpl_type.fields:
             # correction counts are defined for status ok only
             if name in ("corr_0to1", "corr_1to0") and record["status"] != STATUS_OK:
                 continue
