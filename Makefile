@@ -28,7 +28,7 @@ KNOWN_FAILURES ?= dv/tests/known_failures.txt $(wildcard dv/tests/known_failures
 TEST_DIR := $(BUILD)/test$(if $(filter-out $(SIM_DEFAULT),$(SIM)),-$(SIM))
 
 .PHONY: all help lint test elab synth model mutants mutant-equivalence hard-sweeps soft-vs-bp run-suite run-shard \
-  run-suite-clean
+  run-suite-clean model-tests parity-rebuild
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -43,6 +43,8 @@ help:
 	@echo "make mutants [MUTANT_ROWS=ids]  mutants of joined units, from dv/mutants/mutants.tsv"
 	@echo "make mutant-equivalence        equivalence proofs of surviving mutants"
 	@echo "make hard-sweeps, soft-vs-bp   model runs of the hard and soft decoders"
+	@echo "make parity-rebuild            model run of combines against a decode alone"
+	@echo "make model-tests               pytest checks of the reference model in dv/model/tests"
 	@echo "make coverage                  every suite on Verilator with line and branch coverage"
 	@echo "make pnr [UNIT=m]              layout of the laid-out units, or of one"
 	@echo "make pnr-boundaries            signals between laid-out units against one period"
@@ -360,6 +362,15 @@ hard-sweeps:
 
 soft-vs-bp:
 	$(PYTHON) dv/model/runs/soft_vs_bp.py --codewords 2000
+
+parity-rebuild:
+	$(PYTHON) dv/model/runs/parity_rebuild.py --profile dv/tests/cases/profiles/z128.json \
+	  --trials 300 --rber 0.016
+
+# checks of the reference model itself, outside CI
+model-tests:
+	@mkdir -p $(BUILD)/model
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests --junitxml=$(BUILD)/model/tests.xml
 
 # formal proofs of dv/formal, each by induction; a proof that ends in anything but a pass fails
 FORMAL_PROOFS := $(wildcard dv/formal/*.sby)

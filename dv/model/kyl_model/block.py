@@ -555,6 +555,9 @@ class BlockModel:
         self.profile_cache = {}
         self.track = TrackModel()
         self.parity = par.ParityModel() if self.parity_on else None
+        # states the accumulators may be in besides self.parity, each with the members whose
+        # commit an abort may have stopped
+        self.parity_alternatives = []
 
     def count(self, name, low=1, high=None):
         low_high = self.counters[name]
@@ -678,10 +681,12 @@ class BlockModel:
         data &= 0xFFFFFFFF
         _, access, _, mask = self.registers[address]
         if self.parity_on and address == par.REG_PAR_OPEN:
-            self.parity.open(data & 3)
+            for model in self.parity_models():
+                model.open(data & 3)
             return
         if self.parity_on and address == par.REG_PAR_CLOSE:
-            self.parity.close(data & 3)
+            for model in self.parity_models():
+                model.close(data & 3)
             return
         if address == REG_ABORT:
             if (data & 0x7F) in self.jobs:
@@ -754,10 +759,8 @@ class BlockModel:
             return Value(choices=set(range(low, high + 1))), None
         if address == REG_TIME:
             return Value(), None
-        if self.parity_on and par.REG_PAR_STATUS <= address < par.REG_PAR_STATUS + 16:
-            return Value(self.parity.status((address - par.REG_PAR_STATUS) // 4)), None
-        if self.parity_on and par.REG_PAR_COUNTS <= address < par.REG_PAR_COUNTS + 16:
-            return Value(self.parity.counts_word((address - par.REG_PAR_COUNTS) // 4)), None
+        if self.parity_on and par.REG_PAR_STATUS <= address < par.REG_PAR_STATUS + 32:
+            return self.parity_read(address, seen), None
         if address == REG_BANK_STATUS:
             return Value(self.bank_status()), None
         if address == REG_REFCOUNT:
@@ -835,6 +838,8 @@ class BlockModel:
                 1 <= sub["start_step"] <= MAX_REREADS and sub["start_step"] > len(offsets))):
             reason = "start step"
         profile = None if reason else self.bank_profile(sub["profile"], binding.profile_bank)
+        if self.parity_on and reason is None and sub.get("par_role", 0) == par.ROLE_COMBINE:
+            self.combine_state(Job(sub, binding, profile, offsets, cycle))
         if self.parity_on and reason is None:
             reason = self.parity.admission_refusal(
                 sub.get("par_role", 0), sub.get("par_acc", 0), sub.get("read_lost", 0),
@@ -853,7 +858,8 @@ class BlockModel:
         self.tables[TABLE_LLR].refcount[binding.llr_bank] += 1
         self.tables[TABLE_RETRY].refcount[binding.retry_bank] += 1
         if self.parity_on and job.par_role != par.ROLE_NONE:
-            self.parity.admit(job.id, job.par_role, job.par_acc)
+            for model in self.parity_models():
+                model.admit(job.id, job.par_role, job.par_acc)
             if job.par_role == par.ROLE_COMBINE:
                 job.step = STEP_SOFT
                 job.par_weight = self.parity.weight(
@@ -1004,11 +1010,66 @@ class BlockModel:
         reads is None for a combine whose read is lost."""
         if not self.is_combine(job):
             return self.llr_map(job).map_three(*reads[:3])
-        image = self.parity.accs[job.par_acc].image_bits(job.profile.n)
+        image = self.combine_state(job).accs[job.par_acc].image_bits(job.profile.n)
         return par.combining_llrs(self.map_word(job.binding.llr_bank, job.sub["llr_map"]),
                                   None if reads is None else reads[:3], image, job.par_weight)
 
+    def parity_models(self):
+        return [self.parity] + self.parity_alternatives_only()
+
+    def parity_alternatives_only(self):
+        return [model for _, model in self.parity_alternatives]
+
+    def keep_parity(self, keep):
+        """Keep the states for which keep(undone jobs, model) holds; the first one kept becomes
+        the state the model goes on from."""
+        states = [(frozenset(), self.parity)] + self.parity_alternatives
+        states = [state for state in states if keep(*state)]
+        if not states:
+            raise AssertionError("no state of the accumulators fits what was seen")
+        _, self.parity = states[0]
+        self.parity_alternatives = [(undone - states[0][0], model) for undone, model in states[1:]]
+
+    def fork_parity(self, job):
+        """An abort that meets a member's decision: the member's commit may not have happened."""
+        if job.id not in self.parity.commits_of:
+            return
+        forks = []
+        for undone, model in [(frozenset(), self.parity)] + self.parity_alternatives:
+            other = model.copy()
+            other.undo_commit(job.id)
+            forks.append((undone | {job.id}, other))
+        self.parity_alternatives += forks
+
+    def parity_read(self, address, seen=None):
+        """PAR_STATUS or PAR_COUNTS over every state the accumulators may be in; a seen value
+        keeps only the states that give it."""
+        offset = address - par.REG_PAR_STATUS
+        acc = (offset % 16) // 4
+
+        def value(model):
+            return model.status(acc) if offset < 16 else model.counts_word(acc)
+        values = {value(model) for model in self.parity_models()}
+        if seen is not None and seen in values:
+            self.keep_parity(lambda _undone, model: value(model) == seen)
+        if len(values) == 1:
+            return Value(values.pop())
+        return Value(choices=values, reason="an abort met a member's commit")
+
+    def combine_state(self, job):
+        """The one state of the accumulator that a combine decodes with."""
+        if self.parity_alternatives:
+            acc = job.par_acc
+            images = {(m.accs[acc].counts(), m.accs[acc].fresh,
+                       m.accs[acc].image().tobytes()) for m in self.parity_models()}
+            if len(images) > 1:
+                raise ValueError(f"accumulator {acc} is in one of {len(images)} states; a read "
+                                 "of its counts must tell them apart before a combine")
+        return self.parity
+
     def member_stream(self, job, step, x, crc_ok, failed=False):
+        for model in self.parity_alternatives_only():
+            model.stream(job.id, job.par_acc, step, x, crc_ok, failed)
         verdict = self.parity.stream(job.id, job.par_acc, step, x, crc_ok, failed)
         self.count("par_commits" if verdict.committed else "par_drops")
         return verdict
@@ -1100,7 +1161,8 @@ class BlockModel:
             del job.outputs[job.outputs.index(output) + 1:]
             del record.outputs[record.outputs.index(output) + 1:]
             if self.is_member(job) and not (output.verdict and output.verdict.committed):
-                self.parity.undo_commit(job.id)
+                for model in self.parity_models():
+                    model.undo_commit(job.id)
         job.step = record.step
         self.finish(job, STATUS_DMA_ERROR)
 
@@ -1121,6 +1183,8 @@ class BlockModel:
                 job.expected["status"] = Value(choices={decided, STATUS_ABORTED},
                                                reason="abort raced the decode")
                 self.widen(job, prefixes + [self.prefix(job)])
+                if self.is_member(job):
+                    self.fork_parity(job)
             return
         self.finish(job, STATUS_ABORTED)
         self.widen(job, prefixes + [self.prefix(job)])
@@ -1187,14 +1251,19 @@ class BlockModel:
         job.expected = expected
         job.done = True
 
-    def entered_queue(self, job):
-        """The completion of a job left the table: release its id and bank references."""
+    def entered_queue(self, job, seen_status=None):
+        """The completion of a job left the table: release its id and bank references. The
+        status seen in the record, when given, tells whether an aborted member committed."""
         if job.reject_reason is None:
             self.tables[job.sub["profile"]].refcount[job.binding.profile_bank] -= 1
             self.tables[TABLE_LLR].refcount[job.binding.llr_bank] -= 1
             self.tables[TABLE_RETRY].refcount[job.binding.retry_bank] -= 1
             if self.parity_on and job.par_role != par.ROLE_NONE:
+                for model in self.parity_alternatives_only():
+                    model.free(job.id, job.par_role, job.par_acc)
                 job.par_record = self.parity.free(job.id, job.par_role, job.par_acc)
+                if seen_status is not None and seen_status != STATUS_ABORTED:
+                    self.keep_parity(lambda undone, _model: job.id not in undone)
         if job.expected["status"].exact == STATUS_UNCORRECTABLE:
             self.count("uncorrectable")
         elif job.expected["status"].choices and STATUS_UNCORRECTABLE in job.expected["status"].choices:
