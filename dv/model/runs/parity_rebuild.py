@@ -140,10 +140,9 @@ def calibrate(options, profile, maps):
 
 
 def run_batch(task):
-    options, trials, weights = task
+    options, trials, weight_sets = task
     profile = Profile.load(options.profile)
     maps = {"healthy": die_map(options.healthy_rber), "failing": die_map(options.rber)}
-    word = parity.map_word(maps["failing"].one_sense, maps["failing"].three_sense, weights)
     words = parity.words_of(profile.n)
     batch = build_batch(options, profile, trials)
     streams = member_streams(options, profile, batch, maps)
@@ -161,42 +160,50 @@ def run_batch(task):
 
     # combines: k failed members with the target sensed, and the target's read lost
     cases = [(f"failed {k}", k, False) for k in FAILED_CASES] + [("read lost", 0, True)]
-    for name, k, lost in cases:
-        llrs, admitted, info = [], [], []
-        for number, entry in enumerate(batch):
-            members = []
-            for position, index in enumerate(entry["others"]):
-                kind = "failing" if position < k else "healthy"
-                members.append(streams[(number, kind, index)])
-            model = accumulate(members)
-            acc = model.accs[0]
-            reason = model.admission_refusal(parity.ROLE_COMBINE, 0, int(lost), words, word)
-            weight = model.weight(0, word)
-            target = entry["stripe"].members[entry["target"]]
-            info.append((target, acc.counts(), weight, reason))
-            if reason is None:
-                reads = None if lost else entry["target_reads"]
-                llrs.append(parity.combining_llrs(word, reads, acc.image_bits(profile.n),
-                                                  weight))
-                admitted.append(number)
-        results = {}
-        if llrs:
-            success, x, iterations, _ = soft.decode_fixed_batch(profile, np.array(llrs),
-                                                                options.budget)
-            results = {n: (s, d, i) for n, s, d, i in zip(admitted, success, x, iterations)}
-        rows[name] = []
-        for number, (target, counts, weight, reason) in enumerate(info):
-            if reason is not None:
-                rows[name].append(dict(error=True, wrong=False, iterations=0, failed=counts[1],
-                                       lost=counts[2], weight=weight, rejected=reason))
-                continue
-            ok, decided, used = results[number]
-            passed = ok and crc.check(profile, decided, None, even=target.even)[0]
-            exact = bool((decided == target.x).all())
-            rows[name].append(dict(error=not (passed and exact), wrong=passed and not exact,
-                                   iterations=int(used), failed=counts[1], lost=counts[2],
-                                   weight=weight, rejected=None))
+    for set_index, weights in enumerate(weight_sets):
+        word = parity.map_word(maps["failing"].one_sense, maps["failing"].three_sense, weights)
+        for name, k, lost in cases:
+            combine_case(options, profile, batch, streams, rows, word, words,
+                         name if set_index == 0 else f"{name} {weights}", k, lost)
     return rows
+
+
+def combine_case(options, profile, batch, streams, rows, word, words, name, k, lost):
+    """Combines of the batch with k failed members, the target sensed or its read lost."""
+    llrs, admitted, info = [], [], []
+    for number, entry in enumerate(batch):
+        members = []
+        for position, index in enumerate(entry["others"]):
+            kind = "failing" if position < k else "healthy"
+            members.append(streams[(number, kind, index)])
+        model = accumulate(members)
+        acc = model.accs[0]
+        reason = model.admission_refusal(parity.ROLE_COMBINE, 0, int(lost), words, word)
+        weight = model.weight(0, word)
+        target = entry["stripe"].members[entry["target"]]
+        info.append((target, acc.counts(), weight, reason))
+        if reason is None:
+            reads = None if lost else entry["target_reads"]
+            llrs.append(parity.combining_llrs(word, reads, acc.image_bits(profile.n),
+                                              weight))
+            admitted.append(number)
+    results = {}
+    if llrs:
+        success, x, iterations, _ = soft.decode_fixed_batch(profile, np.array(llrs),
+                                                            options.budget)
+        results = {n: (s, d, i) for n, s, d, i in zip(admitted, success, x, iterations)}
+    rows[name] = []
+    for number, (target, counts, weight, reason) in enumerate(info):
+        if reason is not None:
+            rows[name].append(dict(error=True, wrong=False, iterations=0, failed=counts[1],
+                                   lost=counts[2], weight=weight, rejected=reason))
+            continue
+        ok, decided, used = results[number]
+        passed = ok and crc.check(profile, decided, None, even=target.even)[0]
+        exact = bool((decided == target.x).all())
+        rows[name].append(dict(error=not (passed and exact), wrong=passed and not exact,
+                               iterations=int(used), failed=counts[1], lost=counts[2],
+                               weight=weight, rejected=None))
 
 
 def summary(name, rows):
@@ -204,7 +211,7 @@ def summary(name, rows):
     errors = sum(r["error"] for r in rows)
     wrong = sum(r["wrong"] for r in rows)
     mean = sum(r["iterations"] for r in rows) / count
-    line = f"{name:10s} frame errors {errors:4d} of {count} (FER {errors / count:.4f}), " \
+    line = f"{name:24s} frame errors {errors:4d} of {count} (FER {errors / count:.4f}), " \
            f"wrong words passing the check {wrong}, mean iterations {mean:.1f}"
     if rows[0]["failed"] is not None:
         failed = {}
@@ -228,6 +235,8 @@ def main(argv=None):
     parser.add_argument("--budget", type=int, default=30)
     parser.add_argument("--weights", type=int, nargs=4, default=None,
                         help="weights for 0 to 3 failed members; calibrated when not given")
+    parser.add_argument("--also", nargs="*", default=[],
+                        help="further weight sets, each as w0,w1,w2,w3, run on the same stripes")
     parser.add_argument("--calibration-trials", type=int, default=30)
     parser.add_argument("--batch", type=int, default=25)
     parser.add_argument("--jobs", type=int, default=1)
@@ -256,7 +265,8 @@ def main(argv=None):
 
     chunks = [range(s, min(s + options.batch, options.trials))
               for s in range(0, options.trials, options.batch)]
-    tasks = [(options, chunk, weights) for chunk in chunks]
+    weight_sets = [weights] + [[int(v) for v in text.split(",")] for text in options.also]
+    tasks = [(options, chunk, weight_sets) for chunk in chunks]
     if options.jobs > 1:
         with multiprocessing.Pool(options.jobs) as pool:
             parts = pool.map(run_batch, tasks)
