@@ -372,9 +372,10 @@ def burst_violations(awid, address, length, size, burst, cache, prot):
     return broken
 
 
-def ring_record(cpl_word, phase):
-    """The 64 bytes of one ring entry."""
-    body = bytearray(cpl_word.to_bytes(20, "little")) + bytearray(44)
+def ring_record(cpl_word, phase, width=CPL.width):
+    """The 64 bytes of one ring entry; with parity the completion takes bytes 0 to 22."""
+    size = -(-width // 8)
+    body = bytearray(cpl_word.to_bytes(size, "little")) + bytearray(RING_RECORD_BYTES - size)
     body[63] = 0x80 if phase else 0
     return bytes(body)
 

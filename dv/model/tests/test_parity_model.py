@@ -732,3 +732,30 @@ def test_model_without_the_feature():
     assert set(job.expected) == {name for name, _ in block.CPL.fields}
     assert job.expected["status"].exact == block.STATUS_OK
     assert plain.parity is None and 0x0D8 not in plain.registers
+
+
+def test_ring_record_holds_the_counts():
+    word = block.PAR_CPL.pack(job=5, par_added=7, par_failed=8, par_lost=9)
+    record = block.ring_record(word, 1, block.PAR_CPL.width)
+    assert record[20:23] == bytes([7, 8, 9]) and record[63] == 0x80 and len(record) == 64
+    assert record[:20] == block.ring_record(word & ((1 << 154) - 1), 1)[:20]
+
+
+def test_parity_page_mark_with_every_role():
+    profile = small()
+    model = new_model({0: profile})
+    stripe = Stripe(profile, 2, seed=40)
+    _, _, record = run_job(model, submission(1, even=1), clean_reads(stripe.parity.x))
+    assert record["status"] == block.STATUS_OK and record["miscorrections"] == 0
+    _, _, record = run_job(model, submission(2), clean_reads(stripe.parity.x))
+    assert record["status"] == block.STATUS_UNCORRECTABLE and record["miscorrections"] == 3
+    _, _, record = run_job(model, submission(3, even=1), clean_reads(stripe.members[0].x))
+    assert record["status"] == block.STATUS_UNCORRECTABLE
+
+    # the marked parity page as a member is added, and unmarked it is counted failed
+    model.reg_write(parity.REG_PAR_OPEN, 0)
+    model.reg_write(parity.REG_PAR_OPEN, 1)
+    run_job(model, submission(4, role=ROLE_MEMBER, acc=0, even=1), clean_reads(stripe.parity.x))
+    run_job(model, submission(5, role=ROLE_MEMBER, acc=1), clean_reads(stripe.parity.x))
+    assert model.parity.accs[0].counts() == (1, 0, 0)
+    assert model.parity.accs[1].counts() == (0, 1, 0)
