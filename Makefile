@@ -194,7 +194,9 @@ TEST_ORDER := $(filter $(TEST_SHARDS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),
 $(foreach suite,$(SUITES),$(eval $(addprefix test-shard/,$(suite_shards.$(suite))): test-clean/$(suite)))
 endif
 
-test: $(addprefix test-clean/,$(SUITES)) $(addprefix test-shard/,$(TEST_ORDER))
+# the model's own checks run with the whole suite list, not with a mutant's single suite
+test: $(addprefix test-clean/,$(SUITES)) $(addprefix test-shard/,$(TEST_ORDER)) \
+  $(if $(filter-out $(SUITES),$(TEST_SUITES))$(TEST_MODULES)$(TEST_FILTER),,model-tests)
 	@$(PYTHON) dv/tests/check_results.py --results $(TEST_DIR) \
 	  $(addprefix --known-failures ,$(KNOWN_FAILURES)) $(if $(TEST_FILTER),--filtered) $(SUITES)
 
@@ -375,7 +377,7 @@ parity-rebuild:
 	$(PYTHON) dv/model/runs/parity_rebuild.py --profile dv/tests/cases/profiles/z128.json \
 	  --trials 300 --rber 0.016
 
-# checks of the reference model itself, outside CI
+# checks of the reference model itself
 model-tests:
 	@mkdir -p $(BUILD)/model
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests --junitxml=$(BUILD)/model/tests.xml
