@@ -442,20 +442,9 @@ module kyl_regs
       case (apb_state)
         APB_IDLE: begin
           if (setup) begin
-            apb_prdata <= response_data;
-            apb_error  <= response_error;
-            if (apb_pwrite && remote && !decode_error) begin
+            apb_error <= response_error;
+            if ((apb_pwrite && remote && !decode_error) || (!apb_pwrite && window_word)) begin
               apb_state <= APB_REMOTE;
-              if (word == ADDR_TBL_DATA2) begin
-                owner <= OWNER_TABLE;
-              end else if (word == ADDR_COMMIT) begin
-                owner <= OWNER_COMMIT;
-              end else begin
-                owner <= OWNER_ABORT;
-              end
-            end else if (!apb_pwrite && window_word) begin
-              apb_state <= APB_REMOTE;
-              owner     <= OWNER_TRACK;
             end else begin
               apb_state <= APB_RESPOND;
             end
@@ -465,9 +454,8 @@ module kyl_regs
           if (owner_done) begin
             apb_state <= APB_IDLE;
           end else if (owner_ack) begin
-            apb_prdata <= window_value;
-            apb_error  <= 1'b0;
-            apb_state  <= APB_RESPOND;
+            apb_error <= 1'b0;
+            apb_state <= APB_RESPOND;
           end
         end
         default: begin
@@ -475,6 +463,28 @@ module kyl_regs
           apb_state <= APB_IDLE;
         end
       endcase
+
+      // owner and read data are loaded by separate statements outside the state case, because
+      // loads in exclusive branches leave an x default in the equivalence reference
+      if (access_read && window_word) begin
+        owner <= OWNER_TRACK;
+      end
+      if (access_write && !decode_error && (word == ADDR_ABORT)) begin
+        owner <= OWNER_ABORT;
+      end
+      if (access_write && !decode_error && (word == ADDR_COMMIT)) begin
+        owner <= OWNER_COMMIT;
+      end
+      if (access_write && !decode_error && (word == ADDR_TBL_DATA2)) begin
+        owner <= OWNER_TABLE;
+      end
+
+      if ((apb_state == APB_REMOTE) && !owner_done && owner_ack) begin
+        apb_prdata <= window_value;
+      end
+      if (setup) begin
+        apb_prdata <= response_data;
+      end
     end
   end
 
