@@ -153,6 +153,12 @@ time at two units at a time, on a machine that other jobs shared, and the larges
 that had x defaults on earlier RTL (32 in all, 14 of them in ``kyl_soft_core``) were rewritten
 in the register forms above.
 
+The tracking registers, added to ``kyl_regs`` after commit e636d53, loaded the slave's ``owner``
+and ``apb_prdata`` in branches that exclude each other, which gave its reference two x defaults.
+Both registers are now loaded by separate ``if`` statements. On the RTL of commit 2ac4993,
+``make equiv UNIT=kyl_regs`` proved the unit's netlist of 5,819 cells with no x default, in 0:01
+of synthesis and 0:04 of proof.
+
 ``make equiv-routed`` proves the routed netlists in the same way, with the stages of the unit's
 own synthesis as hints. It reads each unit's routed netlist from the layout's results under
 ``build/pnr`` (``ROUTED_DIR``), or from ``ROUTED_NETLIST_<unit>``, and fails a unit that has none
@@ -183,9 +189,10 @@ with a message that names the missing file.
      - 4:42
 
 The cell counts of the routed netlists include the buffers that layout added and the unit's macros.
-Every layout was made on the RTL of commit e636d53. The proofs ran one at a time beside layouts
-and other jobs, so their times are longer than those of an idle machine. The soft core's proof
-peaked at 3.5 GB.
+Every layout of the table was made on the RTL of commit e636d53. The proofs ran one at a time
+beside layouts and other jobs, so their times are longer than those of an idle machine. The soft
+core's proof peaked at 3.5 GB. ``make equiv-routed UNIT=kyl_regs`` proved the routed netlist of
+the registers (9,668 cells), laid out with ``make pnr-unit`` on the RTL of commit 2ac4993, in 0:03.
 
 Gate-level simulation
 ---------------------
