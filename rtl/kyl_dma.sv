@@ -48,6 +48,8 @@ module kyl_dma
   localparam int unsigned OUTSTANDING = int'(CFG.dma_outstanding);
   localparam int unsigned STEP_DEPTH = (OUTSTANDING > 2) ? OUTSTANDING : 2;
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
+  localparam int unsigned STEP_LEVEL_W = $clog2(STEP_DEPTH + 1);
+  localparam int unsigned SLICE_DEPTH = 2;
   localparam int unsigned MAX_BURST = 16;
   localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int unsigned PAGE_BEATS_W = $clog2(PAGE_BEATS + 1);
@@ -215,27 +217,57 @@ module kyl_dma
 
   // issue, ring writes between bursts
   logic [OUTSTANDING_W-1:0] outstanding;
-  logic                     credit;
+  logic [OUTSTANDING_W-1:0] outstanding_next;
   logic                     step_push_ready;
-  logic                     ring_turn;
+  logic [ STEP_LEVEL_W-1:0] step_level;
   logic                     data_fire;
   logic                     ring_fire;
   logic                     b_fire;
   logic                     data_b;
 
-  assign credit        = (outstanding < OUTSTANDING_W'(OUTSTANDING));
-  assign ring_turn     = ring_wr_valid && burst_start;
-  assign ring_wr_ready = ring_turn && aw_push_ready && w_push_ready && credit;
-  assign ring_fire     = ring_wr_valid && ring_wr_ready;
+  assign data_fire        = wr_valid && wr_ready;
+  assign ring_fire        = ring_wr_valid && ring_wr_ready;
+  assign outstanding_next = outstanding + OUTSTANDING_W'(aw_push_valid) - OUTSTANDING_W'(b_fire);
+
+  // Both readies are flops, set for the next cycle from the room that the address and data skid
+  // buffers, the write credit and the step queue keep after this cycle. A data beat waits for
+  // step queue room even when it is not the last of its step, because the flop cannot see it.
+  burst_len_t                    burst_left_next;
+  logic                          burst_start_next;
+  logic                          aw_room_next;
+  logic                          w_room_next;
+  logic                          credit_next;
+  logic       [STEP_LEVEL_W-1:0] step_level_next;
+  logic                          ring_turn_next;
 
   always_comb begin
-    wr_ready = !ring_turn && (!wr_last || step_push_ready);
-    if (!skip) begin
-      wr_ready = wr_ready && w_push_ready && (!burst_start || (aw_push_ready && credit));
+    burst_left_next = burst_left;
+    if (data_fire && !skip) begin
+      burst_left_next = burst_start ? burst_len - 1'b1 : burst_left - 1'b1;
     end
   end
 
-  assign data_fire = wr_valid && wr_ready;
+  assign burst_start_next = (burst_left_next == '0);
+  assign aw_room_next = !m_axi_awvalid || m_axi_awready || (aw_push_ready && !aw_push_valid);
+  assign w_room_next = !m_axi_wvalid || m_axi_wready || (w_push_ready && !w_push_valid);
+  assign credit_next = (outstanding_next < OUTSTANDING_W'(OUTSTANDING));
+  assign step_level_next = step_level + STEP_LEVEL_W'(data_fire && wr_last) -
+      STEP_LEVEL_W'(out_done_valid && out_done_ready);
+
+  // a ring write offered in the cycle before a burst boundary goes ahead of the data there
+  assign ring_turn_next = ring_wr_valid && !ring_fire && burst_start_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_wr_ready <= 1'b0;
+      wr_ready      <= 1'b0;
+    end else begin
+      ring_wr_ready <= ring_turn_next && aw_room_next && w_room_next && credit_next;
+      wr_ready <= !ring_turn_next && w_room_next &&
+          (step_level_next != STEP_LEVEL_W'(STEP_DEPTH)) &&
+          (!burst_start_next || (aw_room_next && credit_next));
+    end
+  end
 
   always_comb begin
     aw_push_valid = 1'b0;
@@ -274,9 +306,7 @@ module kyl_dma
       beat_index  <= wr_last ? '0 : beat_index + 1'b1;
       first_beat  <= wr_last;
       step_bursts <= wr_last ? '0 : step_bursts + beat_count_t'(burst_start && !skip);
-      if (!skip) begin
-        burst_left <= burst_start ? burst_len - 1'b1 : burst_left - 1'b1;
-      end
+      burst_left  <= burst_left_next;
     end
   end
 
@@ -292,16 +322,15 @@ module kyl_dma
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
-    end else if (aw_push_valid != b_fire) begin
-      outstanding <= aw_push_valid ? outstanding + 1'b1 : outstanding - 1'b1;
+    end else begin
+      outstanding <= outstanding_next;
     end
   end
 
   // steps waiting for their responses
-  step_entry_t                            step_push_data;
-  logic                                   step_valid;
-  logic        [$clog2(STEP_DEPTH+1)-1:0] step_level;
-  step_entry_t                            step_head;
+  step_entry_t step_push_data;
+  logic        step_valid;
+  step_entry_t step_head;
 
   always_comb begin
     step_push_data.job        = wr_hdr.job;
@@ -353,17 +382,36 @@ module kyl_dma
     end
   end
 
-  // checks arrive in step order, usually well before the last response
-  assign out_done_valid      = head_complete && check_valid;
-  assign check_ready         = out_done_valid && out_done_ready;
+  // Checks arrive in step order, usually well before the last response, and wait in a receive
+  // slice, so check_ready leaves a flop and a check can meet its step in any cycle.
+  logic       held_check_valid;
+  logic       held_check_ready;
+  kyl_check_t held_check;
+
+  kyl_rx_slice #(
+      .T    (kyl_check_t),
+      .DEPTH(SLICE_DEPTH)
+  ) u_check_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (check_valid),
+      .in_ready (check_ready),
+      .in_data  (check_data),
+      .out_valid(held_check_valid),
+      .out_ready(held_check_ready),
+      .out_data (held_check)
+  );
+
+  assign out_done_valid      = head_complete && held_check_valid;
+  assign held_check_ready    = out_done_valid && out_done_ready;
   assign out_done.job        = step_head.job;
-  assign out_done.crc_ok     = check_data.crc_ok;
+  assign out_done.crc_ok     = held_check.crc_ok;
   assign out_done.dma_error  = head_error;
   assign out_done.decoder    = step_head.decoder;
   assign out_done.iterations = step_head.iterations;
   assign out_done.suspended  = step_head.suspended;
-  assign out_done.corr_0to1  = check_data.corr_0to1;
-  assign out_done.corr_1to0  = check_data.corr_1to0;
+  assign out_done.corr_0to1  = held_check.corr_0to1;
+  assign out_done.corr_1to0  = held_check.corr_1to0;
 
   assign evt_dma_error       = data_b && m_axi_bresp[1];
   assign ring_rsp_valid      = b_fire && (m_axi_bid == RING_ID);
@@ -373,7 +421,7 @@ module kyl_dma
   logic unused_fields;
 
   assign unused_fields = ^{wr_hdr.core, wr_hdr.slot, wr_hdr.profile, wr_hdr.bank, wr_hdr.step,
-                           m_axi_bresp[0], step_level};
+                           m_axi_bresp[0]};
 
 `ifndef SYNTHESIS
   // data input
@@ -414,6 +462,29 @@ module kyl_dma
   ))
   else $error("kyl_dma: ring write changed while waiting");
 
+  // registered readies
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_ready && ring_wr_ready))
+  else $error("kyl_dma: data and ring readies high together");
+  assert property (@(posedge clk) disable iff (!rst_n) ring_wr_ready |-> ring_wr_valid)
+  else $error("kyl_dma: ring ready without a waiting ring write");
+  assert property (@(posedge clk) disable iff (!rst_n) ring_fire |-> burst_start)
+  else $error("kyl_dma: ring write taken inside a burst");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    burst_start && $past(ring_wr_valid && !ring_fire) |-> !data_fire)
+  else $error("kyl_dma: data beat ahead of a ring write waiting at a burst boundary");
+  assert property (@(posedge clk) disable iff (!rst_n) data_fire && wr_last |-> step_push_ready)
+  else $error("kyl_dma: step queue overflow");
+
+  // check input and its slice
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_valid && !check_ready |=> check_valid && $stable(
+      check_data
+  ))
+  else $error("kyl_dma: check changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_check_valid && held_check_ready |-> head_complete && out_done_ready)
+  else $error("kyl_dma: check taken without the out_done of its step");
+
   // bursts
   assert property (@(posedge clk) disable iff (!rst_n)
     aw_push_valid |->
@@ -428,6 +499,9 @@ module kyl_dma
   else $error("kyl_dma: data queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) !(ring_fire && data_fire))
   else $error("kyl_dma: ring write inside a data beat");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_push_valid |-> outstanding < OUTSTANDING_W'(OUTSTANDING))
+  else $error("kyl_dma: burst issued without a write credit");
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_W'(OUTSTANDING))
   else $error("kyl_dma: outstanding count out of range");
 

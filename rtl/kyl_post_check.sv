@@ -659,13 +659,9 @@ module kyl_post_check
   else $error("kyl_post_check: partial beat before the last");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {in_valid, sb_req_ready, check_ready}
+      {in_valid, sb_req_ready, wr_ready, check_ready}
   ))
   else $error("kyl_post_check: unknown handshake input");
-
-  // the write master's ready may depend on the beat, so it is known only with valid
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !$isunknown(wr_ready))
-  else $error("kyl_post_check: unknown wr_ready");
 `endif
 
 endmodule
