@@ -830,7 +830,7 @@ result or the end of its output. A read ends when the last packet it requested e
 at ingest, at most 4 cycles after that packet's last beat, and the cycles in which its completion
 waits behind other events of the job table count as wait. Execution cycles count every cycle from
 the dispatch of a step to its decode result or, for a successful decode, to the end of its output,
-which is the later of its last write response and the end of its CRC check. The check ends 8 cycles
-after the core's last word, so the output ends at most 32 cycles after the last write response
+which is the later of its last write response and the end of its CRC check. The check ends 9 cycles
+after the core's last word, so the output ends at most 33 cycles after the last write response
 unless the sense buffer or the AXI write channel stalls the tail of the stream. Cycles in which the job waits for sense data count in neither. Both totals are
 32-bit and saturate.

@@ -140,8 +140,17 @@ of AW by more than the slave allows.
      - low past the data on the step's last beat
      - all high
 
-A ring write is placed only between data bursts, and it goes first when both wait there. At most
-``CFG.dma_outstanding`` writes of either id have an address issued and no response.
+A ring write is placed only between data bursts, and it goes first when it waited there in the
+cycle before the boundary. At most ``CFG.dma_outstanding`` writes of either id have an address
+issued and no response.
+
+The data ready and the ring ready are flops, set for the next cycle from the room that the address
+and data skid buffers, the write credit and the step queue will have after the pushes and pops of
+the current cycle, and from whether the next beat starts a burst. Data beats flow at one per cycle
+while the bus takes them, and a beat is accepted in the cycle it is offered whenever the unit has
+room. A beat waits while the step queue is full, also when it is not the last of its step. A ring
+write is accepted no earlier than the cycle after it is offered, so the completion queue can issue
+one ring write every three cycles.
 
 Response tracking
 ~~~~~~~~~~~~~~~~~
@@ -150,7 +159,9 @@ Responses of one id return in order, so every data response belongs to the oldes
 waits for one. The write master counts them against that step. A step enters the step queue with
 its burst count at its last beat, and it is complete when that many responses have arrived. It
 then waits for its check, and sends ``out_done`` with ``dma_error`` set if any response was SLVERR
-or DECERR. ``bready`` is low while a complete step waits, so that a response of the next step is
+or DECERR. The checks enter a receive slice of two entries (``kyl_rx_slice``), so ``check_ready``
+is a flop and a check can complete an ``out_done`` from the cycle after it is taken. The slice
+passes one check a cycle, so an ``out_done`` can follow another in the next cycle. ``bready`` is low while a complete step waits, so that a response of the next step is
 never counted against it. ``evt_dma_error`` pulses for each data response with an error, and ring
 responses go straight back to the completion queue.
 

@@ -505,6 +505,12 @@ allows, so ``retry_offset`` and ``retry_length`` stay unregistered. Recovery dri
 fill. Ingest takes the arm into an input register before its slot states and drives
 ``slot_done_valid`` from a flop.
 
+The write master drives ``wr_ready`` and ``ring_wr_ready`` from flops, set one cycle ahead from the
+room that its bus queues, its write credit and its step queue will have. It takes the checks into a
+receive slice of two entries, so ``check_ready`` leaves a flop and ``check_valid`` and
+``check_data`` enter flops as well. The cycles that these registers add are given in Kyllini-LDPC
+output path, section Write master.
+
 .. list-table::
    :header-rows: 1
 
@@ -639,7 +645,7 @@ fill. Ingest takes the arm into an input register before its slot states and dri
    * - ``check_ready``
      - ``kyl_dma``
      - ``kyl_post_check``
-     - neither
+     - driver
    * - ``evt_dma_error``
      - ``kyl_dma``
      - ``kyl_regs``
@@ -663,11 +669,11 @@ fill. Ingest takes the arm into an input register before its slot states and dri
    * - ``ring_wr_ready``
      - ``kyl_dma``
      - ``kyl_cpl``
-     - neither
+     - driver
    * - ``wr_ready``
      - ``kyl_dma``
      - ``kyl_post_check``
-     - neither
+     - driver
    * - ``core_free``
      - ``kyl_hard_core``
      - ``kyl_sched``
@@ -1023,11 +1029,11 @@ fill. Ingest takes the arm into an input register before its slot states and dri
    * - ``check_data``
      - ``kyl_post_check``
      - ``kyl_dma``
-     - driver
+     - both
    * - ``check_valid``
      - ``kyl_post_check``
      - ``kyl_dma``
-     - driver
+     - both
    * - ``sb_req``
      - ``kyl_post_check``
      - ``kyl_sense_buf``
