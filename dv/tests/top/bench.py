@@ -34,9 +34,11 @@ RING_BASE = 0x2_0000_0000
 DATA_ID = 0
 RING_ID = 1
 
-# ingest to eligible, and last B to end of output, as slack of the time accounting bounds
+# ingest to eligible, and last B to end of output, as slack of the time accounting bounds; the
+# output slack is the bound of the interface document (Time accounting) on the end of an output
+# after its last write response
 ELIGIBLE_SLACK = 16
-OUTPUT_SLACK = 32
+OUTPUT_SLACK = 33
 
 RESET_LOW_OUTPUTS = ["sub_ready", "cpl_valid", "sreq_valid", "s_axis_tready", "m_axi_awvalid",
                      "m_axi_wvalid", "m_axi_bready", "apb_pready"]
