@@ -147,8 +147,7 @@ issued and no response.
 The data ready and the ring ready are flops, set for the next cycle from the room that the address
 and data skid buffers, the write credit and the step queue will have after the pushes and pops of
 the current cycle, and from whether the next beat starts a burst. Data beats flow at one per cycle
-while the bus takes them, and a beat is accepted in the cycle it is offered whenever the unit has
-room. A beat waits while the step queue is full, also when it is not the last of its step. A ring
+while the bus takes them, and the flop adds no cycle to their path. A beat waits while the step queue is full, also when it is not the last of its step. A ring
 write is accepted no earlier than the cycle after it is offered, so the completion queue can issue
 one ring write every three cycles.
 
@@ -161,9 +160,10 @@ its burst count at its last beat, and it is complete when that many responses ha
 then waits for its check, and sends ``out_done`` with ``dma_error`` set if any response was SLVERR
 or DECERR. The checks enter a receive slice of two entries (``kyl_rx_slice``), so ``check_ready``
 is a flop and a check can complete an ``out_done`` from the cycle after it is taken. The slice
-passes one check a cycle, so an ``out_done`` can follow another in the next cycle. ``bready`` is low while a complete step waits, so that a response of the next step is
-never counted against it. ``evt_dma_error`` pulses for each data response with an error, and ring
-responses go straight back to the completion queue.
+passes one check a cycle, so an ``out_done`` can follow another in the next cycle. ``bready`` is
+low while a complete step waits, so that a response of the next step is never counted against it.
+``evt_dma_error`` pulses for each data response with an error, and ring responses go straight back
+to the completion queue.
 
 Completion queue and ring
 -------------------------
