@@ -688,6 +688,12 @@ registers the header of every core in every cycle. A beat takes the registered h
 so a core must hold the header of a stream from the cycle before its first beat, as Kyllini-LDPC
 output path, section Arbitration, describes.
 
+The write master drives ``wr_ready`` and ``ring_wr_ready`` from flops, set one cycle ahead from the
+room that its bus queues, its write credit and its step queue will have. It takes the checks into a
+receive slice of two entries, so ``check_ready`` leaves a flop and ``check_valid`` and
+``check_data`` enter flops as well. The cycles that these registers add are given in Kyllini-LDPC
+output path, section Write master.
+
 .. list-table::
    :header-rows: 1
 
@@ -822,7 +828,7 @@ output path, section Arbitration, describes.
    * - ``check_ready``
      - ``kyl_dma``
      - ``kyl_post_check``
-     - neither
+     - driver
    * - ``evt_dma_error``
      - ``kyl_dma``
      - ``kyl_regs``
@@ -846,11 +852,11 @@ output path, section Arbitration, describes.
    * - ``ring_wr_ready``
      - ``kyl_dma``
      - ``kyl_cpl``
-     - neither
+     - driver
    * - ``wr_ready``
      - ``kyl_dma``
      - ``kyl_post_check``
-     - neither
+     - driver
    * - ``core_free``
      - ``kyl_hard_core``
      - ``kyl_sched``
@@ -1206,11 +1212,11 @@ output path, section Arbitration, describes.
    * - ``check_data``
      - ``kyl_post_check``
      - ``kyl_dma``
-     - driver
+     - both
    * - ``check_valid``
      - ``kyl_post_check``
      - ``kyl_dma``
-     - driver
+     - both
    * - ``sb_req``
      - ``kyl_post_check``
      - ``kyl_sense_buf``
