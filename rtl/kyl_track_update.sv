@@ -68,37 +68,26 @@ module kyl_track_update
     return '{found: found[0], block: block[0]};
   endfunction
 
-  // round robin over the dirty marks
-  logic    [GROUPS-1:0] dirty;
-  index_t               pointer;
-  block_t               pointer_block;
-  offset_t              pointer_offset;
-
-  assign pointer_block  = pointer[INDEX_W-1:BLOCK_W];
-  assign pointer_offset = pointer[BLOCK_W-1:0];
+  // Round robin over the dirty marks. The pointer is kept decoded, as the offsets of its block
+  // at or after it, its block and the blocks after it, so that the search starts at flops and the
+  // next decode is chosen per block beside the choice of the block.
+  logic [GROUPS-1:0] dirty;
+  logic [ BLOCK-1:0] from_pointer;
+  logic [BLOCKS-1:0] at_pointer;
+  logic [BLOCKS-1:0] past_pointer;
 
   // In every block the candidate and its shift are found beside the choice of the block. The
   // pointer's block offers its first group at or after the pointer when it has one, and its
   // first group otherwise, which only the wrapped search can choose.
-  logic        [ BLOCK-1:0] from_pointer;
-  block_pick_t [BLOCKS-1:0] block_first;
-  block_pick_t [BLOCKS-1:0] block_ahead;
-  offset_t     [BLOCKS-1:0] candidate;
-  level_t      [BLOCKS-1:0] candidate_shift;
-  logic        [BLOCKS-1:0] block_dirty;
-  logic        [BLOCKS-1:0] block_later;
-  logic        [BLOCKS-1:0] at_pointer;
-  logic        [BLOCKS-1:0] past_pointer;
-
-  always_comb begin
-    for (int i = 0; i < int'(BLOCK); i++) begin
-      from_pointer[i] = (offset_t'(i) >= pointer_offset);
-    end
-    for (int b = 0; b < int'(BLOCKS); b++) begin
-      at_pointer[b]   = (block_t'(b) == pointer_block);
-      past_pointer[b] = (block_t'(b) > pointer_block);
-    end
-  end
+  block_pick_t [BLOCKS-1:0]            block_first;
+  block_pick_t [BLOCKS-1:0]            block_ahead;
+  offset_t     [BLOCKS-1:0]            candidate;
+  logic        [BLOCKS-1:0][BLOCK-1:0] candidate_onehot;
+  level_t      [BLOCKS-1:0]            candidate_shift;
+  logic        [BLOCKS-1:0]            candidate_last;
+  logic        [BLOCKS-1:0][BLOCK-1:0] candidate_after;
+  logic        [BLOCKS-1:0]            block_dirty;
+  logic        [BLOCKS-1:0]            block_later;
 
   for (genvar b = 0; b < int'(BLOCKS); b++) begin : g_block
     logic   [BLOCK-1:0] marks;
@@ -114,19 +103,43 @@ module kyl_track_update
     assign block_dirty[b] = block_first[b].found;
     assign block_later[b] = past_pointer[b] ? block_first[b].found :
         (at_pointer[b] && block_ahead[b].found);
+
+    // offsets after the candidate, every offset when the pointer moves on to the next block
+    assign candidate_last[b] = (candidate[b] == offset_t'(BLOCK - 1));
+
+    always_comb begin
+      for (int i = 0; i < int'(BLOCK); i++) begin
+        candidate_onehot[b][i] = (candidate[b] == offset_t'(i));
+        candidate_after[b][i]  = candidate_last[b] || (offset_t'(i) > candidate[b]);
+      end
+    end
   end
 
-  pick_t  ahead;
-  pick_t  first;
-  pick_t  pick;
-  index_t pick_index;
-  logic   offer;
+  pick_t              ahead;
+  pick_t              first;
+  pick_t              pick;
+  index_t             pick_index;
+  logic               offer;
+  logic  [BLOCKS-1:0] pick_block;
+  logic  [BLOCKS-1:0] pick_past;
+  logic  [BLOCKS-1:0] next_block;
+  logic  [BLOCKS-1:0] next_past;
 
   assign ahead = lowest_block(block_later);
   assign first = lowest_block(block_dirty);
   assign pick = ahead.found ? ahead : first;
   assign pick_index = {pick.block, candidate[pick.block]};
   assign offer = pick.found && (!lvl_valid || lvl_ready);
+
+  // the pointer after the pick, in its block or at the start of the next one
+  always_comb begin
+    for (int b = 0; b < int'(BLOCKS); b++) begin
+      pick_block[b] = (pick.block == block_t'(b));
+      pick_past[b]  = (block_t'(b) > pick.block);
+      next_block[b] = (block_t'(b) == block_t'(pick.block + 1'b1));
+      next_past[b]  = (block_t'(b) > block_t'(pick.block + 1'b1));
+    end
+  end
 
   // A mark in the cycle of an offer of the same group wins over the clear, so a change at the
   // end of that cycle is sent again after the offer that carries the older shift.
@@ -135,20 +148,25 @@ module kyl_track_update
       dirty <= '1;
     end else begin
       for (int g = 0; g < int'(GROUPS); g++) begin
-        dirty[g] <= mark[g] || (dirty[g] && !(offer && (pick_index == index_t'(g))));
+        dirty[g] <= mark[g] || (dirty[g] && !(offer && pick_block[g/BLOCK] &&
+                                              candidate_onehot[g/BLOCK][g%BLOCK]));
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer   <= '0;
-      lvl_valid <= 1'b0;
-      lvl_data  <= '0;
+      from_pointer <= '1;
+      at_pointer   <= BLOCKS'(1);
+      past_pointer <= ~BLOCKS'(1);
+      lvl_valid    <= 1'b0;
+      lvl_data     <= '0;
     end else begin
       lvl_valid <= offer || (lvl_valid && !lvl_ready);
       if (offer) begin
-        pointer        <= pick_index + 1'b1;
+        from_pointer   <= candidate_after[pick.block];
+        at_pointer     <= candidate_last[pick.block] ? next_block : pick_block;
+        past_pointer   <= candidate_last[pick.block] ? next_past : pick_past;
         lvl_data.group <= group_t'(pick_index);
         lvl_data.shift <= candidate_shift[pick.block];
       end
@@ -156,6 +174,41 @@ module kyl_track_update
   end
 
 `ifndef SYNTHESIS
+  // the pointer as an index, and its decode against the registers
+  index_t  pointer;
+  block_t  pointer_block;
+  offset_t pointer_offset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer <= '0;
+    end else if (offer) begin
+      pointer <= pick_index + 1'b1;
+    end
+  end
+
+  assign pointer_block  = pointer[INDEX_W-1:BLOCK_W];
+  assign pointer_offset = pointer[BLOCK_W-1:0];
+
+  logic [ BLOCK-1:0] from_expected;
+  logic [BLOCKS-1:0] at_expected;
+  logic [BLOCKS-1:0] past_expected;
+
+  always_comb begin
+    for (int i = 0; i < int'(BLOCK); i++) begin
+      from_expected[i] = (offset_t'(i) >= pointer_offset);
+    end
+    for (int b = 0; b < int'(BLOCKS); b++) begin
+      at_expected[b]   = (block_t'(b) == pointer_block);
+      past_expected[b] = (block_t'(b) > pointer_block);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (from_pointer == from_expected) && (at_pointer == at_expected) &&
+    (past_pointer == past_expected))
+  else $error("kyl_track_update: decoded pointer differs from pointer %0d", pointer);
+
   // an offer waits unchanged for lvl_ready
   logic offer_waited;
   lvl_t offer_held;
