@@ -146,13 +146,14 @@ module kyl_track
   end
 
   // Each sample learns in its check cycle which older sample of its group will still be ahead of
-  // it when it adds, so the add stage only selects.
+  // it when it adds, so the add stage only selects. The sample one stage ahead is taken only if it
+  // is still alive then, which its kill in this cycle already tells.
   always_ff @(posedge clk) begin
     if (check_take) begin
       add_sample     <= check_sample;
       add_killed     <= !check_match || check_hit;
       add_fresh      <= fresh[check_group];
-      add_hit_scale  <= add_valid && (add_group == check_group);
+      add_hit_scale  <= add_valid && (add_group == check_group) && !add_killed && !add_hit;
       add_hit_decide <= scale_valid && (scale_group == check_group);
       add_hit_write  <= ram_write && (decide_group == check_group);
     end
@@ -165,7 +166,7 @@ module kyl_track
   // A killed sample is never forwarded. A younger sample of its group is then either killed by
   // the same change or was checked after it, when the group had become fresh.
   always_comb begin
-    if (add_hit_scale && scale_alive) begin
+    if (add_hit_scale) begin
       add_base = scale_restart ? '0 : scale_acc;
     end else if (add_hit_decide && decide_alive) begin
       add_base = decide_value;
