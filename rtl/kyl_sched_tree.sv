@@ -46,16 +46,55 @@ module kyl_sched_tree
     logic earlier_since;
   } order_t;
 
-  function automatic order_t compare(stamp_t left_deadline, stamp_t left_since,
-                                     stamp_t right_deadline, stamp_t right_since);
-    stamp_t deadline_diff;
-    stamp_t since_diff;
+  // The sign of a difference is taken from two halves. The upper half is subtracted with and
+  // without the borrow of the lower one, and the borrow picks between them, so that no comparison
+  // ripples through all TIME_W bits. The parts are kept as wires, because synthesis otherwise
+  // rebuilds the full-width chain wherever its estimate allows it.
+  localparam int unsigned HALF_W = TIME_W / 2;
+
+  typedef struct packed {
+    logic low_borrow;
+    logic high_sign;
+    logic high_sign_borrowed;
+  } sign_parts_t;
+
+  typedef struct packed {
+    sign_parts_t deadline;
+    sign_parts_t since;
+  } pair_parts_t;
+
+  function automatic sign_parts_t sign_parts(stamp_t left, stamp_t right);
+    logic [HALF_W:0] low;
+    logic [TIME_W-HALF_W-1:0] high;
+    logic [TIME_W-HALF_W-1:0] high_borrowed;
+    low           = {1'b0, right[HALF_W-1:0]} - {1'b0, left[HALF_W-1:0]};
+    high          = right[TIME_W-1:HALF_W] - left[TIME_W-1:HALF_W];
+    high_borrowed = right[TIME_W-1:HALF_W] - left[TIME_W-1:HALF_W] - 1'b1;
+    return '{
+        low_borrow: low[HALF_W],
+        high_sign: high[TIME_W-HALF_W-1],
+        high_sign_borrowed: high_borrowed[TIME_W-HALF_W-1]
+    };
+  endfunction
+
+  function automatic pair_parts_t pair_parts_of(stamp_t left_deadline, stamp_t left_since,
+                                                stamp_t right_deadline, stamp_t right_since);
+    return '{
+        deadline: sign_parts(left_deadline, right_deadline),
+        since: sign_parts(left_since, right_since)
+    };
+  endfunction
+
+  function automatic logic earlier(sign_parts_t parts);
+    return parts.low_borrow ? parts.high_sign_borrowed : parts.high_sign;
+  endfunction
+
+  function automatic order_t compare(pair_parts_t parts, stamp_t left_deadline,
+                                     stamp_t right_deadline);
     order_t order;
-    deadline_diff          = right_deadline - left_deadline;
-    since_diff             = right_since - left_since;
-    order.earlier_deadline = BY_DEADLINE && deadline_diff[TIME_W-1];
+    order.earlier_deadline = BY_DEADLINE && earlier(parts.deadline);
     order.same_deadline    = !BY_DEADLINE || (right_deadline == left_deadline);
-    order.earlier_since    = since_diff[TIME_W-1];
+    order.earlier_since    = earlier(parts.since);
     return order;
   endfunction
 
@@ -102,6 +141,8 @@ module kyl_sched_tree
       if (SPAN == 4) begin : g_four
         // pair comparisons, the later entry against the earlier one: 01, 02, 03, 12, 13, 23
         (* keep = "true" *)
+        pair_parts_t [WIDTH-1:0][PAIRS-1:0] pair_parts;
+        (* keep = "true" *)
         order_t [WIDTH-1:0][PAIRS-1:0] pair_order;
         (* dont_touch = "true" *)
         logic [WIDTH-1:0][SLICES-1:0][3:0] pick_copy;
@@ -112,11 +153,16 @@ module kyl_sched_tree
             pair = 0;
             for (int left = 0; left < 4; left++) begin
               for (int right = left + 1; right < 4; right++) begin
-                pair_order[i][pair] = compare(
+                pair_parts[i][pair] = pair_parts_of(
                   g_stage[stage-1].node[4*i+left].deadline,
                   g_stage[stage-1].node[4*i+left].since,
                   g_stage[stage-1].node[4*i+right].deadline,
                   g_stage[stage-1].node[4*i+right].since
+                );
+                pair_order[i][pair] = compare(
+                  pair_parts[i][pair],
+                  g_stage[stage-1].node[4*i+left].deadline,
+                  g_stage[stage-1].node[4*i+right].deadline
                 );
                 pair++;
               end
@@ -178,17 +224,24 @@ module kyl_sched_tree
         end
       end else begin : g_two
         (* keep = "true" *)
+        pair_parts_t [WIDTH-1:0] pair_parts;
+        (* keep = "true" *)
         order_t [WIDTH-1:0] pair_order;
         (* dont_touch = "true" *)
         logic [WIDTH-1:0][SLICES-1:0] right_copy;
 
         always_comb begin
           for (int i = 0; i < WIDTH; i++) begin
-            pair_order[i] = compare(
+            pair_parts[i] = pair_parts_of(
               g_stage[stage-1].node[2*i].deadline,
               g_stage[stage-1].node[2*i].since,
               g_stage[stage-1].node[2*i+1].deadline,
               g_stage[stage-1].node[2*i+1].since
+            );
+            pair_order[i] = compare(
+              pair_parts[i],
+              g_stage[stage-1].node[2*i].deadline,
+              g_stage[stage-1].node[2*i+1].deadline
             );
             for (int slice = 0; slice < SLICES; slice++) begin
               right_copy[i][slice] = right_wins(g_stage[stage-1].node_valid[2*i],
