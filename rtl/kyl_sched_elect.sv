@@ -80,14 +80,40 @@ module kyl_sched_elect
   // the key stage adds only the age and no stage starts at the table bank select. now counts every
   // cycle, so the sum takes now + 1 for the cycle of the key stage. A swap of the scheduling table
   // reaches the keys two cycles later.
+  // The sum is built from two halves, the upper one with and without the carry of the lower one,
+  // kept as wires so that synthesis does not join them into one chain of KEY_W bits.
+  localparam int unsigned HALF_W = KEY_W / 2;
+
   logic [NUM_CLASSES-1:0][KEY_W-1:0] weighted;
   logic [NUM_CLASSES-1:0][  KEY_W:0] base;
+  logic [NUM_CLASSES-1:0][  KEY_W:0] base_next;
+  (* keep = "true" *)
+  logic [NUM_CLASSES-1:0][HALF_W:0] base_low;
+  (* keep = "true" *)
+  logic [NUM_CLASSES-1:0][KEY_W-HALF_W:0] base_high;
+  (* keep = "true" *)
+  logic [NUM_CLASSES-1:0][KEY_W-HALF_W:0] base_high_carried;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      base_low[class_index] = {1'b0, weighted[class_index][HALF_W-1:0]} + {1'b0, now[HALF_W-1:0]} +
+          1'b1;
+      base_high[class_index] = {1'b0, weighted[class_index][KEY_W-1:HALF_W]} +
+          {1'b0, now[KEY_W-1:HALF_W]};
+      base_high_carried[class_index] = {1'b0, weighted[class_index][KEY_W-1:HALF_W]} +
+          {1'b0, now[KEY_W-1:HALF_W]} + 1'b1;
+      base_next[class_index] = {
+        base_low[class_index][HALF_W] ? base_high_carried[class_index] : base_high[class_index],
+        base_low[class_index][HALF_W-1:0]
+      };
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       weighted[class_index] <= KEY_W'({{(KEY_W - WEIGHT_W) {1'b0}}, class_weight[class_index]} <<
                                       aging_shift);
-      base[class_index] <= {1'b0, weighted[class_index]} + {1'b0, now} + 1'b1;
+      base[class_index] <= base_next[class_index];
     end
   end
 
@@ -203,6 +229,13 @@ module kyl_sched_elect
       winner_in_class[class_index] ==
       (job_class[winner_job[class_index]] == job_class_e'(class_index)))
     else $error("kyl_sched_elect: class check of class %0d disagrees with the table", class_index);
+  end
+
+  // the halves give the full sum
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_base_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      base_next[class_index] == ({1'b0, weighted[class_index]} + {1'b0, now} + 1'b1))
+    else $error("kyl_sched_elect: key base of class %0d differs from its sum", class_index);
   end
 
   // winner valid is known out of reset
