@@ -174,18 +174,30 @@ module kyl_sched
     end
   end
 
-  // dispatch register and the picked job's one-hot bit beside it
+  // Dispatch register, and the picked job's one-hot bit selected behind flops of every class's
+  // one-hot id and of the picked class, so that the pick does not fan out to every job.
+  logic [NUM_CLASSES-1:0][NUM_JOBS-1:0] flight_onehot;
+  logic [NUM_CLASSES-1:0]               flight_class;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hard_dispatch_valid <= 1'b0;
-      in_flight           <= '0;
+      flight_class        <= '0;
     end else begin
       hard_dispatch_valid <= pick_valid;
-      in_flight           <= '0;
-      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        if (pick_class[class_index]) begin
-          in_flight <= winner_onehot[class_index];
-        end
+      flight_class        <= pick_class;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flight_onehot <= winner_onehot;
+  end
+
+  always_comb begin
+    in_flight = '0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (flight_class[class_index]) begin
+        in_flight = flight_onehot[class_index];
       end
     end
   end
