@@ -80,6 +80,8 @@ module kyl_hard_engine
   logic pipeline_busy;
   logic unused_params;
   z_sel_e z_sel;
+  (* dont_touch = "true" *)
+  z_sel_e z_sel_address;
   logic [LANES-1:0] active_lanes;
 
   // issue
@@ -150,7 +152,7 @@ module kyl_hard_engine
   logic [LANES-1:0] s5_x;
   logic [COL_W-1:0] s5_column;
   logic [CW_ADDR_W-1:0] s5_address;
-  logic [BANK_IDX_W-1:0] s5_bank;
+  logic [BANKS-1:0] s5_banks;
   logic s5_in_range;
   logic s5_nonzero;
 
@@ -297,11 +299,14 @@ module kyl_hard_engine
 
   assign done_weight = done_success ? '0 : weight;
 
+  // The column address takes its own copy of z_sel, so that the read of the decision memories
+  // does not wait for the copy that every lane mask and data word loads.
   always_ff @(posedge clk) begin
     if (accept) begin
-      params       <= header;
-      loaded_beats <= beats;
-      land_delay   <= LAND_DELAY_W'(HARD_D) + LAND_DELAY_W'(column_words) - 1'b1;
+      params        <= header;
+      z_sel_address <= header.hdr0.z_sel;
+      loaded_beats  <= beats;
+      land_delay    <= LAND_DELAY_W'(HARD_D) + LAND_DELAY_W'(column_words) - 1'b1;
     end
   end
 
@@ -339,7 +344,7 @@ module kyl_hard_engine
 
   // s2: column address and lane group of the word's column
   always_comb begin
-    case (z_sel)
+    case (z_sel_address)
       Z_64: begin
         s2_address = CW_ADDR_W'(s2_word.column >> 3);
         s2_bank    = s2_word.column[2:0];
@@ -504,12 +509,28 @@ module kyl_hard_engine
     end
   end
 
+  // banks of the column, decoded before the write so that its enables leave flops
+  logic [BANKS-1:0] s4_banks;
+
+  always_comb begin
+    logic [BANK_IDX_W:0] banks;
+    case (z_sel_address)
+      Z_64: banks = (BANK_IDX_W + 1)'(1);
+      Z_128: banks = (BANK_IDX_W + 1)'(2);
+      default: banks = (BANK_IDX_W + 1)'(4);
+    endcase
+    for (int bank = 0; bank < BANKS; bank++) begin
+      s4_banks[bank] = ((BANK_IDX_W + 1)'(bank) >= {1'b0, s4_bank}) &&
+          ((BANK_IDX_W + 1)'(bank) < ({1'b0, s4_bank} + banks));
+    end
+  end
+
   always_ff @(posedge clk) begin
     s5_flips    <= flips;
     s5_x        <= x_current ^ flips;
     s5_column   <= s4_column;
     s5_address  <= s4_address;
-    s5_bank     <= s4_bank;
+    s5_banks    <= s4_banks;
     s5_in_range <= ({1'b0, s4_address} < loaded_beats);
   end
 
@@ -518,18 +539,7 @@ module kyl_hard_engine
   assign x_write_address = s5_address;
   assign x_write_data = {(BEAT_W / LANES) {replicate(s5_x, z_sel)}};
 
-  always_comb begin
-    logic [BANK_IDX_W:0] banks;
-    case (z_sel)
-      Z_64: banks = (BANK_IDX_W + 1)'(1);
-      Z_128: banks = (BANK_IDX_W + 1)'(2);
-      default: banks = (BANK_IDX_W + 1)'(4);
-    endcase
-    for (int bank = 0; bank < BANKS; bank++) begin
-      x_write[bank] = s5_decide && s5_in_range && ((BANK_IDX_W + 1)'(bank) >= {1'b0, s5_bank}) &&
-          ((BANK_IDX_W + 1)'(bank) < ({1'b0, s5_bank} + banks));
-    end
-  end
+  assign x_write = {BANKS{s5_decide && s5_in_range}} & s5_banks;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -683,6 +693,8 @@ module kyl_hard_engine
   assert property (@(posedge clk) disable iff (!rst_n)
     s5_decide |-> wait_valid[WAIT_FIRST] && wait_last[WAIT_FIRST])
   else $error("kyl_hard_engine: decision without its waiting word");
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> (z_sel_address == z_sel))
+  else $error("kyl_hard_engine: address copy of z_sel differs from the profile's");
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({start, state, stop}))
   else $error("kyl_hard_engine: unknown control state");
 `endif
