@@ -56,6 +56,7 @@ module kyl_track
   logic   write_change;
   index_t write_group;
   logic   engine_change;
+  logic   engine_decides;
   level_t engine_shift;
   index_t decide_group;
 
@@ -100,7 +101,7 @@ module kyl_track
   assign check_take = check_valid && cfg.enable;
   assign check_match = (group_shift[check_group] == check_sample.read_shift);
   assign check_hit = (write_change && (write_group == check_group)) ||
-      (engine_change && (decide_group == check_group));
+      (engine_decides && (decide_group == check_group));
 
   // add, cycle e + 2
   logic                            add_valid;
@@ -161,7 +162,7 @@ module kyl_track
 
   assign add_group = add_sample.group[INDEX_W-1:0];
   assign add_hit = (write_change && (write_group == add_group)) ||
-      (engine_change && (decide_group == add_group));
+      (engine_decides && (decide_group == add_group));
 
   // A killed sample is never forwarded. A younger sample of its group is then either killed by
   // the same change or was checked after it, when the group had become fresh.
@@ -220,7 +221,7 @@ module kyl_track
 
   assign scale_alive = scale_valid && !scale_killed;
   assign scale_hit = (write_change && (write_group == scale_group)) ||
-      (engine_change && (decide_group == scale_group));
+      (engine_decides && (decide_group == scale_group));
   assign scale_restart = (scale_acc.count >= settings.window);
 
   assign scale_total = TOTAL_W'(scale_acc.acc_0to1) + TOTAL_W'(scale_acc.acc_1to0);
@@ -305,13 +306,18 @@ module kyl_track
   assign decide_lower = decide_restart && decide_floor_ok && decide_can_lower &&
       (decide_deficit_scaled > decide_product_wide);
   assign engine_change = decide_add && (decide_raise || decide_lower);
+
+  // A firmware write of the group being decided marks that group itself and wins over the engine,
+  // so the hit checks and the per-group updates take the decision without the write's compare,
+  // which would otherwise lie in front of every group's enable.
+  assign engine_decides = decide_alive && (decide_raise || decide_lower);
   assign engine_shift = decide_raise ? decide_raised : decide_lowered;
 
   // shifts and fresh flags; a firmware write wins over the engine, whose sample is then stale
   always_comb begin
     for (int g = 0; g < int'(GROUPS); g++) begin
       changed[g] = (write_change && (write_group == index_t'(g))) ||
-          (engine_change && (decide_group == index_t'(g)));
+          (engine_decides && (decide_group == index_t'(g)));
     end
   end
 
@@ -323,10 +329,10 @@ module kyl_track
       for (int g = 0; g < int'(GROUPS); g++) begin
         if (write_change && (write_group == index_t'(g))) begin
           group_shift[g] <= shift_wr_shift;
-        end else if (engine_change && (decide_group == index_t'(g))) begin
+        end else if (engine_decides && (decide_group == index_t'(g))) begin
           group_shift[g] <= engine_shift;
         end
-        fresh[g] <= changed[g] || (fresh[g] && !(decide_add && (decide_group == index_t'(g))));
+        fresh[g] <= changed[g] || (fresh[g] && !(decide_alive && (decide_group == index_t'(g))));
       end
     end
   end
