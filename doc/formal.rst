@@ -271,10 +271,10 @@ a sample that is not stale is at its group's shift.
 
 ``track_levels`` and ``track_binding`` use the memory model of ``track_samples``, so every add may
 move a shift. ``track_levels`` keeps the dirty marks of the rules from the changes of
-``group_shift`` and the firmware writes, and relates them to the marks and the pointer of
-``kyl_track_update``. Its helper invariants are that an offer on the port names the last group
-offered, that a group offered without a change since has no mark, and that each offer made while
-a group waits brings the round robin closer to it. ``track_binding`` drives a free submission in
+``group_shift`` and the firmware writes, and relates them to the marks of ``kyl_track_update`` and
+to the flops that hold its pointer decoded. Its helper invariants are that an offer on the port
+names the last group offered, that a group offered without a change since has no mark, and that
+each offer made while a group waits brings the round robin closer to it. ``track_binding`` drives a free submission in
 every cycle and keeps the shift of each group by the rules, set by a firmware write at the end of
 its cycle and by the engine only at the end of the add of one of the group's samples.
 

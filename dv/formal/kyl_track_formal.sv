@@ -537,6 +537,28 @@ module kyl_track_formal
   logic              [GROUPS-1:0]      clean_now;
   logic              [GROUPS-1:0][2:0] passed;
 
+  // the port's pointer, kept decoded as the offsets of its block at or after it, its block and
+  // the blocks after it
+  localparam int unsigned BLOCK_W = INDEX_W / 2;
+  localparam int unsigned BLOCK = 2 ** BLOCK_W;
+  localparam int unsigned BLOCKS = 2 ** (INDEX_W - BLOCK_W);
+
+  index_t              pointer;
+  logic   [ BLOCK-1:0] pointer_from;
+  logic   [BLOCKS-1:0] pointer_at;
+  logic   [BLOCKS-1:0] pointer_past;
+
+  always_comb begin
+    pointer = index_t'(last_offered + 1'b1);
+    for (int i = 0; i < int'(BLOCK); i++) begin
+      pointer_from[i] = (i >= int'(pointer[BLOCK_W-1:0]));
+    end
+    for (int b = 0; b < int'(BLOCKS); b++) begin
+      pointer_at[b]   = (b == int'(pointer[INDEX_W-1:BLOCK_W]));
+      pointer_past[b] = (b > int'(pointer[INDEX_W-1:BLOCK_W]));
+    end
+  end
+
   assign dirty = pending | changed_before;
   assign port_free = !lvl_valid || lvl_ready;
   assign offer_due = port_free && (dirty != '0);
@@ -613,7 +635,9 @@ module kyl_track_formal
       end
       // helpers: the marks and the pointer of the port
       assert (u_track.u_update.dirty == dirty);
-      assert (u_track.u_update.pointer == index_t'(last_offered + 1'b1));
+      assert (u_track.u_update.from_pointer == pointer_from);
+      assert (u_track.u_update.at_pointer == pointer_at);
+      assert (u_track.u_update.past_pointer == pointer_past);
       assert (!lvl_valid || (lvl_data.group == group_t'(last_offered)));
       for (int g = 0; g < int'(GROUPS); g++) begin
         assert (!sent_clean[g] || !pending[g]);
