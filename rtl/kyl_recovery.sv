@@ -69,6 +69,7 @@ module kyl_recovery
   logic    [SEQ_W-1:0] issue_seq;
   logic    [      1:0] issue_sense_idx;
   job_id_t             end_job;
+  job_id_t [NUM_SLOTS-1:0] slot_job;
   logic                cancel_valid;
   job_id_t             cancel_job;
   logic    [      1:0] cancel_taken;
@@ -90,6 +91,7 @@ module kyl_recovery
       .end_valid        (slot_done_valid),
       .end_slot         (slot_done.slot),
       .end_job          (end_job),
+      .slot_job         (slot_job),
       .quota            (slot_quota),
       .issue_room       (issue_room),
       .issue_valid      (issue_valid),
@@ -209,7 +211,19 @@ module kyl_recovery
   // a cancelled gathering request drops the sensings it never issued
   assign cancel_dropped = 2'd3 - cancel_taken;
 
-  assign packet_read_end = slot_done_valid && (job_left[end_job] == 2'd1);
+  // Whether the read of each slot's job ends with the slot's packet is found from flops for every
+  // slot, so that a packet end only selects by its slot and no job select follows the slot's. Kept
+  // as wires, because synthesis otherwise folds the slot selects back into the job select.
+  (* keep = "true" *)
+  logic [NUM_SLOTS-1:0] slot_read_last;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_read_last[s] = (job_left[slot_job[s]] == 2'd1);
+    end
+  end
+
+  assign packet_read_end = slot_done_valid && slot_read_last[slot_done.slot];
   assign cancel_read_end = cancel_valid && (job_left[cancel_job] == cancel_dropped);
   assign read_end = packet_read_end || cancel_read_end;
   assign read_end_job = slot_done_valid ? end_job : cancel_job;
@@ -340,6 +354,10 @@ module kyl_recovery
   a_cancel_outstanding :
   assert property (cancel_valid |-> job_left[cancel_job] >= cancel_dropped &&
                    job_count[cancel_job] == 2'd3);
+
+  a_slot_read_last :
+  assert property (slot_done_valid |->
+    slot_read_last[slot_done.slot] == (job_left[end_job] == 2'd1));
 
   a_one_read_end :
   assert property (!(packet_read_end && cancel_read_end));

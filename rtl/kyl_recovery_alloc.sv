@@ -19,6 +19,7 @@ module kyl_recovery_alloc
     input  logic                   end_valid,
     input  slot_t                  end_slot,
     output job_id_t                end_job,
+    output job_id_t [NUM_SLOTS-1:0] slot_job,
     input  logic    [ COUNT_W-1:0] quota,
     input  logic                   issue_room,
     output logic                   issue_valid,
@@ -191,6 +192,12 @@ module kyl_recovery_alloc
   assign free_count = free_total;
   assign background_count = background_total;
   assign end_job = slot_owner[end_slot];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_job[s] = slot_owner[s];
+    end
+  end
 
   // lowest free slot, eight groups of eight
   logic  [GROUPS-1:0] group_any;
