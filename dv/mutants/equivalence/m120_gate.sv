@@ -28,16 +28,51 @@ module m120_pair #(
     logic earlier_since;
   } order_t;
 
-  function automatic order_t compare(stamp_t left_deadline, stamp_t left_since,
-                                     stamp_t right_deadline, stamp_t right_since);
-    stamp_t deadline_diff;
-    stamp_t since_diff;
+  localparam int unsigned HALF_W = TIME_W / 2;
+
+  typedef struct packed {
+    logic low_borrow;
+    logic high_sign;
+    logic high_sign_borrowed;
+  } sign_parts_t;
+
+  typedef struct packed {
+    sign_parts_t deadline;
+    sign_parts_t since;
+  } pair_parts_t;
+
+  function automatic sign_parts_t sign_parts(stamp_t left, stamp_t right);
+    logic [HALF_W:0] low;
+    logic [TIME_W-HALF_W-1:0] high;
+    logic [TIME_W-HALF_W-1:0] high_borrowed;
+    low           = {1'b0, right[HALF_W-1:0]} - {1'b0, left[HALF_W-1:0]};
+    high          = right[TIME_W-1:HALF_W] - left[TIME_W-1:HALF_W];
+    high_borrowed = right[TIME_W-1:HALF_W] - left[TIME_W-1:HALF_W] - 1'b1;
+    return '{
+        low_borrow: low[HALF_W],
+        high_sign: high[TIME_W-HALF_W-1],
+        high_sign_borrowed: high_borrowed[TIME_W-HALF_W-1]
+    };
+  endfunction
+
+  function automatic pair_parts_t pair_parts_of(stamp_t left_deadline, stamp_t left_since,
+                                                stamp_t right_deadline, stamp_t right_since);
+    return '{
+        deadline: sign_parts(left_deadline, right_deadline),
+        since: sign_parts(left_since, right_since)
+    };
+  endfunction
+
+  function automatic logic earlier(sign_parts_t parts);
+    return parts.low_borrow ? parts.high_sign_borrowed : parts.high_sign;
+  endfunction
+
+  function automatic order_t compare(pair_parts_t parts, stamp_t left_deadline,
+                                     stamp_t right_deadline);
     order_t order;
-    deadline_diff          = right_deadline - left_deadline;
-    since_diff             = right_since - left_since;
-    order.earlier_deadline = BY_DEADLINE && deadline_diff[TIME_W-1];
+    order.earlier_deadline = BY_DEADLINE && earlier(parts.deadline);
     order.same_deadline    = !BY_DEADLINE || (right_deadline == left_deadline);
-    order.earlier_since    = since_diff[TIME_W-1];
+    order.earlier_since    = earlier(parts.since);
     return order;
   endfunction
 
@@ -47,6 +82,7 @@ module m120_pair #(
   endfunction
 
   // the last stage of a tree with an odd number of levels, the only two-way stage
+  pair_parts_t [WIDTH-1:0] pair_parts;
   order_t [WIDTH-2:0] pair_order;
   logic [WIDTH-1:0][SLICES-1:0] right_copy;
 
@@ -56,8 +92,9 @@ module m120_pair #(
       candidate_t right_node;
       left_node  = node[2*i];
       right_node = node[2*i+1];
-      pair_order[i] = compare(left_node.deadline, left_node.since,
-                              right_node.deadline, right_node.since);
+      pair_parts[i] = pair_parts_of(left_node.deadline, left_node.since,
+                                    right_node.deadline, right_node.since);
+      pair_order[i] = compare(pair_parts[i], left_node.deadline, right_node.deadline);
       for (int slice = 0; slice < SLICES; slice++) begin
         right_copy[i][slice] = right_wins(node_valid[2*i], node_valid[2*i+1], pair_order[i]);
       end
