@@ -149,12 +149,14 @@ module kyl_parity
     logic     ram_read;
     address_t ram_read_address;
     logic     ram_write;
-    address_t ram_write_address;
+    address_t write_address_copy;
     beat_t    ram_write_data;
 
-    // one address register per accumulator, because each drives the tiles of its RAM only
+    // Each accumulator takes its write address from a register of its own, named *_copy so that
+    // synthesis keeps the four apart. Bits 0 and 1 are equal in all four, and one shared register
+    // would drive the 64 tiles of every RAM.
     always_ff @(posedge clk) begin
-      ram_write_address <= address_of(!acc_current[a], beat_word);
+      write_address_copy <= address_of(!acc_current[a], beat_word);
     end
 
     assign stream_read      = beat_read && (beat_hdr.par_acc == acc_idx_t'(a));
@@ -171,7 +173,7 @@ module kyl_parity
         .clk          (clk),
         .rst_n        (rst_n),
         .write_enable (ram_write),
-        .write_address(ram_write_address),
+        .write_address(write_address_copy),
         .write_data   (ram_write_data),
         .read_enable  (ram_read),
         .read_address (ram_read_address),
@@ -266,7 +268,7 @@ module kyl_parity
   for (genvar a = 0; a < int'(NUM_ACC); a++) begin : g_acc_checks
     assert property (@(posedge clk) disable iff (!rst_n)
       g_acc[a].ram_read && g_acc[a].ram_write |->
-      g_acc[a].ram_read_address != g_acc[a].ram_write_address)
+      g_acc[a].ram_read_address != g_acc[a].write_address_copy)
     else $error("kyl_parity: read of accumulator %0d at the word written in the same cycle", a);
   end
   assert property (@(posedge clk) disable iff (!rst_n)
