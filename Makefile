@@ -396,7 +396,7 @@ formal:
 
 PNR_UNITS := kyl_llr_gen kyl_hard_core kyl_soft_core kyl_sched kyl_job_table kyl_recovery \
   kyl_sense_buf kyl_ingest kyl_post_check kyl_hard_loader kyl_out_arb kyl_profile_store kyl_dma \
-  kyl_cpl kyl_regs kyl_cfg_mgr kyl_track
+  kyl_cpl kyl_regs kyl_cfg_mgr kyl_track kyl_parity
 export PNR_MACRO_LEF_DIR := $(BUILD)/pnr/macro_lef
 # a unit without a file list of its own is synthesized from the top's, as the equivalence check does
 PNR_FILELIST = $(if $(wildcard rtl/$(PNR_UNIT).f),rtl/$(PNR_UNIT).f,rtl/kyl_top.f)
