@@ -4,7 +4,8 @@ Kyllini-LDPC layout
 Kyllini-LDPC holds about 1.7 million cells and 1,042 memory macros, far past the 40,000 cells
 that a flat layout run can take on the project's machines. It is therefore laid out unit by unit,
 one layout for each of the 16 modules that ``kyl_top`` instantiates. The six hard cores and the
-two soft cores are laid out once each. ``syn/pnr/boundaries.py`` then checks every signal
+two soft cores are laid out once each. ``kyl_parity`` is not yet instantiated in ``kyl_top`` and is
+laid out on its own, ahead of its integration. ``syn/pnr/boundaries.py`` then checks every signal
 between two units against one clock period from the port figures of both layouts (see
 Boundaries).
 
@@ -194,6 +195,8 @@ nothing else. The macros have no layout of their own, so the rails exist only in
      - 48 ``fakeram7_256x256``
    * - ``kyl_profile_store``
      - 8 ``fakeram7_2048x39``
+   * - ``kyl_parity``
+     - 64 ``fakeregfile_128x64``
 
 The other units have no macros.
 
@@ -343,11 +346,13 @@ wall times are longer than those of an idle machine. The RTL of each unit is tha
 ``cbcb6b9``: twelve units were laid out from commit ``1ee863d``, ``kyl_out_arb``, ``kyl_track``,
 ``kyl_recovery``, ``kyl_ingest`` and ``kyl_job_table`` from commit ``471ae26``, and ``kyl_dma``
 from commit ``cbcb6b9`` on one core, and the RTL of none of them changed between its layout and
-commit ``cbcb6b9``. Slacks are in ps after the final
+commit ``cbcb6b9``. ``kyl_parity``, which is not in ``kyl_top``, was laid out later from commit
+``067adab`` on two cores (``PNR_CORES=2``), on its RTL of commit ``597780b``, while other jobs
+held the load average at about 12 to 18. Slacks are in ps after the final
 extraction. Cells exclude fill and tap cells and macros, and include the buffers of the layout.
 Wall time and peak memory cover synthesis and layout together.
 
-.. list-table:: ``make pnr`` on the RTL of commit cbcb6b9
+.. list-table:: ``make pnr`` on the RTL of commit cbcb6b9, and of commit 597780b for ``kyl_parity``
    :header-rows: 1
 
    * - Unit
@@ -440,6 +445,15 @@ Wall time and peak memory cover synthesis and layout together.
      - 31,322 µm², 37 %
      - 0, 0
      - 1 min 25 s, 0.9 GB
+   * - ``kyl_parity``
+     - +1,082, 0
+     - +7.7
+     - +1,482, +53.2
+     - 26,421
+     - 64
+     - 21,482 µm², 43 %
+     - 0, 0
+     - 2 min 0 s, 0.9 GB
    * - ``kyl_track``
      - +800.8, 0
      - +7.6
@@ -529,11 +543,16 @@ Hold repair adds most of every layout's buffers (64,964 in ``kyl_soft_core`` and
 ``kyl_sched``), because hold is checked with the same 50 ps of clock uncertainty as setup, which
 is more than the clock-to-output delay and logic of short register paths give at the fast corner.
 
+The worst setup path of ``kyl_parity`` runs from ``free_job`` through the record lookup to an added
+count. Its port figures give a register at every output and at ``stream_data``, ``stream_hdr``,
+``stream_last``, ``check_in_valid`` and ``check_in_data``, which are the sides that the boundary
+table of Kyllini-LDPC units, section Unit boundaries, gives the unit for its integration.
+
 Boundaries
 ^^^^^^^^^^
 
-``make pnr-boundaries`` checked 241 signals between 79 pairs of units from the layouts above, all
-under the common budget of 500 ps at every port. No signal overruns the period: the least left for
+``make pnr-boundaries`` checked 241 signals between 79 pairs of units from the layouts above, that
+of ``kyl_parity`` aside, all under the common budget of 500 ps at every port. No signal overruns the period: the least left for
 the wires of the top is 57.3 ps (``retry_length``, profile store to job table), then 183.5 ps
 (``job_since``, job table to scheduler). The check fails on eight signals that pass logic in both
 of their units, as the units document lists them: ``core_out_hdr`` from both core types and
@@ -1046,6 +1065,9 @@ instances differ only in those constants, and their layouts are not made.
 The port delays and the boundary check assume that the top's clock tree reaches the reference
 pin of every unit at the same time. The units' own trees have insertion delays of several hundred
 picoseconds (529.0 to 655.6 ps in ``kyl_soft_core`` when its tree was built), which the top's tree would have to balance.
+
+``kyl_parity`` is laid out alone. ``make pnr-boundaries`` takes its units from the instances of
+``kyl_top``, so it checks none of the unit's signals until the unit is integrated.
 
 Eight signals still pass logic in both of their units, so the boundary check fails (see Results)
 and the block is not yet shown to close at 400 MHz across its units, although every signal fits

@@ -609,13 +609,24 @@ competes for that port, and an assertion checks it.
 Implementation
 ~~~~~~~~~~~~~~
 
-``make synth UNIT=kyl_parity FILELIST=rtl/kyl_parity.f`` on the RTL of commit ``75dead1`` maps each
+``make synth UNIT=kyl_parity FILELIST=rtl/kyl_parity.f`` on the RTL of commit ``597780b`` maps each
 accumulator onto 16 register files of 128 × 64 bits and meets the 2.5 ns clock at the slow corner
-with 862 ps to spare by the synthesis tool's layout estimate, with 13,700 cells and an area of
-19,574 µm². The timing report of the same run, which buffers no net, misses by 119 ps on 128
-endpoints: the write-address bits 0 and 1, which synthesis merges into one register for all four
-accumulators because their values are equal, each drive the 64 tiles of the four RAMs. The unit
-has not been laid out.
+with 800 ps to spare by the synthesis tool's layout estimate, with 13,740 cells and an area of
+19,579 µm². The timing report of the same run, which buffers no net, has no negative endpoint. Its
+worst path runs from ``free_job`` through the record lookup to a failed count, with 543.8 ps of
+slack.
+
+Each accumulator takes its write address from a register of its own (``write_address_copy``), and
+synthesis keeps the four apart because of their name. Bits 0 and 1 of the address are equal in all
+four accumulators. On commit ``75dead1``, where the register had a plain name, synthesis joined
+those bits into one register that drove all 64 tiles, and the timing report missed by 119 ps on
+128 endpoints.
+
+``make equiv UNIT=kyl_parity EQUIV_FILELIST=rtl/kyl_parity.f`` proves the netlist of commit
+``597780b`` equal to its RTL, and ``make equiv-routed`` with the same two settings proves the routed
+netlist of its layout. The file list must be named, because the equivalence targets read the file
+list of ``kyl_top``, which does not yet hold the unit. The layout of the unit alone meets every
+target (Kyllini-LDPC layout, section Results).
 
 Neighbours
 ~~~~~~~~~~
