@@ -499,6 +499,8 @@ coverage-report:
 UNIT_INSTANCE := s/^[[:space:]]+(kyl_[a-z0-9_]+)[[:space:]]+(\#[(]|u_[a-z0-9_]+[[:space:]]*[(]).*/\1/p
 EQUIV_UNITS := $(shell sed -nE '$(UNIT_INSTANCE)' rtl/kyl_top.sv)
 EQUIV_FILELIST := rtl/kyl_top.f
+# a laid-out unit that is not yet an instance of kyl_top is read from its own file list
+equiv_filelist = $(if $(filter $(1),$(EQUIV_UNITS)),$(EQUIV_FILELIST),rtl/$(1).f)
 EQUIV_DIR := $(BUILD)/equiv
 EQUIV_JOBS ?= 2
 ROUTED_DIR ?= $(BUILD)/pnr
@@ -549,7 +551,7 @@ equiv:
 	$(call equiv_table,$(if $(UNIT),$(UNIT),$(EQUIV_UNITS)),$(EQUIV_DIR),equiv)
 
 equiv-unit-%:
-	@$(call equiv_command,$*,$(EQUIV_FILELIST),$(EQUIV_DIR)/$*)
+	@$(call equiv_command,$*,$(call equiv_filelist,$*),$(EQUIV_DIR)/$*)
 
 equiv-routed:
 	@mkdir -p $(EQUIV_DIR)-routed
@@ -559,7 +561,7 @@ equiv-routed:
 
 # ROUTED_NETLIST_<unit> names a routed netlist kept elsewhere
 equiv-routed-unit-%:
-	@$(call equiv_command,$*,$(EQUIV_FILELIST),$(EQUIV_DIR)-routed/$*,$(or $(ROUTED_NETLIST_$*),$(call \
+	@$(call equiv_command,$*,$(call equiv_filelist,$*),$(EQUIV_DIR)-routed/$*,$(or $(ROUTED_NETLIST_$*),$(call \
 	  routed_netlist,$(ROUTED_DIR)/$*,$*)),$(EQUIV_DIR)/$*/in/stages)
 
 # the whole block's netlist, rebuilt when its RTL changes
