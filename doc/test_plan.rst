@@ -1304,14 +1304,32 @@ model: data pages of random data, and a parity page that is their XOR, CRC field
        runs as the model gives.
 
 The unit suite ``parity`` drives ``kyl_parity`` alone, acting as the output arbiter, the
-post-decode check, the write master, the job table and the LLR generator. It checks every output in
-every cycle against a reference (``dv/tests/parity/parity_model.py``) written in Python from the
-same section and from Kyllini-LDPC units, section Cross-page parity: each check forwarded in
-order and unchanged, the settle pulse and counter event with the first offer of a member stream's
-check, the fresh flags, word counts and counts of all four accumulators, and the data of every
-accumulator read. It starts from the random start state of the seed. With check waits of zero
-(``test_commit_and_drop`` and ``test_verdict_meets_stream``) every check must be offered exactly
-two cycles after its handshake at the input.
+post-decode check, the write master, the job table and the LLR generator. Its expected values come
+from the bit-exact parity model of the model package (``dv/model/kyl_model/parity.py``), which the
+testbench drives with the same streams, checks, frees, opens and reads that it gives the unit. The
+model takes a verdict when its check is offered and a free, an open or a read in the cycle that
+drives it. Every output is compared in every cycle: each check forwarded in order and unchanged,
+the settle pulse and counter event with the first offer of a member stream's check, the fresh
+flags, word counts and counts of all four accumulators, and the data of every read below the word
+count. The stimulus is drawn from the seed, and the unit starts from the random start state of the
+seed.
+
+The model is transaction-level, so the testbench checks the cycle rules of Kyllini-LDPC units,
+section Stream and verdict, itself. A check taken in cycle c is offered in c + 2, or in the cycle
+after check_out's earlier check was taken if that is later. The rule that a verdict waits while the
+stream's last word is still to be written does not say whether a verdict in t + 2 waits for the
+write at the end of that cycle, so a member check taken in t + 1 may be offered one cycle later;
+the unit takes that cycle. A commit, a free and an open take effect at the end of their cycle and
+are compared from the next. Read data follows ``rd_valid`` by two cycles and shows the accumulator
+as it was in the cycle of the read, so a read in the cycle of an open returns the old image. The
+next member stream of an accumulator may start in the cycle of its verdict, and the tests that
+drive it count those meetings.
+
+The testbench keeps to the rules of the block around the unit. It drives no open in the cycle of
+a free of the same accumulator, which the job table never does (Kyllini-LDPC interface, section When
+requests meet) and which the unit stops on with an assertion. It holds at most 16 streams that
+wait for their verdicts, and it reads no accumulator with a member stream queued, in flight or
+waiting for its verdict.
 
 .. list-table::
    :header-rows: 1
@@ -1321,26 +1339,70 @@ two cycles after its handshake at the input.
      - Stimulus and checks
    * - ``test_stream_xor``
      - Member streams of random words into each accumulator, committed; every image read back
-       through ``rd_valid`` equals the XOR of the streams.
+       through ``rd_valid`` equals the model's.
    * - ``test_commit_and_drop``
      - Streams with passing and failing CRC at steps below 16 and at step 16, failed streams, and
-       a stream of another length; images, records, ``settle_valid``, events and the forwarded
-       checks equal the reference.
+       streams of one word more or fewer than the word count.
    * - ``test_fresh_reads``
-     - Reads of fresh accumulators after reset and after an open, over RAM content left by earlier
-       streams, return zero.
+     - Reads of fresh accumulators from the start state, after an open and after a reset with
+       streams and verdicts in flight, over RAM content left by earlier streams, return zero.
    * - ``test_counts_at_free``
-     - Frees of members with each record, and of members that committed nothing; counts saturate
-       at 255.
+     - Frees of members with each record, and of members that committed nothing; the lost count
+       saturates at 255, and the added and failed counts of one accumulator both reach 255.
    * - ``test_verdict_meets_stream``
-     - The first beat of the next member stream of an accumulator in the cycle of the previous
-       stream's verdict, with streams of another accumulator and of other jobs between them; the
-       images equal the reference.
+     - The next member stream of an accumulator granted at its predecessor's check, with streams
+       of another accumulator and of other jobs between them.
+   * - ``test_verdict_and_stream_in_one_cycle``
+     - The first beat of the next member stream of an accumulator in the verdict cycle of the
+       previous one, committed or dropped, for streams of 1, 2, 9 and 76 words, with reads of the
+       other accumulators beside them; every such pair meets. Streams of another accumulator and
+       of other jobs pass while a verdict is pending.
+   * - ``test_back_to_back_streams``
+     - Forty member streams of one accumulator, each granted in the cycle of its predecessor's
+       settle pulse, with checks one or two cycles after the last beat and streams of other jobs
+       naming the same accumulator between them.
+   * - ``test_four_accumulators_interleaved``
+     - Member streams of the four accumulators in turn with streams of other jobs between them,
+       all four waiting for verdicts at once and check_out held back at random, then checks 40
+       cycles late so that 16 streams wait.
+   * - ``test_last_decode_commits_failed_crc``
+     - X2. Members whose streams of earlier steps fail their CRC and are dropped, and whose step-16
+       stream fails its CRC with ``failed`` clear (a miscorrection) or set, or passes: the step-16
+       stream is committed, counted failed or added at the member's free, and the images equal
+       the model's.
+   * - ``test_counts_follow_record_at_free``
+     - X3 inside the unit. Members committed as added or failed, members whose stream was
+       dropped and members with no stream, freed from the cycle of the settle pulse to 40 cycles
+       later, also in the cycle of another member's commit and in consecutive cycles for other
+       accumulators; a second free of a member counts it lost.
+   * - ``test_stream_of_another_length``
+     - Streams of more and fewer words than the word count, with a passing CRC below step 16 and
+       at step 16 with either CRC, are dropped; a drop into a fresh accumulator sets nothing, and
+       the first commit after an open sets the word count, for counts of 1, 10, 40 and 76.
+   * - ``test_open_around_frees``
+     - Opens of an accumulator two cycles and one cycle before and after the free of its member,
+       an open of another accumulator in the cycle of the free, and an open between a member's
+       commit and its free, after which the member is counted into the cleared counts.
+   * - ``test_reset_mid_stream``
+     - Reset of one to three cycles during a member stream's beats, between its last beat and its
+       check, between the check and its offer, and while check_out holds it; every accumulator is
+       then fresh with zero counts, a member committed before the reset is counted lost, and the
+       next stream pairs with the next check.
+   * - ``test_fresh_combining_read``
+     - Reads of fresh accumulators from the start state and after a dropped stream into them, and
+       reads in each cycle from three before to three after an open: in the open's cycle and
+       before it the old image, after it zero.
+   * - ``test_random_traffic``
+     - 4,000 cycles of members of random ladders into random accumulators, freed once judged,
+       opens and reads of accumulators with no live member, and streams of other jobs.
 
-``make test SUITES=parity`` passed all five tests on the simulator at seeds 1, 2 and 3 and with
-``FOUR_STATE=1``, and on Verilator at seed 1 (``SIM=verilator``), on the RTL of commit
-``75dead1``. Four changes planted in a copy of the RTL (no commit at step 16, every record added,
-no fresh read in the read-modify-write, no length check) each failed one to three of the tests.
+``make test SUITES=parity`` passed all 15 tests on the simulator at seeds 1, 2 and 3 and with
+``FOUR_STATE=1`` at seed 1, and on Verilator (``SIM=verilator``) at seeds 1, 2 and 3, on commit
+``dc8b44b``. Six changes planted in a copy of the model (step-16 streams with a failing CRC
+dropped, ``failed`` ignored in the record, counts kept by an open, records kept by a free, no
+length check, and the fresh image not taken as zero in a stream) each failed 1 to 10 of the
+tests. Before the suite took the model, four changes planted in a copy of the RTL each failed one
+to three of its first five tests on commit ``75dead1``; they were not applied again.
 
 Unit corner cases
 -----------------
