@@ -337,20 +337,30 @@ not check the unit's own port names, which only synthesis gives.
 Results
 -------
 
-Every unit was laid out with ``make pnr UNIT=<unit>`` on three cores (``PNR_CORES=3``), up to three
-units at a time, on a machine whose load average from other jobs was 4 to 20 on 8 cores, so the
-wall times are longer than those of an idle machine. The RTL of each unit is that of commit
-``cbcb6b9``: twelve units were laid out from commit ``1ee863d``, ``kyl_out_arb``, ``kyl_track``,
-``kyl_recovery``, ``kyl_ingest`` and ``kyl_job_table`` from commit ``471ae26``, and ``kyl_dma``
-from commit ``cbcb6b9`` on one core, and the RTL of none of them changed between its layout and
-commit ``cbcb6b9``. Slacks are in ps after the final
-extraction. Cells exclude fill and tap cells and macros, and include the buffers of the layout.
-Wall time and peak memory cover synthesis and layout together.
+Each unit was laid out with ``make pnr-unit PNR_UNIT=<unit>``, the target that
+``make pnr UNIT=<unit>`` runs, on a machine that other jobs shared, so the wall times are longer
+than those of an idle machine. The load average was 12 to 18 on
+8 cores during the layouts of ``kyl_sched``, ``kyl_hard_core``, ``kyl_recovery`` and
+``kyl_track``, which ran one at a time on three cores (``PNR_CORES=3``). ``kyl_cfg_mgr``,
+``kyl_cpl``, ``kyl_dma``, ``kyl_job_table``, ``kyl_out_arb``, ``kyl_post_check``,
+``kyl_profile_store`` and ``kyl_regs`` were laid out on two cores, the others on three. Slacks are
+in ps after the final extraction. Cells exclude fill and tap cells and macros, and include the
+buffers of the layout. Wall time and peak memory cover synthesis and layout together.
 
-.. list-table:: ``make pnr`` on the RTL of commit cbcb6b9
+The RTL of every unit is that of commit f92f18d. The second column names the commit that each
+layout was made from. Between that commit and f92f18d, the files that the unit's synthesis
+elaborates differ only in one line of ``rtl/kyl_pkg.sv`` (after commits 184c12e, 1f61efc and
+6d00ede), which adds the type ``retry_len_t``. None of those units uses it, so their netlists do
+not change. ``rtl/kyl_par_pkg.sv`` and the files of ``kyl_parity`` changed too, but no unit of
+``kyl_top`` reads them. The layout settings and constraints are those of commit f92f18d for every
+unit. The settings of ``kyl_out_arb`` at commit 1f61efc lack its hold margin, but its layout's
+logs show that hold repair ran with the margin of 10 ps that commit f92f18d sets.
+
+.. list-table:: ``make pnr-unit`` on the RTL of commit f92f18d
    :header-rows: 1
 
    * - Unit
+     - Layout made from commit
      - Setup WNS, TNS at WC
      - Hold WNS at BC
      - Setup WNS at BC, hold WNS at WC
@@ -360,6 +370,7 @@ Wall time and peak memory cover synthesis and layout together.
      - DRC, antenna violations
      - Wall time, peak memory
    * - ``kyl_soft_core``
+     - 184c12e
      - +831.1, 0
      - +12.9
      - +1,182, +31.4
@@ -367,35 +378,49 @@ Wall time and peak memory cover synthesis and layout together.
      - 346
      - 134,559 µm², 44 %
      - 0, 0
-     - 12 min 13 s, 5.4 GB
+     - 14 min 47 s, 5.4 GB
    * - ``kyl_sched``
-     - +187.7, 0
-     - +6
-     - +1,098, +45.5
-     - 193,469
+     - f92f18d
+     - +327.5, 0
+     - +4.8
+     - +1,155, +42
+     - 220,397
      - 0
-     - 22,967 µm², 20 %
+     - 26,222 µm², 20 %
      - 0, 0
-     - 4 min 37 s, 3.4 GB
+     - 11 min 40 s, 3.7 GB
    * - ``kyl_hard_core``
-     - +1,128, 0
-     - +6.1
-     - +1,298, +24
-     - 185,844
+     - f92f18d
+     - +1,048, 0
+     - +5.9
+     - +1,247, +13.5
+     - 185,752
      - 48
-     - 37,735 µm², 45 %
+     - 37,596 µm², 45 %
      - 0, 0
-     - 7 min 52 s, 3.3 GB
+     - 8 min 58 s, 3.3 GB
    * - ``kyl_job_table``
-     - +510.8, 0
-     - +14.7
-     - +1,005, +57.5
-     - 131,299
+     - b4457d3
+     - +480.2, 0
+     - +15.1
+     - +966.6, +60.8
+     - 130,840
      - 6
-     - 18,128 µm², 8 %
+     - 18,012 µm², 8 %
      - 0, 0
-     - 6 min 49 s, 2.5 GB
+     - 5 min 23 s, 2.5 GB
+   * - ``kyl_recovery``
+     - f92f18d
+     - +813.3, 0
+     - +7.8
+     - +1,372, +22.6
+     - 70,386
+     - 1
+     - 9,859 µm², 47 %
+     - 0, 0
+     - 3 min 39 s, 1.2 GB
    * - ``kyl_llr_gen``
+     - 184c12e
      - +622.3, 0
      - +4
      - +1,306, +45.9
@@ -403,17 +428,9 @@ Wall time and peak memory cover synthesis and layout together.
      - 0
      - 8,423 µm², 31 %
      - 0, 0
-     - 3 min 38 s, 1.2 GB
-   * - ``kyl_recovery``
-     - +587.5, 0
-     - +2.6
-     - +1,286, +27
-     - 59,481
-     - 1
-     - 8,389 µm², 48 %
-     - 0, 0
-     - 3 min 21 s, 1 GB
+     - 4 min 49 s, 1.2 GB
    * - ``kyl_post_check``
+     - 6d00ede
      - +962.9, 0
      - +2.4
      - +1,464, +40.8
@@ -421,8 +438,9 @@ Wall time and peak memory cover synthesis and layout together.
      - 0
      - 7,369 µm², 23 %
      - 0, 0
-     - 1 min 36 s, 1 GB
+     - 2 min 19 s, 1 GB
    * - ``kyl_sense_buf``
+     - 184c12e
      - +1,020, 0
      - +1.1
      - +1,586, +37.2
@@ -430,26 +448,39 @@ Wall time and peak memory cover synthesis and layout together.
      - 48
      - 139,839 µm², 41 %
      - 0, 0
-     - 4 min 12 s, 2.5 GB
+     - 3 min 44 s, 2.5 GB
    * - ``kyl_profile_store``
-     - +760.2, 0
-     - +7.2
-     - +1,109, +23.1
-     - 28,797
+     - b4457d3
+     - +1,004, 0
+     - +7.9
+     - +1,473, +19
+     - 27,472
      - 8
-     - 31,322 µm², 37 %
+     - 31,244 µm², 37 %
      - 0, 0
-     - 1 min 25 s, 0.9 GB
+     - 1 min 30 s, 0.8 GB
    * - ``kyl_track``
-     - +800.8, 0
-     - +7.6
-     - +1,425, +42.3
-     - 21,525
+     - f92f18d
+     - +830, 0
+     - +7.3
+     - +1,498, +14.2
+     - 21,938
      - 2
-     - 3,460 µm², 28 %
+     - 3,515 µm², 28 %
      - 0, 0
-     - 2 min 22 s, 0.6 GB
+     - 1 min 46 s, 0.6 GB
+   * - ``kyl_out_arb``
+     - 1f61efc
+     - +1,187, 0
+     - +7.7
+     - +1,580, +58.4
+     - 19,929
+     - 0
+     - 2,439 µm², 4 %
+     - 0, 0
+     - 1 min 52 s, 0.7 GB
    * - ``kyl_hard_loader``
+     - 184c12e
      - +1,169, 0
      - +2.4
      - +1,569, +38.1
@@ -457,8 +488,9 @@ Wall time and peak memory cover synthesis and layout together.
      - 0
      - 2,399 µm², 13 %
      - 0, 0
-     - 0 min 49 s, 0.5 GB
+     - 1 min 21 s, 0.5 GB
    * - ``kyl_ingest``
+     - 184c12e
      - +1,295, 0
      - +3.9
      - +1,374, +48.4
@@ -466,8 +498,9 @@ Wall time and peak memory cover synthesis and layout together.
      - 0
      - 2,446 µm², 50 %
      - 0, 0
-     - 1 min 39 s, 0.5 GB
+     - 0 min 54 s, 0.5 GB
    * - ``kyl_cpl``
+     - 184c12e
      - +738.6, 0
      - +10
      - +1,227, +53.9
@@ -475,35 +508,29 @@ Wall time and peak memory cover synthesis and layout together.
      - 0
      - 2,089 µm², 52 %
      - 0, 0
-     - 0 min 49 s, 0.5 GB
-   * - ``kyl_out_arb``
-     - +820.8, 0
-     - +7.8
-     - +1,151, +45.4
-     - 14,935
-     - 0
-     - 1,792 µm², 4 %
-     - 0, 0
-     - 1 min 20 s, 0.7 GB
+     - 0 min 38 s, 0.5 GB
    * - ``kyl_dma``
-     - +837.5, 0
-     - +2.2
-     - +1,176, +14
-     - 12,365
+     - 6d00ede
+     - +743.3, 0
+     - +1.6
+     - +1,214, +37.6
+     - 13,485
      - 0
-     - 1,552 µm², 17 %
+     - 1,640 µm², 17 %
      - 0, 0
-     - 1 min 8 s, 0.5 GB
+     - 1 min 37 s, 0.5 GB
    * - ``kyl_regs``
-     - +616, 0
-     - +5.2
-     - +1,295, +44.9
-     - 9,539
+     - 2ac4993
+     - +623, 0
+     - +7.1
+     - +1,295, +48.9
+     - 9,668
      - 0
-     - 1,146 µm², 27 %
+     - 1,153 µm², 28 %
      - 0, 0
-     - 0 min 57 s, 0.4 GB
+     - 1 min 5 s, 0.4 GB
    * - ``kyl_cfg_mgr``
+     - 184c12e
      - +1,142, 0
      - +4.1
      - +1,556, +46.8
@@ -511,37 +538,36 @@ Wall time and peak memory cover synthesis and layout together.
      - 0
      - 708 µm², 11 %
      - 0, 0
-     - 0 min 48 s, 0.4 GB
+     - 1 min 2 s, 0.4 GB
 
 Every unit meets every target: setup and hold at both corners, no DRC violation and no antenna
-violation. The thinnest margins are the hold slack of ``kyl_sense_buf`` at BC (+1.1 ps) and the
-setup slack of the scheduler at WC (+187.7 ps). ``kyl_regs`` has a larger core than before
-(``CORE_UTILIZATION`` 20), because its registered answers raised its port bits to 2,643, more than
-the pin positions of the earlier core. ``kyl_out_arb`` missed hold at BC by 0.05 ps once, in a
-layout of registered readies that this RTL does not hold; its present form meets without a margin.
+violation. The thinnest margins are the hold slacks at BC of ``kyl_sense_buf`` (+1.1 ps) and
+``kyl_dma`` (+1.6 ps), the hold slack at WC of ``kyl_hard_core`` (+13.5 ps) and the setup slack of
+the scheduler at WC (+327.5 ps). The four units whose RTL changed after their previous layouts met
+every target at the first run, with their settings unchanged.
 
-Three other settings came from runs on the RTL of commit ``8fa1433``. Hold repair aims 10 ps above
-zero in ``kyl_cpl``, which missed hold at BC by 0.23 ps without it, and 20 ps above zero in
-``kyl_job_table`` and ``kyl_soft_core``, which missed hold at WC by up to 9.8 ps.
+``kyl_regs`` has a larger core than the other small units (``CORE_UTILIZATION`` 20), because its
+registered answers raised its port bits to 2,643. Hold repair aims 10 ps above zero in
+``kyl_cpl`` and ``kyl_out_arb``, which missed hold at BC by 0.23 ps and 0.05 ps without it, and
+20 ps above zero in ``kyl_job_table`` and ``kyl_soft_core``, which missed hold at WC by up to
+9.8 ps.
 
-The soft core's clock tree had 126.6 ps of skew when it was built (latency 529.0 to 655.6 ps).
-Hold repair adds most of every layout's buffers (64,964 in ``kyl_soft_core`` and 9,562 in
+The soft core's clock tree had 196.0 ps of skew when it was built (latency 524.8 to 720.7 ps).
+Hold repair adds most of every layout's buffers (67,684 in ``kyl_soft_core`` and 13,922 in
 ``kyl_sched``), because hold is checked with the same 50 ps of clock uncertainty as setup, which
 is more than the clock-to-output delay and logic of short register paths give at the fast corner.
 
 Boundaries
 ^^^^^^^^^^
 
-``make pnr-boundaries`` checked 241 signals between 79 pairs of units from the layouts above, all
-under the common budget of 500 ps at every port. No signal overruns the period: the least left for
-the wires of the top is 57.3 ps (``retry_length``, profile store to job table), then 183.5 ps
-(``job_since``, job table to scheduler). The check fails on eight signals that pass logic in both
-of their units, as the units document lists them: ``core_out_hdr`` from both core types and
-``core_out_ready`` between the cores and the output arbiter, ``check_ready``, ``wr_ready`` and
-``ring_wr_ready`` of the DMA, and ``retry_offset`` and ``retry_length`` of the retry lookup. Inputs with no timed path inside their unit are listed
-without a sum.
+``make pnr-boundaries`` checked 242 signals between 79 pairs of units from the layouts above, all
+under the common budget of 500 ps at every port. The check passes. No signal overruns the period:
+the least left for the wires of the top is 305.2 ps (``job_since``, job table to scheduler), then
+575.5 ps (``ctx_state``, soft core to scheduler). Every signal is registered in one of its two
+units at least, and the side that the figures give agrees with the units document. Every input
+between two units has a timed path inside its unit, so every signal has a sum.
 
-.. list-table:: ``make pnr-boundaries`` on the layouts of the RTL of commit cbcb6b9, worst signal of
+.. list-table:: ``make pnr-boundaries`` on the layouts of the RTL of commit f92f18d, worst signal of
    each pair
    :header-rows: 1
 
@@ -555,32 +581,32 @@ without a sum.
      - ``kyl_hard_core``
      - ``commit_profile``
      - +1,786.6
-     - +1,659.2
-     - +1,995.8
+     - +1,637.4
+     - +1,974.0
    * - ``kyl_cfg_mgr``
      - ``kyl_job_table``
      - ``cur_bank``
      - +1,755.3
-     - +1,578.4
-     - +1,883.7
+     - +1,565.1
+     - +1,870.4
    * - ``kyl_cfg_mgr``
      - ``kyl_profile_store``
      - ``store``
      - +1,751.0
-     - +962.5
-     - +1,263.5
+     - +1,075.8
+     - +1,376.8
    * - ``kyl_cfg_mgr``
      - ``kyl_regs``
-     - ``commit_req_ack``
-     - +1,787.4
-     - +1,130.3
-     - +1,467.7
+     - ``tbl_req_ack``
+     - +1,793.3
+     - +1,146.2
+     - +1,489.6
    * - ``kyl_cfg_mgr``
      - ``kyl_sched``
-     - ``class_mask``
-     - +1,781.3
-     - +840.2
-     - +1,171.5
+     - ``core_draining``
+     - +1,790.5
+     - +877.5
+     - +1,218.0
    * - ``kyl_cfg_mgr``
      - ``kyl_soft_core``
      - ``commit_profile``
@@ -591,92 +617,92 @@ without a sum.
      - ``kyl_dma``
      - ``ring_wr_valid``
      - +1,735.3
-     - +1,141.2
-     - +1,426.5
+     - +1,050.2
+     - +1,335.5
    * - ``kyl_cpl``
      - ``kyl_job_table``
      - ``entry_ready``
      - +1,775.1
-     - +679.5
-     - +1,004.6
+     - +666.2
+     - +991.4
    * - ``kyl_cpl``
      - ``kyl_regs``
      - ``evt_completion``
      - +1,333.2
-     - +1,793.8
-     - +1,677.0
+     - +1,787.8
+     - +1,671.0
    * - ``kyl_dma``
      - ``kyl_cpl``
      - ``ring_wr_ready``
-     - +891.2
+     - +1,727.1
      - +924.2
-     - +365.4
+     - +1,201.3
    * - ``kyl_dma``
      - ``kyl_job_table``
      - ``out_done``
-     - +1,393.4
-     - +1,467.7
-     - +1,411.1
+     - +1,337.0
+     - +1,661.8
+     - +1,548.8
    * - ``kyl_dma``
      - ``kyl_post_check``
      - ``wr_ready``
-     - +938.4
+     - +1,783.2
      - +1,131.2
-     - +619.7
+     - +1,464.4
    * - ``kyl_dma``
      - ``kyl_regs``
      - ``evt_dma_error``
-     - +1,093.9
-     - +1,788.0
-     - +1,431.9
+     - +958.4
+     - +1,781.0
+     - +1,289.3
    * - ``kyl_hard_core``
      - ``kyl_hard_loader``
      - ``load_ready``
-     - +1,761.2
+     - +1,654.4
      - +1,175.0
-     - +1,486.2
+     - +1,379.4
    * - ``kyl_hard_core``
      - ``kyl_job_table``
      - ``hard_result``
-     - +1,376.1
-     - +1,433.0
-     - +1,359.1
+     - +1,453.5
+     - +1,660.2
+     - +1,663.7
    * - ``kyl_hard_core``
      - ``kyl_out_arb``
      - ``core_out_valid``
-     - +1,742.9
-     - +820.8
-     - +1,113.7
+     - +1,746.8
+     - +1,200.6
+     - +1,497.4
    * - ``kyl_hard_core``
      - ``kyl_profile_store``
      - ``fill_req``
-     - +1,633.6
-     - +1,771.9
-     - +1,955.6
+     - +1,623.2
+     - +1,740.0
+     - +1,913.2
    * - ``kyl_hard_core``
      - ``kyl_sched``
      - ``core_free``
-     - +1,732.5
-     - +1,126.1
-     - +1,408.6
+     - +1,721.7
+     - +1,314.2
+     - +1,585.9
    * - ``kyl_hard_loader``
      - ``kyl_hard_core``
      - ``load_valid``
      - +1,782.0
-     - +1,131.6
-     - +1,463.6
+     - +1,048.8
+     - +1,380.8
    * - ``kyl_hard_loader``
      - ``kyl_job_table``
      - ``launch_ready``
      - +1,789.3
-     - +926.5
-     - +1,265.8
+     - +841.2
+     - +1,180.5
    * - ``kyl_hard_loader``
      - ``kyl_sched``
      - ``core_load_start``
      - +1,793.7
-     - +1,726.8
-     - +2,070.5
+     - +1,697.9
+     - +2,041.6
    * - ``kyl_hard_loader``
      - ``kyl_sense_buf``
      - ``sb_req``
@@ -687,14 +713,14 @@ without a sum.
      - ``kyl_recovery``
      - ``slot_done``
      - +1,767.2
-     - +587.5
-     - +904.7
+     - +813.3
+     - +1,130.5
    * - ``kyl_ingest``
      - ``kyl_regs``
-     - ``evt_read_error``
-     - +1,294.7
-     - +1,779.8
-     - +1,624.4
+     - ``evt_tag_drop``
+     - +1,296.2
+     - +1,782.8
+     - +1,629.0
    * - ``kyl_ingest``
      - ``kyl_sense_buf``
      - ``sb_req``
@@ -704,75 +730,75 @@ without a sum.
    * - ``kyl_job_table``
      - ``kyl_cfg_mgr``
      - ``ref_inc_valid``
-     - +556.4
+     - +719.7
      - +1,797.7
-     - +904.1
+     - +1,067.3
    * - ``kyl_job_table``
      - ``kyl_cpl``
      - ``entry_valid``
-     - +1,619.4
+     - +1,699.2
      - +1,114.9
-     - +1,284.3
+     - +1,364.2
    * - ``kyl_job_table``
      - ``kyl_dma``
      - ``out_done_ready``
-     - +1,543.2
-     - +1,231.9
-     - +1,325.1
+     - +1,691.1
+     - +1,123.6
+     - +1,364.7
    * - ``kyl_job_table``
      - ``kyl_hard_core``
      - ``hard_result_ready``
-     - +1,484.0
-     - +1,534.1
-     - +1,568.1
+     - +1,691.4
+     - +1,481.7
+     - +1,723.1
    * - ``kyl_job_table``
      - ``kyl_hard_loader``
      - ``launch_data``
-     - +1,548.0
+     - +1,457.3
      - +1,510.2
-     - +1,608.2
+     - +1,517.6
    * - ``kyl_job_table``
      - ``kyl_llr_gen``
      - ``soft_launch``
-     - +1,389.9
+     - +1,516.5
      - +1,220.0
-     - +1,159.9
+     - +1,286.5
    * - ``kyl_job_table``
      - ``kyl_profile_store``
      - ``retry_list``
-     - +1,610.4
-     - +760.2
-     - +920.6
+     - +1,476.3
+     - +1,236.4
+     - +1,262.7
    * - ``kyl_job_table``
      - ``kyl_recovery``
      - ``slot_release_slots``
-     - +1,603.7
-     - +657.0
-     - +810.7
+     - +1,559.8
+     - +848.7
+     - +958.5
    * - ``kyl_job_table``
      - ``kyl_regs``
-     - ``evt_rejected``
-     - +586.5
-     - +1,783.8
-     - +920.3
+     - ``abort_refused``
+     - +517.8
+     - +1,797.5
+     - +865.3
    * - ``kyl_job_table``
      - ``kyl_sched``
      - ``job_since``
-     - +1,418.5
-     - +214.9
-     - +183.5
+     - +1,416.3
+     - +338.9
+     - +305.2
    * - ``kyl_job_table``
      - ``kyl_soft_core``
      - ``soft_result_ready``
-     - +1,542.8
+     - +1,594.4
      - +1,524.0
-     - +1,616.8
+     - +1,668.4
    * - ``kyl_job_table``
      - ``kyl_track``
      - ``track_sample_valid``
-     - +865.1
-     - +1,783.8
-     - +1,198.9
+     - +942.9
+     - +1,764.1
+     - +1,257.0
    * - ``kyl_llr_gen``
      - ``kyl_cfg_mgr``
      - ``llr_core_pending``
@@ -783,14 +809,14 @@ without a sum.
      - ``kyl_job_table``
      - ``soft_launch_ready``
      - +1,785.3
-     - +704.6
-     - +1,039.9
+     - +1,245.9
+     - +1,581.2
    * - ``kyl_llr_gen``
      - ``kyl_sched``
      - ``llr_pending``
      - +1,790.9
-     - +776.3
-     - +1,117.3
+     - +810.3
+     - +1,151.2
    * - ``kyl_llr_gen``
      - ``kyl_sense_buf``
      - ``sb_req``
@@ -806,33 +832,33 @@ without a sum.
    * - ``kyl_out_arb``
      - ``kyl_hard_core``
      - ``core_out_ready``
-     - +820.8
-     - +1,157.5
-     - +528.2
+     - +1,770.9
+     - +1,129.8
+     - +1,450.8
    * - ``kyl_out_arb``
      - ``kyl_post_check``
      - ``stream_hdr``
-     - +1,665.6
+     - +1,664.8
      - +1,042.9
-     - +1,258.5
+     - +1,257.7
    * - ``kyl_out_arb``
      - ``kyl_soft_core``
      - ``core_out_ready``
-     - +820.8
+     - +1,770.9
      - +1,015.7
-     - +386.4
+     - +1,336.6
    * - ``kyl_post_check``
      - ``kyl_dma``
      - ``wr_beats``
      - +1,767.3
-     - +837.5
-     - +1,154.8
+     - +743.3
+     - +1,060.6
    * - ``kyl_post_check``
      - ``kyl_out_arb``
      - ``stream_ready``
      - +1,777.2
-     - +938.5
-     - +1,265.8
+     - +1,191.3
+     - +1,518.5
    * - ``kyl_post_check``
      - ``kyl_sense_buf``
      - ``sb_req_valid``
@@ -842,117 +868,117 @@ without a sum.
    * - ``kyl_profile_store``
      - ``kyl_cfg_mgr``
      - ``prof_hdr``
-     - +1,692.5
+     - +1,670.5
      - +1,260.8
-     - +1,503.3
+     - +1,481.3
    * - ``kyl_profile_store``
      - ``kyl_hard_core``
      - ``fill_word``
-     - +1,760.4
-     - +1,127.7
-     - +1,438.1
+     - +1,779.6
+     - +1,117.8
+     - +1,447.5
    * - ``kyl_profile_store``
      - ``kyl_hard_loader``
      - ``prof_hdr``
-     - +1,692.5
+     - +1,670.5
      - +1,169.2
-     - +1,411.7
+     - +1,389.7
    * - ``kyl_profile_store``
      - ``kyl_job_table``
-     - ``retry_length``
-     - +950.8
-     - +556.4
-     - +57.3
+     - ``retry_lengths``
+     - +1,760.6
+     - +719.7
+     - +1,030.2
    * - ``kyl_profile_store``
      - ``kyl_llr_gen``
      - ``prof_hdr``
-     - +1,692.5
+     - +1,670.5
      - +1,248.9
-     - +1,491.5
+     - +1,469.5
    * - ``kyl_profile_store``
      - ``kyl_post_check``
      - ``prof_hdr``
-     - +1,692.5
+     - +1,670.5
      - +1,092.8
-     - +1,335.3
+     - +1,313.3
    * - ``kyl_profile_store``
      - ``kyl_soft_core``
      - ``fill_word``
-     - +1,760.4
+     - +1,779.6
      - +954.7
-     - +1,265.2
+     - +1,284.4
    * - ``kyl_recovery``
      - ``kyl_ingest``
      - ``arm``
-     - +1,275.0
+     - +1,283.4
      - +1,793.1
-     - +1,618.1
+     - +1,626.5
    * - ``kyl_recovery``
      - ``kyl_job_table``
      - ``read_req_ready``
-     - +1,794.8
-     - +672.9
-     - +1,017.7
+     - +1,773.5
+     - +1,079.8
+     - +1,403.3
    * - ``kyl_recovery``
      - ``kyl_regs``
      - ``evt_sense_req``
-     - +1,298.5
-     - +1,789.4
-     - +1,637.9
+     - +1,322.1
+     - +1,784.0
+     - +1,656.1
    * - ``kyl_regs``
      - ``kyl_cfg_mgr``
      - ``tbl_req``
-     - +1,717.7
+     - +1,714.7
      - +1,145.5
-     - +1,413.2
+     - +1,410.2
    * - ``kyl_regs``
      - ``kyl_cpl``
      - ``ring_base``
-     - +1,717.1
+     - +1,688.6
      - +738.6
-     - +1,005.8
+     - +977.3
    * - ``kyl_regs``
      - ``kyl_job_table``
      - ``abort_job``
-     - +1,748.5
-     - +516.1
-     - +814.6
+     - +1,779.6
+     - +480.2
+     - +809.8
    * - ``kyl_regs``
      - ``kyl_recovery``
      - ``slot_quota``
-     - +1,721.6
-     - +649.5
-     - +921.1
+     - +1,751.8
+     - +832.8
+     - +1,134.6
    * - ``kyl_regs``
      - ``kyl_track``
-     - ``shift_wr_shift``
-     - +1,743.1
-     - +859.1
-     - +1,152.2
+     - ``shift_wr_group``
+     - +1,780.4
+     - +1,046.1
+     - +1,376.6
    * - ``kyl_sched``
      - ``kyl_cfg_mgr``
      - ``dispatch_pending``
-     - +1,666.6
+     - +1,715.8
      - +1,791.3
-     - +2,007.8
+     - +2,057.0
    * - ``kyl_sched``
      - ``kyl_job_table``
      - ``hard_dispatch_job``
-     - +1,678.5
-     - +553.3
-     - +781.8
+     - +1,777.9
+     - +535.3
+     - +863.2
    * - ``kyl_sched``
      - ``kyl_llr_gen``
      - ``cancel_req_ctx``
-     - +1,798.5
+     - +1,781.8
      - +622.3
-     - +970.8
+     - +954.0
    * - ``kyl_sched``
      - ``kyl_soft_core``
      - ``yield_valid``
-     - +1,788.1
+     - +1,763.4
      - +890.0
-     - +1,228.0
+     - +1,203.3
    * - ``kyl_sense_buf``
      - ``kyl_hard_loader``
      - ``sb_req_ready``
@@ -987,8 +1013,8 @@ without a sum.
      - ``kyl_job_table``
      - ``soft_result``
      - +1,448.8
-     - +1,396.6
-     - +1,395.4
+     - +1,656.4
+     - +1,655.2
    * - ``kyl_soft_core``
      - ``kyl_llr_gen``
      - ``soft_load_ready``
@@ -999,32 +1025,32 @@ without a sum.
      - ``kyl_out_arb``
      - ``core_out_valid``
      - +1,722.9
-     - +820.8
-     - +1,093.6
+     - +1,200.6
+     - +1,473.5
    * - ``kyl_soft_core``
      - ``kyl_profile_store``
      - ``fill_req``
      - +1,658.0
-     - +1,771.9
-     - +1,979.9
+     - +1,740.0
+     - +1,947.9
    * - ``kyl_soft_core``
      - ``kyl_sched``
      - ``ctx_state``
      - +1,666.1
-     - +272.0
-     - +488.1
+     - +359.4
+     - +575.5
    * - ``kyl_track``
      - ``kyl_job_table``
      - ``group_shift``
-     - +1,654.5
-     - +1,191.1
-     - +1,395.7
+     - +1,672.7
+     - +1,123.5
+     - +1,346.2
    * - ``kyl_track``
      - ``kyl_regs``
-     - ``evt_shift_change``
-     - +1,733.1
-     - +616.0
-     - +899.2
+     - ``evt_track_sample``
+     - +1,792.7
+     - +623.0
+     - +965.7
 
 Known limits
 ------------
@@ -1047,9 +1073,9 @@ The port delays and the boundary check assume that the top's clock tree reaches 
 pin of every unit at the same time. The units' own trees have insertion delays of several hundred
 picoseconds (529.0 to 655.6 ps in ``kyl_soft_core`` when its tree was built), which the top's tree would have to balance.
 
-Eight signals still pass logic in both of their units, so the boundary check fails (see Results)
-and the block is not yet shown to close at 400 MHz across its units, although every signal fits
-the period.
+The boundary check passes (see Results), but it sums the port figures of separate layouts. The
+block is therefore shown to close at 400 MHz across its units only under the assumption above,
+and not on an assembled top.
 
 The job table drives 8,864 input bits of the scheduler, and the output arbiter takes 5,131 input
 bits. As separate layouts the job table and the arbiter are sized by their pins and end 8 % and
