@@ -41,158 +41,260 @@ reference and a run that could not start each fail the unit, and the target fail
 such units. ``build/equiv/summary.txt`` has one row per unit with the outcome, the cell count, the
 wall times of synthesis and proof, and the count of x defaults.
 
-.. list-table:: ``make equiv`` on the RTL of commit e636d53, wall times in minutes and seconds
+.. list-table:: ``make equiv``, wall times in minutes and seconds
    :header-rows: 1
 
    * - Unit
+     - RTL of commit
      - Cells
      - x defaults
      - Outcome
      - Synthesis
      - Proof
-   * - ``kyl_regs``
-     - 3,486
+     - Peak memory of the proof
+   * - ``kyl_sched``
+     - f92f18d
+     - 217,894
      - 0
      - proved
-     - 0:04
+     - 1:42
+     - 3:58
+     - 3.3 GB
+   * - ``kyl_hard_core``
+     - f92f18d
+     - 142,419
+     - 0
+     - proved
+     - 0:46
+     - 2:21
+     - 2.6 GB
+   * - ``kyl_job_table``
+     - f92f18d
+     - 72,605
+     - 0
+     - proved
+     - 0:14
+     - 0:40
+     - 1.5 GB
+   * - ``kyl_recovery``
+     - f92f18d
+     - 55,299
+     - 0
+     - proved
+     - 0:21
+     - 0:40
+     - 1.1 GB
+   * - ``kyl_post_check``
+     - f92f18d
+     - 38,049
+     - 0
+     - proved
+     - 0:05
+     - 0:29
+     - 0.7 GB
+   * - ``kyl_track``
+     - f92f18d
+     - 17,308
+     - 0
+     - proved
+     - 0:09
      - 0:13
-   * - ``kyl_cfg_mgr``
-     - 2,930
+     - 0.5 GB
+   * - ``kyl_profile_store``
+     - f92f18d
+     - 17,135
      - 0
      - proved
      - 0:03
-     - 0:16
-   * - ``kyl_profile_store``
-     - 17,095
+     - 0:08
+     - 0.4 GB
+   * - ``kyl_cpl``
+     - f92f18d
+     - 11,166
      - 0
      - proved
-     - 0:17
-     - 0:38
-   * - ``kyl_job_table``
-     - 59,278
+     - 0:02
+     - 0:05
+     - 0.2 GB
+   * - ``kyl_out_arb``
+     - f92f18d
+     - 7,738
      - 0
      - proved
-     - 1:00
-     - 1:38
-   * - ``kyl_sched``
-     - 183,160
+     - 0:01
+     - 0:05
+     - 0.3 GB
+   * - ``kyl_dma``
+     - f92f18d
+     - 7,732
      - 0
      - proved
-     - 4:26
-     - 4:14
-   * - ``kyl_recovery``
-     - 44,974
+     - 0:01
+     - 0:03
+     - 0.2 GB
+   * - ``kyl_cfg_mgr``
+     - f92f18d
+     - 3,240
      - 0
      - proved
-     - 0:41
-     - 1:39
-   * - ``kyl_ingest``
-     - 12,979
-     - 0
-     - proved
-     - 0:10
-     - 0:22
-   * - ``kyl_sense_buf``
-     - 17,371
-     - 0
-     - proved
-     - 0:15
-     - 0:28
-   * - ``kyl_llr_gen``
-     - 46,129
-     - 0
-     - proved
-     - 0:31
-     - 0:56
+     - 0:01
+     - 0:05
+     - 0.2 GB
    * - ``kyl_soft_core``
+     - e636d53
      - 207,126
      - 0
      - proved
      - 2:24
      - 5:47
+     -
+   * - ``kyl_llr_gen``
+     - e636d53
+     - 46,129
+     - 0
+     - proved
+     - 0:31
+     - 0:56
+     -
+   * - ``kyl_sense_buf``
+     - e636d53
+     - 17,371
+     - 0
+     - proved
+     - 0:15
+     - 0:28
+     -
+   * - ``kyl_ingest``
+     - e636d53
+     - 12,979
+     - 0
+     - proved
+     - 0:10
+     - 0:22
+     -
    * - ``kyl_hard_loader``
+     - e636d53
      - 12,681
      - 0
      - proved
      - 0:06
      - 0:15
-   * - ``kyl_hard_core``
-     - 142,295
+     -
+   * - ``kyl_regs``
+     - 2ac4993
+     - 5,819
      - 0
      - proved
-     - 2:03
-     - 3:23
-   * - ``kyl_out_arb``
-     - 6,586
-     - 0
-     - proved
+     - 0:01
      - 0:04
-     - 0:08
-   * - ``kyl_post_check``
-     - 32,351
-     - 0
-     - proved
-     - 0:15
-     - 0:50
-   * - ``kyl_dma``
-     - 7,415
-     - 0
-     - proved
-     - 0:03
-     - 0:08
-   * - ``kyl_cpl``
-     - 11,173
-     - 0
-     - proved
-     - 0:04
-     - 0:12
+     -
 
-Every unit was proved, with no unknown in any reference. The whole run took 17 minutes of wall
-time at two units at a time, on a machine that other jobs shared, and the largest proof
-(``kyl_soft_core``, with its 346 register-file macros as boxes) peaked at 3.4 GB. The eight units
-that had x defaults on earlier RTL (32 in all, 14 of them in ``kyl_soft_core``) were rewritten
-in the register forms above.
+The eleven units of commit f92f18d were proved with ``make equiv UNIT=<unit>``, one at a time,
+beside layouts and other jobs on a machine whose load average was 12 to 17 on 8 cores, so the wall
+times are longer than those of an idle machine. Each was proved with no unknown in its reference.
+The rows of commit e636d53 are earlier proofs of RTL that has changed since, and those five units
+were not proved again for this table. The RTL of ``kyl_regs`` at commit 2ac4993 is that of commit
+f92f18d. The eight units that had x defaults on earlier RTL (32 in all, 14 of them in
+``kyl_soft_core``) were rewritten in the register forms above.
 
 The tracking registers, added to ``kyl_regs`` after commit e636d53, loaded the slave's ``owner``
 and ``apb_prdata`` in branches that exclude each other, which gave its reference two x defaults.
-Both registers are now loaded by separate ``if`` statements. On the RTL of commit 2ac4993,
-``make equiv UNIT=kyl_regs`` proved the unit's netlist of 5,819 cells with no x default, in 0:01
-of synthesis and 0:04 of proof.
+Both registers are now loaded by separate ``if`` statements, and the proof of commit 2ac4993 in
+the table has no x default.
 
 ``make equiv-routed`` proves the routed netlists in the same way, with the stages of the unit's
 own synthesis as hints. It reads each unit's routed netlist from the layout's results under
 ``build/pnr`` (``ROUTED_DIR``), or from ``ROUTED_NETLIST_<unit>``, and fails a unit that has none
 with a message that names the missing file.
 
-.. list-table:: ``make equiv-routed`` against the RTL of commit e636d53
+.. list-table:: ``make equiv-routed`` against the RTL of commit f92f18d, wall times in minutes and
+   seconds
    :header-rows: 1
 
    * - Unit
-     - Layout of the RTL of commit
+     - Layout made from commit
      - Cells
      - Outcome
      - Proof
-   * - ``kyl_llr_gen``
-     - e636d53
-     - 65,516
+     - Peak memory
+   * - ``kyl_sched``
+     - f92f18d
+     - 220,397
      - proved
-     - 3:24
-   * - ``kyl_soft_core``
-     - e636d53
-     - 331,859
-     - proved
-     - 14:22
+     - 2:47
+     - 3.4 GB
    * - ``kyl_hard_core``
-     - e636d53
-     - 186,103
+     - f92f18d
+     - 185,800
      - proved
-     - 4:42
+     - 2:11
+     - 2.6 GB
+   * - ``kyl_job_table``
+     - b4457d3
+     - 130,846
+     - proved
+     - 0:52
+     - 1.4 GB
+   * - ``kyl_recovery``
+     - f92f18d
+     - 70,387
+     - proved
+     - 0:46
+     - 1.1 GB
+   * - ``kyl_post_check``
+     - 6d00ede
+     - 54,504
+     - proved
+     - 0:38
+     - 0.8 GB
+   * - ``kyl_profile_store``
+     - b4457d3
+     - 27,480
+     - proved
+     - 0:12
+     - 0.4 GB
+   * - ``kyl_track``
+     - f92f18d
+     - 21,940
+     - proved
+     - 0:11
+     - 0.5 GB
+   * - ``kyl_out_arb``
+     - 1f61efc
+     - 19,929
+     - proved
+     - 0:06
+     - 0.3 GB
+   * - ``kyl_cpl``
+     - 184c12e
+     - 16,840
+     - proved
+     - 0:08
+     - 0.2 GB
+   * - ``kyl_dma``
+     - 6d00ede
+     - 13,485
+     - proved
+     - 0:04
+     - 0.2 GB
+   * - ``kyl_cfg_mgr``
+     - 184c12e
+     - 5,510
+     - proved
+     - 0:05
+     - 0.2 GB
 
-The cell counts of the routed netlists include the buffers that layout added and the unit's macros.
-Every layout of the table was made on the RTL of commit e636d53. The proofs ran one at a time
-beside layouts and other jobs, so their times are longer than those of an idle machine. The soft
-core's proof peaked at 3.5 GB. ``make equiv-routed UNIT=kyl_regs`` proved the routed netlist of
-the registers (9,668 cells), laid out with ``make pnr-unit`` on the RTL of commit 2ac4993, in 0:03.
+Each layout of the table is the one given in Kyllini-LDPC layout, section Results, where the
+files that each unit's synthesis reads are compared between the commit of its layout and commit
+f92f18d. The proofs ran with ``make equiv-routed UNIT=<unit>``, one at a time beside layouts and
+other jobs, after the proof of the unit's synthesized netlist whose stages they take as hints. The
+cell counts of the routed netlists include the buffers that layout added and the unit's macros.
+
+``make equiv-routed UNIT=kyl_regs`` proved the routed netlist of the registers (9,668 cells), laid
+out with ``make pnr-unit`` on the RTL of commit 2ac4993, in 0:03. The routed netlists of
+``kyl_llr_gen`` (65,516 cells, 3:24) and ``kyl_soft_core`` (331,859 cells, 14:22, 3.5 GB) were
+proved on layouts of the RTL of commit e636d53, which has changed since. Those of
+``kyl_sense_buf``, ``kyl_ingest`` and ``kyl_hard_loader`` have no proof in this document.
 
 Gate-level simulation
 ---------------------
