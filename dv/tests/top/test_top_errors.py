@@ -76,6 +76,33 @@ async def test_ring(dut):
 
 
 @cocotb.test()
+async def test_full_ring_behind_long_outputs(dut):
+    """A full ring holds back the records of many long outputs, so the write master's steps and
+    write credits fill behind a step that waits for its out_done. Firmware then frees two entries
+    at a time, and the ring must take records again until every job has completed."""
+    bench = Bench(dut, seed=505, max_cycles=300_000, cpl_ready=1.0, axi_pause=0.0)
+    await bench.start()
+    profile = codes.get_profile("production")
+    await bench.setup({0: profile})
+    size = 4
+    count = 48
+    await bench.enable_ring(size, consume=False)
+    await bench.write(block.REG_RING_HEAD, 0)
+    for job in range(count):
+        bench.submit(job, bench.new_page(profile))
+    await bench.cycles(20_000)
+
+    head = 0
+    while bench.model.jobs:
+        head += 2
+        await bench.write(block.REG_RING_HEAD, head)
+        await bench.wait_for(lambda: bench.model.ring_tail >= min(head + size, count), 5000,
+                             f"the ring to take records up to entry {min(head + size, count)}")
+    await bench.write(block.REG_RING_HEAD, bench.model.ring_tail)
+    await bench.finish()
+
+
+@cocotb.test()
 async def test_apb_refusals(dut):
     """Undefined addresses, writes to read-only registers and refused values complete with
     pslverr and change nothing."""
