@@ -103,6 +103,24 @@ async def test_full_ring_behind_long_outputs(dut):
 
 
 @cocotb.test()
+async def test_port_hold_behind_long_outputs(dut):
+    """The completion port is held while 48 production outputs finish, so the completion queues
+    fill and later out_done events wait at the write master. Every job then completes, and its
+    wait and execution totals are judged against the output bound of the interface, which ends an
+    output at most 33 cycles after its last write response."""
+    bench = Bench(dut, seed=506, max_cycles=300_000, cpl_ready=1.0, axi_pause=0.0)
+    await bench.start()
+    profile = codes.get_profile("production")
+    await bench.setup({0: profile}, ring=True, ring_size=64)
+    bench.cpl_hold = True
+    for job in range(48):
+        bench.submit(job, bench.new_page(profile))
+    await bench.cycles(20_000)
+    bench.cpl_hold = False
+    await bench.finish()
+
+
+@cocotb.test()
 async def test_apb_refusals(dut):
     """Undefined addresses, writes to read-only registers and refused values complete with
     pslverr and change nothing."""
