@@ -1019,6 +1019,10 @@ only.
        samples in flight, and completes within 4 cycles of the first cycle of its access phase
        or later in which no sample is checked. Some reads must meet a checked sample in every
        cycle of their access
+   * - ``test_window_read_at_window_end``
+     - the reads of the test above under window 8, so that the eighth sample of each burst ends
+       the window. The model must decide each burst at that sample, and each read must show the
+       group before the burst, within it, or restarted after the decision
    * - ``test_first_sample_after_reset``
      - T2. From the random start state, and after a reset in which seven groups held counts short
        of their window, groups without samples read zero and the first sample of a group reads

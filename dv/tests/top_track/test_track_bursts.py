@@ -219,20 +219,16 @@ async def test_firmware_write_around_decision(dut):
 WINDOW_READ_LATENCY = 4
 
 
-@cocotb.test()
-async def test_window_read_during_burst(dut):
-    """Reads of TRACK_ACC and TRACK_COUNT started in each cycle from before to after a burst of
-    eight samples of the group that enter in consecutive cycles: each read shows the group with
-    or without the samples in flight, as the interface document leaves free, and completes
-    within 4 cycles of the first cycle in which no sample is checked."""
-    bench = exact_bench(dut, seed=1104, max_cycles=200_000)
-    await bench.start()
-    env = TrackEnv(bench)
-    await env.setup(window=32, step=1)
-
+async def window_read_sweep(env, first_group, offsets):
+    """One burst of eight samples per offset, each of a group of its own, with reads of
+    TRACK_ACC and TRACK_COUNT started at that offset from the release of the burst. Each read is
+    judged by the testbench and must complete within 4 cycles of the first cycle of its access
+    phase or later in which no sample is checked. Returns the number of reads held back by
+    checks."""
+    bench = env.bench
     delayed = 0
-    for trial, offset in enumerate(range(0, 24)):
-        group = 40 + trial
+    for trial, offset in enumerate(offsets):
+        group = first_group + trial
         await bench.write(block.REG_TRACK_GROUP, group)
         env.hold_responses(True)
         base = len(bench.b_waiting[0])
@@ -267,10 +263,48 @@ async def test_window_read_during_burst(dut):
             if free > start + 1:
                 delayed += 1
         await env.check_groups([group])
+    return delayed
+
+
+@cocotb.test()
+async def test_window_read_during_burst(dut):
+    """Reads of TRACK_ACC and TRACK_COUNT started in each cycle from before to after a burst of
+    eight samples of the group that enter in consecutive cycles: each read shows the group with
+    or without the samples in flight, as the interface document leaves free, and completes
+    within 4 cycles of the first cycle in which no sample is checked."""
+    bench = exact_bench(dut, seed=1104, max_cycles=200_000)
+    await bench.start()
+    env = TrackEnv(bench)
+    await env.setup(window=32, step=1)
+
+    delayed = await window_read_sweep(env, 40, range(0, 24))
     if not delayed:
         bench.error("no window read started while samples were checked in every cycle")
     else:
         bench.cover["window read while a sample is checked in every cycle"] += 1
+    await env.check_counters()
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_window_read_at_window_end(dut):
+    """The reads of test_window_read_during_burst under window 8, so that the last sample of
+    each burst ends the window and restarts its group: each read shows the group before the
+    burst, within it, or restarted after the decision, as the tracking model gives."""
+    bench = exact_bench(dut, seed=1107, max_cycles=200_000)
+    await bench.start()
+    env = TrackEnv(bench)
+    await env.setup(window=8, step=1)
+
+    await window_read_sweep(env, 80, range(0, 24))
+    # the model decides each burst at its eighth sample, the last to enter
+    last = {}
+    for sample in env.samples():
+        if sample.group >= 80 and sample.entry >= last.get(sample.group, sample).entry:
+            last[sample.group] = sample
+    decided = [group for group, sample in last.items() if sample.decided is not None]
+    env.require(len(decided) == 24,
+                f"{len(decided)} of 24 bursts ended in a decision at their last sample")
     await env.check_counters()
     await bench.finish()
 
