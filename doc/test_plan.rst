@@ -1328,8 +1328,13 @@ without the exclusions, and lists each exclusion with its reason and the points 
 Verilator evaluates combinational blocks from the random start state before the first reset. The
 ``default`` arms of the engine state case of ``kyl_hard_engine`` and of the context state case of
 ``kyl_soft_ctx`` therefore count as hit in the top-level suites, although no state that reset and
-the transitions give reaches them. They are not excluded, because an exclusion whose point was hit
-fails the target.
+the transitions give reaches them. The same holds in the ``top_start`` suite for the ``default``
+arm of the hard-core dispatch state of ``kyl_sched`` (hit twice at seed 5) and for that of the
+event kind case of ``kyl_job_step`` (seed 9), whose event register in the job table has no reset
+and holds its start value until the first event. These arms are not excluded, because an
+exclusion whose point was hit fails the target. The start state also hits the saturation arm of
+the 1-to-0 sum in the reference of the decision-rule assertion of ``kyl_track``, which the
+default run reaches in no other way.
 
 The tests added for coverage are ``test_hard_core_corners`` of the hard-core suite (loads that
 pause for most cycles, codes of two and three block columns whose hard list comes round while
@@ -1338,26 +1343,53 @@ the top-level suite (aborts of jobs waiting for a hard or a soft core, a profile
 or metadata, a ring write error among long and short outputs, a failed sensing of the soft
 attempt beside two held ones, a commit whose setup phase follows at once the table store it makes
 current, and a miscorrection count that passes 15) and ``test_drain_unloading`` of the ``top_drain`` suite (a soft core drained while
-a context unloads). The branch of ``kyl_cpl`` that no earlier test hit, a ring write error while
+a context unloads), and ``test_window_read_at_window_end`` of the ``top_track`` suite (window
+reads that meet the sample which ends the window in the engine's pipeline). The branch of
+``kyl_cpl`` that no earlier test hit, a ring write error while
 the next ring write is offered, is hit once in the simulation of ``test_top_errors``. Coverage is
 counted per simulation, and the test of that module written for the branch,
 ``test_ring_offered_write_at_error``, is the one that notes the condition at the ports.
 
-The tracking engine was measured with its own suite alone, by ``make coverage
-COVERAGE_SUITES=top_track`` at commit ``0f3b1e8``, with seed 1 and three jobs at a time. Its 21
-tests passed on Verilator. Every line of ``kyl_track`` (56) and ``kyl_track_update`` (31) was hit,
-as were the 20 branches of ``kyl_track_update`` and 79 of the 82 branches of ``kyl_track``
-(96.3 %). One of the three is excluded, the saturation of a group's sample count, which leaves 79
-of 81 (97.5 %). The other two are the saturation of the 0-to-1 and 1-to-0 accumulators. They can be
-reached at the ports and are not excluded. A code of rate one half (Z = 256, 20 block rows, 40
-block columns) whose first reads carry 300 errors of one kind, which the hard decoder fails and the
-one-sense soft decode corrects in the model, saturates the accumulator at the 219th sample of a
-window of 255. Verilator counts these conditional operators in every evaluation of the add path,
-also while the sample register still holds its start value, so a hit there does not show a
-saturation. ``test_accumulator_saturation``, written after that run, saturates the 0-to-1
-accumulator at the ports, and the 1-to-0 accumulator with ``KYL_LONG=1``. With seed 3,
-``test_register_refusals`` alone, which sends no sample, hit the 0-to-1 arm. The six tracking cover points were hit. The other rows of that run's table and its verdict do
-not apply, because only the tracking suite ran.
+``make coverage`` ran at commit ``184c12e`` with two jobs in 5,902 s (1 h 38 min) wall, 5,900 s
+of it in the suites, on a machine shared with other work. All 61 shards of the 11 suites ended
+with exit status 0. Of their 270 tests 268 passed, and the 2 that failed are the macro model
+checks of the cells suite listed for Verilator. No test failed on Verilator alone. The table
+failed on 10 exclusions that matched no point, because their lines had moved, and on 3 excluded
+lines that were hit: a line of the LLR queue that its default arm had left, and the two lines of
+the dispatch default of ``kyl_sched``. The exclusions were then moved to their lines, the two
+defaults that the start state reaches were dropped, and the default arm of the LLR queue's
+pending flags was added. Apart from these, the run left 2 points unhit. Of the two, the
+window read that meets a restarting sample is hit by ``test_window_read_at_window_end``. The
+other, the count saturation of the decision-rule reference, is excluded for the reason of the
+engine's own count saturation. ``make coverage COVERAGE_SUITES=top_track`` then ran the
+tracking suite again at commit ``4dffe78`` (27 tests passed), and ``make coverage-report`` at commit
+``73248d4`` merged it with the other ten suites of the first run, whose RTL and tests had not
+changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - lines of ``rtl/``
+     - 2,621 of 2,621 (100.0 %), 95.8 % without the exclusions
+   * - branches of ``rtl/``
+     - 1,496 of 1,496 (100.0 %), 98.7 % without the exclusions
+   * - lowest unit
+     - every unit at 100.0 % of its lines
+   * - exclusions
+     - 30, removing 114 line points and 20 branch points
+   * - cover points
+     - 87 of 87 hit
+
+The saturation of the 0-to-1 and 1-to-0 accumulators of ``kyl_track`` is reachable at the ports
+and is not excluded. Verilator counts the conditional operators of the add path in every
+evaluation, also while the sample register still holds its start value, so a hit there does not
+show a saturation. ``test_accumulator_saturation`` saturates the 0-to-1 accumulator at the ports,
+and the 1-to-0 accumulator only with ``KYL_LONG=1``, which ``make coverage`` does not set. That
+long form passed on Verilator with coverage in 875 s at commit ``4dffe78`` and hit the 1-to-0
+saturation arm of the decision-rule reference, which the ``top_track`` suite of the default run
+does not hit.
 
 Simulators
 ----------
