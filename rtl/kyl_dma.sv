@@ -224,6 +224,7 @@ module kyl_dma
   logic                     ring_fire;
   logic                     b_fire;
   logic                     data_b;
+  logic                     out_done_fire;
 
   assign data_fire        = wr_valid && wr_ready;
   assign ring_fire        = ring_wr_valid && ring_wr_ready;
@@ -350,37 +351,78 @@ module kyl_dma
       .push_ready(step_push_ready),
       .push_data (step_push_data),
       .pop_valid (step_valid),
-      .pop_ready (out_done_valid && out_done_ready),
+      .pop_ready (out_done_fire),
       .pop_data  (step_head),
       .level     (step_level)
   );
 
-  // responses come back in order per id, so data responses belong to the oldest step
-  beat_count_t head_responses;
-  logic        head_error;
-  logic        head_complete;
+  // Responses come back in order per id. bready stays high, so the memory never stops taking W
+  // beats while a complete step waits for out_done. Each data burst leaves a mark in a queue that
+  // says whether it ends its step, and the response that takes a step-ending mark closes the step
+  // with its error bit, so steps behind a waiting head keep collecting their responses.
+  logic burst_push;
+  logic burst_end;
+  logic burst_mark_valid;
+  logic burst_mark;
+  logic burst_push_ready;
+  logic [OUTSTANDING_W-1:0] burst_level;
+  logic step_error;
+  logic answer_push;
+  logic answer_push_ready;
+  logic answer_valid;
+  logic answer_error;
+  logic [STEP_LEVEL_W-1:0] answer_level;
+  logic head_empty;
+  logic head_complete;
 
-  assign head_complete = step_valid && (head_responses == step_head.bursts);
-  assign m_axi_bready  = rst_n && !head_complete;
+  assign burst_push    = aw_push_valid && !ring_fire;
+  assign burst_end     = (beat_count_t'(burst_len) == beats_left);
+  assign m_axi_bready  = rst_n;
   assign b_fire        = m_axi_bvalid && m_axi_bready;
   assign data_b        = b_fire && (m_axi_bid == DATA_ID);
+  assign answer_push   = data_b && burst_mark;
+  assign head_empty    = (step_head.bursts == '0);
+  assign head_complete = step_valid && (head_empty || answer_valid);
+  assign out_done_fire = out_done_valid && out_done_ready;
+
+  kyl_fifo #(
+      .T    (logic),
+      .DEPTH(OUTSTANDING)
+  ) u_burst_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(burst_push),
+      .push_ready(burst_push_ready),
+      .push_data (burst_end),
+      .pop_valid (burst_mark_valid),
+      .pop_ready (data_b),
+      .pop_data  (burst_mark),
+      .level     (burst_level)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_responses <= '0;
-      head_error     <= 1'b0;
-    end else begin
-      // the later if wins, with no else-if, so the equivalence reference has no unknown default
-      if (data_b) begin
-        head_responses <= head_responses + 1'b1;
-        head_error     <= head_error || m_axi_bresp[1];
-      end
-      if (out_done_valid && out_done_ready) begin
-        head_responses <= '0;
-        head_error     <= 1'b0;
-      end
+      step_error <= 1'b0;
+    end else if (data_b) begin
+      step_error <= !burst_mark && (step_error || m_axi_bresp[1]);
     end
   end
+
+  // steps whose responses are all in, with their error bit
+  kyl_fifo #(
+      .T    (logic),
+      .DEPTH(STEP_DEPTH)
+  ) u_answer_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(answer_push),
+      .push_ready(answer_push_ready),
+      .push_data (step_error || m_axi_bresp[1]),
+      .pop_valid (answer_valid),
+      .pop_ready (out_done_fire && !head_empty),
+      .pop_data  (answer_error),
+      .level     (answer_level)
+  );
 
   // Checks arrive in step order, usually well before the last response, and wait in a receive
   // slice, so check_ready leaves a flop and a check can meet its step in any cycle.
@@ -403,10 +445,10 @@ module kyl_dma
   );
 
   assign out_done_valid      = head_complete && held_check_valid;
-  assign held_check_ready    = out_done_valid && out_done_ready;
+  assign held_check_ready    = out_done_fire;
   assign out_done.job        = step_head.job;
   assign out_done.crc_ok     = held_check.crc_ok;
-  assign out_done.dma_error  = head_error;
+  assign out_done.dma_error  = !head_empty && answer_error;
   assign out_done.decoder    = step_head.decoder;
   assign out_done.iterations = step_head.iterations;
   assign out_done.suspended  = step_head.suspended;
@@ -421,7 +463,8 @@ module kyl_dma
   logic unused_fields;
 
   assign unused_fields = ^{wr_hdr.core, wr_hdr.slot, wr_hdr.profile, wr_hdr.bank, wr_hdr.step,
-                           m_axi_bresp[0]};
+                           m_axi_bresp[0], burst_push_ready, burst_mark_valid, burst_level,
+                           answer_push_ready, answer_level};
 
 `ifndef SYNTHESIS
   // data input
@@ -523,12 +566,6 @@ module kyl_dma
   else $error("kyl_dma: response with an unknown id");
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> outstanding != '0)
   else $error("kyl_dma: response without an outstanding write");
-  assert property (@(posedge clk) disable iff (!rst_n)
-    step_valid |-> head_responses <= step_head.bursts)
-  else $error("kyl_dma: more responses than bursts in a step");
-  assert property (@(posedge clk) disable iff (!rst_n)
-    step_level == '0 |-> head_responses <= step_bursts)
-  else $error("kyl_dma: responses ahead of the bursts of the streaming step");
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bresp != 2'b01)
   else $error("kyl_dma: exclusive okay on a normal write");
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -549,6 +586,48 @@ module kyl_dma
       }
   ))
   else $error("kyl_dma: unknown handshake input");
+
+  // response counting
+  localparam int unsigned COUNT_W = BEAT_IDX_W + STEP_LEVEL_W + 2;
+
+  logic [COUNT_W-1:0] issued_bursts;
+  logic [COUNT_W-1:0] answered;
+
+  // data bursts of steps without out_done, and the responses that came back for them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_bursts <= '0;
+      answered      <= '0;
+    end else begin
+      issued_bursts <= issued_bursts + COUNT_W'(burst_push) -
+          (out_done_fire ? COUNT_W'(step_head.bursts) : '0);
+      answered <= answered + COUNT_W'(data_b) -
+          (out_done_fire ? COUNT_W'(step_head.bursts) : '0);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) burst_push |-> burst_push_ready)
+  else $error("kyl_dma: more data bursts in flight than write credits");
+  assert property (@(posedge clk) disable iff (!rst_n) data_b |-> burst_mark_valid)
+  else $error("kyl_dma: data response without a burst in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) answer_push |-> answer_push_ready)
+  else $error("kyl_dma: answered steps overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) answer_level <= step_level)
+  else $error("kyl_dma: a step answered before its last beat");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issued_bursts == answered + COUNT_W'(burst_level))
+  else $error("kyl_dma: a data response lost or counted twice");
+  assert property (@(posedge clk) disable iff (!rst_n) answered <= issued_bursts)
+  else $error("kyl_dma: more responses than bursts");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_complete |-> answered >= COUNT_W'(step_head.bursts))
+  else $error("kyl_dma: out_done before the last response of its step");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_valid && !head_complete |-> answered < COUNT_W'(step_head.bursts))
+  else $error("kyl_dma: step with every response in but not complete");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_level == '0 |-> answered <= COUNT_W'(step_bursts))
+  else $error("kyl_dma: responses ahead of the bursts of the streaming step");
 `endif
 
 endmodule
