@@ -99,7 +99,8 @@ type parameters (``sub_t``, ``cpl_t``, ``sreq_t``, ``lvl_t``) and one configurat
 shipped build uses the package's types and ``KYL_CFG_DEFAULT``.
 
 The block never issues read transactions, so it has no AXI read channels. Every AXI write uses
-``awsize`` 6 (64 bytes), ``awburst`` INCR, ``awcache`` 0011 and ``awprot`` 000.
+``awsize`` 6 (64 bytes), ``awburst`` INCR, ``awcache`` 0011 and ``awprot`` 000. ``m_axi_bready`` is
+high in every cycle after reset.
 
 Reset
 -----
@@ -248,7 +249,8 @@ little-endian integer (``job`` in the top bits of the 154-bit value), bytes 20 t
 7 of byte 63 is the phase bit, which starts at 1 and inverts each time the tail wraps to entry 0.
 The ring is full when the entries written or in flight, counted from ``RING_HEAD``, equal
 ``RING_SIZE``. While it is full, the head of the completion queue waits, and so does the completion
-port.
+port. The block takes every write response while it waits, so once firmware frees entries the
+records go out again.
 
 The head record of the queue is offered on the completion port and, with the ring enabled and not
 stopped, issued as a ring write. It leaves the queue when both have taken it, in either order. Up to

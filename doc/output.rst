@@ -182,14 +182,23 @@ one ring write every three cycles.
 Response tracking
 ~~~~~~~~~~~~~~~~~
 
-Responses of one id return in order, so every data response belongs to the oldest step that still
-waits for one. The write master counts them against that step. A step enters the step queue with
-its burst count at its last beat, and it is complete when that many responses have arrived. It
-then waits for its check, and sends ``out_done`` with ``dma_error`` set if any response was SLVERR
-or DECERR. The checks enter a receive slice of two entries (``kyl_rx_slice``), so ``check_ready``
-is a flop and a check can complete an ``out_done`` from the cycle after it is taken. The slice
-passes one check a cycle, so an ``out_done`` can follow another in the next cycle. ``bready`` is
-low while a complete step waits, so that a response of the next step is never counted against it.
+Responses of one id return in order, so the data responses close the steps in the order of their
+bursts. Every data burst leaves a mark in a queue of ``CFG.dma_outstanding`` entries when its
+address is issued, set when the burst ends its step. Each data response takes the oldest mark and
+adds its error to the step's, and the response that takes a set mark closes the step. The closed
+step's error bit enters a queue of as many entries as the step queue, and a step enters the step
+queue with its burst count at its last beat. The head step is complete when it has no bursts or
+the oldest closed step is its own. It then waits for its check, and sends ``out_done`` with
+``dma_error`` set if any response was SLVERR or DECERR. The checks enter a receive slice of two
+entries (``kyl_rx_slice``), so ``check_ready`` is a flop and a check can complete an ``out_done``
+from the cycle after it is taken. The slice passes one check a cycle, so an ``out_done`` can follow
+another in the next cycle.
+
+``bready`` is high in every cycle after reset. A complete step that waits for ``out_done`` holds
+back neither the responses nor the W beats of the steps behind it, so the burst in progress ends
+and a waiting ring write is placed at the next burst boundary. Later steps go on writing until the
+step queue is full, and a step whose responses are all in by the time it reaches the head sends
+its ``out_done`` in the cycle after the one before it.
 ``evt_dma_error`` pulses for each data response with an error, and ring responses go straight back
 to the completion queue.
 
