@@ -1145,5 +1145,9 @@ waits behind other events of the job table count as wait. Execution cycles count
 the dispatch of a step to its decode result or, for a successful decode, to the end of its output,
 which is the later of its last write response and the end of its CRC check. The check ends 9 cycles
 after the core's last word, so the output ends at most 33 cycles after the last write response
-unless the sense buffer or the AXI write channel stalls the tail of the stream. Cycles in which the job waits for sense data count in neither. Both totals are
-32-bit and saturate.
+unless the sense buffer or the AXI write channel stalls the tail of the stream. The bound holds
+while the completion path has room for the job's completion. While the completion queue is full,
+because the completion port is held or the ring is full, a finished output waits for room before
+its end is counted, and those cycles count as execution. Such an output ends no later than the
+cycle in which its completion is offered. Cycles in which the job waits for sense data count in
+neither. Both totals are 32-bit and saturate.

@@ -575,7 +575,9 @@ as wait. The offer cycle is the cycle before the one in which the event first st
 its input register. That is the cycle of the handshake on the port, and so the first cycle in
 which the source offered the event, unless the input register still held an earlier event of the
 same source. A register per event source holds the offer cycle while the event waits for the event
-stage, so that wait is not charged to execution. A failed decode
+stage, so that wait is not charged to execution. The input register of ``out_done`` takes an event
+only while the completion queue has room, so the cycles in which a finished output waits at the
+write master for that room count as execution. A failed decode
 leaves the job soft-ready with the offer cycle as its timestamp, so the cycles up to the soft
 dispatch count as wait, and a returned job does the same. ``suspended`` is the number of cycles the
 job spent suspended in its soft context, which the core reports with every result, return and

@@ -182,6 +182,7 @@ class Bench:
         self.open_slots = {}
         self.apb_commit_cycles = []
         self.cpl_hold = False
+        self.cpl_held_cycle = None
         self.port_limit = None
         self.cover = kyl_cover.Recorder()
         self.stalled = {}
@@ -590,6 +591,8 @@ class Bench:
         limited = self.port_limit is not None and len(self.port_records) >= self.port_limit
         self.cpl_ready_now = not (self.cpl_hold or limited) and \
             self.rng.random() < self.cpl_ready_probability
+        if self.cpl_hold or limited or self.ring_held():
+            self.cpl_held_cycle = self.cycle
         dut.cpl_ready.value = int(self.cpl_ready_now)
         if self.has_levels:
             self.lvl_ready_now = not self.lvl_hold and \
@@ -1061,8 +1064,15 @@ class Bench:
             final = step.outputs[-1] if step.outputs else None
             if final is not None and final is job.outputs[-1] and \
                     job.expected["status"].exact == STATUS_OK and final.last_b_cycle is not None:
+                # The output ends within OUTPUT_SLACK of its last response while the completion
+                # path has room. Once the testbench has held the port or left the ring full during
+                # the step, out_done may wait for completion-queue room, and that wait counts as
+                # execution up to the job's completion (interface document, Time accounting).
+                end = final.last_b_cycle + OUTPUT_SLACK
+                if self.cpl_held_cycle is not None and self.cpl_held_cycle >= step.read_in_cycle:
+                    end = max(end, job.complete_cycle)
                 low += final.last_b_cycle - step.read_in_cycle - ELIGIBLE_SLACK
-                high += final.last_b_cycle - step.read_in_cycle + OUTPUT_SLACK
+                high += end - step.read_in_cycle
             else:
                 later = job.steps[job.steps.index(step) + 1:]
                 end = later[0].request_cycle if later else job.complete_cycle
@@ -1260,6 +1270,15 @@ class Bench:
         await self.load_llr()
         if ring:
             await self.enable_ring(ring_size)
+
+    def ring_held(self):
+        """The ring is on and its entries, written or in flight, fill it."""
+        model = self.model
+        if not model.regs[block.REG_CTRL] & 1 or not model.regs[block.REG_RING_SIZE]:
+            return False
+        head = model.regs[block.REG_RING_HEAD]
+        used = (model.ring_tail + len(model.ring_pending) - head) & 0x1FFFF
+        return used >= model.regs[block.REG_RING_SIZE]
 
     async def enable_ring(self, size, base=RING_BASE, consume=True):
         await self.write(block.REG_RING_BASE_LO, base & 0xFFFFFFFF)

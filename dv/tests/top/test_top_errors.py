@@ -106,8 +106,8 @@ async def test_full_ring_behind_long_outputs(dut):
 async def test_port_hold_behind_long_outputs(dut):
     """The completion port is held while 48 production outputs finish, so the completion queues
     fill and later out_done events wait at the write master. Every job then completes, and its
-    wait and execution totals are judged against the output bound of the interface, which ends an
-    output at most 33 cycles after its last write response."""
+    wait and execution totals are judged against the interface's output bound, which while the
+    completion path is held lets an output end as late as its completion."""
     bench = Bench(dut, seed=506, max_cycles=300_000, cpl_ready=1.0, axi_pause=0.0)
     await bench.start()
     profile = codes.get_profile("production")
