@@ -358,6 +358,9 @@ not change. ``rtl/kyl_par_pkg.sv`` and the files of ``kyl_parity`` changed too, 
 ``kyl_top`` reads them. The layout settings and constraints are those of commit f92f18d for every
 unit. The settings of ``kyl_out_arb`` at commit 1f61efc lack its hold margin, but its layout's
 logs show that hold repair ran with the margin of 10 ps that commit f92f18d sets.
+``kyl_dma`` is the exception to that RTL. Its row is the layout of commit ca26ee4, whose write
+master keeps ``bready`` high and tracks responses by step-ending marks, laid out with the settings
+and constraints of commit f92f18d on two cores.
 
 .. list-table:: ``make pnr-unit`` on the RTL of commit f92f18d
    :header-rows: 1
@@ -513,15 +516,15 @@ logs show that hold repair ran with the margin of 10 ps that commit f92f18d sets
      - 0, 0
      - 0 min 38 s, 0.5 GB
    * - ``kyl_dma``
-     - 6d00ede
-     - +743.3, 0
-     - +1.6
-     - +1,214, +37.6
-     - 13,485
+     - ca26ee4
+     - +754.4, 0
+     - +3.1
+     - +1,154, +44.5
+     - 13,719
      - 0
-     - 1,640 µm², 17 %
+     - 1,665 µm², 17 %
      - 0, 0
-     - 1 min 37 s, 0.5 GB
+     - 1 min 22 s, 0.5 GB
    * - ``kyl_regs``
      - 2ac4993
      - +623, 0
@@ -555,7 +558,7 @@ logs show that hold repair ran with the margin of 10 ps that commit f92f18d sets
 
 Every unit meets every target: setup and hold at both corners, no DRC violation and no antenna
 violation. The thinnest margins are the hold slacks at BC of ``kyl_sense_buf`` (+1.1 ps) and
-``kyl_dma`` (+1.6 ps), the hold slack at WC of ``kyl_hard_core`` (+13.5 ps) and the setup slack of
+``kyl_dma`` (+3.1 ps), the hold slack at WC of ``kyl_hard_core`` (+13.5 ps) and the setup slack of
 the scheduler at WC (+327.5 ps). The four units whose RTL changed after their previous layouts met
 every target at the first run, with their settings unchanged.
 
@@ -585,7 +588,9 @@ under the common budget of 500 ps at every port. The check passes. No signal ove
 the least left for the wires of the top is 305.2 ps (``job_since``, job table to scheduler), then
 575.5 ps (``ctx_state``, soft core to scheduler). Every signal is registered in one of its two
 units at least, and the side that the figures give agrees with the units document. Every input
-between two units has a timed path inside its unit, so every signal has a sum.
+between two units has a timed path inside its unit, so every signal has a sum. The rows of
+``kyl_dma`` come from its layout of commit 6d00ede, and the check has not been run on its layout
+of commit ca26ee4.
 
 .. list-table:: ``make pnr-boundaries`` on the layouts of the RTL of commit f92f18d, worst signal of
    each pair
