@@ -125,8 +125,8 @@ wall times of synthesis and proof, and the count of x defaults.
      - 0:05
      - 0.3 GB
    * - ``kyl_dma``
-     - f92f18d
-     - 7,732
+     - ca26ee4
+     - 8,001
      - 0
      - proved
      - 0:01
@@ -195,7 +195,8 @@ times are longer than those of an idle machine. Each was proved with no unknown 
 The five units of commit 184c12e were proved the same way earlier in the same run of layouts, and
 their RTL is that of commit f92f18d (the one line that commit f92f18d adds to the package is a type
 that none of them uses). The RTL of ``kyl_regs`` at commit 2ac4993 is that of commit f92f18d. The eight units that had x defaults on earlier RTL (32 in all, 14 of them in
-``kyl_soft_core``) were rewritten in the register forms above.
+``kyl_soft_core``) were rewritten in the register forms above. ``kyl_dma`` was proved again on
+the RTL of commit ca26ee4, which changed its response tracking.
 
 The tracking registers, added to ``kyl_regs`` after commit e636d53, loaded the slave's ``owner``
 and ``apb_prdata`` in branches that exclude each other, which gave its reference two x defaults.
@@ -272,10 +273,10 @@ with a message that names the missing file.
      - 0:08
      - 0.2 GB
    * - ``kyl_dma``
-     - 6d00ede
-     - 13,485
+     - ca26ee4
+     - 13,719
      - proved
-     - 0:04
+     - 0:03
      - 0.2 GB
    * - ``kyl_cfg_mgr``
      - 184c12e
@@ -324,7 +325,8 @@ cell counts of the routed netlists include the buffers that layout added and the
 out with ``make pnr-unit`` on the RTL of commit 2ac4993, in 0:03. The routed netlists of
 ``kyl_soft_core``, ``kyl_llr_gen``, ``kyl_sense_buf``, ``kyl_hard_loader`` and ``kyl_ingest`` were
 proved on their layouts of commit 184c12e in the same way, so every unit of ``kyl_top`` has a
-proof of its routed netlist on the RTL of commit f92f18d.
+proof of its routed netlist on the RTL of commit f92f18d. The routed netlist of ``kyl_dma`` was
+proved against its RTL of commit ca26ee4 on the layout of that commit.
 
 Gate-level simulation
 ---------------------
