@@ -198,7 +198,8 @@ another in the next cycle.
 back neither the responses nor the W beats of the steps behind it, so the burst in progress ends
 and a waiting ring write is placed at the next burst boundary. Later steps go on writing until the
 step queue is full, and a step whose responses are all in by the time it reaches the head sends
-its ``out_done`` in the cycle after the one before it.
+its ``out_done`` as early as the cycle after the one before it.
+
 ``evt_dma_error`` pulses for each data response with an error, and ring responses go straight back
 to the completion queue.
 
