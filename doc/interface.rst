@@ -99,7 +99,8 @@ type parameters (``sub_t``, ``cpl_t``, ``sreq_t``, ``lvl_t``) and one configurat
 shipped build uses the package's types and ``KYL_CFG_DEFAULT``.
 
 The block never issues read transactions, so it has no AXI read channels. Every AXI write uses
-``awsize`` 6 (64 bytes), ``awburst`` INCR, ``awcache`` 0011 and ``awprot`` 000.
+``awsize`` 6 (64 bytes), ``awburst`` INCR, ``awcache`` 0011 and ``awprot`` 000. ``m_axi_bready`` is
+high in every cycle after reset.
 
 Reset
 -----
@@ -248,7 +249,8 @@ little-endian integer (``job`` in the top bits of the 154-bit value), bytes 20 t
 7 of byte 63 is the phase bit, which starts at 1 and inverts each time the tail wraps to entry 0.
 The ring is full when the entries written or in flight, counted from ``RING_HEAD``, equal
 ``RING_SIZE``. While it is full, the head of the completion queue waits, and so does the completion
-port.
+port. The block takes every write response while it waits, so once firmware frees entries the
+records go out again.
 
 The head record of the queue is offered on the completion port and, with the ring enabled and not
 stopped, issued as a ring write. It leaves the queue when both have taken it, in either order. Up to
@@ -1143,5 +1145,9 @@ waits behind other events of the job table count as wait. Execution cycles count
 the dispatch of a step to its decode result or, for a successful decode, to the end of its output,
 which is the later of its last write response and the end of its CRC check. The check ends 9 cycles
 after the core's last word, so the output ends at most 33 cycles after the last write response
-unless the sense buffer or the AXI write channel stalls the tail of the stream. Cycles in which the job waits for sense data count in neither. Both totals are
-32-bit and saturate.
+unless the sense buffer or the AXI write channel stalls the tail of the stream. The bound holds
+while the completion path has room for the job's completion. While the completion queue is full,
+because the completion port is held or the ring is full, a finished output waits for room before
+its end is counted, and those cycles count as execution. Such an output ends no later than the
+cycle in which its completion is offered. Cycles in which the job waits for sense data count in
+neither. Both totals are 32-bit and saturate.
