@@ -589,11 +589,11 @@ the least left for the wires of the top is 305.2 ps (``job_since``, job table to
 575.5 ps (``ctx_state``, soft core to scheduler). Every signal is registered in one of its two
 units at least, and the side that the figures give agrees with the units document. Every input
 between two units has a timed path inside its unit, so every signal has a sum. The rows of
-``kyl_dma`` come from its layout of commit 6d00ede, and the check has not been run on its layout
-of commit ca26ee4.
+``kyl_dma`` come from its layout of commit ca26ee4, with which the check was run again and passed
+with the same least figure.
 
-.. list-table:: ``make pnr-boundaries`` on the layouts of the RTL of commit f92f18d, worst signal of
-   each pair
+.. list-table:: ``make pnr-boundaries`` on the layouts of the RTL of commit f92f18d and of ``kyl_dma``
+   of commit ca26ee4, worst signal of each pair
    :header-rows: 1
 
    * - Driver
@@ -642,8 +642,8 @@ of commit ca26ee4.
      - ``kyl_dma``
      - ``ring_wr_valid``
      - +1,735.3
-     - +1,050.2
-     - +1,335.5
+     - +924.4
+     - +1,209.7
    * - ``kyl_cpl``
      - ``kyl_job_table``
      - ``entry_ready``
@@ -659,27 +659,27 @@ of commit ca26ee4.
    * - ``kyl_dma``
      - ``kyl_cpl``
      - ``ring_wr_ready``
-     - +1,727.1
+     - +1,738.8
      - +924.2
-     - +1,201.3
+     - +1,213.0
    * - ``kyl_dma``
      - ``kyl_job_table``
      - ``out_done``
-     - +1,337.0
+     - +1,429.7
      - +1,661.8
-     - +1,548.8
+     - +1,641.6
    * - ``kyl_dma``
      - ``kyl_post_check``
      - ``wr_ready``
-     - +1,783.2
+     - +1,786.9
      - +1,131.2
-     - +1,464.4
+     - +1,468.1
    * - ``kyl_dma``
      - ``kyl_regs``
      - ``evt_dma_error``
-     - +958.4
+     - +829.8
      - +1,781.0
-     - +1,289.3
+     - +1,160.7
    * - ``kyl_hard_core``
      - ``kyl_hard_loader``
      - ``load_ready``
@@ -768,8 +768,8 @@ of commit ca26ee4.
      - ``kyl_dma``
      - ``out_done_ready``
      - +1,691.1
-     - +1,123.6
-     - +1,364.7
+     - +1,210.6
+     - +1,451.7
    * - ``kyl_job_table``
      - ``kyl_hard_core``
      - ``hard_result_ready``
@@ -876,8 +876,8 @@ of commit ca26ee4.
      - ``kyl_dma``
      - ``wr_beats``
      - +1,767.3
-     - +743.3
-     - +1,060.6
+     - +754.4
+     - +1,071.8
    * - ``kyl_post_check``
      - ``kyl_out_arb``
      - ``stream_ready``
