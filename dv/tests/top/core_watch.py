@@ -304,6 +304,13 @@ class SoftElectionWatch:
         eligible = probes("soft_eligible")
         before = self.previous
         self.previous = track_rises(self.since, self.previous, eligible, cycle)
+        # A background load that a host load cancels returns its job, which is soft-eligible again
+        # and never shows in the context it was sent to (Kyllini-LDPC LLR generator, section
+        # Cancels and returns), so the context is free again from that rise.
+        rises = eligible & ~before
+        for place, job in list(self.taken.items()):
+            if rises >> job & 1:
+                del self.taken[place]
         dispatch = probes("soft_dispatch_valid")
         if not (eligible or dispatch or self.taken):
             self.idle_since = [None] * bench.soft_cores
