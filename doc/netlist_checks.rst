@@ -277,6 +277,44 @@ that rate, and were not run on this netlist.
 ``GATE_TIMEOUT`` (172,800 s a module by default) bounds each module's run. The soft core's run
 took the routed netlist of the layout of the RTL of commit e636d53, the one proved above.
 
+On the RTL of commit f92f18d, ``test_top_reset_known`` and ``test_smoke`` were run one after the
+other, each in a ``make gate-sim`` of its own with ``GATE_TOP_TESTS`` and ``GATE_TOP_FILTER`` set to
+that test alone (``^test_top_reset_known\.`` and ``^test_top_basic\.test_smoke``) and with a
+progress line every 50 cycles (``KYL_PROGRESS_CYCLES=50``).
+
+.. list-table:: Gate-level runs on the RTL of commit f92f18d
+   :header-rows: 1
+
+   * - Run
+     - Outcome
+     - Cycles
+     - Wall time in the test
+     - Peak memory
+   * - synthesis of ``kyl_top`` (``make gate-netlist``)
+     - 1,778,879 cells
+     -
+     - 13 min 24 s
+     - 5.7 GB
+   * - ``test_control_outputs_known`` on ``kyl_top``
+     - passed
+     - 410
+     - 9 min 49 s
+     - 14.9 GB
+   * - ``test_smoke`` on ``kyl_top``
+     - passed
+     - 4,111
+     - 34 min 39 s
+     - 14.9 GB
+
+The netlist is identical to the one that ``make synth`` wrote for ``kyl_top`` on the same commit.
+Each simulation was built in about a minute and held 14 GB before the test began. The first 50
+cycles, from unknown values through the reset, took 7 to 8 minutes, and the block then ran at 2.5
+to 2.8 cycles a second. Two earlier starts of ``test_top_reset_known`` were stopped before the
+first progress line, because the memory left free beside other jobs fell under 3 GB. The other
+tests of ``test_top_basic`` and ``test_soft_decodes_per_profile`` were not run on this netlist.
+The soft-core part of ``make gate-sim`` failed in each of these runs, because no routed netlist of
+``kyl_soft_core`` had been made from this RTL.
+
 ``test_control_outputs_known`` also runs in the top suite, where the RTL starts from random
 two-state values. It also passes with the RTL started from unknown values (``SUITE_RANDOM_INIT=``
 on the command line). The LLR generator's ``launch_ready`` is high without a launch, so it never
