@@ -211,15 +211,38 @@ module kyl_recovery
   // a cancelled gathering request drops the sensings it never issued
   assign cancel_dropped = 2'd3 - cancel_taken;
 
-  // Whether the read of each slot's job ends with the slot's packet is found from flops for every
-  // slot, so that a packet end only selects by its slot and no job select follows the slot's. Kept
-  // as wires, because synthesis otherwise folds the slot selects back into the job select.
-  (* keep = "true" *)
+  // Every slot keeps a copy of its job's read count left, updated by the same events as
+  // job_left, so that a packet end finds its read's last packet from flops by its slot alone.
+  // A slot armed in a cycle that also updates its new job takes the updated count.
+  logic [          1:0] slot_left      [NUM_SLOTS];
+  logic [          1:0] issue_left;
   logic [NUM_SLOTS-1:0] slot_read_last;
 
   always_comb begin
+    issue_left = job_left[issue_job];
+    if (intake && read_req.job == issue_job) issue_left = read_req.three_sense ? 2'd3 : 2'd1;
+    else if (slot_done_valid && end_job == issue_job) issue_left = issue_left - 1'b1;
+    else if (cancel_valid && cancel_job == issue_job) issue_left = issue_left - cancel_dropped;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) slot_left[s] <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (issue_valid && issue_slot == slot_t'(s)) slot_left[s] <= issue_left;
+        else if (intake && read_req.job == slot_job[s])
+          slot_left[s] <= read_req.three_sense ? 2'd3 : 2'd1;
+        else if (slot_done_valid && end_job == slot_job[s]) slot_left[s] <= slot_left[s] - 1'b1;
+        else if (cancel_valid && cancel_job == slot_job[s])
+          slot_left[s] <= slot_left[s] - cancel_dropped;
+      end
+    end
+  end
+
+  always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_read_last[s] = (job_left[slot_job[s]] == 2'd1);
+      slot_read_last[s] = (slot_left[s] == 2'd1);
     end
   end
 
@@ -358,6 +381,12 @@ module kyl_recovery
   a_slot_read_last :
   assert property (slot_done_valid |->
     slot_read_last[slot_done.slot] == (job_left[end_job] == 2'd1));
+
+  // every slot's copy, owned or not
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_left
+    a_slot_left :
+    assert property (slot_left[s] == job_left[slot_job[s]]);
+  end
 
   a_one_read_end :
   assert property (!(packet_read_end && cancel_read_end));
