@@ -360,7 +360,9 @@ unit. The settings of ``kyl_out_arb`` at commit 1f61efc lack its hold margin, bu
 logs show that hold repair ran with the margin of 10 ps that commit f92f18d sets.
 ``kyl_dma`` is the exception to that RTL. Its row is the layout of commit ca26ee4, whose write
 master keeps ``bready`` high and tracks responses by step-ending marks, laid out with the settings
-and constraints of commit f92f18d on two cores.
+and constraints of commit f92f18d on two cores. ``kyl_recovery`` is the other. Its row is the layout of commit
+8fbdd5f, where every slot keeps a flop copy of its job's reads left, laid out on two cores. The
+boundary check below was run again with both and passed with the same least figure.
 
 .. list-table:: ``make pnr-unit`` on the RTL of commit f92f18d
    :header-rows: 1
@@ -416,15 +418,15 @@ and constraints of commit f92f18d on two cores.
      - 0, 0
      - 5 min 23 s, 2.5 GB
    * - ``kyl_recovery``
-     - f92f18d
-     - +813.3, 0
-     - +7.8
-     - +1,372, +22.6
-     - 70,386
+     - 8fbdd5f
+     - +641.8, 0
+     - +4.4
+     - +1,318, +27
+     - 63,066
      - 1
-     - 9,859 µm², 47 %
+     - 8,790 µm², 47 %
      - 0, 0
-     - 3 min 39 s, 1.2 GB
+     - 1 min 43 s, 1 GB
    * - ``kyl_llr_gen``
      - 184c12e
      - +622.3, 0

@@ -77,13 +77,13 @@ wall times of synthesis and proof, and the count of x defaults.
      - 0:40
      - 1.5 GB
    * - ``kyl_recovery``
-     - f92f18d
-     - 55,299
+     - 8fbdd5f
+     - 48,428
      - 0
      - proved
-     - 0:21
-     - 0:40
-     - 1.1 GB
+     -
+     -
+     -
    * - ``kyl_post_check``
      - f92f18d
      - 38,049
@@ -189,14 +189,17 @@ wall times of synthesis and proof, and the count of x defaults.
      - 0:04
      -
 
-The eleven units of commit f92f18d were proved with ``make equiv UNIT=<unit>``, one at a time,
+The units of commit f92f18d were proved with ``make equiv UNIT=<unit>``, one at a time,
 beside layouts and other jobs on a machine whose load average was 12 to 17 on 8 cores, so the wall
 times are longer than those of an idle machine. Each was proved with no unknown in its reference.
 The five units of commit 184c12e were proved the same way earlier in the same run of layouts, and
 their RTL is that of commit f92f18d (the one line that commit f92f18d adds to the package is a type
 that none of them uses). The RTL of ``kyl_regs`` at commit 2ac4993 is that of commit f92f18d. The eight units that had x defaults on earlier RTL (32 in all, 14 of them in
 ``kyl_soft_core``) were rewritten in the register forms above. ``kyl_dma`` was proved again on
-the RTL of commit ca26ee4, which changed its response tracking.
+the RTL of commit ca26ee4, which changed its response tracking. ``kyl_recovery`` was proved
+again on the RTL of commit 8fbdd5f, which keeps a copy of each slot's reads left, with no time
+recorded. Its new RTL is held to the old by the assertion that the copy equals the job's count in
+every simulation, not by a proof.
 
 The tracking registers, added to ``kyl_regs`` after commit e636d53, loaded the slave's ``owner``
 and ``apb_prdata`` in branches that exclude each other, which gave its reference two x defaults.
@@ -237,11 +240,11 @@ with a message that names the missing file.
      - 0:52
      - 1.4 GB
    * - ``kyl_recovery``
-     - f92f18d
-     - 70,387
+     - 8fbdd5f
+     - 63,067
      - proved
-     - 0:46
-     - 1.1 GB
+     -
+     -
    * - ``kyl_post_check``
      - 6d00ede
      - 54,504
