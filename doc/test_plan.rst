@@ -916,7 +916,7 @@ two cycles of slack cover the register path.
 
 ``KYL_LONG=1 make test SUITES=top_drain`` adds ``test_acceptance_drains_and_swaps_long`` with 200
 profile swaps and 20 drains. The short form takes about 65,000 to 100,000 cycles and three to five
-minutes, the long form about 520,000 to 565,000 cycles and 18 to 38 minutes.
+minutes, the long form about 520,000 to 585,000 cycles and 18 to 38 minutes.
 
 The suite reads the start bound as applying to a host job that can be placed beside a background
 context or on an idle core. A host job that becomes eligible while as many host jobs as free soft
