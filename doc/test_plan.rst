@@ -1121,9 +1121,11 @@ decode, so of 24 reads with the same 450 errors the test stores the one that the
 corrects in the fewest iterations (5 for group 40, against 7 for the first read found). The reads,
 counts and checks are the same for any such read, and the long form runs both groups as before. With
 seed 1 the CI form took 70,500 cycles, against 96,300 with the first read found, and its reads and
-cover point were the same. The long form was not run with this choice of read. A group whose count
-already lies above a lowered ``TRACK_WINDOW`` decides at its next sample, because the count then
-passes the window.
+cover point were the same. The long form with this choice of read passed on commit ``f92f18d``
+(``KYL_LONG=1 make test SUITES=top_track TEST_MODULES=test_track_saturation``, seed 1) in
+139,683 cycles. Both accumulators read exactly 65,535 from the 146th sample, and group 40 moved
+its shift up and group 41 down. A group whose count already lies above a lowered
+``TRACK_WINDOW`` decides at its next sample, because the count then passes the window.
 
 In ``test_samples_under_completion_backpressure`` the entry cycle of a record is not known, and
 the tracking model takes each sample from the cycle before its record is first seen at the port or
