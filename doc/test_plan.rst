@@ -916,7 +916,7 @@ two cycles of slack cover the register path.
 
 ``KYL_LONG=1 make test SUITES=top_drain`` adds ``test_acceptance_drains_and_swaps_long`` with 200
 profile swaps and 20 drains. The short form takes about 65,000 to 100,000 cycles and three to five
-minutes, the long form about 520,000 to 565,000 cycles and 18 to 38 minutes.
+minutes, the long form about 520,000 to 585,000 cycles and 18 to 38 minutes.
 
 The suite reads the start bound as applying to a host job that can be placed beside a background
 context or on an idle core. A host job that becomes eligible while as many host jobs as free soft
@@ -1125,9 +1125,11 @@ decode, so of 24 reads with the same 450 errors the test stores the one that the
 corrects in the fewest iterations (5 for group 40, against 7 for the first read found). The reads,
 counts and checks are the same for any such read, and the long form runs both groups as before. With
 seed 1 the CI form took 70,500 cycles, against 96,300 with the first read found, and its reads and
-cover point were the same. The long form was not run with this choice of read. A group whose count
-already lies above a lowered ``TRACK_WINDOW`` decides at its next sample, because the count then
-passes the window.
+cover point were the same. The long form with this choice of read passed on commit ``f92f18d``
+(``KYL_LONG=1 make test SUITES=top_track TEST_MODULES=test_track_saturation``, seed 1) in
+139,683 cycles. Both accumulators read exactly 65,535 from the 146th sample, and group 40 moved
+its shift up and group 41 down. A group whose count already lies above a lowered
+``TRACK_WINDOW`` decides at its next sample, because the count then passes the window.
 
 In ``test_samples_under_completion_backpressure`` the entry cycle of a record is not known, and
 the tracking model takes each sample from the cycle before its record is first seen at the port or
