@@ -24,16 +24,22 @@ answer reaches the slave from a flop.
    * - Access
      - Owner
      - ``pready`` in access cycle
-   * - read of any register, write of a local register, any refused or undefined access
+   * - read of any register but ``TRACK_ACC`` and ``TRACK_COUNT``, write of a local register, an
+       undefined address, a write to a read-only register, or a write refused by the slave's own
+       range rules
      - none
      - 1
-   * - ``TBL_DATA2`` write
+   * - ``TRACK_ACC`` or ``TRACK_COUNT`` read
+     - ``kyl_track``
+     - later, because the read waits for a cycle in which no tracking sample is checked
+       (Kyllini-LDPC interface, section Firmware window)
+   * - ``TBL_DATA2`` write, accepted or refused
      - ``kyl_cfg_mgr``
      - 2
-   * - ``COMMIT`` write
+   * - ``COMMIT`` write, accepted or refused
      - ``kyl_cfg_mgr``
      - 2, or up to 4 while a table word is settling
-   * - ``ABORT`` write
+   * - ``ABORT`` write, accepted or refused
      - ``kyl_job_table``
      - 2
 
@@ -131,9 +137,13 @@ Status bits are set at the edge that ends the cycle of their event, and ``irq`` 
 bits in the same cycle. ``IRQ_STATUS.CPL`` counts the completion pulses since it was last cleared.
 It takes each pulse from the staging flop of the counters, one cycle after ``evt_completion``, so
 the pulse enters the slave only through a flop. It is set at the edge that ends the cycle after the
-pulse that brings the count to ``IRQ_COAL_COUNT``. With ``IRQ_COAL_TIMER`` at T above zero, a first
-pulse in cycle c also sets it at the edge that ends cycle c + T, so it reads as set from cycle
-c + T + 1. A write of one to ``CPL`` restarts the count and the timer. ``ERROR`` is set in the cycle
+``evt_completion`` pulse that brings the count to ``IRQ_COAL_COUNT``. With ``IRQ_COAL_TIMER`` at T
+above zero, a first ``evt_completion`` pulse in cycle c also sets it at the edge that ends cycle
+c + T, so it reads as set from cycle c + T + 1. A write of one to ``CPL`` restarts the count and the
+timer. A new ``IRQ_COAL_COUNT`` is compared with the count only when a completion is counted, so a
+value at or below the completions already counted sets ``CPL`` with the next one. A new
+``IRQ_COAL_TIMER`` is compared in every cycle, so a value of at most w − c, where its write
+completes in cycle w, sets ``CPL`` at the edge that ends cycle w. ``ERROR`` is set in the cycle
 of a duplicate submission or a ring error, and ``DRAIN`` in the cycle of any ``drain_done``. A write
 of one to ``IRQ_STATUS`` or ``ERR_STATUS`` clears in the first access cycle of the write. Where that
 is the cycle in which the bit is set again, the bit stays set, and a completion pulsed in the cycle
@@ -180,12 +190,13 @@ completion queue. A rejected job is never counted. An increment and a decrement 
 same cycle leave its count unchanged.
 
 Both pulses enter the configuration manager through an entry register, and the count flops change
-at the edge that ends the cycle after the pulse. The table word check and ``REFCOUNT`` use the
-count with the entry register's update applied, so they see a pulse from the cycle after it, as an
-unregistered count would. The job table must raise ``ref_inc`` in the cycle in which it samples
-``cur_bank`` or in the next cycle. A table write into a bank that has just stopped being current is
-checked at least three cycles after the commit's check, so a reference on its way is always counted
-before that check.
+at the edge that ends the cycle after the pulse. The table word check uses the count with the
+entry register's update applied, so it sees a pulse from the cycle after it, as an unregistered
+count would. ``REFCOUNT`` reads a register of that count, so a read shows a pulse of cycle e when
+its setup cycle is e + 2 or later. The job table must raise ``ref_inc`` in the cycle in which it
+samples ``cur_bank`` or in the next cycle. A table write into a bank that has just stopped being
+current is checked at least three cycles after the commit's check, so a reference on its way is
+always counted before that check.
 
 Table writes
 ~~~~~~~~~~~~
@@ -308,8 +319,9 @@ The three inputs enter the configuration manager through flops, so the manager s
 whether the core had finished in the cycle before. In every cycle in which a core's enable bit is
 low and the core is online, the manager either takes it offline or marks it draining. It takes the
 core offline when the core had finished in the cycle before and ``core_enabled`` was low in that
-cycle and is low in this one, so no election in either cycle could have picked the core. An idle
-core therefore goes offline at the edge that ends the third cycle in which its bit reads as zero.
+cycle and is low in this one, so no election in either cycle could have picked the core. The bit
+reads as zero from the cycle w in which the ``CORE_ENABLE`` write completes, so an idle core goes
+offline at the edge that ends cycle w + 2.
 Going offline clears the online and draining bits of ``CORE_STATUS`` and pulses ``drain_done`` at
 the same edge. A core whose bit is set again is online from the next cycle, its draining bit clears
 and no ``drain_done`` is made. Which contexts of a draining soft core finish and which are handed

@@ -208,8 +208,8 @@ module kyl_cfg_mgr
     return count;
   endfunction
 
-  // The counts after the update in the entry register are what the checks and REFCOUNT see, so
-  // they see every update from the cycle after its pulse, as with an unregistered count.
+  // The table word check uses these counts and sees a pulse from the cycle after it. REFCOUNT
+  // reads a register of them and shows a pulse from the second cycle after it.
   logic [NUM_PROFILES-1:0][NUM_BANKS-1:0][REF_W-1:0] prof_refs_next;
   logic [   NUM_BANKS-1:0][    REF_W-1:0]            llr_refs_next;
   logic [   NUM_BANKS-1:0][    REF_W-1:0]            retry_refs_next;
