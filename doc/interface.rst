@@ -109,8 +109,10 @@ While ``rst_n`` is low every ready and valid output is low: no port accepts or o
 Every job, slot, table, counter, register and bank is cleared. Firmware must reload the profiles,
 LLR maps and retry lists after a reset and should write a new epoch before it submits work, so that
 packets requested before the reset are dropped. The block accepts a transfer on any port, APB
-included, in the first cycle after ``rst_n`` rises. Register reset values are given in the register
-table. The scheduling table resets to the defaults listed under Scheduling table.
+included, in the first cycle after ``rst_n`` rises. The AXI slave and the APB master must be reset
+with the block, or have no write of the block outstanding and no access to it in progress when
+``rst_n`` falls. Register reset values are given in the register table. The scheduling table resets
+to the defaults listed under Scheduling table.
 
 Submission
 ----------
@@ -189,7 +191,8 @@ Completion
 Every admitted job gets exactly one ``kyl_cpl_t``. The record enters the completion queue when the
 job ends, and in that same cycle its id, slots and bank references are released. The id can
 therefore be submitted again from the cycle after the completion is seen on ``cpl_valid`` and
-``cpl_ready``, or in the ring, and such a submission is admitted normally.
+``cpl_ready``, or in the ring, and such a submission is admitted normally. A submission of the id
+in the cycle in which its record enters the queue is a duplicate.
 
 .. list-table::
    :header-rows: 1
@@ -208,7 +211,7 @@ therefore be submitted again from the cycle after the completion is seen on ``cp
      - decoder of the last decode: 0 none, 1 hard, 2 soft
    * - ``final_step``
      - 5
-     - ladder step of the last decode, or of the failed read
+     - ladder step at which the job ended
    * - ``iterations``
      - 5
      - sweeps or iterations of the last decode
@@ -246,11 +249,15 @@ With ``CTRL.RING_EN`` set, every record is also written to host memory at
 ``RING_BASE + 64 · (tail mod RING_SIZE)`` as one 64-byte AXI burst of one beat, and ``RING_TAIL``
 advances when its B response is OKAY. Bytes 0 to 19 of the record hold ``kyl_cpl_t`` as a packed
 little-endian integer (``job`` in the top bits of the 154-bit value), bytes 20 to 62 are zero and bit
-7 of byte 63 is the phase bit, which starts at 1 and inverts each time the tail wraps to entry 0.
+7 of byte 63 is the phase bit, which is 1 while bit log2(``RING_SIZE``) of the record's 17-bit tail
+index is 0.
 The ring is full when the entries written or in flight, counted from ``RING_HEAD``, equal
 ``RING_SIZE``. While it is full, the head of the completion queue waits, and so does the completion
 port. The block takes every write response while it waits, so once firmware frees entries the
-records go out again.
+records go out again. Once records back up from a held completion port or a full ring into the job
+table, the job table takes no read end, decode result, hand-back or output end until a record
+leaves the queue, so every job stops at its next such event while dispatches and decodes in progress
+go on.
 
 The head record of the queue is offered on the completion port and, with the ring enabled and not
 stopped, issued as a ring write. It leaves the queue when both have taken it, in either order. Up to
@@ -269,7 +276,9 @@ before the ring saw its response, and at most one that was offered and not yet a
 time. Responses of these writes are ignored, and their records, which
 have already left the queue through the completion port, are not written again. No job completes a
 second time. Clearing ``CTRL.RING_EN`` clears the stop, and setting it again resumes writing at
-``RING_TAIL``. An error response that returns while ``CTRL.RING_EN`` is clear sets
+``RING_TAIL``. After a clear that followed no stop, writing resumes at the entry after the last ring
+write accepted, which is ``RING_TAIL`` only once the responses of the writes in flight have
+returned. An error response that returns while ``CTRL.RING_EN`` is clear sets
 ``ERR_STATUS.RING`` and ``RING_STATUS.ENTRY`` but not ``STOPPED``. ``RING_STATUS.ENTRY`` keeps the
 last failed entry until the next ring error or reset.
 
@@ -315,8 +324,10 @@ cycle out of reset, so the port takes one beat a cycle, because ingest has prior
 sense-buffer bank.
 
 A beat is accepted into its slot when the slot has an open request and the beat's sequence number,
-sense index and epoch match it. The epoch compared is the one sent in the request, so a write of
-``EPOCH`` while reads are outstanding does not affect them. Any other beat is dropped and counted in
+sense index and epoch match it. A request carries the ``EPOCH`` of the cycle in which it is formed,
+after its slot is granted, and keeps it while it waits on ``sreq_ready``. The epoch compared is the
+one sent in the request, so a write of ``EPOCH`` changes neither a request that is already waiting
+nor the reads outstanding. Any other beat is dropped and counted in
 ``CNT_TAG_DROPS``. This covers data for an aborted job, data requested before a reset, and the tail
 of an over-long packet. A packet ends at its ``tlast`` or at its beat number ``beats``, whichever
 comes first. It fails the step with status read error when it is short (``tlast`` before ``beats``
@@ -327,10 +338,12 @@ counted.
 Registers
 ---------
 
-APB accesses complete with ``pready`` high within 4 cycles. An access to an undefined address, a
-write to a read-only register, or a write that the register refuses completes with ``pslverr`` high
-and changes nothing. A read of a register held in this unit returns its value in the first cycle of
-the access (``apb_psel`` high, ``apb_penable`` low), whatever cycle the access completes in.
+APB accesses complete with ``pready`` high within 4 cycles, except reads of ``TRACK_ACC`` and
+``TRACK_COUNT``, which wait for a cycle in which no tracking sample is checked (see Firmware
+window). An access to an undefined address, a write to a read-only register, or a write that the
+register refuses completes with ``pslverr`` high and changes nothing. A read of a register held in
+this unit returns its value in the first cycle of the access (``apb_psel`` high, ``apb_penable``
+low), whatever cycle the access completes in.
 
 .. list-table::
    :header-rows: 1
@@ -529,7 +542,7 @@ the access (``apb_psel`` high, ``apb_penable`` low), whatever cycle the access c
      - ``CNT_HARD_FAILS``
      - RC
      - 0
-     - hard-core decodes that reached the sweep limit
+     - hard-core decodes that failed
    * - 0x0C8
      - ``CNT_SENSE_REQS``
      - RC
@@ -643,7 +656,8 @@ table. Refused writes change nothing, not even the index. The index advances mod
    * - LLR maps
      - 4
      - 8
-     - word m is ``kyl_llr_map_t`` of map m
+     - word m is ``kyl_llr_map_t`` of map m, every entry in −15 to 15 (an entry of −16 is outside
+       the contract)
    * - retry lists
      - 5
      - 16
@@ -1150,4 +1164,8 @@ while the completion path has room for the job's completion. While the completio
 because the completion port is held or the ring is full, a finished output waits for room before
 its end is counted, and those cycles count as execution. Such an output ends no later than the
 cycle in which its completion is offered. Cycles in which the job waits for sense data count in
-neither. Both totals are 32-bit and saturate.
+neither, and so do two other spans: the cycles from the result of the decode that fails a step to
+the end of the next step's read (the step change and the request, about 10 cycles, besides the wait
+for sense data), and the cycles from the result or output end that ends a job to the entry of its
+record into the completion queue (the job table's event stages and any events served before it).
+The second span is not bounded. Both totals are 32-bit and saturate.

@@ -507,8 +507,8 @@ for it and returns them in sense order in ``read_done``. The read-done event sto
 ``read_done.slot_count`` as the job's slot count. It is below 3 only for a soft attempt whose
 gathering an abort cut short, and that job completes at the read-done event.
 
-The final step of a record is the step of its last decode or failed read, and the start step for a
-job that never read. ``decoder``, ``iterations`` and ``syndrome_weight`` follow the decode that
+The final step of a record is the step at which the job ended, which is the start step for a job
+that never read. ``decoder``, ``iterations`` and ``syndrome_weight`` follow the decode that
 ended the job. A failed decode clears the correction counts, because the core sends no data for it.
 
 Admission and completion
