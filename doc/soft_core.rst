@@ -282,8 +282,10 @@ first.
 
 ``yield_valid`` stops a running context at its next preemption point, and a loaded or suspended one
 at once, and offers its job on ``return_data``. A yield of a loading context takes effect when the
-load ends. A decode whose kept word passes its check at that preemption point reports its success
-instead, and the yield is dropped. The start of the count pass is a preemption point like any
+load ends. A yield whose ``yield_valid`` is high in the cycle in which the core sees a pass drained,
+the cycle before ``iteration_done``, meets the preemption point at the end of that pass. A decode
+whose kept word passes its check at that preemption point reports its success instead, and the
+yield is dropped. The start of the count pass is a preemption point like any
 other, so a yield that meets it hands the job back without running the count pass. A yield that
 arrives while the count pass runs is dropped, and the decode ends with its result or output.
 ``cancel_valid`` frees a loading, loaded or suspended context in the next cycle. A cancelled load
