@@ -219,8 +219,8 @@ A ring write goes to ``RING_BASE + 64 · (issue mod RING_SIZE)``, where the issu
 writes accepted by the write master. Ring responses from the write master enter the queue through a
 register, and the ring acts on each of them in the cycle after its handshake. Up to 4 ring writes
 can wait for their responses, so the ring keeps its pace of one write every three cycles only while
-a response's round trip takes no longer than four writes at that pace, and completions wait
-otherwise. The record holds ``kyl_cpl_t`` in bits 153:0 and the phase in bit 511. The phase is 1
+a write's round trip, from its offer to the cycle in which the ring acts on its response, takes no
+longer than four writes at that pace, and completions wait otherwise. The record holds ``kyl_cpl_t`` in bits 153:0 and the phase in bit 511. The phase is 1
 while bit log2(``RING_SIZE``) of the issue index is 0.
 
 .. list-table::
