@@ -255,9 +255,9 @@ The ring is full when the entries written or in flight, counted from ``RING_HEAD
 ``RING_SIZE``. While it is full, the head of the completion queue waits, and so does the completion
 port. The block takes every write response while it waits, so once firmware frees entries the
 records go out again. Once records back up from a held completion port or a full ring into the job
-table, the job table takes no read end, decode result, hand-back or output end until a record
-leaves the queue, so every job stops at its next such event while dispatches and decodes in progress
-go on.
+table, the job table takes no abort, read request, read end, decode result, hand-back or output end
+until a record leaves the queue, so every job stops at its next such event while dispatches and
+decodes in progress go on.
 
 The head record of the queue is offered on the completion port and, with the ring enabled and not
 stopped, issued as a ring write. It leaves the queue when both have taken it, in either order. Up to
