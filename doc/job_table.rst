@@ -488,7 +488,7 @@ Ladder
      - state soft-ready
    * - out done
      - DMA error
-     - completion, status DMA error
+     - miscorrection counted if the CRC is bad, then completion, status DMA error
    * - out done
      - CRC good
      - completion, status ok

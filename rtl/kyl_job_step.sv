@@ -212,6 +212,14 @@ module kyl_job_step
         outcome.entry.syndrome_weight     = '0;
         outcome.entry.corr_0to1           = event_data.out_done.corr_0to1;
         outcome.entry.corr_1to0           = event_data.out_done.corr_1to0;
+        // every bad crc counts, also beside a failed write
+        if (!event_data.out_done.crc_ok) begin
+          outcome.miscorrection = 1'b1;
+          if (stored.miscorrections != '1) begin
+            outcome.entry.miscorrections = stored.miscorrections + 1'b1;
+          end
+        end
+
         if (event_data.out_done.dma_error) begin
           outcome.complete = 1'b1;
           outcome.status   = STATUS_DMA_ERROR;
@@ -220,10 +228,6 @@ module kyl_job_step
           outcome.status   = STATUS_OK;
         end else begin
           // a miscorrection fails the decode like a failed one of the same decoder
-          outcome.miscorrection = 1'b1;
-          if (stored.miscorrections != '1) begin
-            outcome.entry.miscorrections = stored.miscorrections + 1'b1;
-          end
           if (event_data.out_done.decoder != DECODER_SOFT) begin
             outcome.entry.stamp = event_data.taken;
             outcome.next_state  = JOB_SOFT_READY;
