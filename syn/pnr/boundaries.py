@@ -12,6 +12,9 @@ INSTANCE_NAME = re.compile(r"(u_\w+)\s*\($")
 CONNECTION = re.compile(r"^\s*\.(\w+)\s*\((.*)\),?\s*$")
 ASSIGN = re.compile(r"^\s*assign\s+(\w+)\b.*?=(.*);")
 IDENTIFIER = re.compile(r"\b([a-z_]\w*)\b")
+PORT_START = re.compile(r"^\s*\.")
+CONCATENATION = re.compile(r"^\{(.*)\}$")
+SIGNAL = re.compile(r"^([a-z_]\w*)(\s*\[[^\]]*\])*$")
 PORT_LINE = re.compile(r"port (\S+) (input|output) (\d+) (-?[\d.]+|none)$")
 KIND_LINE = re.compile(r"port (\S+) (input|output) (\d+) (register|logic|through|none)$")
 # a port whose path to the unit's registers passes other cells than buffers and inverters
@@ -45,10 +48,27 @@ def top_connections(path):
         match = CONNECTION.match(line)
         if match:
             port, expression = match.groups()
-            names = IDENTIFIER.findall(re.sub(r"\[.*?\]", "", expression))
-            if names:
-                connections.append((unit, port, names[0]))
+            for name in connected_signals(expression):
+                connections.append((unit, port, name))
+        elif PORT_START.match(line):
+            raise SystemExit(f"boundaries: cannot read the connection '{line.strip()}' of {unit}")
     return connections, assigns
+
+
+def connected_signals(expression):
+    """every signal of a connection: a signal with selects, or a concatenation of such signals"""
+    expression = expression.strip()
+    if not expression:
+        return []
+    concatenation = CONCATENATION.match(expression)
+    parts = concatenation.group(1).split(",") if concatenation else [expression]
+    names = []
+    for part in parts:
+        match = SIGNAL.match(part.strip())
+        if not match:
+            raise SystemExit(f"boundaries: cannot resolve the connection ({expression}) to signals")
+        names.append(match.group(1))
+    return names
 
 
 def port_slacks(flow, unit):
