@@ -965,8 +965,6 @@ class BlockModel:
             if check.crc_ok:
                 self.finish(job, STATUS_OK, check=check)
                 return record
-            job.miscorrections = min(job.miscorrections + 1, 15)
-            self.count("miscorrections")
         else:
             self.count("hard_fails")
         job.prefixes.append(self.prefix(job))
@@ -1103,8 +1101,6 @@ class BlockModel:
             if check.crc_ok:
                 self.finish(job, STATUS_OK, check=check)
                 return True
-            job.miscorrections = min(job.miscorrections + 1, 15)
-            self.count("miscorrections")
         elif self.is_member(job) and record.step == STEP_SOFT:
             # the failed decode of the ladder's last step streams x_B and writes no host memory
             check = self.post_check(job, result.x, read0)
@@ -1122,6 +1118,11 @@ class BlockModel:
         return (decoder, step, iterations, weight, job.miscorrections)
 
     def add_output(self, job, record, decoder, check, x=None):
+        # a bad CRC is counted before the state is kept, so that a DMA error of this output
+        # leaves the miscorrection counted
+        if not check.crc_ok:
+            job.miscorrections = min(job.miscorrections + 1, 15)
+            self.count("miscorrections")
         output = Output(record.step, decoder, check, self.output_beats(job, check.data))
         if self.is_member(job):
             output.verdict = self.member_stream(job, record.step, x, check.crc_ok)
