@@ -1162,6 +1162,9 @@ class BlockModel:
             self.counters["dma_errors"] = dma_errors
             del job.outputs[job.outputs.index(output) + 1:]
             del record.outputs[record.outputs.index(output) + 1:]
+            if output.decoder == DECODER_HARD:
+                # the one-sense decode of the read waits for this output, so it never runs
+                record.soft = None
             if self.is_member(job) and not (output.verdict and output.verdict.committed):
                 for model in self.parity_models():
                     model.undo_commit(job.id)
