@@ -281,6 +281,14 @@ Tests
    * - ``test_dma_error``
      - SLVERR and DECERR on data writes, also in the middle of a 67-beat output
      - DMA error, ``CNT_DMA_ERRORS``
+   * - ``test_miscorrection_with_write_error``, ``_decode_error``, ``_later_burst_error``
+       (module ``test_top_miscorrections``)
+     - three jobs in turn whose step-0 read has a wrong CRC and whose re-read is clean, an error
+       response on the hard output of the first, the one-sense output of the second and the
+       re-read output of the third; SLVERR, DECERR, and SLVERR on the second burst of an output
+       split at a 4 KB boundary
+     - a miscorrection whose own write fails is counted in ``miscorrections`` and
+       ``CNT_MISCORRECTIONS``
    * - ``test_ring``
      - a ring of 4 entries not consumed, then consumed two at a time over several wraps
      - ring full, ``RING_TAIL``, phase bit

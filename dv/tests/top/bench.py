@@ -776,9 +776,10 @@ class Bench:
     async def ram_write(self, address, data):
         self.memory.write(address, data)
 
-    def error_response(self, start, end, resp=AxiResp.SLVERR, count=1):
-        """The next count bursts that write into [start, end) get an error response."""
-        self.axi_errors.append((start, end, resp, [count]))
+    def error_response(self, start, end, resp=AxiResp.SLVERR, count=1, skip=0):
+        """The next count bursts that write into [start, end) get an error response, after skip
+        bursts into it that pass, such as the earlier outputs of one job."""
+        self.axi_errors.append((start, end, resp, [count], [skip]))
 
     def aw_seen(self, burst):
         for rule in block.burst_violations(burst.awid, burst.addr, burst.length, burst.size,
@@ -811,8 +812,10 @@ class Bench:
     def burst_error_decision(self, burst):
         end = burst.addr + 64 * (burst.length + 1)
         for entry in self.axi_errors:
-            low, high, resp, remaining = entry
-            if burst.addr < high and low < end and remaining[0] > 0:
+            low, high, resp, remaining, passing = entry
+            if burst.addr < high and low < end and passing[0] > 0:
+                passing[0] -= 1
+            elif burst.addr < high and low < end and remaining[0] > 0:
                 remaining[0] -= 1
                 return resp
         return None
