@@ -40,6 +40,7 @@ module kyl_llr_gen_queue
 
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [ENTRIES-1:0] entry_mask_t;
+  typedef logic [NUM_JOBS-1:0] job_mask_t;
 
   typedef enum logic [1:0] {
     ENTRY_EMPTY   = 2'd0,
@@ -52,6 +53,7 @@ module kyl_llr_gen_queue
   entry_state_e [ENTRIES-1:0] state;
   launch_t      [ENTRIES-1:0] stored;
   entry_mask_t  [ENTRIES-1:0] older;
+  entry_mask_t                kept;
 
   entry_t                     arrive_entry;
   logic                       arrive;
@@ -67,6 +69,11 @@ module kyl_llr_gen_queue
   entry_t                     start_entry;
   logic                       start;
   logic                       host_waiting;
+
+  job_mask_t                  marked;
+  entry_t                     loading_entry;
+  job_id_t                    loading_job;
+  logic                       loading_host;
 
   logic                       return_take;
   entry_t                     return_entry;
@@ -121,12 +128,36 @@ module kyl_llr_gen_queue
   assign start_launch = stored[start_entry];
   assign start        = start_valid && start_ready;
 
-  // a scheduler cancel of the load, or a host launch waiting behind a background load
+  // a scheduler cancel of the load, or a host launch waiting behind a background load that
+  // is not kept
   always_comb begin
     loading_cancel = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (loading[e] && cancel_req_valid && (cancel_entry == entry_t'(e))) loading_cancel = 1'b1;
-      if (loading[e] && !stored[e].host && host_waiting) loading_cancel = 1'b1;
+      if (loading[e] && !stored[e].host && !kept[e] && host_waiting) loading_cancel = 1'b1;
+    end
+  end
+
+  always_comb begin
+    loading_entry = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (loading[e]) loading_entry = entry_t'(e);
+    end
+  end
+
+  assign loading_job  = stored[loading_entry].job;
+  assign loading_host = stored[loading_entry].host;
+
+  // Job marks, set by a cancelled background load and cleared by a finished load. A mark
+  // outlives a job that ends without a finished load, so the next job of that id keeps its
+  // first background load too.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked <= '0;
+    end else if (loading_done) begin
+      marked[loading_job] <= 1'b0;
+    end else if (loading_cancelled && !loading_host) begin
+      marked[loading_job] <= 1'b1;
     end
   end
 
@@ -165,6 +196,15 @@ module kyl_llr_gen_queue
 
   always_ff @(posedge clk) begin
     if (arrive) stored[arrive_entry] <= launch;
+  end
+
+  // the mark is latched on arrival, which keeps the job lookup off the cancel path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept <= '0;
+    end else if (arrive) begin
+      kept[arrive_entry] <= marked[launch.job];
+    end
   end
 
   // arrival order, older[i][j] set when i came before j
@@ -263,6 +303,46 @@ module kyl_llr_gen_queue
 
   a_done_or_cancelled :
   assert property (!(loading_done && loading_cancelled));
+
+  // marks
+  logic      cancel_asked;
+  logic      load_ended;
+  job_mask_t marked_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_asked <= 1'b0;
+    end else if (start) begin
+      cancel_asked <= 1'b0;
+    end else if (cancel_req_valid && loading[cancel_entry]) begin
+      cancel_asked <= 1'b1;
+    end
+  end
+
+  a_kept_load_not_cancelled_for_host :
+  assert property (loading_cancelled && kept[loading_entry] |-> cancel_asked)
+  else $error("kyl_llr_gen: kept load of job %0d cancelled for a host launch", loading_job);
+
+  a_mark_set :
+  assert property (loading_cancelled && !loading_host |=> marked[$past(loading_job)]);
+
+  a_mark_cleared :
+  assert property (loading_done |=> !marked[$past(loading_job)]);
+
+  always_ff @(posedge clk) begin
+    load_ended    <= loading_done || loading_cancelled;
+    marked_before <= marked;
+  end
+
+  a_mark_only_at_load_end :
+  assert property ((marked != marked_before) |-> load_ended && $onehot(marked ^ marked_before));
+
+  a_mark_taken :
+  assert property (arrive |=> kept[$past(arrive_entry)] == marked_before[$past(launch.job)]);
+
+  a_arrive_not_loading_job :
+  assert property (arrive && (loading_done || loading_cancelled) |-> (launch.job != loading_job))
+  else $error("kyl_llr_gen: launch of job %0d while a load of it ends", launch.job);
 
   // return port
   a_return_held :

@@ -94,6 +94,10 @@ class Load:
         # reasons the generator may hand the job back: a cancel request or a host launch
         self.cancel_requested = False
         self.host_arrived = False
+        # a read of the load was offered, and the job was marked when the launch arrived
+        self.started = False
+        self.kept = False
+        self.host_behind = False
         self.end = Event()
 
     @property
@@ -154,6 +158,8 @@ class LlrGenBench(UnitBench):
         self.cancels = []
         self.returns = []
         self.reads = 0
+        # jobs whose last background load ended cancelled, with no finished load since
+        self.marks = set()
 
     # setup
     async def start(self, reset_cycles=4):
@@ -204,6 +210,7 @@ class LlrGenBench(UnitBench):
         self.last_response = -1
         self.held.clear()
         self.streaming = None
+        self.marks.clear()
         for key in self.contexts:
             self.contexts[key] = None
             self.freed_at[key] = -10
@@ -213,7 +220,10 @@ class LlrGenBench(UnitBench):
     # stimulus
     def launch(self, job, core, ctx, host, three_sense=False, profile=0, bank=0, llr_bank=0,
                llr_map=0, slots=None):
-        slots = slots or [self.rng.randrange(SLOTS) for _ in range(3)]
+        if slots is None:
+            # slots of live jobs are their own, so a read names its load
+            taken = {slot for load in self.loads if not load.finished for slot in load.slots}
+            slots = self.rng.sample(sorted(set(range(SLOTS)) - taken), 3)
         fields = dict(job=job, core=core, ctx=ctx, host=int(host), three_sense=int(three_sense),
                       slots0=slots[0], slots1=slots[1], slots2=slots[2], profile=profile, bank=bank,
                       gen=self.rng.getrandbits(8), llr_bank=llr_bank, llr_map=llr_map,
@@ -338,15 +348,25 @@ class LlrGenBench(UnitBench):
             return
         load = self.launch_queue.popleft()
         load.launched_at = self.cycle
+        load.kept = not load.host and load.job in self.marks
         self.contexts[load.key] = load
         if load.host:
             for other in self.contexts.values():
                 if other is not None and not other.host:
-                    other.host_arrived = True
+                    if other.kept:
+                        other.host_behind = True
+                    else:
+                        other.host_arrived = True
 
     def watch_reads(self):
         valid = self.sample("sb_req_valid")
         request = self.sample("sb_req") if valid else None
+        if valid:
+            # a load offers its first read, word 0 of its first slot, in the cycle after it starts
+            fields = SB_REQ.unpack(request)
+            for load in self.contexts.values():
+                if load is not None and fields["word"] == 0 and fields["slot"] == load.slots[0]:
+                    load.started = True
         if not self.handshake("sb_req", valid, request, self.sb_ready):
             return
         fields = SB_REQ.unpack(request)
@@ -410,6 +430,7 @@ class LlrGenBench(UnitBench):
         load.columns += 1
         if last or load.columns == load.nb:
             load.done_at = self.cycle
+            self.marks.discard(load.job)
             self.streaming = None
             self.contexts[load.key] = None
             self.freed_at[load.key] = self.cycle
@@ -453,7 +474,10 @@ class LlrGenBench(UnitBench):
         if load.columns and (load.cancelled_at is None or load.cancelled_at >= self.cycle):
             self.error(f"return of {load} after {load.columns} beats without a cancel before it")
         if not (load.cancel_requested or (load.host_arrived and not load.host)):
-            self.error(f"return of {load}, which nothing cancelled")
+            kept = " kept" if load.kept else ""
+            self.error(f"return of{kept} {load}, which nothing cancelled")
+        if load.started and not load.host:
+            self.marks.add(load.job)
         if self.streaming is load:
             self.streaming = None
         load.returned_at = self.cycle

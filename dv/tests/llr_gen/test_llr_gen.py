@@ -260,6 +260,153 @@ async def test_cancel_before_first_beat(dut):
     bench.check()
 
 
+async def cancelled_for_host(bench, job, core, ctx, host_job, host_key):
+    """A background soft attempt of the production profile, cancelled by a host launch after 20
+    columns; returns the host load, which has ended."""
+    background = bench.launch(job, core, ctx, host=False, three_sense=True, profile=0, bank=0)
+    await bench.wait_until(lambda: background.columns >= 20, 2000, "20 background columns")
+    host = bench.launch(host_job, *host_key, host=True, profile=0, bank=0)
+    await bench.wait_load(background, LOAD_LIMIT)
+    await bench.wait_load(host, LOAD_LIMIT)
+    if background.cancelled_at is None or background.returned_at is None:
+        bench.error(f"{background} was not cancelled for the host launch")
+    return background
+
+
+def expect_kept(bench, background, host):
+    """The background load finished with no cancel, and the host load began after it."""
+    if background.done_at is None or background.returned_at is not None:
+        bench.error(f"{background}, kept, did not finish its load")
+    elif host.first_beat_at is None or not background.done_at < host.first_beat_at:
+        bench.error(f"{host} did not wait for the kept {background}")
+
+
+@cocotb.test()
+async def test_kept_background_load(dut):
+    """A job cancelled once for a host launch keeps its next load while a host launch waits, and
+    the finished load clears its mark, so the load after it can be cancelled again."""
+    bench = await bench_for(dut, "kept_background_load")
+    await cancelled_for_host(bench, 90, 0, 0, 91, (1, 0))
+
+    again = bench.launch(90, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+    await bench.wait_until(lambda: again.columns >= 20, 2000, "20 columns of the second load")
+    waiting = bench.launch(92, 1, 0, host=True, three_sense=True, profile=0, bank=0)
+    await bench.wait_load(again, LOAD_LIMIT)
+    await bench.wait_load(waiting, LOAD_LIMIT)
+    expect_kept(bench, again, waiting)
+
+    await cancelled_for_host(bench, 90, 1, 1, 93, (0, 1))
+    await bench.cycles(4)
+    if len(bench.cancels) != 2:
+        bench.error(f"{len(bench.cancels)} cancel pulses, expected two")
+    bench.check()
+
+
+@cocotb.test()
+async def test_marks_of_cancel_requests(dut):
+    """A load cancelled by a cancel request marks its job, a launch dropped while queued does
+    not, and a cancel request still stops a kept load."""
+    bench = await bench_for(dut, "marks_of_cancel_requests")
+    victim = bench.launch(100, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+    await bench.wait_until(lambda: victim.columns >= 20, 2000, "20 columns")
+    bench.cancel(0, 0)
+    await bench.wait_load(victim, 500)
+
+    running = bench.launch(102, 1, 0, host=True, three_sense=True, profile=0, bank=0)
+    queued = bench.launch(101, 0, 1, host=False, profile=0, bank=0)
+    await bench.wait_until(lambda: running.columns >= 5, 2000, "5 columns")
+    bench.cancel(0, 1)
+    await bench.wait_load(queued, 200)
+    await bench.wait_load(running, LOAD_LIMIT)
+    if queued.returned_at is None or queued.started:
+        bench.error(f"{queued} was not dropped before its load")
+
+    kept = bench.launch(100, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+    await bench.wait_until(lambda: kept.columns >= 20, 2000, "20 columns of the kept load")
+    host = bench.launch(103, 1, 0, host=True, profile=0, bank=0)
+    await bench.wait_load(kept, LOAD_LIMIT)
+    await bench.wait_load(host, LOAD_LIMIT)
+    expect_kept(bench, kept, host)
+
+    await cancelled_for_host(bench, 101, 0, 1, 104, (1, 1))
+
+    stopped = bench.launch(101, 1, 0, host=False, profile=0, bank=0)
+    await bench.wait_until(lambda: stopped.columns >= 20, 2000, "20 columns of the last load")
+    bench.cancel(1, 0)
+    await bench.wait_load(stopped, 500)
+    if stopped.cancelled_at is None or stopped.returned_at is None:
+        bench.error(f"the cancel request did not stop the kept {stopped}")
+    await bench.cycles(4)
+    bench.check()
+
+
+@cocotb.test()
+async def test_host_behind_kept_load(dut):
+    """A host launch that arrives one cycle after a kept background soft attempt waits for the
+    whole of it: the host load times of the production profile with every port ready."""
+    bench = await bench_for(dut, "host_behind_kept_load")
+    for job, host_three in ((110, False), (112, True)):
+        marked = bench.launch(job, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+        await bench.wait_until(lambda: marked.columns >= 5, 2000, "5 columns")
+        bench.cancel(0, 0)
+        await bench.wait_load(marked, 500)
+        await bench.cycles(4)
+
+        background = bench.launch(job, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+        host = bench.launch(job + 1, 1, 0, host=True, three_sense=host_three, profile=0, bank=0)
+        await bench.wait_load(background, LOAD_LIMIT)
+        await bench.wait_load(host, LOAD_LIMIT)
+        await bench.cycles(4)
+        expect_kept(bench, background, host)
+        if host.done_at is None or background.done_at is None:
+            continue
+        if host.launched_at != background.launched_at + 1:
+            bench.error("the host launch did not follow the background launch by one cycle")
+        rest = background.launched_at + bound(background) - host.launched_at
+        bench.info(f"{host} behind a kept {background}: {host.load_cycles} cycles, the kept "
+                   f"load ended {background.done_at - host.launched_at} cycles after the launch")
+        if host.load_cycles > rest + bound(host):
+            bench.error(f"{host} took {host.load_cycles} cycles, bound {rest + bound(host)}")
+    bench.check()
+
+
+@cocotb.test()
+async def test_random_relaunch(dut):
+    """Random launches, returned jobs launched again, cancels and stalls, so that marks are set,
+    kept and cleared against the rules of the generator."""
+    bench = await bench_for(dut, "random_relaunch", sb_ready_rate=0.8, load_ready_rate=0.85,
+                            return_ready_rate=0.6, first_beat_hold=10)
+    rng = bench.rng
+    keys = list(CODES)
+    jobs = {}
+    for job in range(24):
+        jobs[job] = (rng.random() < 0.35, rng.choice(keys))
+    for _ in range(90):
+        await bench.wait_until(lambda: any(bench.free_context(key) for key in bench.contexts),
+                               LOAD_LIMIT, "a free context")
+        live = {load.job for load in bench.loads if not load.finished}
+        job = rng.choice([job for job in jobs if job not in live])
+        host, (profile, bank) = jobs[job]
+        key = rng.choice([key for key in bench.contexts if bench.free_context(key)])
+        load = bench.launch(job, key[0], key[1], host=host, three_sense=rng.random() < 0.5,
+                            profile=profile, bank=bank, llr_bank=rng.getrandbits(1),
+                            llr_map=rng.getrandbits(3))
+        await bench.cycles(rng.randint(0, 60))
+        if rng.random() < 0.1:
+            bench.cancel(rng.getrandbits(1), rng.getrandbits(1))
+    await bench.wait_all(LOAD_LIMIT)
+    await bench.cycles(10)
+    done = sum(load.done_at is not None for load in bench.loads)
+    kept = [load for load in bench.loads if load.kept]
+    passed = [load for load in kept if load.host_behind]
+    bench.info(f"{done} loads completed, {len(bench.returns)} returned, {len(kept)} kept, "
+               f"{len(passed)} of them with a host launch behind, "
+               f"{len(bench.cancels)} cancel pulses")
+    if not passed:
+        bench.error("no kept load met a host launch")
+    bench.check()
+
+
 @cocotb.test()
 async def test_random_traffic(dut):
     """Random launches, cancels and stalls on every port, against the rules of the generator."""
