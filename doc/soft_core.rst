@@ -317,8 +317,8 @@ layer, because the layer closes in S5 and W0 reads its circulants in layer order
 core sees the pass drained two cycles after that write-back and starts the next pass in that cycle,
 and ``iteration_done`` pulses one cycle later. An iteration thus takes its soft count, plus the
 scoreboard and layer-close stalls, plus d + 10 cycles of drain from one start to the next. The count
-pass has no stalls and costs its soft count plus 8 cycles to the result. A load takes nb cycles and
-a cache fill 2 + ceil(soft_count / 4) words.
+pass has no stalls and costs its soft count plus 10 cycles from its start to the result. A load
+takes nb cycles and a cache fill 2 + ceil(soft_count / 4) words.
 
 Cycles are counted from the start of a pass, which is cycle 0. Let layer k have degree d_k, and
 let its last circulant issue in cycle L_k. Its circulant at position p is written back in W4 of

@@ -266,7 +266,7 @@ enabled, not draining and allow every class.
    * - b, B
      - the smallest and the largest iteration budget of the decodes that run during the wait
    * - T_cp
-     - the count pass, soft count + 8 cycles
+     - the count pass, soft count + 10 cycles
    * - T_it, T_llr, T_fill, E
      - as in the start bound below, with T_llr including the 6 cycles of a cancel
    * - L
@@ -308,8 +308,8 @@ key reaching L and the placement.
 The age bound needs no host soft work to stop and no credit, so it also covers a share of 0 and a
 window of 0, under which C stays at or below zero once any credit left from an earlier table is
 spent. It is far from tight, because it lets every background job advance by one pass per host
-decode. With the production figures below and budgets of 30, T_d is 25,026 cycles, T_r 801,946
-cycles, and A_L is 1,089,356 cycles (2.7 ms at 400 MHz) for a = 0, each job ahead adding 826,972
+decode. With the production figures below and budgets of 30, T_d is 25,028 cycles, T_r 802,008
+cycles, and A_L is 1,089,420 cycles (2.7 ms at 400 MHz) for a = 0, each job ahead adding 827,036
 cycles.
 
 Credit bound
@@ -350,9 +350,9 @@ completed.
 
 With the default scheduling table (share 64, window 16, aging shift 4, weights of 0) a counts the
 background jobs that became soft-eligible before J, or in the same cycle with a lower id. On the
-production profile (T_it = 760, T_cp = 581, T_llr = 241, T_fill = 404, E = 240), with background
-budgets of 30 and host budgets of 1 to 30, A is 365,844 cycles (0.92 ms at 400 MHz) for a = 0
-and r = 2, and 98,724 cycles when no background job holds a context. Each job ahead adds 158,586
+production profile (T_it = 760, T_cp = 583, T_llr = 241, T_fill = 404, E = 240), with background
+budgets of 30 and host budgets of 1 to 30, A is 366,152 cycles (0.92 ms at 400 MHz) for a = 0
+and r = 2, and 98,792 cycles when no background job holds a context. Each job ahead adds 158,708
 cycles. The window of 16 covers host budgets of up to 30 at the default share. For a share of 127
 or less u / 256 equals 2 · s / 256, so A is the same as under the earlier rule of one protected
 core. For a share above 128 the second term is half of what one protected core gave.
