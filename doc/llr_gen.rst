@@ -21,7 +21,7 @@ Structure
    * - ``kyl_llr_gen``
      - ports, load settings, read issue and credits, word buffers, cancel sequence
    * - ``kyl_llr_gen_queue``
-     - launch entries, host-first choice, cancel decode, return port, ``pending``
+     - launch entries, host-first choice, job marks, cancel decode, return port, ``pending``
    * - ``kyl_llr_gen_lanes``
      - column count, Z-bit pick from the buffered words, LLR map, column output register
 
@@ -32,8 +32,9 @@ A launch is taken in the cycle it is offered. The generator keeps one entry per 
 four in all. A context holds at most one launch, so the entry of a new launch is always empty, and
 ``launch_ready`` is a flop that is low only in reset. A launch that names a context whose entry is
 still busy is an error, which an assertion reports, and it is not stored. The entries form the host queue and the background queue:
-each entry carries the launch's ``host`` bit and its arrival order among the entries. A cancel
-request names a core and context, so it finds its entry directly.
+each entry carries the launch's ``host`` bit, its arrival order among the entries and whether its
+load is kept (section Cancels and returns). A cancel request names a core and context, so it finds
+its entry directly.
 
 When no load runs, the oldest queued host launch starts, or the oldest background launch when no
 host launch is queued. At the start the generator latches the launch, the header
@@ -120,10 +121,12 @@ to its last, and a soft attempt at Z = 256 takes one sense-buffer word per cycle
      - 161
 
 A host load that must first cancel a streaming background load takes up to 6 more cycles: 165 and
-242 cycles were measured on the production profile. A cycle in which a read waits for its bank,
-because ingest or another reader has it, delays a soft attempt at Z = 256 by that cycle. A one-sense
-load at Z = 256 reads one word per two columns, so its buffer absorbs such waits. A host load that
-finds another host load streaming waits for it to end.
+242 cycles were measured on the production profile. A host load that finds a host load or a kept
+background load streaming waits for it to end. Behind a kept soft attempt of the production profile
+whose launch came one cycle earlier, a host load takes 235 cycles more than alone, 394 cycles for
+one sensing and 471 for the soft attempt. A cycle in which a read waits for its bank, because ingest or
+another reader has it, delays a soft attempt at Z = 256 by that cycle. A one-sense load at Z = 256
+reads one word per two columns, so its buffer absorbs such waits.
 
 Combining loads
 ---------------
@@ -148,11 +151,22 @@ than a one-sense load, because its accumulator reads are issued on the timing of
 Cancels and returns
 -------------------
 
-A background load is cancelled when a host launch is queued while it streams, at any point before
-the core takes its last column. The scheduler's ``cancel_req_valid`` with ``cancel_req_core`` and
-``cancel_req_ctx`` drops a queued launch of that context or cancels its load. A request for a
-context that holds no launch, or whose launch is already being cancelled or returned, is ignored,
-so repeated requests are harmless.
+A background load that is not kept is cancelled when a host launch is queued while it streams, at
+any point before the core takes its last column. The scheduler's ``cancel_req_valid`` with
+``cancel_req_core`` and ``cancel_req_ctx`` drops a queued launch of that context or cancels its
+load, kept or not. A request for a context that holds no launch, or whose launch is already being
+cancelled or returned, is ignored, so repeated requests are harmless.
+
+The generator holds a mark for every job id, and every mark is clear after reset. The mark of a job
+is set when a background load of it ends cancelled, for a host launch or by a cancel request, and
+cleared when the core takes the last column of a load of it, host or background. A load starts in
+the cycle before its first read is offered, so a launch dropped while queued started no load and
+leaves the mark as it is. The mark is set before the job is returned. A launch takes the mark of
+its job when it arrives, and the load of a background launch that found the mark set is kept. A
+job is thus cancelled for a host launch at most once between two finished loads of it. A mark
+outlives a job that ends without finishing a load, such as an aborted or a drained one, so the next
+job of that id keeps its first background load. This is harmless, because a kept load delays a host
+load by at most the rest of one load, which the start bound of the soft pool allows.
 
 A cancelled load stops offering reads and columns. A read or a column already offered stays offered
 until it is taken, because the sense buffer and the soft core both rely on a held request. Data of
@@ -239,17 +253,21 @@ request, every offered column and the return hold while they wait, that read dat
 read in flight and finds room in its buffer, that ``pending`` follows the entries, that the credit count equals the words in
 flight and buffered and never exceeds the buffer space, that at most one entry is loading, that
 columns come in order with ``load_last`` on column nb − 1, and that a cancelled context gets no
-column until its next launch.
+column until its next launch. For the marks they check that a kept load is cancelled only after a
+cancel request for it, that a mark is set by a cancelled background load, cleared by a finished
+load and changed by nothing else, that a launch takes the mark of its job, and that no launch of a
+job arrives in the cycle in which a load of that job ends.
 
 Implementation
 --------------
 
 ``make synth UNIT=kyl_llr_gen FILELIST=dv/tests/llr_gen/llr_gen.f`` meets the 2.5 ns clock at the
-slow corner with 238 ps to spare, by the synthesis tool's layout estimate, with 46,216 cells,
-10,494 of them registers, and an area of 6,710 µm². The word buffers (three of 4 × 512 bits) and
-the two column stages are flops. The longest path runs from ``cancel_req_ctx`` through the choice of
-the next load and its profile header to ``last_word``. The timing report of the same run, with the
-ports' fifth of the period outside, misses by up to 17 ps on two bits of ``last_word``.
+slow corner with 262 ps to spare, by the synthesis tool's layout estimate, with 46,754 cells,
+10,626 of them registers, and an area of 6,805 µm². The word buffers (three of 4 × 512 bits), the
+two column stages and the 128 job marks are flops. The longest path runs from ``cancel_req_ctx``
+through the choice of the next load and its profile header to ``last_word``. The timing report of
+the same run, with the ports' fifth of the period outside, misses by 9 ps on one bit of
+``last_word``.
 
 Verification
 ------------
@@ -259,5 +277,5 @@ requests, models the sense-buffer port with its three-cycle latency, random wait
 and random extra cycles of latency in read order, and both cores' ``load_ready`` with random stalls
 and long holds at column 0. It checks every column against a
 mapping written in Python from the rules above, every descriptor, the hold rules, the cancel and
-return order, host-first order, ``pending`` in every cycle and the load times of the table. It
-runs with the default simulator and with Verilator.
+return order, host-first order, the marks and the kept loads, ``pending`` in every cycle and the
+load times of the table. It runs with the default simulator and with Verilator.

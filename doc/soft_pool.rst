@@ -242,10 +242,17 @@ Background wait
 ---------------
 
 The credit and the age limit bound the wait of a background job J for the soft pool, from the rise
-of its ``soft_eligible`` bit to its dispatch, under a steady stream of host soft work. A job whose
-load is cancelled by a host launch goes back to the table, and its next wait is a new one. The
-stream is steady when a host job is soft-eligible in every cycle of the wait and both soft cores are
+of its ``soft_eligible`` bit to its dispatch, under a steady stream of host soft work. The stream
+is steady when a host job is soft-eligible in every cycle of the wait and both soft cores are
 enabled, not draining and allow every class.
+
+A job whose load is cancelled by a host launch goes back to the table and waits again from its new
+eligibility, and its next load is kept (section Loads). The launch of the cancelled load reaches
+the generator within E of the dispatch, and the load ends within 4 · T_llr of the launch, because
+the launch waits for at most one load of each of the other three contexts, as for T_r below. From
+its first eligibility, J is therefore dispatched for a load that it keeps within two waits of the
+bounds below, the second with a, r and I taken at its second rise, plus E + 4 · T_llr cycles and
+the cycles in which the job table takes the return and makes the job soft-eligible again.
 
 .. list-table::
    :header-rows: 1
@@ -268,7 +275,7 @@ enabled, not draining and allow every class.
    * - T_cp
      - the count pass, soft count + 10 cycles
    * - T_it, T_llr, T_fill, E
-     - as in the start bound below, with T_llr including the 6 cycles of a cancel
+     - as in the start bound below
    * - L
      - the age limit, 262,144 cycles
 
@@ -294,8 +301,8 @@ J, whose key is at least that of J, so it is aged. Core k then takes it in the f
 it has a free context and no background context, whatever the credit. T_d bounds the wait for a
 free context on a core without background work, which comes at the latest when its host decode
 ends, and the load and fill that follow. T_r bounds the time for which a background job holds a
-context of core k. Its load and fill wait behind at most one host load and one host fill for each
-of the other three contexts, because on the production profile a host decode lasts longer than
+context of core k. Its load and fill wait behind at most one load and one fill for each of the
+other three contexts, because on the production profile a host decode lasts longer than
 two loads. Once loaded, the job runs at least one pass for every host decode that ends beside it,
 because at that end the core has no running context and starts its background context, and a new
 host context beside it can take over only at the next preemption point. Without a host context
@@ -308,8 +315,8 @@ key reaching L and the placement.
 The age bound needs no host soft work to stop and no credit, so it also covers a share of 0 and a
 window of 0, under which C stays at or below zero once any credit left from an earlier table is
 spent. It is far from tight, because it lets every background job advance by one pass per host
-decode. With the production figures below and budgets of 30, T_d is 25,028 cycles, T_r 802,008
-cycles, and A_L is 1,089,420 cycles (2.7 ms at 400 MHz) for a = 0, each job ahead adding 827,036
+decode. With the production figures below and budgets of 30, T_d is 25,258 cycles, T_r 810,058
+cycles, and A_L is 1,097,700 cycles (2.7 ms at 400 MHz) for a = 0, each job ahead adding 835,316
 cycles.
 
 Credit bound
@@ -350,9 +357,9 @@ completed.
 
 With the default scheduling table (share 64, window 16, aging shift 4, weights of 0) a counts the
 background jobs that became soft-eligible before J, or in the same cycle with a lower id. On the
-production profile (T_it = 760, T_cp = 583, T_llr = 241, T_fill = 404, E = 240), with background
-budgets of 30 and host budgets of 1 to 30, A is 366,152 cycles (0.92 ms at 400 MHz) for a = 0
-and r = 2, and 98,792 cycles when no background job holds a context. Each job ahead adds 158,708
+production profile (T_it = 760, T_cp = 583, T_llr = 471, T_fill = 404, E = 240), with background
+budgets of 30 and host budgets of 1 to 30, A is 401,572 cycles (1.0 ms at 400 MHz) for a = 0
+and r = 2, and 106,612 cycles when no background job holds a context. Each job ahead adds 172,738
 cycles. The window of 16 covers host budgets of up to 30 at the default share. For a share of 127
 or less u / 256 equals 2 · s / 256, so A is the same as under the earlier rule of one protected
 core. For a share above 128 the second term is half of what one protected core gave.
@@ -407,11 +414,17 @@ Loads
 -----
 
 The LLR generator runs one load at a time and serves host loads first. A host launch that finds it
-streaming a background load cancels that load: the core's background context is invalidated and the
-job goes back to the table as eligible, to restart later from its channel LLRs. A host launch that
-finds a host load streaming waits for it. Schedule-cache fills of host soft contexts take the fill
-bus ahead of every other fill when the current fill ends. The profile store keeps four soft-list
-entries per word, so the production profile's soft list of 573 circulants fills in 2 + 144 cycles.
+streaming a background load cancels that load unless the load is kept: the core's background
+context is invalidated and the job goes back to the table as eligible, to restart later from its
+channel LLRs. A background load is kept when a background load of the same job ended cancelled
+before and the job has finished no load since (Kyllini-LDPC LLR generator, section Cancels and
+returns). A job is thus cancelled for a host launch at most once before it finishes a load, and a
+background job placed again after such a cancel keeps its load and runs. A host launch that finds a
+kept background load or a host load streaming waits for it. A cancel request of the scheduler, for
+a drain or an abort, cancels a kept load as well. Schedule-cache fills of host soft contexts take
+the fill bus ahead of every other fill when the current fill ends. The profile store keeps four
+soft-list entries per word, so the production profile's soft list of 573 circulants fills in
+2 + 144 cycles.
 
 Drains
 ------
@@ -532,10 +545,12 @@ enabled again.
 
 A one-sense load is bound by its nb columns at one per cycle and a soft-attempt load at Z = 256 by
 its 3 · ceil(N / 512) sense-buffer words at one per cycle. On the production profile T_llr is 159
-cycles for one sensing and 236 for the soft attempt, and up to 6 cycles more when the generator must
-first cancel a background load (Kyllini-LDPC LLR generator, section Load times). T_llr counts one
-read per cycle on the generator's sense-buffer port, and every cycle that a soft-attempt read waits
-for its bank adds one.
+cycles for one sensing and 236 for the soft attempt, up to 6 cycles more when the generator must
+first cancel a background load, and up to 235 cycles more when it must first finish a kept one,
+which is the rest of a soft-attempt load that started in the cycle of the host launch
+(Kyllini-LDPC LLR generator, section Load times). T_llr is thus at most 394 cycles for one sensing
+and 471 for the soft attempt. T_llr counts one read per cycle on the generator's sense-buffer port,
+and every cycle that a soft-attempt read waits for its bank adds one.
 
 E counts from the cycle in which the job becomes soft-eligible to the cycle in which its launch
 reaches the generator. The election trees take 4 cycles, the placement is made in the cycle in
@@ -546,8 +561,9 @@ background dispatch ahead of it adds 1. With positive credit or an aged backgrou
 background dispatch per core goes ahead, because a core holds at most one background context. The
 rest of E is the job table's dispatch queue and launch.
 
-For the production profile T_it stays under 760 cycles, T_llr under 245 and T_fill under 404, so B
-stays under 1,000 with E up to 240 cycles. A profile whose iteration length exceeds
+For the production profile T_it stays under 760 cycles, T_llr at most 471 and T_fill under 404, so
+B stays under 1,000 with E up to 240 cycles. A kept background load ahead of the host load leaves B
+unchanged, because T_llr stays below T_it. A profile whose iteration length exceeds
 1,000 − E cycles cannot meet the bound by preemption at iteration boundaries, so the bound is
 stated for the production profile.
 
@@ -567,7 +583,7 @@ the core within
 
 cycles of becoming soft-eligible, whatever the other core does. The end is the result offer, or the
 last output word of a successful decode. On the production profile with a host decode of one pass,
-H is 393,049 cycles at a share of 128 (m = 256) and 28,249 cycles at a share of 120 (m = 16),
-with T_it = 760, T_llr = 245, T_fill = 404 and E = 240. An abort of the host job takes effect at
+H is 393,275 cycles at a share of 128 (m = 256) and 28,475 cycles at a share of 120 (m = 16),
+with T_it = 760, T_llr = 471, T_fill = 404 and E = 240. An abort of the host job takes effect at
 the next preemption point of the host context, or at once when it is loaded or suspended, because
 its context is then yielded, and its job, bank references and slot are freed as for any abort.
