@@ -713,11 +713,12 @@ module kyl_job_table
     s2_valid && s2_outcome.read |-> s2_outcome.three_sense == (s2_outcome.entry.step == STEP_SOFT))
   else $error("kyl_job_table: read of job %0d has the wrong number of sensings", s2_job);
 
-  // a read cut short by an abort never reaches a decode
+  // a read cut short by an abort or a failed packet never reaches a decode
   assert property (@(posedge clk) disable iff (!rst_n)
     read_done_valid && read_done_ready && read_done.slot_count != SLOT_COUNT_W'(1) &&
-    read_done.slot_count != SLOT_COUNT_W'(3) |-> job_aborted[read_done.job])
-  else $error("kyl_job_table: short read of job %0d that is not aborted", read_done.job);
+    read_done.slot_count != SLOT_COUNT_W'(3) |-> job_aborted[read_done.job] || read_done.read_error)
+  else
+    $error("kyl_job_table: short read of job %0d that is neither aborted nor failed", read_done.job);
   assert property (@(posedge clk) disable iff (!rst_n)
     s2_valid && s2_outcome.soft_launch && s2_outcome.entry.step == STEP_SOFT |->
     s2_outcome.entry.slot_count == SLOT_COUNT_W'(3))
