@@ -13,9 +13,17 @@ FILL_AHEAD = 258
 CANCEL = 6
 
 
-def load_cycles(profile):
-    """Soft-attempt load with a cancel ahead of it, from the LLR generator's load times."""
-    return max(profile.nb + 8, 3 * profile.beats + 7) + CANCEL
+def soft_attempt_cycles(profile):
+    """A soft-attempt load alone, from the LLR generator's load times."""
+    return max(profile.nb + 9, 3 * profile.beats + 8)
+
+
+def load_cycles(profile, kept=None):
+    """T_llr of a soft-attempt load of the profile: the load itself behind the rest of a kept
+    background soft attempt that started in the cycle of its launch, of the profile kept (the
+    same by default), which is longer than the cancel of a load that is not kept."""
+    ahead = soft_attempt_cycles(kept or profile) - 1
+    return soft_attempt_cycles(profile) + max(ahead, CANCEL)
 
 
 def fill_cycles(profile):
@@ -23,7 +31,7 @@ def fill_cycles(profile):
 
 
 def count_pass(profile):
-    return profile.soft_count + 8
+    return profile.soft_count + 10
 
 
 def iteration_cycles(profile):

@@ -379,6 +379,91 @@ class Credit:
         return [low_cycle] + [c for c, _, _ in self.history if low_cycle < c <= high_cycle]
 
 
+class KeptLoads:
+    """The job marks of Kyllini-LDPC LLR generator, section Cancels and returns, from the ports
+    of the soft pool, and the rule that a background load whose launch found its job marked is
+    cancelled only by a cancel request of the scheduler, never for a host launch.
+
+    A mark is set when a background load of the job ends cancelled and cleared when a load of it
+    finishes, which the core shows as its context leaving loading with the job. A host launch
+    cancels only a streaming load, and only a cancel request drops a queued launch, so the return
+    of a background job whose context got no cancel request since its dispatch ends a load of it
+    cancelled. With a cancel request the mark is known set only when the context showed the load,
+    or the mark was set before. A launch takes the mark of its job on arrival, after the dispatch,
+    and no other load of the job can end in between, so the mark at the dispatch is the one the
+    launch takes."""
+
+    def __init__(self, probes):
+        self.probes = probes
+        self.reset()
+
+    def reset(self):
+        # True where set, None where unknown; a mark outlives its job
+        self.marks = {}
+        self.dispatched = {}
+        self.requested = {}
+        self.shown = set()
+        self.outcomes = collections.Counter()
+        self.log = []
+
+    def sample(self, cycle, dispatches, returns, request):
+        if request is not None:
+            self.requested[request] = cycle
+        for job in returns:
+            self.returned(cycle, job)
+        for core, ctx, job in dispatches:
+            self.forget(job)
+            self.dispatched[core, ctx] = (job, cycle, self.marks.get(job, False))
+            self.shown.discard((core, ctx))
+
+    def loading(self, core, ctx):
+        self.shown.add((core, ctx))
+
+    def finished(self, job):
+        self.marks[job] = False
+        self.forget(job)
+        self.outcomes["finished"] += 1
+
+    def forget(self, job):
+        for key in [key for key, (held, _, _) in self.dispatched.items() if held == job]:
+            del self.dispatched[key]
+
+    def loading_job(self, job):
+        """True while the context of the job's last dispatch shows a load."""
+        for (core, ctx), (held, _, _) in self.dispatched.items():
+            if held == job and self.probes.contexts[core][ctx].state == CTX_LOADING:
+                return True
+        return False
+
+    def returned(self, cycle, job):
+        place = next((key for key, (held, _, _) in self.dispatched.items() if held == job), None)
+        if place is None:
+            return
+        _, dispatched, mark = self.dispatched.pop(place)
+        if not self.probes.background_mask >> job & 1:
+            return
+        requested = self.requested.get(place, -1) >= dispatched
+        self.log.append((cycle, job, place, dispatched, mark, requested))
+        if requested:
+            self.outcomes["cancel request"] += 1
+            self.marks[job] = True if mark or place in self.shown else None
+            return
+        if mark:
+            self.outcomes["kept load cancelled"] += 1
+            self.probes.violation("kept", f"background job {job}, dispatched to soft core "
+                                          f"{place[0]} ctx {place[1]} at cycle {dispatched} with "
+                                          f"its mark set, was handed back at cycle {cycle} with "
+                                          f"no cancel request for that context")
+        elif mark is None:
+            self.outcomes["undecided"] += 1
+        else:
+            self.outcomes["cancelled for a host launch"] += 1
+        self.marks[job] = True
+
+    def summary(self):
+        return ", ".join(f"{name} {count}" for name, count in sorted(self.outcomes.items()))
+
+
 class SoftProbes:
     """Samples soft_eligible and the context ports of both soft cores every cycle, measures
     starts, counts iterations per context and checks the context rules of the soft pool."""
@@ -398,6 +483,8 @@ class SoftProbes:
         self.return_handles = {name: child(dut, name) for name in
                                ("llr_return_valid", "llr_return_ready", "llr_return")}
         self.core_handles = [child(dut, name) for name in ("core_enabled", "core_draining")]
+        self.cancel_handles = {name: child(dut, f"cancel_req_{name}")
+                               for name in ("valid", "core", "ctx")}
         self.open_log = collections.deque(maxlen=400)
         self.placements = collections.Counter()
         self.reservations = Reservations()
@@ -438,6 +525,7 @@ class SoftProbes:
         self.choice_log = []
         self.idle_since = [None] * SOFT_CORES
         self.cycle_hooks = []
+        self.kept = KeptLoads(self)
 
     def admitted(self, sub, kind, job):
         bit = 1 << sub["job"]
@@ -485,6 +573,13 @@ class SoftProbes:
             return []
         return [value.to_unsigned() >> (len(value) - JOB_BITS)]
 
+    def read_cancel_request(self):
+        """(core, ctx) of the scheduler's cancel request to the LLR generator, or None."""
+        handles = self.cancel_handles
+        if not read_bit(handles["valid"]):
+            return None
+        return read_bit(handles["core"]), read_bit(handles["ctx"])
+
     def read_open(self):
         """Bits of the soft cores that are enabled and not draining, as the scheduler's inputs
         show them."""
@@ -496,7 +591,9 @@ class SoftProbes:
     def sample(self, cycle):
         self.open_log.append((cycle, self.read_open()))
         dispatches = self.read_dispatches()
-        self.reservations.step(cycle, dispatches, self.read_returns())
+        returns = self.read_returns()
+        self.reservations.step(cycle, dispatches, returns)
+        self.kept.sample(cycle, dispatches, returns, self.read_cancel_request())
         vector = self.read_eligible()
         if vector is None:
             if not self.unknown_reported:
@@ -578,6 +675,10 @@ class SoftProbes:
                 self.violation("R5", f"job {job} loads into core {context.core} ctx "
                                      f"{context.ctx} while it is suspended on core {where[0]} "
                                      f"ctx {where[1]}")
+        if state == CTX_LOADING:
+            self.kept.loading(context.core, context.ctx)
+        elif old == CTX_LOADING and state in LOADED_STATES:
+            self.kept.finished(job)
         if state == CTX_LOADED and old == CTX_LOADING:
             # ctx_job and ctx_host name the new load from here on
             self.check_placement(context.loaded_at or cycle, context, job, host)
@@ -1043,6 +1144,11 @@ class SoftBench(SchedBench):
         self.probes = SoftProbes(self)
         self.probes.listeners.append(kyl_cover.PoolWatch(self, self.probes))
         self.on_submit.append(self.probes.admitted)
+
+    async def reset(self, *args, **kwargs):
+        await super().reset(*args, **kwargs)
+        if self.probes is not None:
+            self.probes.kept.reset()
 
     def sample(self):
         super().sample()

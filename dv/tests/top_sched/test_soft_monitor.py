@@ -62,6 +62,9 @@ class TopPorts:
         self.llr_return_valid = Port(1)
         self.llr_return_ready = Port(1)
         self.llr_return = Port(JOB_BITS + STAMP_BITS)
+        self.cancel_req_valid = Port(1)
+        self.cancel_req_core = Port(1)
+        self.cancel_req_ctx = Port(1)
         # every core enabled and none draining, as after reset
         self.core_enabled = Port(block.NUM_CORES)
         self.core_enabled.set((1 << block.NUM_CORES) - 1)
@@ -117,7 +120,12 @@ class Scene:
         self.top.llr_return_ready.set(1)
         self.top.llr_return.set(job << STAMP_BITS)
 
-    def run(self, events, last):
+    def cancel_request(self, core, ctx):
+        self.top.cancel_req_valid.set(1)
+        self.top.cancel_req_core.set(core)
+        self.top.cancel_req_ctx.set(ctx)
+
+    def run(self, events, last, kind="S3"):
         """Sample every cycle up to last, applying each cycle's events first. The dispatch and
         return ports hold for one cycle, and a job's soft_eligible bit falls in the cycle after
         its dispatch and rises in the cycle after its return."""
@@ -127,9 +135,9 @@ class Scene:
                 event(self)
             self.probes.sample(cycle)
             for port in (self.top.soft_dispatch_valid, self.top.llr_return_valid,
-                         self.top.llr_return_ready):
+                         self.top.llr_return_ready, self.top.cancel_req_valid):
                 port.set(0)
-        return [error for error in self.bench.errors if error.startswith("S3")]
+        return [error for error in self.bench.errors if error.startswith(kind)]
 
 
 def placement_scene(log, background_dispatch, host_core, hand_back=True):
@@ -157,6 +165,51 @@ def placement_scene(log, background_dispatch, host_core, hand_back=True):
     scene = Scene(log)
     scene.core = scene.top.core
     faults = scene.run(events, 80)
+    return faults, scene
+
+
+def add(events, cycle, *actions):
+    events.setdefault(cycle, []).extend(actions)
+
+
+def background_load(events, start, end=None, shown=True):
+    """Background job 84 dispatched to soft core 1 context 0 in cycle start. With shown the core
+    shows its load from start + 5, and with end the load ends cancelled there and the generator
+    hands the job back two cycles later, so it is soft-eligible again a cycle after that."""
+    job = BACKGROUND_SENT_BACK
+    add(events, start, lambda s: s.dispatch(job, 1, 0))
+    add(events, start + 1, lambda s: s.eligible(job, 0))
+    if shown:
+        add(events, start + 5, lambda s: s.core(1).show(0, CTX_LOADING, job))
+    if end is not None:
+        if shown:
+            add(events, end, lambda s: s.core(1).show(0, CTX_FREE))
+        add(events, end + 2, lambda s: s.hand_back(job))
+        add(events, end + 3, lambda s: s.eligible(job, 1))
+
+
+def kept_scene(log, second, shown_first=True):
+    """Background job 84 is dispatched, and its load is cancelled without a cancel request, so
+    its mark is set, also when the core took no column of it (shown_first false). It is
+    dispatched again in cycle 30, and second names what its second load
+    meets: 'cancel' ends it cancelled with no request, 'request' with a cancel request of the
+    scheduler, and 'finished' lets it finish before a third load is cancelled without one."""
+    events = {1: [lambda s: s.eligible(BACKGROUND_SENT_BACK, 1)]}
+    background_load(events, 4, 20, shown=shown_first)
+    if second == "request":
+        add(events, 40, lambda s: s.cancel_request(1, 0))
+    if second == "finished":
+        background_load(events, 30)
+        add(events, 45, lambda s: s.core(1).show(0, CTX_LOADED, BACKGROUND_SENT_BACK))
+        # the core hands the job back, so it is eligible again and placed once more
+        add(events, 50, lambda s: s.core(1).show(0, CTX_FREE))
+        add(events, 51, lambda s: s.eligible(BACKGROUND_SENT_BACK, 1))
+        background_load(events, 60, 75)
+    else:
+        background_load(events, 30, 45)
+    scene = Scene(log)
+    scene.core = scene.top.core
+    faults = scene.run(events, 90, kind="kept")
     return faults, scene
 
 
@@ -198,6 +251,20 @@ def check_scenes(log):
                                               scene.probes.reservations.held.values()]:
         wrong.append(f"a reservation without a return did not hold: {faults}, "
                      f"{scene.probes.reservations.held}")
+
+    for second, shown_first in (("cancel", True), ("cancel", False)):
+        faults, scene = kept_scene(log, second, shown_first)
+        if len(faults) != 1:
+            wrong.append(f"a second cancel of a background job with no finished load between, "
+                         f"the first {'shown' if shown_first else 'not shown'} at the core, was "
+                         f"not failed once: {faults} ({scene.probes.kept.summary()})")
+    for second, what in (("request", "with a cancel request"),
+                         ("finished", "after a finished load")):
+        faults, scene = kept_scene(log, second)
+        other = [error for error in scene.bench.errors if not error.startswith("kept")]
+        if faults or other:
+            wrong.append(f"a second cancel {what} failed: {faults + other} "
+                         f"({scene.probes.kept.summary()})")
     return wrong
 
 
@@ -206,7 +273,10 @@ async def test_placement_monitor(dut):
     """The placement check of the soft-pool monitor, fed scenes without the design: the recorded
     case of a host job placed beside running background work while a background load dispatched
     to the other core was cancelled before that core showed it passes, and the same placement
-    with the other core idle, or taken only after the host job's dispatch, fails."""
+    with the other core idle, or taken only after the host job's dispatch, fails. The kept-load
+    check fails a background job whose load is cancelled twice with no finished load between and
+    no cancel request for the second, and passes the second cancel when the scheduler requested
+    it or a load of the job finished in between."""
     log = logging.getLogger("cocotb.scene")
     wrong = check_scenes(log)
     assert not wrong, "\n".join(wrong)
