@@ -4,14 +4,15 @@ import time
 import cocotb
 import numpy as np
 
-from kyl_model import profile_gen, soft
-from kyl_model.block import STATUS_NAMES
+from kyl_model import block, profile_gen, soft
+from kyl_model.block import STATUS_NAMES, STATUS_OK
 
 import codes
-from bench import Page
+from bench import OUTPUT_SLACK, Page
 from sched_env import ALL_CLASSES, Traffic, sched_word0
-from pool_env import CTX_LOADING, DEFAULT_MAP, FILL_BOUND, LOADED_STATES, SoftBench
-from aging import CANCEL, ELECTION, iteration_cycles
+from pool_env import CTX_LOADING, DEFAULT_MAP, LOADED_STATES, SoftBench
+from aging import (ELECTION, count_pass, fill_cycles, iteration_cycles, load_cycles,
+                   wait_bound)
 
 SHORT = 0
 PRODUCTION = 1
@@ -84,28 +85,39 @@ def soft_attempt_page(bench, profile, iterations, budget, rates, right_where_fir
                          f"{tries} tries")
 
 
+# the job table's take of a return until the job is soft-eligible again, which no document
+# gives, allowed as much as the election and dispatch latency
+RETURN_TAKE = ELECTION
 # the completion queue and ring path after the last data write, as in the protected-core tests
 COMPLETION_PATH = 200
 
 
-def starvation_bound(production):
-    """Cycles from the first soft eligibility of the background job after its read to its
-    completion: the age bound A_L of Kyllini-LDPC soft pool, section Background wait, for each of
-    two waits (its load is cancelled for a host launch at most once), with nothing ahead (a = r =
-    0) and every winner aged at once, the cancelled load, the hold of the context that ends in
-    its decode, for I = 1 pass, and its output. Host decodes have budgets of B = 3 and every
-    figure is that of the production profile, which is the longer of the two."""
-    iteration = iteration_cycles(production)
-    count_pass = production.soft_count + 8
-    load = max(production.nb + 9, 3 * production.beats + 8) + CANCEL
-    free = (HOST_BUDGET + 1) * iteration + count_pass + load + FILL_BOUND + ELECTION
-    loads = 4 * (load + FILL_BOUND)
+class Bounds:
+    """Bounds on the background job from Kyllini-LDPC soft pool, section Background wait, with
+    the test's figures: no background job ahead of it or in a context (a = r = 0, so I = 0), a
+    key past the age limit at every rise (no L term), host budgets of b = 1 to B = 3, and T_it,
+    T_cp, T_llr and T_fill of the production profile, the longer of the two. A wait is within the
+    smaller of A and A_L. The cancelled load ends within E + 4 T_llr of its dispatch. From the
+    dispatch of the kept load the job holds its context for at most T_r with I = 1, its one
+    pass, after E for the launch, and its output and record follow."""
 
-    def held(passes):
-        return (passes + 1) * (free + iteration) + loads
-    wait = ELECTION + held(0) + free
-    output = production.beats + COMPLETION_PATH
-    return 2 * wait + loads + ELECTION + held(1) + output
+    def __init__(self, production, cores):
+        iteration = iteration_cycles(production)
+        load = load_cycles(production)
+        fill = fill_cycles(production)
+        self.wait, self.kind = wait_bound(production, iteration, SHARE, WINDOW, ahead=0,
+                                          resident=0, budget=0, shortest=1,
+                                          longest=HOST_BUDGET, cores=cores, residual=0)
+        self.cancelled = ELECTION + 4 * load
+        free = (HOST_BUDGET + 1) * iteration + count_pass(production) + load + fill + ELECTION
+        held = 2 * (free + iteration) + 4 * (load + fill)
+        output = production.beats + OUTPUT_SLACK + COMPLETION_PATH
+        self.decode = ELECTION + held + output
+        self.total = 2 * self.wait + self.cancelled + RETURN_TAKE + self.decode
+
+    def __str__(self):
+        return (f"{self.kind} {self.wait} a wait, {self.cancelled} the cancelled load, "
+                f"{self.decode} the kept load to the completion, {self.total} in all")
 
 
 class Span:
@@ -185,10 +197,13 @@ async def starvation(dut, seed, masks=None):
     await bench.wait_for(lambda: first_rise() is not None, 1_000,
                          f"background job {job_id} to become soft-eligible after its read")
     rise = first_rise()
-    bound = starvation_bound(production)
-    bench.max_cycles = rise + bound + AFTER_STOP + DRAIN_CYCLES
+    if job.expected is None or job.expected["status"].exact != STATUS_OK:
+        bench.error(f"the model does not decode background job {job_id} ok at once")
+    cores = len(block.protectable_cores(block.sched_word1(masks or ALL_CLASSES)))
+    bounds = Bounds(production, cores)
+    bench.max_cycles = rise + bounds.total + AFTER_STOP + DRAIN_CYCLES
 
-    while not job.sub.get("completed") and bench.cycle - rise <= bound:
+    while not job.sub.get("completed") and bench.cycle - rise <= bounds.total:
         await bench.cycles(1)
     completed = job.sub.get("completed")
     stopped = bench.cycle
@@ -199,36 +214,65 @@ async def starvation(dut, seed, masks=None):
         return sum(1 for cycle, done in bench.completions
                    if done.host and low < cycle <= high)
 
-    def record(until):
-        dispatches = [cycle for cycle, level in probes.edges.get(job_id, [])
-                      if not level and cycle <= until]
-        returns = [cycle for cycle, returned in probes.returns
-                   if returned == job_id and cycle <= until]
-        # a load ends where the context leaves loading with the job, cancelled where it goes free
+    def events(until):
+        """Rises, dispatches, hand-backs and finished loads of the job up to a cycle."""
+        edges = [(cycle, level) for cycle, level in probes.edges.get(job_id, [])
+                 if rise <= cycle <= until]
+        handbacks = [entry[0] for entry in probes.kept.log
+                     if entry[1] == job_id and rise <= entry[0] <= until]
+        # a load ends where the context leaves loading with the job
         loads = [entry[0] for entry in probes.transitions
                  if entry[5] == job_id and entry[3] == CTX_LOADING and
-                 entry[4] in LOADED_STATES and entry[0] <= until]
+                 entry[4] in LOADED_STATES and rise <= entry[0] <= until]
+        return ([cycle for cycle, level in edges if level],
+                [cycle for cycle, level in edges if not level], handbacks, loads)
+
+    def record(until):
+        rises, dispatches, handbacks, loads = events(until)
         return (f"background job {job_id} (class {klass}) read in at cycle {read_in}, "
-                f"soft-eligible from cycle {rise}, dispatched {len(dispatches)} times, its "
-                f"load cancelled {len(returns)} times and finished {len(loads)} times by cycle "
-                f"{until}; {host_decodes(rise, until)} host decodes and {span.host_gaps} cycles "
-                f"without a soft-eligible host job while the stream ran"), loads
+                f"soft-eligible at cycles {rises[:4]}, dispatched {len(dispatches)} times, "
+                f"handed back {len(handbacks)} times and its load finished {len(loads)} times "
+                f"by cycle {until}; {host_decodes(rise, until)} host decodes and "
+                f"{span.host_gaps} cycles without a soft-eligible host job while the stream ran")
     if completed:
-        seen, loads = record(job.complete_cycle)
-        bench.log.info("%s; completed %d cycles after its eligibility and %d after its read, "
-                       "bound %d", seen, job.complete_cycle - rise, job.complete_cycle - read_in,
-                       bound)
+        end = job.complete_cycle
+        bench.log.info("%s; completed %d cycles after its eligibility and %d after its read; "
+                       "bounds %s", record(end), end - rise, end - read_in, bounds)
     else:
-        seen, _ = record(stopped)
-        bench.error(f"{seen}; not completed within {bound} cycles of its eligibility while the "
-                    f"host stream went on")
+        bench.error(f"{record(stopped)}; not completed within {bounds.total} cycles of its "
+                    f"eligibility while the host stream went on")
         await bench.wait_for(lambda: job.sub.get("completed"), AFTER_STOP,
                              f"background job {job_id} to complete after the host stream stopped")
-        seen, loads = record(job.complete_cycle)
-        bench.log.info("%s; completed %d cycles after the host stream stopped", seen,
-                       job.complete_cycle - stopped)
-    if not loads:
+        end = job.complete_cycle
+        bench.log.info("%s; completed %d cycles after the host stream stopped", record(end),
+                       end - stopped)
+
+    # each stretch against its bound, while the stream went on
+    rises, dispatches, handbacks, loads = events(min(end, stopped))
+    if len(handbacks) > 1:
+        bench.error(f"background job {job_id} was handed back {len(handbacks)} times before it "
+                    f"finished a load, at cycles {handbacks[:6]} and on")
+    for number, (up, placed) in enumerate(zip(rises, dispatches)):
+        if placed - up > bounds.wait:
+            bench.error(f"wait {number + 1} of background job {job_id} took {placed - up} "
+                        f"cycles, bound {bounds.kind} {bounds.wait}")
+    for placed, back in zip(dispatches, handbacks):
+        if back - placed > bounds.cancelled:
+            bench.error(f"the cancelled load of background job {job_id} was handed back "
+                        f"{back - placed} cycles after its dispatch, bound {bounds.cancelled}")
+    takes = [up - back for back, up in zip(handbacks, rises[1:])]
+    if completed and dispatches and end - dispatches[-1] > bounds.decode:
+        bench.error(f"background job {job_id} completed {end - dispatches[-1]} cycles after the "
+                    f"dispatch of its kept load, bound {bounds.decode}")
+    if completed and not loads:
         bench.error(f"background job {job_id} completed with no load of it seen to finish")
+    waits = [placed - up for up, placed in zip(rises, dispatches)]
+    loads_cut = [back - placed for placed, back in zip(dispatches, handbacks)]
+    bench.log.info("%d waits of at most %s cycles, %d cancelled loads of at most %s, returns "
+                   "taken in at most %s, kept load to the completion %s cycles; loads %s",
+                   len(waits), max(waits, default=None), len(loads_cut),
+                   max(loads_cut, default=None), max(takes, default=None),
+                   end - dispatches[-1] if dispatches else None, probes.kept.summary())
     statuses = collections.Counter(STATUS_NAMES.get(done.completion["status"], "?")
                                    for _, done in bench.completions
                                    if done.host and done.completion)
