@@ -650,7 +650,12 @@ In every soft-pool test a monitor fails the test when:
   cycles;
 * a core runs something other than the model's choice at a judged preemption point;
 * a core runs nothing beside a loaded or suspended host context for longer than a host fill and
-  64 cycles (P3).
+  64 cycles (P3);
+* the LLR generator hands back a background job that was dispatched with its mark set, with no
+  cancel request for its context since the dispatch. The marks are followed as Kyllini-LDPC LLR
+  generator, section Cancels and returns, defines them: a hand-back without a cancel request sets
+  the mark, because a host launch cancels only a streaming load, one with a request sets it where
+  the core showed the load, and a context that leaves loading with the job clears it.
 
 Expected completions come from the block model with the soft steps of the ladder and the
 fixed-point soft decoder. Background pages are read at an error rate of 0.2 on every sensing, so
@@ -694,7 +699,10 @@ every background decode runs its whole budget, which the test checks in the mode
        placement and note it. The same placement must fail once, at the dispatch, when the other
        core is idle, and also when the background job is dispatched to it only after the host
        job. A placement on the idle core must pass, and a reservation that is never handed back
-       must stay
+       must stay. A background job whose load ended cancelled without a cancel request, shown at
+       the core or not, and whose next load is also handed back without one, must fail the check
+       of kept loads once. A second hand-back after a cancel request, or after a finished load,
+       must pass
    * - ``test_soft_share``, ``test_soft_share_0``, ``_32``, ``_64``, ``_129``, ``_160``,
        ``_192``, ``_240``, ``_255`` (modules ``test_soft_share`` and ``test_soft_share_range``)
      - S2, R1, delivered share. Eight host and six background soft attempts with a budget of 30
@@ -803,7 +811,23 @@ every background decode runs its whole budget, which the test checks in the mode
    * - ``test_host_load_cancels_background_load``
      - R11. Production profile; the host's data is released at offsets into a background load
        until the load is cancelled; the background job goes back, loads again and completes as the
-       model decides
+       model decides. A host soft attempt of the tiny code is released once that second load
+       streams, which is kept: the background job must be handed back only once, the host load must
+       end after the kept load, and the host job must start within 1,000 cycles
+   * - ``test_background_beside_short_host_stream``, ``..._split_masks`` (module
+       ``test_soft_starvation``)
+     - S2 under short host decodes. Fourteen host soft attempts of a 512-bit code (Z = 64, budget
+       1 to 3, converging in one or two iterations) stay live, each completion followed by a new
+       one. After 3,000 cycles a background soft attempt (class 1 to 3, budget 12) of the
+       production profile, which converges in its first iteration, is submitted. Share 64, window
+       16, classes 1 to 3 at weight 255 and aging shift 11, read latencies of 2 to 12 cycles and
+       every port ready; the second case gives soft core 6 host work only and soft core 7
+       background work only. The job must be handed back at most once and complete while the host
+       stream goes on: each wait within A_L = 13,067 cycles (a = r = 0, B = 3, T_it = 659,
+       T_llr = 471), the cancelled load within E + 4 · T_llr = 2,124 cycles of its dispatch, the
+       kept load to the completion within E + T_r for one pass and the output, 14,035 cycles, and
+       42,533 cycles in all from its first eligibility, with 240 cycles allowed for the job table
+       to take the return
    * - ``test_gathering_held_by_quota``
      - S1. Quota of 4, three background jobs holding slots and a fourth at the soft attempt; the
        gathering request stops at one slot while twelve host jobs get slots and complete, then
