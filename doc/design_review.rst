@@ -6,7 +6,10 @@ second time later by reading the plan and the requirements alone. The change tha
 background contexts of both soft cores above a share of 128 was reviewed once more in the same
 way. A reading of the code of the soft-pool share and timing changes gave four findings. Registering
 every signal between two units, and the read-level tracking engine, were reviewed once more in the
-same way, which gave the last five.
+same way, which gave five more. The bound on the LLR generator's cancels and the
+recovery rules for aborted and failed reads were reviewed from the requirements and the
+specification alone, which gave the last section. Its findings are open: the fix column gives the
+proposed change, and the covering tests are not yet written.
 Each finding below is a case that failed on the plan or the code, the fix now in the specification,
 and the test or run that covers it. Every covering test named here runs in ``make test``, except
 the top-level tests of cross-page parity, which are not yet written. The runs
@@ -396,3 +399,108 @@ unit suite.
      - The rebuild rate is the lower of the hard pool's rate over the members per stripe and the
        soft pool's combining rate within its share, and both are measured.
      - ``test_parity_rebuild_rate`` (not yet written)
+
+Kept loads and read recovery
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - Production profile, soft core 1 masked to background work. Background job J, whose first
+       load was cancelled for a host launch, is placed again on soft core 0 context 0, and its
+       kept soft-attempt load starts in cycle L. Escalated host job H is placed beside it at rank 1
+       (a loading context is not runnable, so core 0 is not protected), and its launch reaches the
+       generator in L. J's last column is taken in L + 235, and in L + 236 its context is loaded
+       while context 1 still holds no job, because H's first column comes 9 cycles after its load
+       starts. The core starts J, the switch to H is taken only once H loads and acts at J's first
+       preemption point, L + 236 + 660, so H starts E + 896 cycles after it became eligible.
+       B = E + max(T_it, T_llr, T_fill) is passed by the rest of the kept load, and 1,000 cycles
+       are passed for E above 104 (for every E at the stated T_it of 760).
+     - high
+     - Open. A core does not start its background context on its own while a host context beside
+       it is placed and not yet loading, as it already waits when the switch is taken during the
+       host load. B then keeps its form with T_llr up to 471.
+     - ``test_escalated_host_beside_kept_load`` (not yet written)
+   * - K2
+     - A bank swap of the production profile makes every hard core request a fill of at least 154
+       words. J's first load into soft core 0 context 0 takes column 0 and requests a background
+       fill, which waits behind the hard fills in rotation and behind host soft fills. A host
+       launch cancels the load, and the context is freed with the fill outstanding. J is placed in
+       the same context and its kept load starts about 250 cycles later, but the core takes no
+       column 0 while the context's fill is outstanding, so the kept load holds the generator for
+       up to six hard fills, a host fill and its own fill, about 1,200 cycles. Every host load
+       waits behind it, and T_llr of an escalated host job reaches about 1,430 cycles.
+     - high
+     - Open. A host launch cancels a kept load whose core has taken no column, and the load stays
+       kept (nothing is lost, because no column was taken). Or the generator starts a kept load
+       only once its context has no fill outstanding.
+     - ``test_kept_load_behind_fill`` (not yet written)
+   * - K3
+     - Kept soft attempt K streams from cycle L on the production profile. Escalated host jobs H1
+       and H2 are placed on the two soft cores, which both have a place at rank 1, and launch in L
+       and L + 5. H2's load waits for the rest of K (235 cycles) and all of H1 (236), and ends
+       about 702 cycles after its launch, against the stated T_llr of at most 471. B = E + T_llr
+       then stays under 1,000 only while E and the cycles that the three loads' reads wait for
+       their banks add up to at most about 293, and those bank waits are not bounded.
+     - medium
+     - Open. T_llr counts every host load that can be queued ahead of the job, and the start
+       bound bounds the bank waits of the generator's reads or keeps them out of the margin.
+     - ``test_escalated_host_start`` with two escalations behind a kept load (not yet written)
+   * - K4
+     - Delivered share, production profile. A host context ends and the next host context is
+       loaded within E + T_llr = 240 + 471 = 711 cycles, now that a host load can wait for a kept
+       load. The background context beside it runs passes of 660 cycles, so two of them start in
+       that gap, and g = 1 + floor(711 / 660) = 2, not 1. With g = 2 and N = 2,048 the bound of
+       the section Delivered share is 168.6 iterations, or 0.082 of N, so the stated tolerance of
+       0.05 no longer follows. The test plan still takes T_llr with a cancel (242).
+     - medium
+     - Open. g is computed from the shortest pass of the profile, and the tolerance is derived
+       again, or the kept load is kept out of the steady load's refill time.
+     - ``test_soft_share`` long form with g from the new T_llr (not yet run)
+   * - F1
+     - Defect scene with ``start_step`` 16: 62 host jobs hold 62 slots with their packets held
+       back, host soft attempt Y gathers the last two slots and waits for a third, and host soft
+       attempt X waits behind it. An ``ABORT`` of X is taken. X requests nothing, but it is
+       dropped only once it becomes the gathering request, so it completes only after a held packet
+       ends and Y takes the freed slot. The interface's Abort section now states this wait, while
+       the job has requested no packet and its next step boundary has passed.
+     - medium
+     - Open. A marked three-sense request that waits behind the gathering one is dropped as a
+       waiting single-slot read is, through a bit per job in the gather queue.
+     - ``test_abort_soft_attempt_behind_gathering`` (not yet written)
+   * - F2
+     - Jobs 3 and 5 wait for slots and are aborted two cycles apart. The pick register takes 3 and
+       drops it in cycle d. In d it takes the lowest job whose flop is set, and the flop of 3 still
+       shows cycle d − 1, so it takes 3 again. Either 3 is dropped a second time, a second read
+       end and a second completion, or 5 is dropped in d + 2, while the stated timing drops it in
+       d + 1, the first cycle in which no other waiting read is dropped.
+     - medium
+     - Open. The pick skips the job it drops in that cycle, or its flop clears with the drop, and
+       the slots document says so.
+     - the random test of the ``recovery_alloc`` suite, with the model's drop cycle exact
+   * - F3
+     - Host reads of jobs 5 and 9 wait for slots, 5 first. 5 is aborted and dropped, and its
+       entry stays in the host queue. 5 completes and is submitted again with ``start_step`` 0,
+       after 9's read joined. Its read takes over the old entry and is granted before 9, while the
+       algorithms document, section Slots, grants each class in order of request. Had the old
+       entry reached the head first, 5 would go after 9.
+     - low
+     - Open. The algorithms document states the take-over as the exception to the order, or the
+       read joins at the end of its queue.
+     - the random test of the ``recovery_alloc`` suite
+   * - F4
+     - The sequencer holds ``sreq_ready`` low and the sense request FIFO is full. Job X's decode
+       at step 2 fails and its re-read of step 3 waits in the re-read queue. X is aborted. Once
+       the FIFO drains the re-read is issued, because a re-read is issued whatever the mark, and
+       X completes only after that packet ends, so an abort starts a sensing.
+     - low
+     - Open. A marked job's re-read that is not yet issued from cycle a + 2 is dropped with its
+       slot, or the Abort section names the re-read as the exception.
+     - ``test_abort_reread_behind_full_fifo`` (not yet written)
