@@ -465,7 +465,7 @@ Kept loads and read recovery
        again, or the kept load is kept out of the steady load's refill time.
      - ``test_soft_share`` long form with g from the new T_llr (not yet run)
    * - F1
-     - Defect scene with ``start_step`` 16: 62 host jobs hold 62 slots with their packets held
+     - ``SLOT_QUOTA`` 64. Sixty-two host jobs hold 62 slots with their packets held
        back, host soft attempt Y gathers the last two slots and waits for a third, and host soft
        attempt X waits behind it. An ``ABORT`` of X is taken. X requests nothing, but it is
        dropped only once it becomes the gathering request, so it completes only after a held packet
