@@ -316,6 +316,7 @@ RUMUR_TIMEOUT ?= 300
 # constants that take back one rule of a model, each of which must give a counterexample
 RUMUR_VARIANTS := soft_pool:DROP_ON_EVERY_COMMIT soft_pool:HAND_BACK_BEFORE_CANCEL \
   soft_pool:SUSPENDED_ELIGIBLE soft_pool:DRAIN_HOLDS_HOST soft_pool:SUSPENDED_HOST_ELIGIBLE \
+  soft_pool:HOST_CANCELS_KEPT_LOAD \
   soft_pipeline:PENDING_AT_FIRST_BEAT soft_pipeline:STALE_WINNER \
   soft_pipeline:DISPATCH_PENDING_ONE_CYCLE soft_pipeline:RETURN_BEFORE_CANCEL \
   soft_pipeline:CHOICE_BY_POOL_CREDIT soft_pipeline:FIRST_HOST_ITERATION_FREE \

@@ -5,6 +5,7 @@ const
   SUSPENDED_ELIGIBLE: false;
   DRAIN_HOLDS_HOST: false;
   SUSPENDED_HOST_ELIGIBLE: false;
+  HOST_CANCELS_KEPT_LOAD: false;
 
 type
   job_t: scalarset(2);
@@ -12,6 +13,7 @@ type
   ctx_t: scalarset(2);
   bank_t: 0..1;
   count_t: 0..2;
+  cancel_count_t: 0..2;
 
   job_state_t: enum { J_FREE, J_ELIGIBLE, J_HELD };
   ctx_state_t: enum { X_EMPTY, X_LOADING, X_READY, X_RUNNING, X_SUSPENDED };
@@ -64,6 +66,11 @@ var
   llr_ctx: ctx_t;
   to_table: array [job_t] of table_message_t;
   fills: array [core_t] of fill_t;
+
+  -- LLR generator: a job whose background load ended cancelled keeps its next load; the count of
+  -- host cancels since the job's last finished load is property state
+  marked: array [job_t] of boolean;
+  host_cancels: array [job_t] of cancel_count_t;
 
 -- helpers
 
@@ -166,6 +173,12 @@ begin
   undefine llr_ctx;
 end;
 
+-- a load is kept when its job was marked at the launch, and the mark holds until the load ends
+function kept_load(): boolean;
+begin
+  return llr_busy & marked[cores[llr_core].ctx[llr_ctx].job];
+end;
+
 procedure check_decode(c: core_t; x: ctx_t);
 begin
   assert cache_fits(c, x) "decode without a complete cache of the job's bank";
@@ -182,6 +195,8 @@ begin
     jobs[j].state := J_FREE;
     undefine jobs[j].host;
     undefine jobs[j].bank;
+    marked[j] := false;
+    host_cancels[j] := 0;
   end;
   for c: core_t do
     cores[c].enabled := true;
@@ -304,12 +319,21 @@ ruleset c: core_t; x: ctx_t; j: job_t do
     & cores[c].ctx[x].cache != K_FILLING & cores[c].ctx[x].cache != K_DROPPING
     & jobs[j].state = J_ELIGIBLE
     & (jobs[j].host | background_on(c) = 0)
-    & (!llr_busy | (jobs[j].host & !jobs[cores[llr_core].ctx[llr_ctx].job].host))
+    & (!llr_busy
+       | (jobs[j].host & !jobs[cores[llr_core].ctx[llr_ctx].job].host
+          & (!kept_load() | HOST_CANCELS_KEPT_LOAD)))
     & (!fills[c].active
        | (cores[c].ctx[x].cache = K_COMPLETE & cores[c].ctx[x].tag_bank = jobs[j].bank))
   ==>
-    -- a host load cancels a background load and sends that job back
+    -- a host load cancels a background load that is not kept and sends that job back; a host
+    -- election that finds a kept load is not enabled, which stands for the host load waiting
     if llr_busy then
+      alias victim: cores[llr_core].ctx[llr_ctx].job do
+        marked[victim] := true;
+        if host_cancels[victim] < 2 then
+          host_cancels[victim] := host_cancels[victim] + 1;
+        end;
+      end;
       send(M_RETURN, cores[llr_core].ctx[llr_ctx].job);
       empty_ctx(llr_core, llr_ctx);
       cancel_load();
@@ -330,6 +354,8 @@ rule "load done"
   llr_busy
 ==>
   assert cores[llr_core].ctx[llr_ctx].state = X_LOADING "load into a context that is not loading";
+  marked[cores[llr_core].ctx[llr_ctx].job] := false;
+  host_cancels[cores[llr_core].ctx[llr_ctx].job] := 0;
   cores[llr_core].ctx[llr_ctx].state := X_READY;
   cancel_load();
 end;
@@ -402,6 +428,7 @@ ruleset c: core_t; x: ctx_t do
   ==>
     -- the context is invalidated, and its load cancelled, before the job goes back
     if llr_busy & llr_core = c & llr_ctx = x & !HAND_BACK_BEFORE_CANCEL then
+      marked[cores[c].ctx[x].job] := true;
       cancel_load();
     end;
     send(M_RETURN, cores[c].ctx[x].job);
@@ -485,6 +512,9 @@ invariant "a running context has a complete cache of its job's bank"
 invariant "reference counts match the live jobs"
   forall b: bank_t do refs[b] = live_on(b) end;
 
+invariant "a job is cancelled for a host load at most once between two finished loads"
+  forall j: job_t do host_cancels[j] <= 1 end;
+
 invariant "the LLR generator loads only a loading context"
   llr_busy -> cores[llr_core].ctx[llr_ctx].state = X_LOADING;
 
@@ -530,8 +560,15 @@ cover "a host job takes over on a draining core"
     & exists y: ctx_t do y != x & cores[c].ctx[y].state = X_SUSPENDED end
   end end;
 
-
 cover "a host load goes on into a draining core"
   exists c: core_t do exists x: ctx_t do
     cores[c].ctx[x].state = X_LOADING & cores[c].draining & jobs[cores[c].ctx[x].job].host
+  end end;
+
+cover "a host job waits for a kept background load"
+  kept_load() & exists j: job_t do jobs[j].state = J_ELIGIBLE & jobs[j].host end;
+
+cover "a drain meets a kept background load"
+  exists c: core_t do exists x: ctx_t do
+    cores[c].draining & cores[c].ctx[x].state = X_LOADING & marked[cores[c].ctx[x].job]
   end end;
