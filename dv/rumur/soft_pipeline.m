@@ -73,6 +73,8 @@ var
   pending: array [ctx_t] of boolean;
   cancel_pulse: request_r;
   llr_return: event_r;
+  -- a job whose background load ended cancelled keeps its next load
+  marked: array [job_t] of boolean;
 
   -- soft core
   ctx: array [ctx_t] of ctx_r;
@@ -232,6 +234,7 @@ begin
   for j: job_t do
     jobs[j].state := J_FREE;
     undefine jobs[j].host;
+    marked[j] := false;
   end;
   for q: 0..1 do clear_launch(queue[q]); end;
   clear_launch(taken);
@@ -306,6 +309,7 @@ var
   next_pending: array [ctx_t] of boolean;
   next_pulse: request_r;
   next_llr_return: event_r;
+  next_marked: array [job_t] of boolean;
   next_ctx: array [ctx_t] of ctx_r;
   next_core_return: event_r;
   next_core_result: event_r;
@@ -348,6 +352,7 @@ begin
   next_loading := loading;
   next_pulse := cancel_pulse;
   next_llr_return := llr_return;
+  next_marked := marked;
   next_ctx := ctx;
   next_core_return := core_return;
   next_core_result := core_result;
@@ -532,9 +537,11 @@ begin
     next_loading.offered := offered;
   end;
 
-  -- generator: a host launch stops a background load, and waits for a host one
+  -- generator: a host launch stops a background load that is not kept, and waits for a kept or
+  -- a host one; the launch took the mark of its job when it arrived, and the mark cannot change
+  -- while the job is in the generator
   if taken.valid & loading.valid & host_of(taken.job) & !host_of(loading.job)
-     & !loading.cancelling then
+     & !marked[loading.job] & !loading.cancelling then
     next_loading.cancelling := true;
     next_loading.offered := offered;
   end;
@@ -548,9 +555,13 @@ begin
     end;
     next_ctx[loading.ctx].state := C_LOADED;
     next_ctx[loading.ctx].job := loading.job;
+    next_marked[loading.job] := false;
     clear_launch(next_loading);
   elsif loading.valid & loading.cancelling & (!loading.offered | beat)
         & !llr_return.valid & !cancel_pulse.valid & !next_llr_return.valid then
+    if !host_of(loading.job) then
+      next_marked[loading.job] := true;
+    end;
     if loading.offered & !loading.sent then
       assert ctx[loading.ctx].state = C_FREE "load into a context that is not free";
       next_ctx[loading.ctx].state := C_LOADING;
@@ -587,6 +598,7 @@ begin
     if last then
       next_ctx[loading.ctx].state := C_LOADED;
       next_ctx[loading.ctx].job := loading.job;
+      next_marked[loading.job] := false;
       clear_launch(next_loading);
     end;
   end;
@@ -740,6 +752,7 @@ begin
   pending := next_pending;
   cancel_pulse := next_pulse;
   llr_return := next_llr_return;
+  marked := next_marked;
   ctx := next_ctx;
   core_return := next_core_return;
   core_result := next_core_result;
@@ -801,6 +814,10 @@ cover "a protected core suspends a host job for its background job"
 
 cover "a core credit at its upper limit"
   core_credit = CORE_LIMIT;
+
+cover "a host launch waits for a kept background load"
+  taken.valid & host_of(taken.job) & loading.valid & !host_of(loading.job)
+  & marked[loading.job] & !loading.cancelling;
 
 cover "a stopped load waits for the column on offer"
   loading.valid & loading.cancelling & loading.offered;
