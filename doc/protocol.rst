@@ -38,6 +38,8 @@ again.
    * - reference counts
      - the count of each bank equals the live jobs bound to it, and a bank is never written while
        a live job is bound to it
+   * - host cancels
+     - a job is cancelled for a host load at most once between two finished loads of it
    * - progress
      - from every state all jobs can complete, and every drain can reach offline
 
@@ -53,8 +55,11 @@ which leaves aborts out (section Limits), and the scheduler testbench and the ab
    for a host job that a protected core suspends for its background job as it does for a
    background job.
 #. A soft core holds at most one background context, so its other context is free for host work.
-#. A host load that finds the LLR generator loading a background job cancels that load, empties
-   the context and returns the background job to the job table in the same cycle.
+#. The LLR generator marks a job when a background load of it ends cancelled, for a host load or
+   by a drain, and clears the mark when a load of the job finishes. A host load that finds the
+   generator loading a background job that is not marked cancels that load, empties the context
+   and returns the background job to the job table in the same cycle. The load of a marked job is
+   kept. A host load waits for it, and a drain still cancels it.
 #. A draining core keeps its host contexts. A host context that is loading, loaded or suspended
    runs at the next preemption point and finishes on that core. Every background context is invalidated, which
    cancels a load into it, and only then is its job returned. A draining core never starts or
@@ -98,6 +103,10 @@ checks that each such variant ends in a counterexample.
    * - ``DRAIN_HOLDS_HOST``
      - a draining core keeps a loaded host context but never runs it, so the host job never
        completes and the drain never ends (progress fails)
+   * - ``HOST_CANCELS_KEPT_LOAD``
+     - a host load also cancels a kept load, so a background job is cancelled for a host load,
+       elected again and cancelled for the next host load before any load of it finishes (host
+       cancels fails)
 
 Pipeline model
 --------------
@@ -122,12 +131,16 @@ bypasses that the soft-pool sections state:
 * The scheduler's own pending bit of a context, which it exports as ``dispatch_pending``, is set
   at the dispatch and stays set until the scheduler sees ``pending`` or a context state other than
   free.
-* A host launch taken while a background load runs stops that load, and a host launch waits for
-  a host load. A stopped load first lets the core take a column already on offer, then pulses
-  ``cancel_valid`` to the core if the core took any column, and the job is offered on the
-  generator's return in the next cycle. A launch that has sent no column is dropped and returned
-  at once. When the column on offer is the last one the load is complete and the stop is ignored,
-  so the context is handed back by a yield and never by both a yield and a return.
+* A host launch taken while a background load runs stops that load unless the load is kept, and
+  a host launch waits for a kept or a host load. A load is kept when its job is marked. The
+  generator marks a job when a background load of it ends cancelled and clears the mark when the
+  core takes the last column of a load of it. A launch that a cancel request drops while it waits
+  in the generator started no load and leaves the mark alone. A stopped load first lets the core
+  take a column already on offer, then pulses ``cancel_valid`` to the core if the core took any
+  column, and the job is offered on the generator's return in the next cycle. A launch that has
+  sent no column is dropped and returned at once. When the column on offer is the last one the
+  load is complete and the stop is ignored, so the context is handed back by a yield and never by
+  both a yield and a return.
 * A soft core applies a cancel of a context ahead of a switch to it or a yield of it in the same
   cycle.
 * The scheduler starts a loaded context when none runs, switches to a host context at the next
@@ -212,8 +225,9 @@ Results
 -------
 
 Every model and variant was run by ``dv/rumur/run_model.sh``, which ``make model`` calls, on two
-threads of a shared machine, most of them with the machine at a load of 18 to 23 on its 8 cores.
-The last ``make model`` run passed as a whole, with every variant ending in its counterexample.
+threads of a shared machine at a load of 3 to 5 on its 8 cores. The times are those the checker
+reports, without the few seconds of the C compile. The last ``make model`` run passed as a whole
+in 12 minutes, with every variant ending in its counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -224,28 +238,28 @@ The last ``make model`` run passed as a whole, with every variant ending in its 
      - Time
    * - ``soft_pool``
      - no error, every cover point reached
-     - 1,059,716
-     - 72 to 190 s
+     - 2,274,987
+     - 123 to 124 s
    * - ``soft_pool`` variants other than ``DRAIN_HOLDS_HOST``
      - counterexample
-     - 71 to 8,403
-     - 1 s or less
+     - 150 to 55,456
+     - 2 s or less
    * - ``soft_pool`` with ``DRAIN_HOLDS_HOST``
      - counterexample (progress, found after the whole state space)
-     - 1,059,716
-     - 213 s
+     - 2,274,987
+     - 143 to 144 s
    * - ``soft_pipeline``
      - no error, every cover point reached
-     - 16,627
-     - 134 to 192 s
+     - 21,902
+     - 137 s
    * - ``soft_pipeline`` variants other than ``PENDING_AT_FIRST_BEAT``
      - counterexample
-     - 96 to 18,856
-     - 63 s or less
+     - 96 to 17,578
+     - 29 s or less
    * - ``soft_pipeline`` with ``PENDING_AT_FIRST_BEAT``
      - counterexample (progress, found after the whole state space)
-     - 19,003
-     - 226 s
+     - 23,323
+     - 165 s
 
 Limits
 ------
@@ -263,11 +277,17 @@ which take the drain path for the context that holds the job, were taken out. En
 drain early, and leaving it out makes the progress property for drains strong: a drain must reach
 offline without help. The drain cancelled by an enable is left to the top-level tests.
 
+The protocol model starts a load in the election itself. A host election that finds a kept load
+is therefore not enabled until that load ends, where the design places the host job and queues
+its launch behind the load, as the pipeline model does. Without aborts a job ends only after a
+load of it has finished, so no mark outlives its job in the model.
+
 The pipeline model has one soft core and no banks, fills, masks or aborts, and its load is one
 column or more with no fixed length. Its jobs of both classes enter from firmware with no hard
 step, so the ladder, the slots and the sense data are left out. It shows that the stated stalls
 and bypasses keep ownership at cycle level for one core. Two cores share the generator's priority
-rule, which the protocol model covers.
+rule, which the protocol model covers. The pipeline model keeps the marks, so a host launch waits
+behind a kept load at cycle level, and leaves the count of host cancels to the protocol model.
 
 For the share, the pool credit enters as its sign and the other core as its protection and the
 share's side of 128, both chosen freely in every cycle, so the model covers every credit and
