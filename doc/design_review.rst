@@ -105,7 +105,8 @@ First review
    * - R11
      - An escalated host job waits for a background LLR load and then a whole iteration.
      - medium
-     - Host loads have priority and cancel a background load.
+     - Host loads have priority and cancel a background load at most once per job. A job's next
+       load is kept, and the start bound allows for one background load.
      - ``test_host_load_cancels_background_load``, ``test_escalated_host_start``
    * - R12
      - Background jobs at their last iteration run the count pass and delay a host job again.
