@@ -73,6 +73,7 @@ module kyl_recovery
   logic                cancel_valid;
   job_id_t             cancel_job;
   logic    [      1:0] cancel_taken;
+  logic    [      1:0] cancel_dropped;
 
   kyl_recovery_alloc u_alloc (
       .clk              (clk),
@@ -90,6 +91,7 @@ module kyl_recovery
       .release_slots    (slot_release_slots),
       .end_valid        (slot_done_valid),
       .end_slot         (slot_done.slot),
+      .end_error        (slot_done.read_error),
       .end_job          (end_job),
       .slot_job         (slot_job),
       .quota            (slot_quota),
@@ -102,6 +104,7 @@ module kyl_recovery
       .cancel_valid     (cancel_valid),
       .cancel_job       (cancel_job),
       .cancel_taken     (cancel_taken),
+      .cancel_dropped   (cancel_dropped),
       .free_count       (free_count),
       .background_count (background_count)
   );
@@ -200,16 +203,33 @@ module kyl_recovery
   // read progress by job
   logic    [1:0] job_left        [NUM_JOBS];
   logic    [1:0] job_count       [NUM_JOBS];
-  logic          job_error       [NUM_JOBS];
   slot_t   [2:0] job_slots       [NUM_JOBS];
-  logic    [1:0] cancel_dropped;
+  logic          counted_end;
+  logic          failed_end;
   logic          packet_read_end;
   logic          cancel_read_end;
   logic          read_end;
   job_id_t       read_end_job;
 
-  // a cancelled gathering request drops the sensings it never issued
-  assign cancel_dropped = 2'd3 - cancel_taken;
+  // A read ends at its first failed packet. Its other packets stay outstanding and their slots
+  // stay owned until they end, so a slot notes whether its packet still counts for its job's read,
+  // and the end of a packet that no longer counts touches no read.
+  logic [NUM_SLOTS-1:0] slot_counted;
+
+  assign counted_end = slot_done_valid && slot_counted[slot_done.slot];
+  assign failed_end  = counted_end && slot_done.read_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_counted <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (issue_valid && issue_slot == slot_t'(s)) slot_counted[s] <= 1'b1;
+        else if (slot_done_valid && slot_done.slot == slot_t'(s)) slot_counted[s] <= 1'b0;
+        else if (failed_end && end_job == slot_job[s]) slot_counted[s] <= 1'b0;
+      end
+    end
+  end
 
   // Every slot keeps a copy of its job's read count left, updated by the same events as
   // job_left, so that a packet end finds its read's last packet from flops by its slot alone.
@@ -221,7 +241,8 @@ module kyl_recovery
   always_comb begin
     issue_left = job_left[issue_job];
     if (intake && read_req.job == issue_job) issue_left = read_req.three_sense ? 2'd3 : 2'd1;
-    else if (slot_done_valid && end_job == issue_job) issue_left = issue_left - 1'b1;
+    else if (failed_end && end_job == issue_job) issue_left = '0;
+    else if (counted_end && end_job == issue_job) issue_left = issue_left - 1'b1;
     else if (cancel_valid && cancel_job == issue_job) issue_left = issue_left - cancel_dropped;
   end
 
@@ -233,7 +254,8 @@ module kyl_recovery
         if (issue_valid && issue_slot == slot_t'(s)) slot_left[s] <= issue_left;
         else if (intake && read_req.job == slot_job[s])
           slot_left[s] <= read_req.three_sense ? 2'd3 : 2'd1;
-        else if (slot_done_valid && end_job == slot_job[s]) slot_left[s] <= slot_left[s] - 1'b1;
+        else if (failed_end && end_job == slot_job[s]) slot_left[s] <= '0;
+        else if (counted_end && end_job == slot_job[s]) slot_left[s] <= slot_left[s] - 1'b1;
         else if (cancel_valid && cancel_job == slot_job[s])
           slot_left[s] <= slot_left[s] - cancel_dropped;
       end
@@ -246,7 +268,7 @@ module kyl_recovery
     end
   end
 
-  assign packet_read_end = slot_done_valid && slot_read_last[slot_done.slot];
+  assign packet_read_end = counted_end && (slot_read_last[slot_done.slot] || slot_done.read_error);
   assign cancel_read_end = cancel_valid && (job_left[cancel_job] == cancel_dropped);
   assign read_end = packet_read_end || cancel_read_end;
   assign read_end_job = slot_done_valid ? end_job : cancel_job;
@@ -256,7 +278,6 @@ module kyl_recovery
       for (int j = 0; j < NUM_JOBS; j++) begin
         job_left[j]  <= '0;
         job_count[j] <= '0;
-        job_error[j] <= 1'b0;
         job_slots[j] <= '0;
       end
     end else begin
@@ -264,27 +285,25 @@ module kyl_recovery
         if (intake && read_req.job == job_id_t'(j)) begin
           job_left[j] <= read_req.three_sense ? 2'd3 : 2'd1;
           job_count[j] <= read_req.three_sense ? 2'd3 : 2'd1;
-          job_error[j] <= 1'b0;
           job_slots[j] <= {
             slot_t'(0), slot_t'(0), read_req.holds_slot ? read_req.slot : slot_t'(0)
           };
         end else begin
-          if (slot_done_valid && end_job == job_id_t'(j)) begin
-            job_left[j]  <= job_left[j] - 1'b1;
-            job_error[j] <= job_error[j] || slot_done.read_error;
-          end else if (cancel_valid && cancel_job == job_id_t'(j)) begin
-            job_left[j]  <= job_left[j] - cancel_dropped;
-            job_count[j] <= cancel_taken;
-          end
+          if (failed_end && end_job == job_id_t'(j)) job_left[j] <= '0;
+          else if (counted_end && end_job == job_id_t'(j)) job_left[j] <= job_left[j] - 1'b1;
+          else if (cancel_valid && cancel_job == job_id_t'(j))
+            job_left[j] <= job_left[j] - cancel_dropped;
+          if (cancel_valid && cancel_job == job_id_t'(j)) job_count[j] <= cancel_taken;
           if (issue_valid && issue_job == job_id_t'(j)) job_slots[j][issue_sense_idx] <= issue_slot;
         end
       end
     end
   end
 
-  // finished reads, stamped when their last packet ends
+  // finished reads, stamped when they end
   typedef struct packed {
     job_id_t job;
+    logic    read_error;
     stamp_t  ready_at;
   } done_entry_t;
 
@@ -297,18 +316,19 @@ module kyl_recovery
   // the pending done fifo reports its state only to the assertions
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     done_push_ready;
-  logic           [$clog2(NUM_SLOTS+1)-1:0] done_level;
+  logic           [ $clog2(NUM_JOBS+1)-1:0] done_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // a job has one read at a time, and reads cancelled before any slot hold none
   kyl_fifo #(
       .T    (done_entry_t),
-      .DEPTH(NUM_SLOTS)
+      .DEPTH(NUM_JOBS)
   ) u_done_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(read_end),
       .push_ready(done_push_ready),
-      .push_data ('{job: read_end_job, ready_at: now}),
+      .push_data ('{job: read_end_job, read_error: failed_end, ready_at: now}),
       .pop_valid (done_pending),
       .pop_ready (done_take),
       .pop_data  (done_entry),
@@ -318,7 +338,7 @@ module kyl_recovery
   assign done_job = done_entry.job;
   assign done_record = '{
           job: done_job,
-          read_error: job_error[done_job],
+          read_error: done_entry.read_error,
           slots: job_slots[done_job],
           slot_count: job_count[done_job],
           ready_at: done_entry.ready_at
@@ -363,7 +383,7 @@ module kyl_recovery
                    read_req.beats <= (BEAT_IDX_W + 1)'(SLOT_BEATS));
 
   a_end_expected :
-  assert property (slot_done_valid |-> job_left[end_job] != '0);
+  assert property (counted_end |-> job_left[end_job] != '0);
 
   a_sreq_fifo_room :
   assert property (stage_valid |-> sreq_push_ready);
@@ -376,11 +396,17 @@ module kyl_recovery
 
   a_cancel_outstanding :
   assert property (cancel_valid |-> job_left[cancel_job] >= cancel_dropped &&
-                   job_count[cancel_job] == 2'd3);
+                   job_count[cancel_job] == cancel_taken + cancel_dropped);
+
+  a_cancel_beside_own_end :
+  assert property (cancel_valid && slot_done_valid |-> failed_end && cancel_job == end_job);
 
   a_slot_read_last :
-  assert property (slot_done_valid |->
+  assert property (counted_end |->
     slot_read_last[slot_done.slot] == (job_left[end_job] == 2'd1));
+
+  a_no_issue_after_failure :
+  assert property (failed_end |-> !(issue_valid && issue_job == end_job));
 
   // every slot's copy, owned or not
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_left
@@ -393,7 +419,8 @@ module kyl_recovery
 
   a_done_slots :
   assert property (read_done_valid |-> read_done.slot_count == 2'd1 ||
-                   read_done.slot_count == 2'd3 || abort_mark[read_done.job]);
+                   read_done.slot_count == 2'd3 || abort_mark[read_done.job] ||
+                   read_done.read_error);
 
   // every sense request carries the level shift of its job's read
   level_t [NUM_JOBS-1:0] job_shift;

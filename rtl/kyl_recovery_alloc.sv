@@ -18,6 +18,7 @@ module kyl_recovery_alloc
     input  slot_t   [         2:0] release_slots,
     input  logic                   end_valid,
     input  slot_t                  end_slot,
+    input  logic                   end_error,
     output job_id_t                end_job,
     output job_id_t [NUM_SLOTS-1:0] slot_job,
     input  logic    [ COUNT_W-1:0] quota,
@@ -30,6 +31,7 @@ module kyl_recovery_alloc
     output logic                   cancel_valid,
     output job_id_t                cancel_job,
     output logic    [         1:0] cancel_taken,
+    output logic    [         1:0] cancel_dropped,
     output logic    [ COUNT_W-1:0] free_count,
     output logic    [ COUNT_W-1:0] background_count
 );
@@ -37,7 +39,15 @@ module kyl_recovery_alloc
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = NUM_SLOTS / GROUP;
   localparam int unsigned PICK_W = $clog2(GROUP);
+  localparam int unsigned JOB_GROUP = 16;
+  localparam int unsigned JOB_GROUPS = NUM_JOBS / JOB_GROUP;
+  localparam int unsigned MEMBER_W = $clog2(JOB_GROUP);
   localparam logic [1:0] LAST_GATHER = 2'd2;
+  localparam logic [1:0] GATHER_SENSES = 2'd3;
+
+  if (JOB_GROUPS != GROUP) begin : g_bad_job_groups
+    $error("kyl_recovery_alloc: the cancel pick needs %0d groups of jobs", GROUP);
+  end
 
   typedef struct packed {
     job_id_t job;
@@ -61,6 +71,13 @@ module kyl_recovery_alloc
     first_of_group = '0;
     for (int i = GROUP - 1; i >= 0; i--) begin
       if (bits[i]) first_of_group = PICK_W'(i);
+    end
+  endfunction
+
+  function automatic logic [MEMBER_W-1:0] first_of_jobs(input logic [JOB_GROUP-1:0] bits);
+    first_of_jobs = '0;
+    for (int i = JOB_GROUP - 1; i >= 0; i--) begin
+      if (bits[i]) first_of_jobs = MEMBER_W'(i);
     end
   endfunction
 
@@ -103,7 +120,7 @@ module kyl_recovery_alloc
   assign gather_entry = '{job: intake_job, background: intake_background};
   assign reread_entry = '{job: intake_job, slot: intake_slot};
 
-  // No queue can fill, because a job has at most one read outstanding, so the intake is ready in
+  // No queue can fill, because each holds at most one entry per job, so the intake is ready in
   // every cycle out of reset. The ready is a flop of its own, which keeps logic off the port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) intake_ready <= 1'b0;
@@ -112,10 +129,25 @@ module kyl_recovery_alloc
 
   assign reread_push = intake_valid && intake_ready && intake_holds_slot;
   assign gather_push = intake_valid && intake_ready && !intake_holds_slot && intake_three;
-  assign host_push = intake_valid && intake_ready && !intake_holds_slot && !intake_three &&
+
+  // Single-slot reads wait as bits by job, and the queues keep their order. A cancelled read
+  // leaves its entry behind, so a job's next read of the same class takes over that entry rather
+  // than add a second one, which keeps each queue to one entry per job.
+  logic                host_intake;
+  logic                background_intake;
+  logic [NUM_JOBS-1:0] host_waiting;
+  logic [NUM_JOBS-1:0] host_waiting_next;
+  logic [NUM_JOBS-1:0] host_queued;
+  logic [NUM_JOBS-1:0] background_waiting;
+  logic [NUM_JOBS-1:0] background_waiting_next;
+  logic [NUM_JOBS-1:0] background_queued;
+
+  assign host_intake = intake_valid && intake_ready && !intake_holds_slot && !intake_three &&
       !intake_background;
-  assign background_push = intake_valid && intake_ready && !intake_holds_slot && !intake_three &&
-      intake_background;
+  assign background_intake = intake_valid && intake_ready && !intake_holds_slot &&
+      !intake_three && intake_background;
+  assign host_push = host_intake && !host_queued[intake_job];
+  assign background_push = background_intake && !background_queued[intake_job];
 
   kyl_fifo #(
       .T    (job_id_t),
@@ -182,6 +214,7 @@ module kyl_recovery_alloc
   logic    [NUM_SLOTS-1:0] slot_background;
   logic    [NUM_SLOTS-1:0] slot_busy;
   logic    [NUM_SLOTS-1:0] slot_release_wait;
+  logic    [NUM_SLOTS-1:0] slot_gathering;
   // the sequence number of the slot's next arm, so no adder follows the slot choice
   logic    [    SEQ_W-1:0] slot_next_seq     [NUM_SLOTS];
   job_id_t                 slot_owner        [NUM_SLOTS];
@@ -216,6 +249,7 @@ module kyl_recovery_alloc
   logic gather_known;
   logic gather_marked;
   logic gather_cancel;
+  logic gather_failed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,26 +265,81 @@ module kyl_recovery_alloc
   // because either can finish a read
   assign gather_cancel = gather_valid && gather_known && gather_marked && !end_valid;
 
-  assign cancel_valid = gather_cancel;
-  assign cancel_job = gather_head.job;
-  assign cancel_taken = gather_taken;
+  // a failed packet stops its gathering request in the cycle the packet ends
+  assign gather_failed = end_valid && end_error && slot_gathering[end_slot];
+
+  // waiting single-slot reads of marked jobs
+  logic    [  NUM_JOBS-1:0] cancel_due;
+  logic    [  NUM_JOBS-1:0] cancel_open;
+  logic    [JOB_GROUPS-1:0] due_group_any;
+  logic    [    PICK_W-1:0] due_group;
+  logic    [  MEMBER_W-1:0] due_member;
+  logic                     cancel_pick_valid;
+  job_id_t                  cancel_pick_job;
+  logic                     single_cancel;
+
+  assign single_cancel = cancel_pick_valid && !end_valid && !gather_cancel;
+
+  // The pick register loads the next job in the cycle that cancels the one it holds. That job is
+  // masked from the pick, because its bit of cancel_due clears only in the next cycle.
+  always_comb begin
+    cancel_open = cancel_due;
+    if (single_cancel) cancel_open[cancel_pick_job] = 1'b0;
+    for (int g = 0; g < JOB_GROUPS; g++) begin
+      due_group_any[g] = |cancel_open[g*JOB_GROUP+:JOB_GROUP];
+    end
+    due_group  = first_of_group(due_group_any);
+    due_member = first_of_jobs(cancel_open[due_group*JOB_GROUP+:JOB_GROUP]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_due        <= '0;
+      cancel_pick_valid <= 1'b0;
+      cancel_pick_job   <= '0;
+    end else begin
+      cancel_due <= (host_waiting_next | background_waiting_next) & abort_mark;
+      if (!cancel_pick_valid || single_cancel) begin
+        cancel_pick_valid <= |due_group_any;
+        cancel_pick_job   <= {due_group, due_member};
+      end
+    end
+  end
+
+  assign cancel_valid = gather_failed || gather_cancel || single_cancel;
+  assign cancel_job = single_cancel ? cancel_pick_job : gather_head.job;
+  assign cancel_taken = single_cancel ? '0 : gather_taken;
+  assign cancel_dropped = single_cancel ? 2'd1 : GATHER_SENSES - gather_taken;
 
   // grant rules
   logic  any_free;
   logic  below_quota;
   logic  gather_go;
   logic  singles_open;
+  logic  host_live;
+  logic  host_dead;
   logic  host_go;
+  logic  background_live;
+  logic  background_dead;
   logic  background_go;
   pick_e pick;
 
   assign any_free = free_total != '0;
   assign below_quota = background_total < quota;
-  assign gather_go = gather_valid && gather_known && !gather_marked && any_free &&
-      (!gather_head.background || below_quota);
+  assign gather_go = gather_valid && gather_known && !gather_marked && !gather_failed &&
+      any_free && (!gather_head.background || below_quota);
   assign singles_open = !gather_valid || (gather_head.background && !below_quota);
-  assign host_go = host_valid && any_free && singles_open;
-  assign background_go = background_valid && any_free && singles_open && below_quota;
+
+  // a head whose read was cancelled leaves without a slot, unless its job takes it over now
+  assign host_live = host_valid && host_waiting[host_job];
+  assign host_dead = host_valid && !host_waiting[host_job] &&
+      !(host_intake && (intake_job == host_job));
+  assign host_go = host_live && !cancel_due[host_job] && any_free && singles_open;
+  assign background_live = background_valid && background_waiting[background_job];
+  assign background_dead = background_valid && !background_waiting[background_job] &&
+      !(background_intake && (intake_job == background_job));
+  assign background_go = background_live && !host_valid && !cancel_due[background_job] &&
+      any_free && singles_open && below_quota;
 
   always_comb begin
     pick = PICK_NONE;
@@ -270,9 +359,10 @@ module kyl_recovery_alloc
       ((pick == PICK_GATHER) && gather_head.background);
 
   assign reread_pop = pick == PICK_REREAD;
-  assign gather_pop = ((pick == PICK_GATHER) && (gather_taken == LAST_GATHER)) || gather_cancel;
-  assign host_pop = pick == PICK_HOST;
-  assign background_pop = pick == PICK_BACKGROUND;
+  assign gather_pop = ((pick == PICK_GATHER) && (gather_taken == LAST_GATHER)) || gather_cancel ||
+      gather_failed;
+  assign host_pop = (pick == PICK_HOST) || host_dead;
+  assign background_pop = (pick == PICK_BACKGROUND) || background_dead;
 
   always_comb begin
     issue_valid     = pick != PICK_NONE;
@@ -296,8 +386,38 @@ module kyl_recovery_alloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) gather_taken <= '0;
-    else if (gather_cancel) gather_taken <= '0;
+    else if (gather_cancel || gather_failed) gather_taken <= '0;
     else if (pick == PICK_GATHER) gather_taken <= gather_pop ? '0 : gather_taken + 1'b1;
+  end
+
+  // waiting single-slot reads by job
+  always_comb begin
+    host_waiting_next = host_waiting;
+    background_waiting_next = background_waiting;
+    if (pick == PICK_HOST) host_waiting_next[host_job] = 1'b0;
+    if (pick == PICK_BACKGROUND) background_waiting_next[background_job] = 1'b0;
+    if (single_cancel) begin
+      host_waiting_next[cancel_pick_job] = 1'b0;
+      background_waiting_next[cancel_pick_job] = 1'b0;
+    end
+    if (host_intake) host_waiting_next[intake_job] = 1'b1;
+    if (background_intake) background_waiting_next[intake_job] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_waiting       <= '0;
+      host_queued        <= '0;
+      background_waiting <= '0;
+      background_queued  <= '0;
+    end else begin
+      host_waiting       <= host_waiting_next;
+      background_waiting <= background_waiting_next;
+      if (host_pop) host_queued[host_job] <= 1'b0;
+      if (host_push) host_queued[intake_job] <= 1'b1;
+      if (background_pop) background_queued[background_job] <= 1'b0;
+      if (background_push) background_queued[intake_job] <= 1'b1;
+    end
   end
 
   // releases take effect at once unless a packet into the slot is still due
@@ -375,6 +495,13 @@ module kyl_recovery_alloc
         else if (slot_named[s]) slot_release_wait[s] <= 1'b1;
       end
     end
+  end
+
+  // slots granted to the gathering request so far
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_gathering <= '0;
+    else if (gather_pop) slot_gathering <= '0;
+    else if (pick == PICK_GATHER) slot_gathering <= slot_gathering | slot_armed;
   end
 
   // free and background counts
@@ -460,8 +587,8 @@ module kyl_recovery_alloc
   assert property ((slot_free & (slot_busy | slot_release_wait | slot_background)) == '0);
 
   a_queued_reads :
-  assert property (32'(host_level) + 32'(background_level) + 32'(gather_level) +
-                   32'(reread_level) <= NUM_JOBS);
+  assert property (32'($countones(host_waiting)) + 32'($countones(background_waiting)) +
+                   32'(gather_level) + 32'(reread_level) <= NUM_JOBS);
 
   a_release_count :
   assert property (release_valid |-> release_count != '0);
@@ -484,10 +611,46 @@ module kyl_recovery_alloc
   assert property (pick == PICK_GATHER |-> gather_known && !mark_seen[gather_head.job]);
 
   a_cancel_marked :
-  assert property (cancel_valid |-> abort_mark[cancel_job]);
+  assert property (cancel_valid && !gather_failed |-> abort_mark[cancel_job]);
 
   a_cancel_not_beside_end :
-  assert property (cancel_valid |-> !end_valid);
+  assert property (gather_cancel || single_cancel |-> !end_valid);
+
+  // failed gathering
+  a_gathering_slots :
+  assert property ($countones(slot_gathering) == 32'(gather_taken));
+
+  a_failed_gather_job :
+  assert property (gather_failed |-> gather_valid && end_job == gather_head.job);
+
+  // waiting single-slot reads
+  a_one_entry_per_job :
+  assert property (32'(host_level) == $countones(host_queued) &&
+                   32'(background_level) == $countones(background_queued));
+
+  a_waiting_queued :
+  assert property ((host_waiting & ~host_queued) == '0 &&
+                   (background_waiting & ~background_queued) == '0);
+
+  a_waiting_once :
+  assert property ((host_waiting & background_waiting) == '0);
+
+  a_intake_not_waiting :
+  assert property (host_intake || background_intake |->
+                   !host_waiting[intake_job] && !background_waiting[intake_job]);
+
+  a_single_unmarked :
+  assert property (pick == PICK_HOST |-> host_waiting[host_job] && !mark_seen[host_job]);
+
+  a_background_unmarked :
+  assert property (pick == PICK_BACKGROUND |->
+                   background_waiting[background_job] && !mark_seen[background_job]);
+
+  a_cancel_due_waiting :
+  assert property ((cancel_due & ~(host_waiting | background_waiting)) == '0);
+
+  a_cancel_pick_due :
+  assert property (cancel_pick_valid |-> cancel_due[cancel_pick_job]);
 `endif
 
 endmodule

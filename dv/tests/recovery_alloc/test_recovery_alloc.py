@@ -87,7 +87,8 @@ async def start(dut, quota):
     dut.clk.set(Immediate(0))
     for name in ("intake_valid", "intake_job", "intake_background", "intake_three",
                  "intake_holds_slot", "intake_slot", "abort_mark", "release_valid",
-                 "release_count", "release_slots", "end_valid", "end_slot", "issue_room"):
+                 "release_count", "release_slots", "end_valid", "end_slot", "end_error",
+                 "issue_room"):
         getattr(dut, name).value = 0
     dut.quota.value = quota
     cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
@@ -199,3 +200,509 @@ async def test_release_rules(dut):
                  "release in the cycle of the packet end", "packet end of a release-pending slot",
                  "release of 2 slots", "release of 3 slots"):
         assert seen[case] >= 20, f"{case}: {seen[case]} times"
+
+
+GATHER_SENSES = 3
+
+
+class QueueModel:
+    """The four request queues, the slot states and the cancels of the allocator as the slots
+    document gives them, cycle by cycle, for requests that hold no slot.
+
+    Single-slot reads wait as one entry per job and queue, which a later read of the job takes
+    over; a waiting read of a job whose mark was seen is never granted and is cancelled through
+    a pick register, lowest job first, in a cycle without a packet end or a gathering cancel. A
+    failed packet into a slot of the gathering request stops it in the cycle the packet ends.
+    """
+
+    def __init__(self, quota):
+        self.quota = quota
+        self.state = [FREE] * NUM_SLOTS
+        self.background = [False] * NUM_SLOTS
+        self.owner = [None] * NUM_SLOTS
+        self.arms = [0] * NUM_SLOTS
+        self.gathering = [False] * NUM_SLOTS
+        self.queues = {"host": deque(), "background": deque()}
+        self.waiting = {"host": set(), "background": set()}
+        self.gather = deque()
+        self.gather_known = False
+        self.gather_marked = False
+        self.taken = 0
+        self.cancel_due = set()
+        self.pick = None
+
+    def free_slots(self):
+        return [s for s in range(NUM_SLOTS) if self.state[s] == FREE]
+
+    def background_count(self):
+        return sum(1 for s in range(NUM_SLOTS) if self.background[s])
+
+    @staticmethod
+    def single_class(intake):
+        if intake is None or intake[2]:
+            return None
+        return "background" if intake[1] else "host"
+
+    def evaluate(self, intake, room, end):
+        """This cycle's decision: grant, cancel and the queue heads that leave."""
+        free = self.free_slots()
+        below = self.background_count() < self.quota
+        head = self.gather[0] if self.gather else None
+        intake_class = self.single_class(intake)
+        decision = {"pick": None, "slot": None, "cancel": None, "dead": [], "head": head}
+
+        gather_cancel = head is not None and self.gather_known and self.gather_marked and \
+            end is None
+        gather_failed = end is not None and end[1] and self.gathering[end[0]]
+        single_cancel = self.pick is not None and end is None and not gather_cancel
+        gather_go = head is not None and self.gather_known and not self.gather_marked and \
+            not gather_failed and bool(free) and (not head[1] or below)
+        singles_open = head is None or (head[1] and not below)
+
+        ready = {}
+        for name in ("host", "background"):
+            queue = self.queues[name]
+            job = queue[0] if queue else None
+            live = job is not None and job in self.waiting[name]
+            if job is not None and not live and not (intake_class == name and intake[0] == job):
+                decision["dead"].append(name)
+            ready[name] = live and job not in self.cancel_due and bool(free) and singles_open \
+                and (name == "host" or (below and not self.queues["host"]))
+
+        if room:
+            if gather_go:
+                decision["pick"] = "gather"
+            elif ready["host"]:
+                decision["pick"] = "host"
+            elif ready["background"]:
+                decision["pick"] = "background"
+        if decision["pick"] is not None:
+            decision["slot"] = free[0]
+            if decision["pick"] == "gather":
+                decision["job"], decision["sense"] = head[0], self.taken
+            else:
+                decision["job"], decision["sense"] = self.queues[decision["pick"]][0], 0
+
+        if gather_failed or gather_cancel:
+            decision["cancel"] = (head[0], self.taken, GATHER_SENSES - self.taken,
+                                  "failed" if gather_failed else "gather")
+        elif single_cancel:
+            decision["cancel"] = (self.pick, 0, 1, "single")
+        decision["single_held"] = self.pick is not None and not single_cancel
+        return decision
+
+    def advance(self, decision, intake, end, released, marks):
+        """State of the next cycle after this cycle's decision and inputs."""
+        pick = decision["pick"]
+        cancel = decision["cancel"]
+        single_cancel = cancel is not None and cancel[3] == "single"
+
+        # cancel pick and marked waiting reads
+        open_due = set(self.cancel_due)
+        if single_cancel:
+            open_due.discard(cancel[0])
+        if self.pick is None or single_cancel:
+            self.pick = min(open_due) if open_due else None
+        intake_class = self.single_class(intake)
+        for name in ("host", "background"):
+            waiting = self.waiting[name]
+            if pick == name:
+                waiting.discard(self.queues[name][0])
+            if single_cancel:
+                waiting.discard(cancel[0])
+            if intake_class == name:
+                waiting.add(intake[0])
+        self.cancel_due = (self.waiting["host"] | self.waiting["background"]) & set(marks)
+
+        # single-slot queues, one entry per job
+        for name in ("host", "background"):
+            queue = self.queues[name]
+            taken_over = intake_class == name and intake[0] in queue
+            if pick == name or name in decision["dead"]:
+                queue.popleft()
+            if intake_class == name and not taken_over:
+                queue.append(intake[0])
+
+        # gathering request
+        head = decision["head"]
+        gather_pop = (pick == "gather" and self.taken == GATHER_SENSES - 1) or \
+            (cancel is not None and cancel[3] in ("gather", "failed"))
+        self.gather_known = head is not None and not gather_pop
+        self.gather_marked = head is not None and head[0] in marks
+        if pick == "gather":
+            self.gathering[decision["slot"]] = True
+            self.taken += 1
+        if gather_pop:
+            self.gather.popleft()
+            self.taken = 0
+            self.gathering = [False] * NUM_SLOTS
+        if intake is not None and intake[2]:
+            self.gather.append((intake[0], intake[1]))
+
+        # slots
+        end_slot = end[0] if end is not None else None
+        if pick is not None:
+            slot = decision["slot"]
+            self.state[slot] = ARMED
+            self.background[slot] = pick == "background" or (pick == "gather" and head[1])
+            self.owner[slot] = decision["job"]
+            self.arms[slot] += 1
+        for slot in released:
+            if self.state[slot] == HELD or slot == end_slot:
+                self.free(slot)
+            else:
+                self.state[slot] = PENDING
+        if end_slot is not None and end_slot not in released:
+            if self.state[end_slot] == PENDING:
+                self.free(end_slot)
+            else:
+                self.state[end_slot] = HELD
+
+    def free(self, slot):
+        self.state[slot] = FREE
+        self.background[slot] = False
+
+
+class QueueBench:
+    """Drives the allocator one cycle at a time and checks every output against QueueModel."""
+
+    def __init__(self, dut, quota):
+        self.dut = dut
+        self.model = QueueModel(quota)
+        self.cycle = 0
+
+    async def step(self, intake=None, room=True, end=None, released=(), marks=frozenset()):
+        dut, model = self.dut, self.model
+        await FallingEdge(dut.clk)
+        dut.intake_valid.value = int(intake is not None)
+        dut.intake_job.value = intake[0] if intake else 0
+        dut.intake_background.value = int(intake[1]) if intake else 0
+        dut.intake_three.value = int(intake[2]) if intake else 0
+        dut.issue_room.value = int(room)
+        dut.end_valid.value = int(end is not None)
+        dut.end_slot.value = end[0] if end else 0
+        dut.end_error.value = int(end[1]) if end else 0
+        dut.release_valid.value = int(bool(released))
+        dut.release_count.value = len(released)
+        dut.release_slots.value = pack_slots(released)
+        dut.abort_mark.value = sum(1 << job for job in marks)
+
+        await ReadOnly()
+        where = f"cycle {self.cycle}"
+        decision = model.evaluate(intake, room, end)
+        assert int(dut.free_count.value) == len(model.free_slots()), \
+            f"{where}: free count {int(dut.free_count.value)}, expected {len(model.free_slots())}"
+        assert int(dut.background_count.value) == model.background_count(), \
+            f"{where}: background count {int(dut.background_count.value)}, expected " \
+            f"{model.background_count()}"
+        if end is not None:
+            assert int(dut.end_job.value) == model.owner[end[0]], \
+                f"{where}: end of slot {end[0]} names job {int(dut.end_job.value)}"
+        granted = decision["pick"] is not None
+        issued = (int(dut.issue_job.value), int(dut.issue_slot.value),
+                  int(dut.issue_sense_idx.value)) if int(dut.issue_valid.value) else None
+        expected = (decision["job"], decision["slot"], decision["sense"]) if granted else None
+        assert issued == expected, f"{where}: issue {issued}, expected {expected}"
+        if granted:
+            assert int(dut.issue_seq.value) == (model.arms[decision["slot"]] + 1) % SEQ_MODULUS, \
+                f"{where}: slot {decision['slot']} armed with sequence {int(dut.issue_seq.value)}"
+        cancel = (int(dut.cancel_job.value), int(dut.cancel_taken.value),
+                  int(dut.cancel_dropped.value)) if int(dut.cancel_valid.value) else None
+        expected = decision["cancel"][:3] if decision["cancel"] is not None else None
+        assert cancel == expected, f"{where}: cancel {cancel}, expected {expected}"
+
+        model.advance(decision, intake, end, released, marks)
+        self.cycle += 1
+        return decision
+
+
+async def fill_slots(bench, jobs, background=False):
+    """One single-slot request a cycle for each job, granted as it arrives."""
+    for job in jobs:
+        await bench.step(intake=(job, background, False))
+    await bench.step()
+
+
+@cocotb.test()
+async def test_abort_of_waiting_reads(dut):
+    """Single-slot reads that wait for a slot, at the head and deep in the host and background
+    queues, are never requested once their job's mark is seen, and each is cancelled with no slot
+    taken, lowest job first. Ids cancelled this way are submitted again while the cancelled
+    entries still wait, at the head and deep, in the same class and in the other: each new read
+    is granted exactly once and in its class, and every cancelled entry that no read took over
+    leaves its queue without a slot."""
+    bench = QueueBench(dut, quota=24)
+    await start(dut, 24)
+    holders = list(range(NUM_SLOTS))
+    await fill_slots(bench, holders)
+    assert not bench.model.free_slots()
+
+    for job in (64, 65, 66, 67):
+        await bench.step(intake=(job, False, False))
+    for job in (68, 69, 70):
+        await bench.step(intake=(job, True, False))
+
+    # 64 is submitted again as a host read in the cycle after its cancel, while its entry heads
+    # the queue
+    marks = {64, 66, 67, 68, 69}
+    cancels = []
+    intake = None
+    for _ in range(12):
+        decision = await bench.step(intake=intake, marks=frozenset(marks))
+        intake = None
+        if decision["cancel"] is not None:
+            job = decision["cancel"][0]
+            cancels.append(job)
+            marks.discard(job)
+            if job == 64:
+                intake = (64, False, False)
+    assert cancels == [64, 66, 67, 68, 69], f"cancels {cancels}"
+    assert list(bench.model.queues["host"]) == [64, 65, 66, 67], "entries left the host queue"
+
+    # 66 again as a host read deep in the queue, 67 as a background read while its host entry
+    # waits, 68 as a host read and 69 as a background read after their entries left
+    for job, in_background in ((66, False), (67, True), (68, False), (69, True)):
+        await bench.step(intake=(job, in_background, False))
+
+    # free two slots a cycle and collect the grants
+    grants = []
+    order = deque(holders)
+    while order or bench.model.queues["host"] or bench.model.queues["background"]:
+        end = (order[0], False) if order else None
+        released = [order.popleft()] if order else []
+        if order and released:
+            released.append(order.popleft())
+        decision = await bench.step(end=end, released=released)
+        if decision["pick"] is not None:
+            grants.append((decision["job"], decision["pick"]))
+        assert bench.cycle < 1000, "queues never drained"
+    assert grants == [(64, "host"), (65, "host"), (66, "host"), (68, "host"),
+                      (70, "background"), (67, "background"), (69, "background")], \
+        f"grants {grants}"
+
+
+@cocotb.test()
+async def test_cancel_beside_gathering_cancel(dut):
+    """A waiting single-slot read whose cancel meets the cancel of an aborted gathering request
+    goes in the next cycle without a packet end, and each cancel names its job once."""
+    bench = QueueBench(dut, quota=24)
+    await start(dut, 24)
+    await fill_slots(bench, range(NUM_SLOTS - 1))
+    await bench.step(intake=(100, False, True))
+    await bench.step(intake=(101, True, False))
+    for _ in range(4):
+        await bench.step()
+    assert bench.model.taken == 1, "gathering request holds no slot"
+
+    # 101 marked first, 100 one cycle later, a packet end in the cycle after they meet
+    marks = {101}
+    seen = []
+    for offset in range(8):
+        if offset == 1:
+            marks = {100, 101}
+        end = (5, False) if offset == 3 else None
+        decision = await bench.step(end=end, marks=marks)
+        if decision["cancel"] is not None:
+            seen.append((offset, decision["cancel"][0], decision["cancel"][3]))
+        if offset == 2:
+            assert decision["single_held"], "the single cancel did not meet the gathering one"
+    assert seen == [(2, 100, "gather"), (4, 101, "single")], f"cancels {seen}"
+
+
+@cocotb.test()
+async def test_failed_gathering(dut):
+    """A failed packet into a slot of the gathering request stops it in the cycle the packet
+    ends, with the slots it holds, also in a cycle with a free slot; a failed packet of another
+    job does not; and the next gathering request then gathers."""
+    bench = QueueBench(dut, quota=24)
+    await start(dut, 24)
+    await fill_slots(bench, range(NUM_SLOTS - 2))
+    await bench.step(intake=(100, False, True))
+    await bench.step(intake=(101, False, True))
+    for _ in range(4):
+        await bench.step()
+    assert bench.model.taken == 2
+
+    # a failure of another job's packet, then a free slot and the failure of sensing 0
+    await bench.step(end=(3, True))
+    await bench.step(released=[3])
+    decision = await bench.step(end=(NUM_SLOTS - 2, True))
+    assert decision["cancel"] == (100, 2, 1, "failed"), f"cancel {decision['cancel']}"
+    assert decision["pick"] is None, "gathering request granted beside its failed packet"
+    decision = await bench.step()
+    assert decision["pick"] is None, "slot granted to a request that waits a cycle as head"
+    decision = await bench.step()
+    assert (decision["pick"], decision.get("job")) == ("gather", 101)
+
+    # a failure with one slot taken
+    for slot in (4, 5):
+        await bench.step(end=(slot, False), released=[slot])
+    for _ in range(3):
+        await bench.step()
+    await bench.step(intake=(102, True, True))
+    for _ in range(4):
+        await bench.step()
+    assert bench.model.gather[0][0] == 102 and bench.model.taken == 0
+    await bench.step(end=(6, False), released=[6])
+    for _ in range(2):
+        await bench.step()
+    assert bench.model.taken == 1
+    slot = next(s for s in range(NUM_SLOTS) if bench.model.gathering[s])
+    decision = await bench.step(end=(slot, True))
+    assert decision["cancel"] == (102, 1, 2, "failed"), f"cancel {decision['cancel']}"
+
+
+class Read:
+    """One read request of a job, as the job table and ingest around the allocator see it."""
+
+    def __init__(self, job, background, three):
+        self.job = job
+        self.background = background
+        self.three = three
+        self.slots = []
+        self.outstanding = set()
+        self.stopped = False
+        self.ended = False
+
+    def complete(self):
+        return not self.outstanding and \
+            (self.stopped or len(self.slots) == (GATHER_SENSES if self.three else 1))
+
+
+@cocotb.test()
+async def test_abort_and_failure_traffic(dut):
+    """20,000 cycles of single-slot and gathering requests of both classes, in phases that hold
+    packets back and phases that end them, with abort marks on live reads, failed packets, and
+    ids submitted again soon after their reads were cancelled. Every output agrees with the
+    model in every cycle, no read is granted once its job's mark is seen or after it ended, and
+    each case below is met."""
+    rng = random.Random(f"{cocotb.RANDOM_SEED}:abort_traffic")
+    quota = 24
+    bench = QueueBench(dut, quota)
+    model = bench.model
+    await start(dut, quota)
+    seen = Counter()
+    idle = deque(range(NUM_JOBS))
+    reads = {}
+    slot_read = [None] * NUM_SLOTS
+    marks = set()
+    marked_at = {}
+    finishing = []
+
+    def end_read(read, cycle):
+        read.ended = True
+        finishing.append((cycle + rng.choice((1, 1, 2, 5, 12)), read))
+
+    for cycle in range(20000):
+        holding = (cycle // 500) % 2 == 0
+
+        # completions whose time has come, one release a cycle
+        released = []
+        finishing.sort(key=lambda item: item[0])
+        for item in list(finishing):
+            due, read = item
+            if due > cycle or (read.slots and released):
+                continue
+            finishing.remove(item)
+            released = list(read.slots)
+            marks.discard(read.job)
+            del reads[read.job]
+            if rng.random() < 0.6:
+                idle.appendleft(read.job)
+            else:
+                idle.append(read.job)
+
+        intake = None
+        if idle and rng.random() < 0.35:
+            job = idle.popleft()
+            intake = (job, rng.random() < 0.4, rng.random() < 0.2)
+            reads[job] = Read(*intake)
+            name = QueueModel.single_class(intake)
+            if name is not None:
+                other = "host" if name == "background" else "background"
+                if job in model.queues[name]:
+                    at_head = model.queues[name][0] == job
+                    seen[f"entry taken over {'at the head' if at_head else 'deep'}"] += 1
+                if job in model.queues[other]:
+                    seen["read in the other class beside a cancelled entry"] += 1
+
+        if reads and rng.random() < 0.05:
+            heads = [queue[0] for queue in (*model.queues.values(), model.gather) if queue]
+            heads = [head if isinstance(head, int) else head[0] for head in heads]
+            heads = [head for head in heads if head in reads]
+            job = rng.choice(heads) if heads and rng.random() < 0.4 else rng.choice(sorted(reads))
+            if job not in marks:
+                marks.add(job)
+                marked_at[job] = cycle
+
+        end = None
+        busy = [s for s in range(NUM_SLOTS) if model.state[s] in (ARMED, PENDING)]
+        gathering = [s for s in busy if model.gathering[s]]
+        if gathering and rng.random() < 0.05:
+            end = (rng.choice(gathering), rng.random() < 0.5)
+        elif busy and rng.random() < (0.06 if holding else 0.6):
+            end = (rng.choice(busy), rng.random() < 0.12)
+
+        positions = {name: list(model.queues[name]) for name in ("host", "background")}
+        decision = await bench.step(intake=intake, room=rng.random() < 0.9, end=end,
+                                    released=released, marks=frozenset(marks))
+
+        if decision["dead"]:
+            seen["cancelled entry left its queue"] += len(decision["dead"])
+        if decision["single_held"]:
+            if end is not None:
+                seen["single cancel held by a packet end"] += 1
+            elif decision["cancel"] is not None and decision["cancel"][3] == "gather":
+                seen["single cancel held by a gathering cancel"] += 1
+
+        if decision["pick"] is not None:
+            read = reads[decision["job"]]
+            assert not read.ended, f"cycle {cycle}: grant to job {read.job} after its read ended"
+            assert read.job not in marks or marked_at[read.job] >= cycle - 1, \
+                f"cycle {cycle}: grant to job {read.job} marked since cycle {marked_at[read.job]}"
+            read.slots.append(decision["slot"])
+            read.outstanding.add(decision["slot"])
+            slot_read[decision["slot"]] = read
+
+        if decision["cancel"] is not None:
+            job, taken, _, kind = decision["cancel"]
+            read = reads[job]
+            read.stopped = True
+            if kind == "single":
+                name = "background" if read.background else "host"
+                where = "at the head" if positions[name][0] == job else "deep"
+                seen[f"{name} read cancelled {where}"] += 1
+                end_read(read, cycle)
+            elif kind == "failed":
+                seen[f"gathering stopped by a failure with {taken} slots"] += 1
+            elif read.complete():
+                end_read(read, cycle)
+
+        if end is not None:
+            read = slot_read[end[0]]
+            read.outstanding.discard(end[0])
+            if read.ended:
+                seen["packet end after its read ended"] += 1
+            elif end[1]:
+                if read.three and len(read.slots) == GATHER_SENSES:
+                    seen["soft attempt failed after gathering"] += 1
+                end_read(read, cycle)
+            elif read.complete():
+                end_read(read, cycle)
+
+    dut._log.info("cases: %s", dict(seen))
+    for case, least in (("host read cancelled at the head", 20),
+                        ("host read cancelled deep", 20),
+                        ("background read cancelled at the head", 20),
+                        ("background read cancelled deep", 20),
+                        ("cancelled entry left its queue", 20),
+                        ("entry taken over at the head", 2),
+                        ("entry taken over deep", 5),
+                        ("read in the other class beside a cancelled entry", 5),
+                        ("single cancel held by a packet end", 10),
+                        ("single cancel held by a gathering cancel", 1),
+                        ("gathering stopped by a failure with 1 slots", 10),
+                        ("gathering stopped by a failure with 2 slots", 10),
+                        ("soft attempt failed after gathering", 10),
+                        ("packet end after its read ended", 20)):
+        assert seen[case] >= least, f"{case}: {seen[case]} times"
