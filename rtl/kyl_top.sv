@@ -968,16 +968,38 @@ module kyl_top
     end
   end
 
-  // slot release
+  // A slot is free only while no packet into it is outstanding. The job table names a slot whose
+  // packet is outstanding only with the record of a job whose read failed, and the allocator
+  // frees that slot once the packet ends.
+  logic record_release;
+  logic record_failed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_release <= 1'b0;
+      record_failed  <= 1'b0;
+    end else begin
+      record_release <= entry_valid && entry_ready;
+      record_failed  <= entry_data.status == STATUS_READ_ERROR;
+    end
+  end
+
+  a_no_release_while_packet_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (u_recovery.u_alloc.slot_free & packet_outstanding) == '0)
+  else $error("kyl_top: slot free while a packet into it is outstanding");
+
   for (genvar k = 0; k < 3; k++) begin : g_release_checks
-    a_no_release_while_packet_outstanding :
+    a_outstanding_release_after_read_error :
     assert property (@(posedge clk) disable iff (!rst_n)
-      slot_release_valid && slot_release_count > RELEASE_COUNT_W'(k) |->
-      !packet_outstanding[slot_release_slots[k]] ||
-      (slot_done_valid && slot_done.slot == slot_release_slots[k]))
+      slot_release_valid && slot_release_count > RELEASE_COUNT_W'(k) &&
+      packet_outstanding[slot_release_slots[k]] &&
+      !(slot_done_valid && slot_done.slot == slot_release_slots[k]) |->
+      record_release && record_failed)
     else
       $error(
-          "kyl_top: slot %0d released while a packet into it is outstanding", slot_release_slots[k]
+          "kyl_top: slot %0d named while a packet into it is outstanding, not with a read error",
+          slot_release_slots[k]
       );
   end
 
