@@ -231,7 +231,8 @@ Every bad CRC counts as a miscorrection. A soft decode that is handed back befor
 yield, a cancelled load or a drain, is not a failure. The job waits for another soft decode of the
 same step, which starts again from its channel LLRs.
 
-A read error completes the job at once with status read error. A DMA error completes it with status
+A read error completes the job at once with status read error, from the first failed packet of the
+step, and a soft attempt requests no further sensing once one of its packets has failed. A DMA error completes it with status
 DMA error. A successful step with a good CRC completes it with status ok.
 
 Slots

@@ -235,7 +235,12 @@ none; after a miscorrection the syndrome weight is zero. ``corr_0to1`` and ``cor
 defined for status ok only, and firmware ignores them otherwise.
 
 A completion with status read error is made when a packet of the job's step is short, long, or
-flagged as a read failure. DMA error is made when any write of the step's data gets a SLVERR or
+flagged as a read failure. The read ends at the first such packet, as a read ends at its last
+packet, also while other packets of a soft attempt are outstanding or its slots are still being
+gathered, and a soft attempt requests no further sensing once one of its packets has failed. A slot
+into which a packet is still outstanding when the job completes stays reserved until that packet
+ends, and is freed in the next cycle.
+DMA error is made when any write of the step's data gets a SLVERR or
 DECERR response, also when the CRC of that step failed. Uncorrectable is made when the last step of
 the ladder fails, with the syndrome weight of its last decode. Aborted is made for a job aborted through the ``ABORT`` register.
 
@@ -1130,7 +1135,19 @@ decode is done; when a read of it is
 outstanding it completes once every packet it requested has ended, and a soft attempt that is still
 gathering its three slots requests no further sensing; when a core holds it, it
 completes when that core's decode, and any output of it, is done. A job whose completion is already
-decided at that boundary completes with that status instead.
+decided at that boundary completes with that status instead, and a packet that fails before the
+read ends decides status read error.
+
+A read that still waits for its slot requests nothing. Let a be the cycle in which the job table takes the abort, the cycle before ``pready`` of the
+``ABORT`` write. A slot granted to the read in cycle a or a + 1 still requests its packet. Otherwise
+a single-slot read (the first read of a job, or the first re-read of a job submitted with
+``start_step`` 1 to 15) is dropped in the first cycle from a + 3, or from the second cycle after
+its request reaches recovery if that is later, in which no packet ends at ingest, no gathering soft
+attempt is dropped and no other waiting read is dropped. Its read ends in that cycle without a
+packet, so the job completes without waiting for a slot. A soft attempt that waits behind the soft attempt gathering its slots is dropped once it
+becomes the gathering one, in the first cycle without a packet end from its second cycle there, so
+its completion waits until the soft attempts ahead of it have gathered their slots. Kyllini-LDPC
+slots, ingest and sense buffer, section Aborts and failed packets, gives the rules in full.
 
 Time accounting
 ---------------

@@ -61,14 +61,15 @@ reset.
      - ``three_sense`` requests, host and background together
      - 128
    * - host
-     - single-slot host requests
+     - single-slot host requests, at most one entry per job
      - 128
    * - background
-     - single-slot requests of the other three classes
+     - single-slot requests of the other three classes, at most one entry per job
      - 128
 
-Because a job has at most one read outstanding and holds a slot while it re-reads, no queue can
-overflow. The head of the gather queue is the gathering request.
+Because a job has at most one read outstanding and holds a slot while it re-reads, and a cancelled
+single-slot read leaves an entry that the job's next read takes over (Aborts and failed packets),
+no queue can overflow. The head of the gather queue is the gathering request.
 
 Every cycle at most one packet is issued, chosen in this order:
 
@@ -76,21 +77,13 @@ Every cycle at most one packet is issued, chosen in this order:
 #. the gathering request, when a slot is free and it is a host request or B < Q;
 #. the head of the host queue, when a slot is free and either the gather queue is empty or its head
    is a background request with B ≥ Q;
-#. the head of the background queue, under the same condition and B < Q.
+#. the head of the background queue, under the same condition, when the host queue is empty and
+   B < Q.
 
 Here B is the background slot count and Q is ``SLOT_QUOTA``. A granted slot is the lowest numbered
 free slot, found by a two-level priority encoder over the free bitmap. The gathering request takes
 one slot per cycle and sense indices 0, 1 and 2 in that order, and leaves its queue with the third.
 Each of its three packets is requested as soon as its slot is granted.
-
-The allocator samples ``job_abort_mark`` of the gathering request's job in every cycle, and a new
-head of the gather queue takes no slot before its mark has been sampled once. A gathering request
-whose job is marked takes no further slot and leaves its queue, in the first cycle without a packet
-end, with the slots it already holds. Its read then completes once the packets it requested have
-ended, or at once if none is outstanding, and ``read_done`` names those slots. The job table
-completes the job and releases exactly those slots with its record. A grant in the cycle in which
-the abort is taken, or in the next, comes before the mark reaches the allocator and still requests
-its packet.
 
 Nothing is issued while the sense request FIFO (``sense_req_fifo_depth`` entries, 8 in the shipped
 build) together with the packet in the issue stage would fill it. Back-pressure on the sense request
@@ -103,19 +96,71 @@ cycle t + 3, before any beat of the packet can reach the check stage. A read req
 cycle t can be granted in cycle t + 1 at the earliest, or
 in cycle t + 2 for a gathering request.
 
+Aborts and failed packets
+-------------------------
+
+The abort mark of a job (``job_abort_mark``) reaches the allocator in the cycle after the job table
+takes the abort, and the allocator registers it before any grant depends on it. With the abort
+taken in cycle a, a grant in cycle a or a + 1 still requests its packet, and no slot is granted to a
+read of the job from cycle a + 2. A re-read arms the slot its job holds and is issued whatever the
+mark.
+
+The allocator samples the mark of the gathering request's job in every cycle, and a new head of the
+gather queue takes no slot before its mark has been sampled once. A gathering request whose job is
+marked takes no further slot and leaves its queue, in the first cycle without a packet end, with
+the slots it already holds. Its read then completes once the packets it requested have ended, or at
+once if none is outstanding, and ``read_done`` names those slots. The job table completes the job
+and releases exactly those slots with its record. A three-sense request behind the gathering
+request is handled in the same way once it reaches the head, so it takes no slot, and leaves from
+its second cycle at the head.
+
+A single-slot request waits in its queue as a bit per job, set when it joins the queue and cleared
+when it is granted or dropped. A flop per job is set in the cycle after one in which the job's mark
+is set and its single-slot read waits or joins its queue, and a head whose flop is set is not
+granted. A pick register takes the lowest job whose flop is set in every cycle in which it is empty
+or drops its job. The read of the job it holds is dropped in the first cycle without a packet end
+or the cancel of a gathering request, so reads are dropped one per cycle. With the abort taken in
+cycle a, a read that waits in cycle a + 1 is therefore dropped in the first cycle from a + 3 in
+which no packet ends, no gathering request is cancelled and no other waiting read is dropped, and a
+read that joins its queue in a later cycle i in the first such cycle from i + 2. A dropped read
+takes no slot and requests nothing, and its read ends in the cycle of the drop with no slot.
+
+A dropped read leaves its entry in the queue. An entry whose read no longer waits leaves the queue
+when it reaches the head, in one cycle without a grant from that queue. When the job's id is
+submitted again and its next single-slot read joins the queue that still holds the entry, the read
+takes over the entry and its place in the queue, so a queue holds at most one entry per job. A read
+of the other class joins the other queue at its end, and the old entry leaves without a grant.
+Because the background queue is granted only while the host queue is empty, a host entry that waits
+for its drop or leaves after it holds back background grants for those cycles.
+
+A packet into a slot of the gathering request that ends with an error stops the request in the
+cycle the packet ends. The request takes no slot in that cycle and leaves its queue with the slots
+it holds, and its read ends at that packet (Read completion). A failed packet of any other read
+leaves the gathering request as it is.
+
 Read completion
 ---------------
 
 At acceptance a read counts the packets it will request, one or three. Each ``kyl_slot_done_t`` from
 ingest names its slot, the slot names the job that armed it last, and the job's count falls by one.
-When it reaches zero the job is queued for ``read_done`` (a 64-entry FIFO and a skid register, in
-order of completion), with ``read_error`` set when any of its packets failed and ``ready_at`` set to
-the cycle in which the last packet ended, from which the job's wait time counts.
+When it reaches zero the job is queued for ``read_done`` (a 128-entry FIFO and a skid register, in
+order of completion), with ``ready_at`` set to the cycle in which the last packet ended, from which
+the job's wait time counts. The FIFO holds one entry per job, because a job has one read at a time.
+
+A read ends at its first packet that ends with an error, in the cycle that packet ends, with
+``read_error`` set, whether or not its other packets have ended or been requested. Each packet of
+the read that is still outstanding keeps its slot owned by the job until it ends, and its end
+changes no read, so it cannot count for a later read of the same id. The job table completes the
+job and names all its slots with the record, and each slot whose packet is still outstanding is
+freed in the cycle after that packet ends (Release). A read that is dropped, or a gathering request
+that leaves with an abort and has no packet outstanding, ends in the cycle of that cancel.
 
 ``read_done.slots`` holds the slot of sense index k in entry k, and ``read_done.slot_count`` the
 number of slots the read holds. For a single read the count is 1 and entries 1 and 2 are zero. A
-gathering request cut short by an abort has a count of 0 to 2, and its unused entries are zero.
-The last beat of a read in cycle t gives ``read_done_valid`` in cycle t + 4 when the port is free.
+gathering request cut short by an abort or a failed packet has a count of 0 to 2, and a dropped
+single-slot read a count of 0. Unused entries are zero. The last beat of the packet that ends a read
+in cycle t gives ``read_done_valid`` in cycle t + 4 when the port is free, and a read that ends
+without a packet end in cycle d gives it in cycle d + 2.
 
 Release
 -------
@@ -123,14 +168,18 @@ Release
 ``slot_release`` names one to three slots in a cycle (``count`` and ``slots``). A named slot that
 has no packet outstanding, or whose packet ends in that same cycle, is free from the next cycle. A
 named slot whose packet is still outstanding becomes release pending and is freed in the cycle after
-its packet ends. The read that the packet belongs to still completes with ``read_done``. The job
-table must name only slots that its job holds, each once.
+its packet ends. The end of that packet counts for its read as any packet end does, unless the
+read has already ended at a failed packet. The job table must name only slots that its job holds,
+each once.
 
-In ``kyl_top`` the job table names a slot only after the read that armed it is done, so the release
-pending state is never entered there. The assertion ``a_no_release_while_packet_outstanding`` of
-``kyl_top`` checks this in every top-level test. It counts a packet as outstanding from the arm of
-its slot, in the cycle its sense request is queued and so before the request is accepted on the
-port, to the end of the packet.
+In ``kyl_top`` the job table names a slot only after the read that armed it is done. Only a read
+that ended at a failed packet can leave packets outstanding, so only the slots of a job that
+completes with status read error enter the release pending state. Two assertions of ``kyl_top``
+check this in every top-level test: ``a_no_release_while_packet_outstanding``, that no slot is free
+while a packet into it is outstanding, and ``a_outstanding_release_after_read_error``, that a slot
+named while its packet is outstanding comes with the record of a job whose status is read error.
+Both count a packet as outstanding from the arm of its slot, in the cycle its sense request is
+queued and so before the request is accepted on the port, to the end of the packet.
 
 Ingest
 ------
@@ -248,6 +297,17 @@ Requests that meet
      - every single-slot grant waits, and each freed slot goes to the gathering request
    * - a marked gathering request and a packet end
      - the request leaves its queue in the next cycle without a packet end
+   * - the drop of a waiting single-slot read and a packet end or the cancel of a gathering request
+     - the read is dropped in the first cycle without either
+   * - waiting single-slot reads of several marked jobs
+     - at most one is dropped per cycle, and those whose marks are seen in the same cycle are
+       dropped lowest job first
+   * - a failed packet of the gathering request and a free slot
+     - no slot is granted to the request, which leaves with the slots it holds
+   * - a failed packet of a gathering request whose job is marked
+     - the read ends at the failed packet with ``read_error`` set
+   * - the end of a packet whose read ended at a failed packet
+     - the slot is freed or held as for any packet end, and no read changes
    * - an arm leaving ingest's input register and a beat checked for the same slot in the same
        cycle
      - the beat is checked against the state before the arm, so it is dropped
