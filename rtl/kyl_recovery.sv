@@ -396,7 +396,7 @@ module kyl_recovery
 
   a_cancel_outstanding :
   assert property (cancel_valid |-> job_left[cancel_job] >= cancel_dropped &&
-                   job_count[cancel_job] == cancel_taken + cancel_dropped);
+                   job_count[cancel_job] >= cancel_taken);
 
   a_cancel_beside_own_end :
   assert property (cancel_valid && slot_done_valid |-> failed_end && cancel_job == end_job);

@@ -44,6 +44,8 @@ module kyl_recovery_alloc
   localparam int unsigned MEMBER_W = $clog2(JOB_GROUP);
   localparam logic [1:0] LAST_GATHER = 2'd2;
   localparam logic [1:0] GATHER_SENSES = 2'd3;
+  // one entry per job and class
+  localparam int unsigned GATHER_DEPTH = 2 * NUM_JOBS;
 
   if (JOB_GROUPS != GROUP) begin : g_bad_job_groups
     $error("kyl_recovery_alloc: the cancel pick needs %0d groups of jobs", GROUP);
@@ -82,70 +84,83 @@ module kyl_recovery_alloc
   endfunction
 
   // request queues
-  logic                                    host_push;
-  logic                                    host_push_ready;
-  logic                                    host_valid;
-  logic                                    host_pop;
-  job_id_t                                 host_job;
+  logic                                      host_push;
+  logic                                      host_push_ready;
+  logic                                      host_valid;
+  logic                                      host_pop;
+  job_id_t                                   host_job;
 
-  logic                                    background_push;
-  logic                                    background_push_ready;
-  logic                                    background_valid;
-  logic                                    background_pop;
-  job_id_t                                 background_job;
+  logic                                      background_push;
+  logic                                      background_push_ready;
+  logic                                      background_valid;
+  logic                                      background_pop;
+  job_id_t                                   background_job;
 
-  logic                                    gather_push;
-  logic                                    gather_push_ready;
-  logic                                    gather_valid;
-  logic                                    gather_pop;
-  gather_entry_t                           gather_head;
+  logic                                      gather_push;
+  logic                                      gather_push_ready;
+  logic                                      gather_valid;
+  logic                                      gather_pop;
+  gather_entry_t                             gather_head;
 
-  logic                                    reread_push;
-  logic                                    reread_push_ready;
-  logic                                    reread_valid;
-  logic                                    reread_pop;
-  reread_entry_t                           reread_head;
+  logic                                      reread_push;
+  logic                                      reread_push_ready;
+  logic                                      reread_valid;
+  logic                                      reread_pop;
+  reread_entry_t                             reread_head;
 
   // queue levels feed only the assertions
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [ $clog2(NUM_JOBS+1)-1:0] host_level;
-  logic          [ $clog2(NUM_JOBS+1)-1:0] background_level;
-  logic          [ $clog2(NUM_JOBS+1)-1:0] gather_level;
-  logic          [$clog2(NUM_SLOTS+1)-1:0] reread_level;
+  logic          [   $clog2(NUM_JOBS+1)-1:0] host_level;
+  logic          [   $clog2(NUM_JOBS+1)-1:0] background_level;
+  logic          [$clog2(GATHER_DEPTH+1)-1:0] gather_level;
+  logic          [  $clog2(NUM_SLOTS+1)-1:0] reread_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  gather_entry_t                           gather_entry;
-  reread_entry_t                           reread_entry;
+  gather_entry_t                             gather_entry;
+  reread_entry_t                             reread_entry;
 
   assign gather_entry = '{job: intake_job, background: intake_background};
   assign reread_entry = '{job: intake_job, slot: intake_slot};
 
-  // No queue can fill, because each holds at most one entry per job, so the intake is ready in
-  // every cycle out of reset. The ready is a flop of its own, which keeps logic off the port.
+  // No queue can fill, so the intake is ready in every cycle out of reset. The ready is a flop of
+  // its own, which keeps logic off the port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) intake_ready <= 1'b0;
     else intake_ready <= 1'b1;
   end
 
-  assign reread_push = intake_valid && intake_ready && intake_holds_slot;
-  assign gather_push = intake_valid && intake_ready && !intake_holds_slot && intake_three;
-
-  // Single-slot reads wait as bits by job, and the queues keep their order. A cancelled read
-  // leaves its entry behind, so a job's next read of the same class takes over that entry rather
-  // than add a second one, which keeps each queue to one entry per job.
+  // Reads that have requested no packet wait as bits by job, and the queues keep their order. A
+  // dropped read leaves its entry behind. A job's next read of the same queue and class takes over
+  // that entry rather than add a second one, which keeps a queue to one entry per job and class.
+  // The re-read queue needs no take-over, because no slot is granted while it holds an entry.
   logic                host_intake;
   logic                background_intake;
+  logic                gather_intake;
+  logic                gather_takeover;
   logic [NUM_JOBS-1:0] host_waiting;
   logic [NUM_JOBS-1:0] host_waiting_next;
   logic [NUM_JOBS-1:0] host_queued;
   logic [NUM_JOBS-1:0] background_waiting;
   logic [NUM_JOBS-1:0] background_waiting_next;
   logic [NUM_JOBS-1:0] background_queued;
+  logic [NUM_JOBS-1:0] gather_waiting;
+  logic [NUM_JOBS-1:0] gather_waiting_next;
+  logic [NUM_JOBS-1:0] gather_waiting_background;
+  logic [NUM_JOBS-1:0] gather_queued_host;
+  logic [NUM_JOBS-1:0] gather_queued_background;
+  logic [NUM_JOBS-1:0] reread_waiting;
+  logic [NUM_JOBS-1:0] reread_waiting_next;
 
   assign host_intake = intake_valid && intake_ready && !intake_holds_slot && !intake_three &&
       !intake_background;
   assign background_intake = intake_valid && intake_ready && !intake_holds_slot &&
       !intake_three && intake_background;
+  assign gather_intake = intake_valid && intake_ready && !intake_holds_slot && intake_three;
+  assign gather_takeover = gather_intake && (intake_background ? gather_queued_background[intake_job] :
+      gather_queued_host[intake_job]);
+
+  assign reread_push = intake_valid && intake_ready && intake_holds_slot;
+  assign gather_push = gather_intake && !gather_takeover;
   assign host_push = host_intake && !host_queued[intake_job];
   assign background_push = background_intake && !background_queued[intake_job];
 
@@ -181,7 +196,7 @@ module kyl_recovery_alloc
 
   kyl_fifo #(
       .T    (gather_entry_t),
-      .DEPTH(NUM_JOBS)
+      .DEPTH(GATHER_DEPTH)
   ) u_gather_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -246,74 +261,105 @@ module kyl_recovery_alloc
   end
 
   // abort mark of the gathering request
+  logic gather_head_waits;
+  logic gather_head_takeover;
+  logic gather_live;
+  logic gather_dead;
   logic gather_known;
   logic gather_marked;
   logic gather_cancel;
   logic gather_failed;
 
+  // a head that has taken a slot no longer waits but gathers
+  assign gather_head_waits = gather_waiting[gather_head.job] &&
+      (gather_waiting_background[gather_head.job] == gather_head.background);
+  assign gather_head_takeover = gather_valid && gather_takeover &&
+      (intake_job == gather_head.job) && (intake_background == gather_head.background);
+  assign gather_live = gather_valid && ((gather_taken != '0) || gather_head_waits);
+  assign gather_dead = gather_valid && (gather_taken == '0) && !gather_head_waits &&
+      !gather_head_takeover;
+
+  // an entry taken over at the head waits a cycle as a new head does
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gather_known  <= 1'b0;
       gather_marked <= 1'b0;
     end else begin
-      gather_known  <= gather_valid && !gather_pop;
+      gather_known  <= gather_valid && !gather_pop && !gather_head_takeover;
       gather_marked <= gather_valid && abort_mark[gather_head.job];
     end
   end
 
-  // a new head waits a cycle for its mark to be sampled, and a cancel waits out a packet end
-  // because either can finish a read
-  assign gather_cancel = gather_valid && gather_known && gather_marked && !end_valid;
+  // A gathering request that holds slots is cancelled here, and a cancel waits out a packet end
+  // because either can finish a read. One that holds none is dropped as a waiting read.
+  assign gather_cancel = gather_valid && (gather_taken != '0) && gather_known && gather_marked &&
+      !end_valid;
 
   // a failed packet stops its gathering request in the cycle the packet ends
   assign gather_failed = end_valid && end_error && slot_gathering[end_slot];
 
-  // waiting single-slot reads of marked jobs
-  logic    [  NUM_JOBS-1:0] cancel_due;
-  logic    [  NUM_JOBS-1:0] cancel_open;
+  // waiting reads of marked jobs
+  logic    [  NUM_JOBS-1:0] drop_due;
+  logic    [  NUM_JOBS-1:0] drop_open;
   logic    [JOB_GROUPS-1:0] due_group_any;
   logic    [    PICK_W-1:0] due_group;
   logic    [  MEMBER_W-1:0] due_member;
-  logic                     cancel_pick_valid;
-  job_id_t                  cancel_pick_job;
-  logic                     single_cancel;
+  logic                     drop_pick_valid;
+  job_id_t                  drop_pick_job;
+  logic                     drop;
+  logic                     drop_gather;
+  logic                     drop_reread;
 
-  assign single_cancel = cancel_pick_valid && !end_valid && !gather_cancel;
+  assign drop = drop_pick_valid && !end_valid && !gather_cancel;
+  assign drop_gather = gather_waiting[drop_pick_job];
+  assign drop_reread = reread_waiting[drop_pick_job];
 
-  // The pick register loads the next job in the cycle that cancels the one it holds. That job is
-  // masked from the pick, because its bit of cancel_due clears only in the next cycle.
+  // The pick register loads the next job in the cycle that drops the one it holds. That job is
+  // masked from the pick, because its bit of drop_due clears only in the next cycle.
   always_comb begin
-    cancel_open = cancel_due;
-    if (single_cancel) cancel_open[cancel_pick_job] = 1'b0;
+    drop_open = drop_due;
+    if (drop) drop_open[drop_pick_job] = 1'b0;
     for (int g = 0; g < JOB_GROUPS; g++) begin
-      due_group_any[g] = |cancel_open[g*JOB_GROUP+:JOB_GROUP];
+      due_group_any[g] = |drop_open[g*JOB_GROUP+:JOB_GROUP];
     end
     due_group  = first_of_group(due_group_any);
-    due_member = first_of_jobs(cancel_open[due_group*JOB_GROUP+:JOB_GROUP]);
+    due_member = first_of_jobs(drop_open[due_group*JOB_GROUP+:JOB_GROUP]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cancel_due        <= '0;
-      cancel_pick_valid <= 1'b0;
-      cancel_pick_job   <= '0;
+      drop_due        <= '0;
+      drop_pick_valid <= 1'b0;
+      drop_pick_job   <= '0;
     end else begin
-      cancel_due <= (host_waiting_next | background_waiting_next) & abort_mark;
-      if (!cancel_pick_valid || single_cancel) begin
-        cancel_pick_valid <= |due_group_any;
-        cancel_pick_job   <= {due_group, due_member};
+      drop_due <= (host_waiting_next | background_waiting_next | gather_waiting_next |
+          reread_waiting_next) & abort_mark;
+      if (!drop_pick_valid || drop) begin
+        drop_pick_valid <= |due_group_any;
+        drop_pick_job   <= {due_group, due_member};
       end
     end
   end
 
-  assign cancel_valid = gather_failed || gather_cancel || single_cancel;
-  assign cancel_job = single_cancel ? cancel_pick_job : gather_head.job;
-  assign cancel_taken = single_cancel ? '0 : gather_taken;
-  assign cancel_dropped = single_cancel ? 2'd1 : GATHER_SENSES - gather_taken;
+  // a dropped re-read keeps the slot its job holds
+  always_comb begin
+    cancel_valid   = gather_failed || gather_cancel || drop;
+    cancel_job     = gather_head.job;
+    cancel_taken   = gather_taken;
+    cancel_dropped = GATHER_SENSES - gather_taken;
+    if (drop) begin
+      cancel_job     = drop_pick_job;
+      cancel_taken   = drop_reread ? 2'd1 : 2'd0;
+      cancel_dropped = drop_gather ? GATHER_SENSES : 2'd1;
+    end
+  end
 
   // grant rules
   logic  any_free;
   logic  below_quota;
+  logic  reread_live;
+  logic  reread_dead;
+  logic  reread_go;
   logic  gather_go;
   logic  singles_open;
   logic  host_live;
@@ -326,26 +372,31 @@ module kyl_recovery_alloc
 
   assign any_free = free_total != '0;
   assign below_quota = background_total < quota;
-  assign gather_go = gather_valid && gather_known && !gather_marked && !gather_failed &&
-      any_free && (!gather_head.background || below_quota);
+  assign reread_live = reread_valid && reread_waiting[reread_head.job];
+  assign reread_dead = reread_valid && !reread_waiting[reread_head.job];
+  assign reread_go = reread_live && !drop_due[reread_head.job];
+  assign gather_go = gather_live && gather_known && !gather_marked && !gather_failed && any_free &&
+      (!gather_head.background || below_quota);
   assign singles_open = !gather_valid || (gather_head.background && !below_quota);
 
-  // a head whose read was cancelled leaves without a slot, unless its job takes it over now
+  // a head whose read was dropped leaves without a slot, unless its job takes it over now
   assign host_live = host_valid && host_waiting[host_job];
   assign host_dead = host_valid && !host_waiting[host_job] &&
       !(host_intake && (intake_job == host_job));
-  assign host_go = host_live && !cancel_due[host_job] && any_free && singles_open;
+  assign host_go = host_live && !drop_due[host_job] && any_free && singles_open;
   assign background_live = background_valid && background_waiting[background_job];
   assign background_dead = background_valid && !background_waiting[background_job] &&
       !(background_intake && (intake_job == background_job));
-  assign background_go = background_live && !host_valid && !cancel_due[background_job] &&
+  assign background_go = background_live && !host_valid && !drop_due[background_job] &&
       any_free && singles_open && below_quota;
 
+  // nothing is granted while the re-read queue holds an entry
   always_comb begin
     pick = PICK_NONE;
     if (issue_room) begin
-      if (reread_valid) pick = PICK_REREAD;
-      else if (gather_go) pick = PICK_GATHER;
+      if (reread_valid) begin
+        if (reread_go) pick = PICK_REREAD;
+      end else if (gather_go) pick = PICK_GATHER;
       else if (host_go) pick = PICK_HOST;
       else if (background_go) pick = PICK_BACKGROUND;
     end
@@ -358,9 +409,9 @@ module kyl_recovery_alloc
   assign grant_background = (pick == PICK_BACKGROUND) ||
       ((pick == PICK_GATHER) && gather_head.background);
 
-  assign reread_pop = pick == PICK_REREAD;
+  assign reread_pop = (pick == PICK_REREAD) || reread_dead;
   assign gather_pop = ((pick == PICK_GATHER) && (gather_taken == LAST_GATHER)) || gather_cancel ||
-      gather_failed;
+      gather_failed || gather_dead;
   assign host_pop = (pick == PICK_HOST) || host_dead;
   assign background_pop = (pick == PICK_BACKGROUND) || background_dead;
 
@@ -390,33 +441,53 @@ module kyl_recovery_alloc
     else if (pick == PICK_GATHER) gather_taken <= gather_pop ? '0 : gather_taken + 1'b1;
   end
 
-  // waiting single-slot reads by job
+  // waiting reads by job
   always_comb begin
-    host_waiting_next = host_waiting;
+    host_waiting_next       = host_waiting;
     background_waiting_next = background_waiting;
+    gather_waiting_next     = gather_waiting;
+    reread_waiting_next     = reread_waiting;
     if (pick == PICK_HOST) host_waiting_next[host_job] = 1'b0;
     if (pick == PICK_BACKGROUND) background_waiting_next[background_job] = 1'b0;
-    if (single_cancel) begin
-      host_waiting_next[cancel_pick_job] = 1'b0;
-      background_waiting_next[cancel_pick_job] = 1'b0;
+    if (pick == PICK_GATHER) gather_waiting_next[gather_head.job] = 1'b0;
+    if (pick == PICK_REREAD) reread_waiting_next[reread_head.job] = 1'b0;
+    if (drop) begin
+      host_waiting_next[drop_pick_job]       = 1'b0;
+      background_waiting_next[drop_pick_job] = 1'b0;
+      gather_waiting_next[drop_pick_job]     = 1'b0;
+      reread_waiting_next[drop_pick_job]     = 1'b0;
     end
     if (host_intake) host_waiting_next[intake_job] = 1'b1;
     if (background_intake) background_waiting_next[intake_job] = 1'b1;
+    if (gather_intake) gather_waiting_next[intake_job] = 1'b1;
+    if (reread_push) reread_waiting_next[intake_job] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_waiting       <= '0;
-      host_queued        <= '0;
-      background_waiting <= '0;
-      background_queued  <= '0;
+      host_waiting              <= '0;
+      host_queued               <= '0;
+      background_waiting        <= '0;
+      background_queued         <= '0;
+      gather_waiting            <= '0;
+      gather_waiting_background <= '0;
+      gather_queued_host        <= '0;
+      gather_queued_background  <= '0;
+      reread_waiting            <= '0;
     end else begin
       host_waiting       <= host_waiting_next;
       background_waiting <= background_waiting_next;
+      gather_waiting     <= gather_waiting_next;
+      reread_waiting     <= reread_waiting_next;
       if (host_pop) host_queued[host_job] <= 1'b0;
       if (host_push) host_queued[intake_job] <= 1'b1;
       if (background_pop) background_queued[background_job] <= 1'b0;
       if (background_push) background_queued[intake_job] <= 1'b1;
+      if (gather_pop && !gather_head.background) gather_queued_host[gather_head.job] <= 1'b0;
+      if (gather_pop && gather_head.background) gather_queued_background[gather_head.job] <= 1'b0;
+      if (gather_push && !intake_background) gather_queued_host[intake_job] <= 1'b1;
+      if (gather_push && intake_background) gather_queued_background[intake_job] <= 1'b1;
+      if (gather_intake) gather_waiting_background[intake_job] <= intake_background;
     end
   end
 
@@ -538,8 +609,8 @@ module kyl_recovery_alloc
   assert property (intake_valid |-> intake_ready);
 
   a_intake_room :
-  assert property (intake_valid |-> host_push_ready && background_push_ready &&
-                   gather_push_ready && reread_push_ready);
+  assert property ((!host_push || host_push_ready) && (!background_push || background_push_ready) &&
+                   (!gather_push || gather_push_ready) && (!reread_push || reread_push_ready));
 
   a_free_count :
   assert property (free_total == COUNT_W'($countones(slot_free)));
@@ -586,10 +657,6 @@ module kyl_recovery_alloc
   a_free_slot_idle :
   assert property ((slot_free & (slot_busy | slot_release_wait | slot_background)) == '0);
 
-  a_queued_reads :
-  assert property (32'($countones(host_waiting)) + 32'($countones(background_waiting)) +
-                   32'(gather_level) + 32'(reread_level) <= NUM_JOBS);
-
   a_release_count :
   assert property (release_valid |-> release_count != '0);
 
@@ -614,7 +681,7 @@ module kyl_recovery_alloc
   assert property (cancel_valid && !gather_failed |-> abort_mark[cancel_job]);
 
   a_cancel_not_beside_end :
-  assert property (gather_cancel || single_cancel |-> !end_valid);
+  assert property (gather_cancel || drop |-> !end_valid);
 
   // failed gathering
   a_gathering_slots :
@@ -623,21 +690,37 @@ module kyl_recovery_alloc
   a_failed_gather_job :
   assert property (gather_failed |-> gather_valid && end_job == gather_head.job);
 
-  // waiting single-slot reads
+  // waiting reads, one per job
   a_one_entry_per_job :
   assert property (32'(host_level) == $countones(host_queued) &&
-                   32'(background_level) == $countones(background_queued));
+                   32'(background_level) == $countones(background_queued) &&
+                   32'(gather_level) ==
+                   $countones(gather_queued_host) + $countones(gather_queued_background));
 
   a_waiting_queued :
   assert property ((host_waiting & ~host_queued) == '0 &&
-                   (background_waiting & ~background_queued) == '0);
+                   (background_waiting & ~background_queued) == '0 &&
+                   (gather_waiting & ~gather_waiting_background & ~gather_queued_host) == '0 &&
+                   (gather_waiting & gather_waiting_background & ~gather_queued_background) == '0);
 
   a_waiting_once :
-  assert property ((host_waiting & background_waiting) == '0);
+  assert property ((host_waiting & background_waiting) == '0 &&
+                   ((host_waiting | background_waiting) & gather_waiting) == '0 &&
+                   ((host_waiting | background_waiting | gather_waiting) & reread_waiting) == '0);
+
+  a_gathering_not_waiting :
+  assert property (gather_valid && gather_taken != '0 |->
+                   !host_waiting[gather_head.job] && !background_waiting[gather_head.job] &&
+                   !gather_waiting[gather_head.job] && !reread_waiting[gather_head.job]);
 
   a_intake_not_waiting :
-  assert property (host_intake || background_intake |->
-                   !host_waiting[intake_job] && !background_waiting[intake_job]);
+  assert property (intake_valid |->
+                   !host_waiting[intake_job] && !background_waiting[intake_job] &&
+                   !gather_waiting[intake_job] && !reread_waiting[intake_job]);
+
+  a_reread_live_head :
+  assert property (pick == PICK_REREAD |-> reread_waiting[reread_head.job] &&
+                   !mark_seen[reread_head.job]);
 
   a_single_unmarked :
   assert property (pick == PICK_HOST |-> host_waiting[host_job] && !mark_seen[host_job]);
@@ -646,11 +729,27 @@ module kyl_recovery_alloc
   assert property (pick == PICK_BACKGROUND |->
                    background_waiting[background_job] && !mark_seen[background_job]);
 
-  a_cancel_due_waiting :
-  assert property ((cancel_due & ~(host_waiting | background_waiting)) == '0);
+  a_first_gather_unmarked :
+  assert property (pick == PICK_GATHER && gather_taken == '0 |-> gather_head_waits);
 
-  a_cancel_pick_due :
-  assert property (cancel_pick_valid |-> cancel_due[cancel_pick_job]);
+  // dropped reads
+  a_drop_due_waiting :
+  assert property ((drop_due &
+                    ~(host_waiting | background_waiting | gather_waiting | reread_waiting)) ==
+                   '0);
+
+  a_drop_pick_due :
+  assert property (drop_pick_valid |-> drop_due[drop_pick_job]);
+
+  // a drop clears the job's waiting bit, so each read is dropped at most once
+  a_drop_once :
+  assert property (drop |=> !(host_waiting[$past(drop_pick_job)] ||
+                              background_waiting[$past(drop_pick_job)] ||
+                              gather_waiting[$past(drop_pick_job)] ||
+                              reread_waiting[$past(drop_pick_job)]));
+
+  a_drop_not_repicked :
+  assert property (drop |=> !(drop_pick_valid && drop_pick_job == $past(drop_pick_job)));
 `endif
 
 endmodule

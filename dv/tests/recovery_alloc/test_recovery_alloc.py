@@ -206,13 +206,16 @@ GATHER_SENSES = 3
 
 
 class QueueModel:
-    """The four request queues, the slot states and the cancels of the allocator as the slots
-    document gives them, cycle by cycle, for requests that hold no slot.
+    """The four request queues, the slot states, drops and cancels of the allocator as the slots
+    document gives them, cycle by cycle.
 
-    Single-slot reads wait as one entry per job and queue, which a later read of the job takes
-    over; a waiting read of a job whose mark was seen is never granted and is cancelled through
-    a pick register, lowest job first, in a cycle without a packet end or a gathering cancel. A
-    failed packet into a slot of the gathering request stops it in the cycle the packet ends.
+    An intake is (job, background, three) for a read that holds no slot, or (job, background,
+    False, slot) for a re-read. Reads that have requested no packet wait as one entry per job,
+    queue and class, which the job's next read of that queue and class takes over. A waiting read
+    of a job whose mark was seen is never granted and is dropped through a pick register, lowest
+    job first, in a cycle without a packet end or the cancel of a gathering request that holds
+    slots. A failed packet into a slot of the gathering request stops it in the cycle the packet
+    ends.
     """
 
     def __init__(self, quota):
@@ -223,12 +226,14 @@ class QueueModel:
         self.arms = [0] * NUM_SLOTS
         self.gathering = [False] * NUM_SLOTS
         self.queues = {"host": deque(), "background": deque()}
-        self.waiting = {"host": set(), "background": set()}
+        self.waiting = {"host": set(), "background": set(), "reread": set()}
         self.gather = deque()
+        self.gather_waiting = {}
+        self.reread = deque()
         self.gather_known = False
         self.gather_marked = False
         self.taken = 0
-        self.cancel_due = set()
+        self.drop_due = set()
         self.pick = None
 
     def free_slots(self):
@@ -238,97 +243,142 @@ class QueueModel:
         return sum(1 for s in range(NUM_SLOTS) if self.background[s])
 
     @staticmethod
-    def single_class(intake):
-        if intake is None or intake[2]:
+    def kind(intake):
+        """The queue an intake joins."""
+        if intake is None:
             return None
+        if len(intake) > 3 and intake[3] is not None:
+            return "reread"
+        if intake[2]:
+            return "gather"
         return "background" if intake[1] else "host"
+
+    def all_waiting(self):
+        return self.waiting["host"] | self.waiting["background"] | self.waiting["reread"] | \
+            set(self.gather_waiting)
 
     def evaluate(self, intake, room, end):
         """This cycle's decision: grant, cancel and the queue heads that leave."""
         free = self.free_slots()
         below = self.background_count() < self.quota
         head = self.gather[0] if self.gather else None
-        intake_class = self.single_class(intake)
-        decision = {"pick": None, "slot": None, "cancel": None, "dead": [], "head": head}
+        kind = self.kind(intake)
+        decision = {"pick": None, "slot": None, "cancel": None, "dead": [], "head": head,
+                    "takeover_head": False}
 
-        gather_cancel = head is not None and self.gather_known and self.gather_marked and \
-            end is None
+        head_waits = head is not None and self.gather_waiting.get(head[0]) == head[1]
+        decision["takeover_head"] = head is not None and kind == "gather" and \
+            (intake[0], intake[1]) == head
+        gather_live = head is not None and (self.taken > 0 or head_waits)
+        if head is not None and self.taken == 0 and not head_waits and \
+                not decision["takeover_head"]:
+            decision["dead"].append("gather")
+        gather_cancel = head is not None and self.taken > 0 and self.gather_known and \
+            self.gather_marked and end is None
         gather_failed = end is not None and end[1] and self.gathering[end[0]]
-        single_cancel = self.pick is not None and end is None and not gather_cancel
-        gather_go = head is not None and self.gather_known and not self.gather_marked and \
+        drop = self.pick is not None and end is None and not gather_cancel
+        gather_go = gather_live and self.gather_known and not self.gather_marked and \
             not gather_failed and bool(free) and (not head[1] or below)
         singles_open = head is None or (head[1] and not below)
+
+        reread_go = False
+        if self.reread:
+            job = self.reread[0][0]
+            if job in self.waiting["reread"]:
+                reread_go = job not in self.drop_due
+            else:
+                decision["dead"].append("reread")
 
         ready = {}
         for name in ("host", "background"):
             queue = self.queues[name]
             job = queue[0] if queue else None
             live = job is not None and job in self.waiting[name]
-            if job is not None and not live and not (intake_class == name and intake[0] == job):
+            if job is not None and not live and not (kind == name and intake[0] == job):
                 decision["dead"].append(name)
-            ready[name] = live and job not in self.cancel_due and bool(free) and singles_open \
+            ready[name] = live and job not in self.drop_due and bool(free) and singles_open \
                 and (name == "host" or (below and not self.queues["host"]))
 
         if room:
-            if gather_go:
+            if self.reread:
+                if reread_go:
+                    decision["pick"] = "reread"
+            elif gather_go:
                 decision["pick"] = "gather"
             elif ready["host"]:
                 decision["pick"] = "host"
             elif ready["background"]:
                 decision["pick"] = "background"
-        if decision["pick"] is not None:
-            decision["slot"] = free[0]
-            if decision["pick"] == "gather":
-                decision["job"], decision["sense"] = head[0], self.taken
-            else:
-                decision["job"], decision["sense"] = self.queues[decision["pick"]][0], 0
+        pick = decision["pick"]
+        if pick == "reread":
+            decision["job"], decision["slot"], decision["sense"] = *self.reread[0], 0
+        elif pick == "gather":
+            decision["job"], decision["slot"], decision["sense"] = head[0], free[0], self.taken
+        elif pick is not None:
+            decision["job"], decision["slot"], decision["sense"] = \
+                self.queues[pick][0], free[0], 0
 
         if gather_failed or gather_cancel:
             decision["cancel"] = (head[0], self.taken, GATHER_SENSES - self.taken,
                                   "failed" if gather_failed else "gather")
-        elif single_cancel:
-            decision["cancel"] = (self.pick, 0, 1, "single")
-        decision["single_held"] = self.pick is not None and not single_cancel
+        elif drop:
+            job = self.pick
+            if job in self.waiting["reread"]:
+                decision["cancel"] = (job, 1, 1, "reread")
+            elif job in self.gather_waiting:
+                decision["cancel"] = (job, 0, GATHER_SENSES, "three")
+            else:
+                decision["cancel"] = (job, 0, 1, "single")
+        decision["drop_held"] = self.pick is not None and not drop
         return decision
 
     def advance(self, decision, intake, end, released, marks):
         """State of the next cycle after this cycle's decision and inputs."""
         pick = decision["pick"]
         cancel = decision["cancel"]
-        single_cancel = cancel is not None and cancel[3] == "single"
+        dropped = cancel[0] if cancel is not None and cancel[3] in \
+            ("single", "three", "reread") else None
+        kind = self.kind(intake)
+        head = decision["head"]
 
-        # cancel pick and marked waiting reads
-        open_due = set(self.cancel_due)
-        if single_cancel:
-            open_due.discard(cancel[0])
-        if self.pick is None or single_cancel:
+        # drop pick and marked waiting reads
+        open_due = set(self.drop_due)
+        open_due.discard(dropped)
+        if self.pick is None or dropped is not None:
             self.pick = min(open_due) if open_due else None
-        intake_class = self.single_class(intake)
-        for name in ("host", "background"):
-            waiting = self.waiting[name]
+        for name in ("host", "background", "reread"):
             if pick == name:
-                waiting.discard(self.queues[name][0])
-            if single_cancel:
-                waiting.discard(cancel[0])
-            if intake_class == name:
-                waiting.add(intake[0])
-        self.cancel_due = (self.waiting["host"] | self.waiting["background"]) & set(marks)
+                self.waiting[name].discard(decision["job"])
+            self.waiting[name].discard(dropped)
+        if pick == "gather":
+            self.gather_waiting.pop(head[0], None)
+        self.gather_waiting.pop(dropped, None)
+        if kind in ("host", "background", "reread"):
+            self.waiting[kind].add(intake[0])
+        elif kind == "gather":
+            self.gather_waiting[intake[0]] = intake[1]
+        self.drop_due = self.all_waiting() & set(marks)
 
-        # single-slot queues, one entry per job
+        # queues, one entry per job, queue and class
         for name in ("host", "background"):
             queue = self.queues[name]
-            taken_over = intake_class == name and intake[0] in queue
+            taken_over = kind == name and intake[0] in queue
             if pick == name or name in decision["dead"]:
                 queue.popleft()
-            if intake_class == name and not taken_over:
+            if kind == name and not taken_over:
                 queue.append(intake[0])
+        if pick == "reread" or "reread" in decision["dead"]:
+            self.reread.popleft()
+        if kind == "reread":
+            self.reread.append((intake[0], intake[3]))
 
-        # gathering request
-        head = decision["head"]
         gather_pop = (pick == "gather" and self.taken == GATHER_SENSES - 1) or \
+            "gather" in decision["dead"] or \
             (cancel is not None and cancel[3] in ("gather", "failed"))
-        self.gather_known = head is not None and not gather_pop
+        self.gather_known = head is not None and not gather_pop and \
+            not decision["takeover_head"]
         self.gather_marked = head is not None and head[0] in marks
+        taken_over = kind == "gather" and (intake[0], intake[1]) in self.gather
         if pick == "gather":
             self.gathering[decision["slot"]] = True
             self.taken += 1
@@ -336,7 +386,7 @@ class QueueModel:
             self.gather.popleft()
             self.taken = 0
             self.gathering = [False] * NUM_SLOTS
-        if intake is not None and intake[2]:
+        if kind == "gather" and not taken_over:
             self.gather.append((intake[0], intake[1]))
 
         # slots
@@ -344,8 +394,9 @@ class QueueModel:
         if pick is not None:
             slot = decision["slot"]
             self.state[slot] = ARMED
-            self.background[slot] = pick == "background" or (pick == "gather" and head[1])
-            self.owner[slot] = decision["job"]
+            if pick != "reread":
+                self.background[slot] = pick == "background" or (pick == "gather" and head[1])
+                self.owner[slot] = decision["job"]
             self.arms[slot] += 1
         for slot in released:
             if self.state[slot] == HELD or slot == end_slot:
@@ -374,10 +425,13 @@ class QueueBench:
     async def step(self, intake=None, room=True, end=None, released=(), marks=frozenset()):
         dut, model = self.dut, self.model
         await FallingEdge(dut.clk)
+        reread = QueueModel.kind(intake) == "reread"
         dut.intake_valid.value = int(intake is not None)
         dut.intake_job.value = intake[0] if intake else 0
         dut.intake_background.value = int(intake[1]) if intake else 0
         dut.intake_three.value = int(intake[2]) if intake else 0
+        dut.intake_holds_slot.value = int(reread)
+        dut.intake_slot.value = intake[3] if reread else 0
         dut.issue_room.value = int(room)
         dut.end_valid.value = int(end is not None)
         dut.end_slot.value = end[0] if end else 0
@@ -505,7 +559,7 @@ async def test_cancel_beside_gathering_cancel(dut):
         if decision["cancel"] is not None:
             seen.append((offset, decision["cancel"][0], decision["cancel"][3]))
         if offset == 2:
-            assert decision["single_held"], "the single cancel did not meet the gathering one"
+            assert decision["drop_held"], "the single cancel did not meet the gathering one"
     assert seen == [(2, 100, "gather"), (4, 101, "single")], f"cancels {seen}"
 
 
@@ -552,30 +606,96 @@ async def test_failed_gathering(dut):
     assert decision["cancel"] == (102, 1, 2, "failed"), f"cancel {decision['cancel']}"
 
 
+@cocotb.test()
+async def test_abort_of_waiting_soft_attempt_and_reread(dut):
+    """A soft attempt that waits behind the gathering request, and a re-read that waits for room
+    in the sense request FIFO, are dropped once their job's mark is seen, without a slot freeing
+    and without room: the soft attempt with no slot taken and all three sensings dropped, the
+    re-read with the slot it holds. The ids of two dropped soft attempts are submitted again while
+    their entries still wait, one in the same class, which takes over its entry and place, and one
+    in the other class, which joins the queue's end while its old entry leaves without a slot."""
+    bench = QueueBench(dut, quota=24)
+    await start(dut, 24)
+    await fill_slots(bench, range(NUM_SLOTS - 2))
+    for job in (100, 101, 102, 103):
+        await bench.step(intake=(job, False, True))
+    for _ in range(4):
+        await bench.step()
+    assert bench.model.taken == 2
+    assert [entry[0] for entry in bench.model.gather] == [100, 101, 102, 103]
+
+    seen = []
+    for _ in range(6):
+        decision = await bench.step(marks={101, 103})
+        if decision["cancel"] is not None:
+            seen.append(decision["cancel"])
+    assert seen == [(101, 0, GATHER_SENSES, "three"), (103, 0, GATHER_SENSES, "three")], \
+        f"cancels {seen}"
+    await bench.step(intake=(101, False, True))
+    await bench.step(intake=(103, True, True))
+    assert bench.model.gather == deque([(100, False), (101, False), (102, False), (103, False),
+                                        (103, True)])
+
+    # a re-read of job 7 waits for room and is dropped with its slot
+    await bench.step(end=(7, False))
+    await bench.step(intake=(7, False, False, 7), room=False)
+    seen = []
+    for _ in range(6):
+        decision = await bench.step(room=False, marks={7})
+        if decision["cancel"] is not None:
+            seen.append(decision["cancel"])
+        seen += decision["dead"]
+    assert seen == [(7, 1, 1, "reread"), "reread"], f"cancels and dead entries {seen}"
+    decision = await bench.step(released=[7])
+    assert decision["pick"] is None
+
+    # free slots and collect the gathering grants
+    grants = []
+    for slot in range(NUM_SLOTS - 2):
+        if slot == 7:
+            continue
+        decision = await bench.step(end=(slot, False), released=[slot])
+        if decision["pick"] is not None:
+            grants.append((decision["job"], decision["pick"]))
+    for _ in range(8):
+        decision = await bench.step()
+        if decision["pick"] is not None:
+            grants.append((decision["job"], decision["pick"]))
+    assert [job for job, _ in grants] == [100, 101, 101, 101, 102, 102, 102, 103, 103, 103], \
+        f"grants {grants}"
+
+
 class Read:
     """One read request of a job, as the job table and ingest around the allocator see it."""
 
-    def __init__(self, job, background, three):
+    def __init__(self, job, background, three, slot=None):
         self.job = job
         self.background = background
         self.three = three
-        self.slots = []
+        self.reread = slot is not None
+        self.slots = [] if slot is None else [slot]
+        self.issued = 0
         self.outstanding = set()
         self.stopped = False
         self.ended = False
 
+    def intake(self):
+        if self.reread:
+            return (self.job, self.background, False, self.slots[0])
+        return (self.job, self.background, self.three)
+
     def complete(self):
         return not self.outstanding and \
-            (self.stopped or len(self.slots) == (GATHER_SENSES if self.three else 1))
+            (self.stopped or self.issued == (GATHER_SENSES if self.three else 1))
 
 
 @cocotb.test()
 async def test_abort_and_failure_traffic(dut):
-    """20,000 cycles of single-slot and gathering requests of both classes, in phases that hold
-    packets back and phases that end them, with abort marks on live reads, failed packets, and
-    ids submitted again soon after their reads were cancelled. Every output agrees with the
-    model in every cycle, no read is granted once its job's mark is seen or after it ended, and
-    each case below is met."""
+    """20,000 cycles of single-slot, gathering and re-read requests of both classes, in phases
+    that hold packets back and phases that end them, with abort marks on live reads, failed
+    packets, and ids submitted again soon after their reads were dropped. Every output agrees
+    with the model in every cycle, no read is granted once its job's mark is seen or after it
+    ended, and each case below is met."""
     rng = random.Random(f"{cocotb.RANDOM_SEED}:abort_traffic")
     quota = 24
     bench = QueueBench(dut, quota)
@@ -584,13 +704,18 @@ async def test_abort_and_failure_traffic(dut):
     seen = Counter()
     idle = deque(range(NUM_JOBS))
     reads = {}
+    rereads = deque()
     slot_read = [None] * NUM_SLOTS
     marks = set()
     marked_at = {}
     finishing = []
+    again = {}
 
     def end_read(read, cycle):
         read.ended = True
+        if not read.three and not read.stopped and rng.random() < 0.3:
+            rereads.append(Read(read.job, read.background, False, read.slots[0]))
+            return
         finishing.append((cycle + rng.choice((1, 1, 2, 5, 12)), read))
 
     for cycle in range(20000):
@@ -613,22 +738,36 @@ async def test_abort_and_failure_traffic(dut):
                 idle.append(read.job)
 
         intake = None
-        if idle and rng.random() < 0.35:
+        if rereads and rng.random() < 0.5:
+            read = rereads.popleft()
+            reads[read.job] = read
+            intake = read.intake()
+        elif idle and rng.random() < 0.35:
             job = idle.popleft()
-            intake = (job, rng.random() < 0.4, rng.random() < 0.2)
-            reads[job] = Read(*intake)
-            name = QueueModel.single_class(intake)
-            if name is not None:
-                other = "host" if name == "background" else "background"
-                if job in model.queues[name]:
-                    at_head = model.queues[name][0] == job
+            if job in again and rng.random() < 0.7:
+                read = Read(job, again.pop(job), True)
+            else:
+                read = Read(job, rng.random() < 0.4, rng.random() < 0.2)
+            reads[job] = read
+            intake = read.intake()
+            kind = QueueModel.kind(intake)
+            if kind == "gather":
+                if (job, read.background) in model.gather:
+                    at_head = model.gather[0] == (job, read.background)
+                    seen[f"gather entry taken over {'at the head' if at_head else 'deep'}"] += 1
+                if (job, not read.background) in model.gather:
+                    seen["gather read in the other class beside a dropped entry"] += 1
+            else:
+                other = "host" if kind == "background" else "background"
+                if job in model.queues[kind]:
+                    at_head = model.queues[kind][0] == job
                     seen[f"entry taken over {'at the head' if at_head else 'deep'}"] += 1
                 if job in model.queues[other]:
-                    seen["read in the other class beside a cancelled entry"] += 1
+                    seen["read in the other class beside a dropped entry"] += 1
 
         if reads and rng.random() < 0.05:
-            heads = [queue[0] for queue in (*model.queues.values(), model.gather) if queue]
-            heads = [head if isinstance(head, int) else head[0] for head in heads]
+            heads = [queue[0] for queue in model.queues.values() if queue]
+            heads += [queue[0][0] for queue in (model.gather, model.reread) if queue]
             heads = [head for head in heads if head in reads]
             job = rng.choice(heads) if heads and rng.random() < 0.4 else rng.choice(sorted(reads))
             if job not in marks:
@@ -644,34 +783,47 @@ async def test_abort_and_failure_traffic(dut):
             end = (rng.choice(busy), rng.random() < 0.12)
 
         positions = {name: list(model.queues[name]) for name in ("host", "background")}
-        decision = await bench.step(intake=intake, room=rng.random() < 0.9, end=end,
-                                    released=released, marks=frozenset(marks))
+        positions["gather"] = [entry[0] for entry in model.gather]
+        room = rng.random() < (0.9 if cycle % 3000 > 200 else 0.1)
+        decision = await bench.step(intake=intake, room=room, end=end, released=released,
+                                    marks=frozenset(marks))
 
-        if decision["dead"]:
-            seen["cancelled entry left its queue"] += len(decision["dead"])
-        if decision["single_held"]:
+        for name in decision["dead"]:
+            seen[f"dropped {name} entry left its queue"] += 1
+        if decision["drop_held"]:
             if end is not None:
-                seen["single cancel held by a packet end"] += 1
+                seen["drop held by a packet end"] += 1
             elif decision["cancel"] is not None and decision["cancel"][3] == "gather":
-                seen["single cancel held by a gathering cancel"] += 1
+                seen["drop held by a gathering cancel"] += 1
 
         if decision["pick"] is not None:
             read = reads[decision["job"]]
             assert not read.ended, f"cycle {cycle}: grant to job {read.job} after its read ended"
             assert read.job not in marks or marked_at[read.job] >= cycle - 1, \
                 f"cycle {cycle}: grant to job {read.job} marked since cycle {marked_at[read.job]}"
-            read.slots.append(decision["slot"])
+            if not read.reread:
+                read.slots.append(decision["slot"])
+            read.issued += 1
             read.outstanding.add(decision["slot"])
             slot_read[decision["slot"]] = read
 
         if decision["cancel"] is not None:
             job, taken, _, kind = decision["cancel"]
             read = reads[job]
+            assert not read.ended, f"cycle {cycle}: cancel of job {job} after its read ended"
             read.stopped = True
             if kind == "single":
                 name = "background" if read.background else "host"
                 where = "at the head" if positions[name][0] == job else "deep"
-                seen[f"{name} read cancelled {where}"] += 1
+                seen[f"{name} read dropped {where}"] += 1
+                end_read(read, cycle)
+            elif kind == "three":
+                where = "at the head" if positions["gather"][0] == job else "deep"
+                seen[f"soft attempt dropped {where}"] += 1
+                again[job] = read.background
+                end_read(read, cycle)
+            elif kind == "reread":
+                seen["re-read dropped"] += 1
                 end_read(read, cycle)
             elif kind == "failed":
                 seen[f"gathering stopped by a failure with {taken} slots"] += 1
@@ -686,21 +838,30 @@ async def test_abort_and_failure_traffic(dut):
             elif end[1]:
                 if read.three and len(read.slots) == GATHER_SENSES:
                     seen["soft attempt failed after gathering"] += 1
+                read.stopped = True
                 end_read(read, cycle)
             elif read.complete():
                 end_read(read, cycle)
 
     dut._log.info("cases: %s", dict(seen))
-    for case, least in (("host read cancelled at the head", 20),
-                        ("host read cancelled deep", 20),
-                        ("background read cancelled at the head", 20),
-                        ("background read cancelled deep", 20),
-                        ("cancelled entry left its queue", 20),
+    for case, least in (("host read dropped at the head", 20),
+                        ("host read dropped deep", 20),
+                        ("background read dropped at the head", 20),
+                        ("background read dropped deep", 20),
+                        ("soft attempt dropped at the head", 5),
+                        ("soft attempt dropped deep", 5),
+                        ("re-read dropped", 5),
+                        ("dropped host entry left its queue", 10),
+                        ("dropped background entry left its queue", 10),
+                        ("dropped gather entry left its queue", 5),
+                        ("dropped reread entry left its queue", 5),
                         ("entry taken over at the head", 2),
                         ("entry taken over deep", 5),
-                        ("read in the other class beside a cancelled entry", 5),
-                        ("single cancel held by a packet end", 10),
-                        ("single cancel held by a gathering cancel", 1),
+                        ("read in the other class beside a dropped entry", 5),
+                        ("gather entry taken over deep", 2),
+                        ("gather entry taken over at the head", 1),
+                        ("drop held by a packet end", 10),
+                        ("drop held by a gathering cancel", 1),
                         ("gathering stopped by a failure with 1 slots", 10),
                         ("gathering stopped by a failure with 2 slots", 10),
                         ("soft attempt failed after gathering", 10),
