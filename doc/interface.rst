@@ -1132,22 +1132,23 @@ A write of ``ABORT`` marks a live job. The job completes with status aborted at 
 boundary: when it is eligible and waiting for a core it completes at once, unless a dispatch of it
 made before the abort reaches the job table in the next cycle, in which case it completes when that
 decode is done; when a read of it is
-outstanding it completes once every packet it requested has ended, and a soft attempt that is still
-gathering its three slots requests no further sensing; when a core holds it, it
+outstanding it completes once every packet it requested has ended, unless one of them fails first
+(Completion), and a soft attempt that is still gathering its three slots requests no further
+sensing; when a core holds it, it
 completes when that core's decode, and any output of it, is done. A job whose completion is already
-decided at that boundary completes with that status instead, and a packet that fails before the
-read ends decides status read error.
+decided at that boundary completes with that status instead.
 
-A read that still waits for its slot requests nothing. Let a be the cycle in which the job table takes the abort, the cycle before ``pready`` of the
-``ABORT`` write. A slot granted to the read in cycle a or a + 1 still requests its packet. Otherwise
-a single-slot read (the first read of a job, or the first re-read of a job submitted with
-``start_step`` 1 to 15) is dropped in the first cycle from a + 3, or from the second cycle after
-its request reaches recovery if that is later, in which no packet ends at ingest, no gathering soft
-attempt is dropped and no other waiting read is dropped. Its read ends in that cycle without a
-packet, so the job completes without waiting for a slot. A soft attempt that waits behind the soft attempt gathering its slots is dropped once it
-becomes the gathering one, in the first cycle without a packet end from its second cycle there, so
-its completion waits until the soft attempts ahead of it have gathered their slots. Kyllini-LDPC
-slots, ingest and sense buffer, section Aborts and failed packets, gives the rules in full.
+A read that has requested no packet requests none after the abort: a single-slot read that waits
+for its slot (the first read of a job, or the first re-read of a job submitted with ``start_step``
+1 to 15), a soft attempt that waits for its first slot, at the head of the gather queue or behind
+the soft attempt that gathers, and a re-read that waits for room in the sense request FIFO. Let a be
+the cycle in which the job table takes the abort, the cycle before ``pready`` of the ``ABORT``
+write. A read issued in cycle a or a + 1 still requests its packet. Otherwise the read is dropped
+in the first cycle from a + 3, or from the second cycle after its request reaches recovery if that
+is later, in which no packet ends at ingest, no gathering soft attempt that holds slots is
+dropped and no other waiting read is dropped. Its read ends in that cycle without a packet, so the
+job completes without waiting for a slot or for room. Kyllini-LDPC slots, ingest and sense buffer,
+section Aborts and failed packets, gives the rules in full.
 
 Time accounting
 ---------------

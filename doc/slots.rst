@@ -58,8 +58,9 @@ reset.
      - requests with ``holds_slot``, which arm the job's own slot
      - 64
    * - gather
-     - ``three_sense`` requests, host and background together
-     - 128
+     - ``three_sense`` requests, host and background together, at most one entry per job and
+       class
+     - 256
    * - host
      - single-slot host requests, at most one entry per job
      - 128
@@ -67,13 +68,15 @@ reset.
      - single-slot requests of the other three classes, at most one entry per job
      - 128
 
-Because a job has at most one read outstanding and holds a slot while it re-reads, and a cancelled
-single-slot read leaves an entry that the job's next read takes over (Aborts and failed packets),
-no queue can overflow. The head of the gather queue is the gathering request.
+A job has at most one read outstanding, and a dropped read leaves an entry that the job's next read
+of the same queue and class takes over (Aborts and failed packets). The re-read queue holds at most
+one entry per slot, because a re-read holds its job's slot and no slot is granted while the re-read
+queue holds an entry. No queue can therefore overflow. The head of the gather queue is the
+gathering request.
 
 Every cycle at most one packet is issued, chosen in this order:
 
-#. the head of the re-read queue;
+#. the head of the re-read queue, and nothing else while that queue holds an entry;
 #. the gathering request, when a slot is free and it is a host request or B < Q;
 #. the head of the host queue, when a slot is free and either the gather queue is empty or its head
    is a background request with B ≥ Q;
@@ -101,37 +104,41 @@ Aborts and failed packets
 
 The abort mark of a job (``job_abort_mark``) reaches the allocator in the cycle after the job table
 takes the abort, and the allocator registers it before any grant depends on it. With the abort
-taken in cycle a, a grant in cycle a or a + 1 still requests its packet, and no slot is granted to a
-read of the job from cycle a + 2. A re-read arms the slot its job holds and is issued whatever the
-mark.
+taken in cycle a, a grant in cycle a or a + 1 still requests its packet, and no read of the job is
+issued from cycle a + 2.
 
-The allocator samples the mark of the gathering request's job in every cycle, and a new head of the
-gather queue takes no slot before its mark has been sampled once. A gathering request whose job is
-marked takes no further slot and leaves its queue, in the first cycle without a packet end, with
-the slots it already holds. Its read then completes once the packets it requested have ended, or at
-once if none is outstanding, and ``read_done`` names those slots. The job table completes the job
-and releases exactly those slots with its record. A three-sense request behind the gathering
-request is handled in the same way once it reaches the head, so it takes no slot, and leaves from
-its second cycle at the head.
-
-A single-slot request waits in its queue as a bit per job, set when it joins the queue and cleared
-when it is granted or dropped. A flop per job is set in the cycle after one in which the job's mark
-is set and its single-slot read waits or joins its queue, and a head whose flop is set is not
-granted. A pick register takes the lowest job whose flop is set in every cycle in which it is empty
-or drops its job. The read of the job it holds is dropped in the first cycle without a packet end
-or the cancel of a gathering request, so reads are dropped one per cycle. With the abort taken in
-cycle a, a read that waits in cycle a + 1 is therefore dropped in the first cycle from a + 3 in
-which no packet ends, no gathering request is cancelled and no other waiting read is dropped, and a
-read that joins its queue in a later cycle i in the first such cycle from i + 2. A dropped read
-takes no slot and requests nothing, and its read ends in the cycle of the drop with no slot.
+A read waits while it has requested no packet: a re-read in the re-read queue, a single-slot read
+in its queue, and a three-sense read in the gather queue until its first slot is granted. The
+allocator keeps a waiting bit per job for each queue, set when the read joins the queue and cleared
+when it is issued or dropped. A flop per job is set in the cycle after one in which the job's mark
+is set and its read waits or joins its queue, and a head whose flop is set is not issued. A pick
+register takes the lowest job whose flop is set, other than the job it drops in that cycle, in
+every cycle in which it is empty or drops its job. The read of the job it holds is dropped in the
+first cycle without a packet end or the cancel of a gathering request, so reads are dropped one per
+cycle and each once. With the abort taken in cycle a, a read that waits in cycle a + 1 is therefore
+dropped in the first cycle from a + 3 in which no packet ends, no gathering request is cancelled
+and no other waiting read is dropped, and a read that joins its queue in a later cycle i in the
+first such cycle from i + 2. A dropped read requests nothing, and its read ends in the cycle of the
+drop, with the slot its job holds for a re-read and with no slot otherwise.
 
 A dropped read leaves its entry in the queue. An entry whose read no longer waits leaves the queue
-when it reaches the head, in one cycle without a grant from that queue. When the job's id is
-submitted again and its next single-slot read joins the queue that still holds the entry, the read
-takes over the entry and its place in the queue, so a queue holds at most one entry per job. A read
-of the other class joins the other queue at its end, and the old entry leaves without a grant.
-Because the background queue is granted only while the host queue is empty, a host entry that waits
-for its drop or leaves after it holds back background grants for those cycles.
+when it reaches the head, in one cycle in which that queue issues nothing. When the job's next read
+joins a queue that still holds an entry of the job, with the same class in the gather queue, the
+read takes over that entry and its place in the queue, so a queue holds at most one entry per job
+and class. This holds also in the cycle in which the entry is at the head and would leave. An entry
+taken over at the head of the gather queue waits a cycle as a new head does. A read of the other
+queue or class joins its queue at the end, and the old entry leaves without a grant. The re-read
+queue needs no take-over, because no slot is granted while it holds an entry. A head whose read is
+dropped, or waits for its drop, holds back the grants after it in the order above as a waiting head
+would, so the background queue, which is granted only while the host queue is empty, waits while
+the host queue holds any entry.
+
+The allocator samples the mark of the gathering request's job in every cycle, and a new head of the
+gather queue takes no slot before its mark has been sampled once. A gathering request that holds
+slots and whose job is marked takes no further slot and leaves its queue, in the first cycle without
+a packet end, with the slots it already holds. Its read then completes once the packets it
+requested have ended, or at once if none is outstanding, and ``read_done`` names those slots. The
+job table completes the job and releases exactly those slots with its record.
 
 A packet into a slot of the gathering request that ends with an error stops the request in the
 cycle the packet ends. The request takes no slot in that cycle and leaves its queue with the slots
@@ -152,13 +159,14 @@ A read ends at its first packet that ends with an error, in the cycle that packe
 the read that is still outstanding keeps its slot owned by the job until it ends, and its end
 changes no read, so it cannot count for a later read of the same id. The job table completes the
 job and names all its slots with the record, and each slot whose packet is still outstanding is
-freed in the cycle after that packet ends (Release). A read that is dropped, or a gathering request
-that leaves with an abort and has no packet outstanding, ends in the cycle of that cancel.
+freed in the cycle after that packet ends (Release). A dropped read, and a gathering request that
+leaves with an abort and has no packet outstanding, end in the cycle of that drop or cancel.
 
 ``read_done.slots`` holds the slot of sense index k in entry k, and ``read_done.slot_count`` the
 number of slots the read holds. For a single read the count is 1 and entries 1 and 2 are zero. A
-gathering request cut short by an abort or a failed packet has a count of 0 to 2, and a dropped
-single-slot read a count of 0. Unused entries are zero. The last beat of the packet that ends a read
+gathering request cut short by an abort or a failed packet has a count of 1 or 2, a dropped
+single-slot or three-sense read a count of 0, and a dropped re-read a count of 1. Unused entries are
+zero. The last beat of the packet that ends a read
 in cycle t gives ``read_done_valid`` in cycle t + 4 when the port is free, and a read that ends
 without a packet end in cycle d gives it in cycle d + 2.
 
@@ -297,11 +305,14 @@ Requests that meet
      - every single-slot grant waits, and each freed slot goes to the gathering request
    * - a marked gathering request and a packet end
      - the request leaves its queue in the next cycle without a packet end
-   * - the drop of a waiting single-slot read and a packet end or the cancel of a gathering request
+   * - the drop of a waiting read and a packet end or the cancel of a gathering request
      - the read is dropped in the first cycle without either
-   * - waiting single-slot reads of several marked jobs
-     - at most one is dropped per cycle, and those whose marks are seen in the same cycle are
+   * - waiting reads of several marked jobs
+     - at most one is dropped per cycle, and those whose flops are set in the same cycle are
        dropped lowest job first
+   * - a dropped entry at the head and the job's next read joining the same queue, with the same
+       class in the gather queue
+     - the read takes over the entry, which stays at the head
    * - a failed packet of the gathering request and a free slot
      - no slot is granted to the request, which leaves with the slots it holds
    * - a failed packet of a gathering request whose job is marked

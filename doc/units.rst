@@ -191,8 +191,8 @@ Recovery, ingest and sense buffer
 every packet of the read has ended, or at its first failed packet (``kyl_slot_done_t`` from ingest).
 ``slot_release`` from the job table names a job's slots; a slot is freed once its packets have
 ended. ``job_abort_mark`` from the job table stops the gathering of a soft attempt whose job is
-aborted and drops the single-slot reads of aborted jobs that still wait for a slot. Inputs from
-registers are the epoch and the background quota.
+aborted and drops the reads of aborted jobs that have requested no packet. Inputs from registers
+are the epoch and the background quota.
 
 ``kyl_ingest`` is the AXI4-Stream slave. It checks each beat's tag against the slot's open request,
 writes accepted beats to ``kyl_sense_buf`` through requester port 0 and reports the end of each
@@ -296,8 +296,8 @@ Job table and scheduler
    * - ``job_abort_mark[128]``
      - job table, scheduler and recovery
      - the job has an abort pending; a soft context holding it is yielded or cancelled, its
-       gathering soft attempt takes no further slot, and its single-slot read that waits for a slot
-       is dropped
+       gathering soft attempt takes no further slot, and its read that has requested no packet is
+       dropped
    * - ``soft_dispatch_valid``, ``soft_dispatch_job``, ``soft_dispatch_core`` (``soft_idx_t``),
        ``soft_dispatch_ctx`` (``ctx_idx_t``)
      - scheduler, job table
