@@ -238,7 +238,12 @@ none; after a miscorrection the syndrome weight is zero. ``corr_0to1`` and ``cor
 defined for status ok only, and firmware ignores them otherwise.
 
 A completion with status read error is made when a packet of the job's step is short, long, or
-flagged as a read failure. DMA error is made when any write of the step's data gets a SLVERR or
+flagged as a read failure. The read ends at the first such packet, as a read ends at its last
+packet, also while other packets of a soft attempt are outstanding or its slots are still being
+gathered, and a soft attempt requests no further sensing once one of its packets has failed. A slot
+into which a packet is still outstanding when the job completes stays reserved until that packet
+ends, and is freed in the next cycle.
+DMA error is made when any write of the step's data gets a SLVERR or
 DECERR response, also when the CRC of that step failed. Uncorrectable is made when the last step of
 the ladder fails, with the syndrome weight of its last decode. Aborted is made for a job aborted through the ``ABORT`` register.
 
@@ -1141,10 +1146,23 @@ A write of ``ABORT`` marks a live job. The job completes with status aborted at 
 boundary: when it is eligible and waiting for a core it completes at once, unless a dispatch of it
 made before the abort reaches the job table in the next cycle, in which case it completes when that
 decode is done; when a read of it is
-outstanding it completes once every packet it requested has ended, and a soft attempt that is still
-gathering its three slots requests no further sensing; when a core holds it, it
+outstanding it completes once every packet it requested has ended, unless one of them fails first
+(Completion), and a soft attempt that is still gathering its three slots requests no further
+sensing; when a core holds it, it
 completes when that core's decode, and any output of it, is done. A job whose completion is already
 decided at that boundary completes with that status instead.
+
+A read that has requested no packet requests none after the abort: a single-slot read that waits
+for its slot (the first read of a job, or the first re-read of a job submitted with ``start_step``
+1 to 15), a soft attempt that waits for its first slot, at the head of the gather queue or behind
+the soft attempt that gathers, and a re-read that waits for room in the sense request FIFO. Let a be
+the cycle in which the job table takes the abort, the cycle before ``pready`` of the ``ABORT``
+write. A read issued in cycle a or a + 1 still requests its packet. Otherwise the read is dropped
+in the first cycle from a + 3, or from the second cycle after its request reaches recovery if that
+is later, in which no packet ends at ingest, no gathering soft attempt that holds slots is
+dropped and no other waiting read is dropped. Its read ends in that cycle without a packet, so the
+job completes without waiting for a slot or for room. Kyllini-LDPC slots, ingest and sense buffer,
+section Aborts and failed packets, gives the rules in full.
 
 Time accounting
 ---------------
