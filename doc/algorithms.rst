@@ -243,11 +243,14 @@ read to its completion, and re-reads reuse it. Let F be the free slots, B the sl
 background jobs and Q the quota (``SLOT_QUOTA``).
 
 * At most one three-slot request gathers at a time, the oldest first. It takes every slot that is
-  free, one per cycle, until it holds three or its job is aborted. A background gathering request takes a slot only while
-  B < Q.
+  free, one per cycle, until it holds three, its job is aborted or one of its packets has failed. A
+  background gathering request takes a slot only while B < Q.
 * A single-slot request is granted when F ≥ 1 and either no three-slot request is gathering, or the
   gathering request is background and B ≥ Q. A background single-slot request also needs B < Q.
-* Host requests are granted before background requests, and each class in order of request.
+* Host requests are granted before background requests, and each class in order of request. A read
+  of an id submitted again takes the place of that id's dropped read while the dropped read's entry
+  still waits in the same queue (Kyllini-LDPC slots, ingest and sense buffer, section Aborts and
+  failed packets).
 
 A slot is released when its job completes, or gives it up for the soft attempt, and no packet into
 it is outstanding. Because every read is written only into space reserved before it was requested,

@@ -1172,7 +1172,7 @@ cycle in which a preempted job waits to resume. A step whose data is decoded aga
 also counts as wait every cycle from the hard core's result, or the out-done of its miscorrected
 output, to the soft dispatch, and as execution the cycles from that dispatch to the soft decode's
 result or the end of its output. A read ends when the last packet it requested ends
-at ingest, 2 cycles after that packet's last beat, and the cycles in which its completion
+at ingest, 2 cycles after that packet's last beat, or at its first failed packet, and the cycles in which its completion
 waits behind other events of the job table count as wait. Execution cycles count every cycle from
 the dispatch of a step to its decode result or, for a successful decode, to the end of its output,
 which is the later of its last write response and the end of its CRC check. The check ends 9 cycles

@@ -505,7 +505,9 @@ Here n is the retry list length, stored at admission. The read request of step 0
 The request of step 16 has ``three_sense`` set, offset 0 and no slot. Recovery gathers three slots
 for it and returns them in sense order in ``read_done``. The read-done event stores
 ``read_done.slot_count`` as the job's slot count. It is below 3 only for a soft attempt whose
-gathering an abort cut short, and that job completes at the read-done event.
+gathering an abort or a failed packet cut short (1 or 2), a read dropped by an abort before it had
+a slot (0) or a re-read dropped by an abort (1, its slot), and such a job completes at the
+read-done event.
 
 The final step of a record is the step at which the job ended, which is the start step for a job
 that never read. ``decoder``, ``iterations`` and ``syndrome_weight`` follow the decode that
