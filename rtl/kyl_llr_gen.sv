@@ -65,6 +65,7 @@ module kyl_llr_gen
   launch_t                                         start_launch;
   logic                                            start;
   logic                                            loading_cancel;
+  logic                                            loading_opened;
   logic                                            loading_done;
   logic                                            loading_cancelled;
   kyl_prof_hdr0_t                                  start_hdr;
@@ -75,6 +76,7 @@ module kyl_llr_gen
   logic                                            load_active;
   logic                                            cancelling;
   logic                                            beat_sent;
+  logic                                            opened;
   soft_idx_t                                       load_core;
   logic                                            three_sense;
   slot_t          [  SENSES-1:0]                   load_slots;
@@ -128,6 +130,7 @@ module kyl_llr_gen
       .start_ready      (start_ready),
       .start_launch     (start_launch),
       .loading_cancel   (loading_cancel),
+      .loading_opened   (loading_opened),
       .loading_done     (loading_done),
       .loading_cancelled(loading_cancelled),
       .return_valid     (return_valid),
@@ -149,18 +152,26 @@ module kyl_llr_gen
       load_active <= 1'b0;
       cancelling  <= 1'b0;
       beat_sent   <= 1'b0;
+      opened      <= 1'b0;
     end else if (start) begin
       load_active <= 1'b1;
       cancelling  <= 1'b0;
       beat_sent   <= 1'b0;
+      opened      <= 1'b0;
     end else if (loading_done || cancel_finish) begin
       load_active <= 1'b0;
       cancelling  <= 1'b0;
     end else begin
       if (load_active && loading_cancel) cancelling <= 1'b1;
       if (column_take) beat_sent <= 1'b1;
+      if (words_ready && !loading_cancel) opened <= 1'b1;
     end
   end
+
+  // A load is opened once its column 0 is picked outside a cancel: that column is offered two
+  // cycles later and stays offered until taken. A column 0 picked as a cancel begins is flushed
+  // from stage A, so a load that is not opened never reaches the core.
+  assign loading_opened = opened;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,8 +312,10 @@ module kyl_llr_gen
     end
   end
 
+  // Column 0 is picked only while the core's ready flop shows that load_ctx can open, so a load
+  // held off by the core's outstanding fill offers nothing and can still be put back.
   assign words_ready = word_valid[0] && (!three_sense || (word_valid[1] && word_valid[2])) &&
-      !cancelling;
+      !cancelling && (opened || load_ready[load_core]);
 
   kyl_llr_gen_lanes u_lanes (
       .clk            (clk),
@@ -422,6 +435,15 @@ module kyl_llr_gen
 
   a_cancel_after_beat :
   assert property ((cancel_valid != '0) |-> $past(beat_sent));
+
+  // a load cancelled before it was opened sends no column, so a put-back reaches no core
+  a_unopened_cancel_no_column :
+  assert property (cancelling && !opened |-> (load_valid == '0))
+  else $error("kyl_llr_gen: column offered by a load cancelled before it opened");
+
+  a_opened_is_sent :
+  assert property (cancel_finish |-> (beat_sent == opened))
+  else $error("kyl_llr_gen: cancel ends with beat_sent %0b, opened %0b", beat_sent, opened);
 
   // a cancelled context takes no beat until a new launch for it
   always_ff @(posedge clk or negedge rst_n) begin

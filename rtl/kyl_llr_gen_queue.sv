@@ -26,6 +26,7 @@ module kyl_llr_gen_queue
 
     // the load in the engine
     output logic loading_cancel,
+    input  logic loading_opened,
     input  logic loading_done,
     input  logic loading_cancelled,
 
@@ -74,6 +75,9 @@ module kyl_llr_gen_queue
   entry_t                     loading_entry;
   job_id_t                    loading_job;
   logic                       loading_host;
+  logic                       request_now;
+  logic                       load_requested;
+  logic                       put_back;
 
   logic                       return_take;
   entry_t                     return_entry;
@@ -128,13 +132,15 @@ module kyl_llr_gen_queue
   assign start_launch = stored[start_entry];
   assign start        = start_valid && start_ready;
 
-  // a scheduler cancel of the load, or a host launch waiting behind a background load that
-  // is not kept
+  // a scheduler cancel of the load, or a host launch waiting behind a background load that is
+  // not kept or not yet opened
   always_comb begin
     loading_cancel = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (loading[e] && cancel_req_valid && (cancel_entry == entry_t'(e))) loading_cancel = 1'b1;
-      if (loading[e] && !stored[e].host && !kept[e] && host_waiting) loading_cancel = 1'b1;
+      if (loading[e] && !stored[e].host && host_waiting && (!kept[e] || !loading_opened)) begin
+        loading_cancel = 1'b1;
+      end
     end
   end
 
@@ -148,6 +154,23 @@ module kyl_llr_gen_queue
   assign loading_job  = stored[loading_entry].job;
   assign loading_host = stored[loading_entry].host;
 
+  // A load that sent the core nothing goes back to the queue, unless a cancel request asked for
+  // its end. A request in the cycle the cancel finishes still counts, since the entry is not
+  // queued yet to drop it.
+  assign request_now  = cancel_req_valid && loading[cancel_entry];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_requested <= 1'b0;
+    end else if (start) begin
+      load_requested <= 1'b0;
+    end else if (request_now) begin
+      load_requested <= 1'b1;
+    end
+  end
+
+  assign put_back = loading_cancelled && !loading_opened && !load_requested && !request_now;
+
   // Job marks, set by a cancelled background load and cleared by a finished load. A mark
   // outlives a job that ends without a finished load, so the next job of that id keeps its
   // first background load too.
@@ -156,7 +179,7 @@ module kyl_llr_gen_queue
       marked <= '0;
     end else if (loading_done) begin
       marked[loading_job] <= 1'b0;
-    end else if (loading_cancelled && !loading_host) begin
+    end else if (loading_cancelled && !loading_host && !put_back) begin
       marked[loading_job] <= 1'b1;
     end
   end
@@ -181,6 +204,8 @@ module kyl_llr_gen_queue
           ENTRY_LOADING: begin
             if (loading_done) begin
               state[e] <= ENTRY_EMPTY;
+            end else if (put_back) begin
+              state[e] <= ENTRY_QUEUED;
             end else if (loading_cancelled) begin
               state[e] <= ENTRY_RETURN;
             end
@@ -305,32 +330,22 @@ module kyl_llr_gen_queue
   assert property (!(loading_done && loading_cancelled));
 
   // marks
-  logic      cancel_asked;
   logic      load_ended;
   job_mask_t marked_before;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cancel_asked <= 1'b0;
-    end else if (start) begin
-      cancel_asked <= 1'b0;
-    end else if (cancel_req_valid && loading[cancel_entry]) begin
-      cancel_asked <= 1'b1;
-    end
-  end
-
   a_kept_load_not_cancelled_for_host :
-  assert property (loading_cancelled && kept[loading_entry] |-> cancel_asked)
+  assert property (loading_cancelled && !put_back && kept[loading_entry] |->
+                   load_requested || request_now)
   else $error("kyl_llr_gen: kept load of job %0d cancelled for a host launch", loading_job);
 
   a_mark_set :
-  assert property (loading_cancelled && !loading_host |=> marked[$past(loading_job)]);
+  assert property (loading_cancelled && !put_back && !loading_host |=> marked[$past(loading_job)]);
 
   a_mark_cleared :
   assert property (loading_done |=> !marked[$past(loading_job)]);
 
   always_ff @(posedge clk) begin
-    load_ended    <= loading_done || loading_cancelled;
+    load_ended    <= loading_done || (loading_cancelled && !put_back);
     marked_before <= marked;
   end
 
@@ -339,6 +354,18 @@ module kyl_llr_gen_queue
 
   a_mark_taken :
   assert property (arrive |=> kept[$past(arrive_entry)] == marked_before[$past(launch.job)]);
+
+  // put-back
+  a_put_back_background :
+  assert property (put_back |-> !loading_host);
+
+  a_put_back_queued :
+  assert property (put_back |=> (state[$past(loading_entry)] == ENTRY_QUEUED))
+  else $error("kyl_llr_gen: job %0d not queued again after its put-back", $past(loading_job));
+
+  a_put_back_mark :
+  assert property (put_back |=> (marked == $past(marked)))
+  else $error("kyl_llr_gen: put-back of job %0d changed a mark", $past(loading_job));
 
   a_arrive_not_loading_job :
   assert property (arrive && (loading_done || loading_cancelled) |-> (launch.job != loading_job))
