@@ -93,11 +93,17 @@ class Load:
         self.columns = 0
         # reasons the generator may hand the job back: a cancel request or a host launch
         self.cancel_requested = False
+        self.requests = []
         self.host_arrived = False
         # a read of the load was offered, and the job was marked when the launch arrived
         self.started = False
         self.kept = False
         self.host_behind = False
+        # cycles in the engine, from the first read of each start to the end of a put-back
+        self.spans = []
+        self.offered_at = None
+        self.put_back = False
+        self.put_backs = 0
         self.end = Event()
 
     @property
@@ -149,8 +155,12 @@ class LlrGenBench(UnitBench):
         self.contexts = {(c, k): None for c in range(SOFT_CORES) for k in range(CONTEXTS)}
         self.freed_at = {(c, k): -10 for c in range(SOFT_CORES) for k in range(CONTEXTS)}
         self.streaming = None
+        self.engine = None
+        self.last_read = None
+        self.host_checks = deque()
         self.hold_left = [0] * SOFT_CORES
         self.ready_forced = [None] * SOFT_CORES
+        self.hold_first_column = [False] * SOFT_CORES
         self.sb_forced = None
         self.load_ready = [0] * SOFT_CORES
         self.return_ready = 0
@@ -210,6 +220,9 @@ class LlrGenBench(UnitBench):
         self.last_response = -1
         self.held.clear()
         self.streaming = None
+        self.engine = None
+        self.last_read = None
+        self.host_checks.clear()
         self.marks.clear()
         for key in self.contexts:
             self.contexts[key] = None
@@ -240,6 +253,11 @@ class LlrGenBench(UnitBench):
     def hold_core(self, core, value):
         """Force load_ready of a core low (False), high (True) or back to random (None)."""
         self.ready_forced[core] = value
+
+    def hold_at_first_column(self, core):
+        """Force load_ready of a core low from the first cycle in which a column 0 is offered to
+        it, so that the column waits; hold_core(core, None) releases it."""
+        self.hold_first_column[core] = True
 
     def hold_reads(self, value):
         """Force sb_req_ready low (False), high (True) or back to random (None)."""
@@ -295,6 +313,7 @@ class LlrGenBench(UnitBench):
             load = self.contexts[(core, ctx)]
             if load is not None:
                 load.cancel_requested = True
+                load.requests.append(self.cycle)
         else:
             dut.cancel_req_valid.value = 0
             dut.cancel_req_core.value = self.rng.getrandbits(1)
@@ -313,7 +332,13 @@ class LlrGenBench(UnitBench):
             self.rng.getrandbits(BEAT_BITS)
 
         ready = 0
+        offered = self.sample("load_valid")
         for core in range(SOFT_CORES):
+            # the column register has settled since the rising edge
+            if self.hold_first_column[core] and (offered >> core) & 1 and \
+                    self.sample("load_column") == 0:
+                self.hold_first_column[core] = False
+                self.ready_forced[core] = False
             if self.ready_forced[core] is not None:
                 value = int(self.ready_forced[core])
             elif self.hold_left[core]:
@@ -333,6 +358,7 @@ class LlrGenBench(UnitBench):
         self.watch_launch()
         self.watch_reads()
         self.watch_loads()
+        self.watch_host_launches()
         self.watch_cancels()
         self.watch_returns()
         self.watch_pending()
@@ -351,22 +377,20 @@ class LlrGenBench(UnitBench):
         load.kept = not load.host and load.job in self.marks
         self.contexts[load.key] = load
         if load.host:
-            for other in self.contexts.values():
-                if other is not None and not other.host:
-                    if other.kept:
-                        other.host_behind = True
-                    else:
-                        other.host_arrived = True
+            self.host_checks.append((self.cycle + 2, load))
 
     def watch_reads(self):
         valid = self.sample("sb_req_valid")
         request = self.sample("sb_req") if valid else None
-        if valid:
+        new_offer = valid and self.last_read != request
+        self.last_read = request if valid and not self.sb_ready else None
+        if new_offer:
             # a load offers its first read, word 0 of its first slot, in the cycle after it starts
             fields = SB_REQ.unpack(request)
             for load in self.contexts.values():
-                if load is not None and fields["word"] == 0 and fields["slot"] == load.slots[0]:
-                    load.started = True
+                if load is not None and fields["word"] == 0 and fields["slot"] == load.slots[0] \
+                        and (load is not self.engine or load.put_back):
+                    self.start_seen(load)
         if not self.handshake("sb_req", valid, request, self.sb_ready):
             return
         fields = SB_REQ.unpack(request)
@@ -385,6 +409,49 @@ class LlrGenBench(UnitBench):
         self.responses[due] = data
         self.reads += 1
 
+    def start_seen(self, load):
+        """A load starts in the cycle before its first read. A load put back left the engine in
+        the cycle before that start, once its entry was queued again."""
+        previous = self.engine
+        if previous is not None and previous.put_back:
+            previous.spans[-1][1] = self.cycle - 2
+            previous.put_back = False
+        load.started = True
+        load.spans.append([self.cycle, None])
+        load.offered_at = None
+        self.engine = load
+
+    def watch_host_launches(self):
+        """Llr generator, Cancels and returns: a host launch taken in cycle H puts back the
+        background load in the engine if that load has offered no column by H + 2, unless the
+        launch is dropped in H + 1. Otherwise a kept load goes on and one not kept is cancelled."""
+        while self.host_checks and self.host_checks[0][0] <= self.cycle:
+            due, host = self.host_checks.popleft()
+            load = self.engine
+            if load is None or load.host or load.finished or load.put_back or load.host_arrived \
+                    or load.host_behind or load.spans[-1][0] > due - 1:
+                continue
+            if due - 1 in host.requests:
+                continue
+            if load.offered_at is not None:
+                if load.kept:
+                    load.host_behind = True
+                else:
+                    load.host_arrived = True
+            else:
+                load.put_back = True
+                load.put_backs += 1
+
+    def left_engine(self, load):
+        """Whether the load was handed back by the engine rather than dropped while queued."""
+        if load.host_arrived:
+            return True
+        if not load.requests:
+            return load.started
+        request = load.requests[0]
+        return any(begin <= request and (end is None or request <= end)
+                   for begin, end in load.spans)
+
     def watch_loads(self):
         valid_word = self.sample("load_valid")
         if valid_word & (valid_word - 1):
@@ -396,6 +463,12 @@ class LlrGenBench(UnitBench):
                 beat = (self.sample("load_ctx"), self.sample("load_column"),
                         self.sample("load_llr"), self.sample("load_last"),
                         self.sample("load_desc"))
+            if valid:
+                load = self.contexts[(core, beat[0])]
+                if load is not None and load.offered_at is None:
+                    load.offered_at = self.cycle
+                if load is not None and load.put_back:
+                    self.error(f"column {beat[1]} offered by {load}, which was put back")
             if self.handshake(f"load to core {core}", valid, beat, self.load_ready[core]):
                 self.take_beat(core, *beat)
             elif valid and beat[1] == 0 and self.first_beat_hold and \
@@ -475,9 +548,11 @@ class LlrGenBench(UnitBench):
             self.error(f"return of {load} after {load.columns} beats without a cancel before it")
         if not (load.cancel_requested or (load.host_arrived and not load.host)):
             kept = " kept" if load.kept else ""
-            self.error(f"return of{kept} {load}, which nothing cancelled")
-        if load.started and not load.host:
+            put_back = " put back" if load.put_backs else ""
+            self.error(f"return of{kept}{put_back} {load}, which nothing cancelled")
+        if not load.host and self.left_engine(load):
             self.marks.add(load.job)
+        load.put_back = False
         if self.streaming is load:
             self.streaming = None
         load.returned_at = self.cycle
@@ -504,6 +579,8 @@ class LlrGenBench(UnitBench):
                 self.error(f"{load} never ended")
             elif load.done_at is not None and load.columns != load.nb:
                 self.error(f"{load} ended after {load.columns} of {load.nb} columns")
+            if load.put_back:
+                self.error(f"{load} was put back and never started again")
         if self.responses:
             self.error(f"{len(self.responses)} reads still in flight at the end")
         self.report()

@@ -240,10 +240,26 @@ async def test_cancel_held_beat(dut):
     bench.check()
 
 
+def expect_put_back(bench, background, host):
+    """The background load was put back for the host load and completed after it, with no return
+    and no cancel pulse."""
+    if background.put_backs == 0:
+        bench.error(f"{background} was not put back for {host}")
+    if background.returned_at is not None or background.done_at is None:
+        bench.error(f"{background}, put back, did not complete")
+    elif host.done_at is None or not host.done_at < background.first_beat_at:
+        bench.error(f"{background} sent a column before {host} ended")
+    pulses = [cancel for cancel in bench.cancels
+              if cancel[0] >= background.launched_at and cancel[1:] == background.key]
+    if pulses:
+        bench.error(f"cancel pulses {pulses} for a load put back")
+
+
 @cocotb.test()
-async def test_cancel_before_first_beat(dut):
-    """A load cancelled while its reads wait is returned without a cancel pulse."""
-    bench = await bench_for(dut, "cancel_before_beat")
+async def test_put_back_while_reads_wait(dut):
+    """A background load whose reads wait when a host launch arrives is put back: no cancel pulse,
+    no return, and it loads again after the host load."""
+    bench = await bench_for(dut, "put_back_reads_wait")
     bench.hold_reads(False)
     background = bench.launch(70, 1, 1, host=False, three_sense=True, profile=1, bank=1)
     await bench.cycles(10)
@@ -253,10 +269,7 @@ async def test_cancel_before_first_beat(dut):
     await bench.wait_load(host, LOAD_LIMIT)
     await bench.wait_load(background, LOAD_LIMIT)
     await bench.cycles(4)
-    if background.returned_at is None or background.columns:
-        bench.error(f"{background} was not returned before its first beat")
-    if bench.cancels:
-        bench.error(f"cancel pulses {bench.cancels} for a load that sent no beat")
+    expect_put_back(bench, background, host)
     bench.check()
 
 
@@ -340,33 +353,259 @@ async def test_marks_of_cancel_requests(dut):
     bench.check()
 
 
+async def mark_job(bench, job, core, ctx):
+    """Set the mark of a job by a cancel request after five columns of a background load."""
+    marked = bench.launch(job, core, ctx, host=False, three_sense=True, profile=0, bank=0)
+    await bench.wait_until(lambda: marked.columns >= 5, 2000, "5 columns")
+    bench.cancel(core, ctx)
+    await bench.wait_load(marked, 500)
+    await bench.cycles(4)
+
+
+async def host_at_offset(bench, job, offset, kept, host_three):
+    """A background soft attempt of the production profile on core 0 context 0 and a host load on
+    core 1 launched offset cycles after it, every port ready; returns both, ended."""
+    if kept:
+        await mark_job(bench, job, 0, 0)
+    background = bench.launch(job, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+    await bench.wait_until(lambda: background.launched_at is not None, 100, "the launch")
+    await bench.cycles(offset)
+    host = bench.launch(job + 1, 1, 0, host=True, three_sense=host_three, profile=0, bank=0)
+    await bench.wait_load(background, LOAD_LIMIT)
+    await bench.wait_load(host, LOAD_LIMIT)
+    await bench.cycles(4)
+    if background.kept != kept:
+        bench.error(f"{background}: kept {background.kept}, expected {kept}")
+    return background, host
+
+
 @cocotb.test()
 async def test_host_behind_kept_load(dut):
-    """A host launch that arrives one cycle after a kept background soft attempt waits for the
-    whole of it: the host load times of the production profile with every port ready."""
+    """Host launches at every cycle of the opening of a kept background soft attempt: before its
+    column 0 is picked the load is put back, after it the host load waits for the rest of it. The
+    longest host load gives the production load times behind a kept load."""
     bench = await bench_for(dut, "host_behind_kept_load")
-    for job, host_three in ((110, False), (112, True)):
-        marked = bench.launch(job, 0, 0, host=False, three_sense=True, profile=0, bank=0)
-        await bench.wait_until(lambda: marked.columns >= 5, 2000, "5 columns")
-        bench.cancel(0, 0)
-        await bench.wait_load(marked, 500)
-        await bench.cycles(4)
+    job = 0
+    for host_three in (False, True):
+        longest = None
+        seen = set()
+        for offset in range(3, 16):
+            background, host = await host_at_offset(bench, job, offset, True, host_three)
+            job += 2
+            if host.done_at is None or background.done_at is None:
+                bench.error(f"{background} or {host} did not complete")
+                continue
+            if background.put_backs:
+                seen.add("put back")
+                expect_put_back(bench, background, host)
+                limit = bound(host) + CANCEL_CYCLES
+            else:
+                seen.add("kept")
+                expect_kept(bench, background, host)
+                limit = background.launched_at + bound(background) - host.launched_at + bound(host)
+            if host.load_cycles > limit:
+                bench.error(f"{host} at offset {offset} took {host.load_cycles} cycles, "
+                            f"bound {limit}")
+            if longest is None or host.load_cycles > longest[0]:
+                longest = (host.load_cycles, offset)
+        if seen != {"put back", "kept"}:
+            bench.error(f"outcomes {sorted(seen)}, expected both a put-back and a kept load")
+        if longest is not None:
+            bench.info(f"{'three' if host_three else 'one'}-sense host load behind a kept soft "
+                       f"attempt: longest {longest[0]} cycles, host launch {longest[1]} cycles "
+                       f"after the background launch")
+    bench.check()
 
+
+@cocotb.test()
+async def test_put_back_boundary(dut):
+    """Host launches at every cycle of the opening of a background load that is not kept: a load
+    that offered no column by the second cycle after the host launch is put back, one that did is
+    cancelled after the core took the offered column. Nothing of a load put back reaches the
+    core, not even a column 0 picked in the cycle in which the put-back begins."""
+    bench = await bench_for(dut, "put_back_boundary")
+    job = 60
+    seen = set()
+    for offset in range(3, 16):
+        background, host = await host_at_offset(bench, job, offset, False, False)
+        job += 2
+        if background.put_backs:
+            seen.add("put back")
+            expect_put_back(bench, background, host)
+        else:
+            seen.add("cancelled")
+            if background.returned_at is None or background.cancelled_at is None or \
+                    background.columns == 0:
+                bench.error(f"{background}, opened, was not cancelled after a column")
+    if seen != {"put back", "cancelled"}:
+        bench.error(f"outcomes {sorted(seen)}, expected both a put-back and a cancel")
+    bench.check()
+
+
+async def put_back_at_column_0(bench, job, host_job, kept):
+    """A background soft attempt of the production profile on core 0 context 0, held at column 0
+    by the core, meets a host launch on core 1 and is put back; the core is released once the host
+    load ended, and the background load completes."""
+    bench.hold_core(0, False)
+    background = bench.launch(job, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+    await bench.cycles(60)
+    if not background.started or background.offered_at is not None:
+        bench.error(f"{background} did not wait at column 0")
+    host = bench.launch(host_job, 1, 0, host=True, three_sense=True, profile=0, bank=0)
+    await bench.wait_load(host, LOAD_LIMIT)
+    await bench.cycles(30)
+    if background.finished:
+        bench.error(f"{background} ended while its core held load_ready low")
+    if not bench.sample("pending") & 1:
+        bench.error(f"pending low for {background}, put back")
+    bench.hold_core(0, None)
+    await bench.wait_load(background, LOAD_LIMIT)
+    await bench.cycles(4)
+    if background.kept != kept:
+        bench.error(f"{background}: kept {background.kept}, expected {kept}")
+    expect_put_back(bench, background, host)
+    if host.done_at is not None and host.load_cycles > bound(host) + CANCEL_CYCLES:
+        bench.error(f"{host} took {host.load_cycles} cycles behind a put-back")
+    if len(background.spans) != 2:
+        bench.error(f"{background} started {len(background.spans)} times, expected two")
+    return background
+
+
+@cocotb.test()
+async def test_put_back_held_at_column_0(dut):
+    """A background load whose core holds load_ready low at column 0 is put back for a host launch
+    and completes later. A put-back load then dropped while queued leaves its mark clear, so its
+    next load is cancelled for a host launch."""
+    bench = await bench_for(dut, "put_back_column_0")
+    await put_back_at_column_0(bench, 30, 31, False)
+
+    bench.hold_core(0, False)
+    dropped = bench.launch(32, 0, 1, host=False, three_sense=True, profile=0, bank=0)
+    await bench.cycles(40)
+    host = bench.launch(33, 1, 0, host=True, three_sense=True, profile=0, bank=0)
+    await bench.wait_until(lambda: host.first_beat_at is not None, 500, "the host load")
+    bench.cancel(0, 1)
+    await bench.wait_load(dropped, 200)
+    await bench.wait_load(host, LOAD_LIMIT)
+    bench.hold_core(0, None)
+    if dropped.returned_at is None or dropped.put_backs != 1 or dropped.started is False:
+        bench.error(f"{dropped} was not put back and then dropped")
+    if 32 in bench.marks:
+        bench.error("the model marked a job dropped while queued")
+    await bench.cycles(4)
+    await cancelled_for_host(bench, 32, 0, 1, 34, (1, 1))
+    if len(bench.cancels) != 1:
+        bench.error(f"cancel pulses {bench.cancels}, expected one")
+    bench.check()
+
+
+@cocotb.test()
+async def test_put_back_kept_held_at_column_0(dut):
+    """A kept background load held at column 0 is put back for a host launch, stays kept, and a
+    host launch after it opened waits for it."""
+    bench = await bench_for(dut, "put_back_kept_column_0")
+    await mark_job(bench, 40, 0, 0)
+    background = await put_back_at_column_0(bench, 40, 41, True)
+    if 40 in bench.marks:
+        bench.error("the finished load left its mark in the model")
+
+    await mark_job(bench, 42, 0, 0)
+    again = bench.launch(42, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+    bench.hold_core(0, False)
+    await bench.cycles(40)
+    first = bench.launch(43, 1, 0, host=True, profile=0, bank=0)
+    await bench.wait_load(first, LOAD_LIMIT)
+    bench.hold_core(0, None)
+    await bench.wait_until(lambda: again.columns >= 20, 2000, "20 columns after the put-back")
+    second = bench.launch(44, 1, 1, host=True, profile=0, bank=0)
+    await bench.wait_load(again, LOAD_LIMIT)
+    await bench.wait_load(second, LOAD_LIMIT)
+    await bench.cycles(4)
+    if again.put_backs != 1:
+        bench.error(f"{again} was put back {again.put_backs} times, expected once")
+    expect_kept(bench, again, second)
+    if len(bench.cancels) != 2 or background.returned_at is not None:
+        bench.error(f"cancel pulses {bench.cancels}, expected those of the two cancel requests")
+    bench.check()
+
+
+@cocotb.test()
+async def test_cancel_request_during_put_back(dut):
+    """A cancel request for a load being put back returns it without a cancel pulse and marks its
+    job; one for the host launch drops that launch, and the load put back starts again."""
+    bench = await bench_for(dut, "cancel_during_put_back")
+    bench.hold_reads(False)
+    background = bench.launch(50, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+    await bench.cycles(5)
+    host = bench.launch(51, 1, 0, host=True, profile=0, bank=0)
+    await bench.cycles(5)
+    bench.cancel(0, 0)
+    await bench.cycles(5)
+    bench.hold_reads(None)
+    await bench.wait_load(background, 100)
+    await bench.wait_load(host, LOAD_LIMIT)
+    if background.put_backs != 1 or background.returned_at is None or background.columns:
+        bench.error(f"{background} was not returned from its put-back")
+    if 50 not in bench.marks:
+        bench.error("the model did not mark a job returned from the engine")
+    await bench.cycles(4)
+
+    # the mark was set, so the next load is kept
+    kept = bench.launch(50, 0, 0, host=False, three_sense=True, profile=0, bank=0)
+    await bench.wait_until(lambda: kept.columns >= 20, 2000, "20 columns of the kept load")
+    waiting = bench.launch(52, 1, 0, host=True, profile=0, bank=0)
+    await bench.wait_load(kept, LOAD_LIMIT)
+    await bench.wait_load(waiting, LOAD_LIMIT)
+    expect_kept(bench, kept, waiting)
+
+    bench.hold_reads(False)
+    restarted = bench.launch(53, 0, 1, host=False, profile=0, bank=0)
+    await bench.cycles(5)
+    dropped = bench.launch(54, 1, 1, host=True, profile=0, bank=0)
+    await bench.cycles(5)
+    bench.cancel(1, 1)
+    await bench.wait_load(dropped, 100)
+    await bench.cycles(5)
+    bench.hold_reads(None)
+    await bench.wait_load(restarted, LOAD_LIMIT)
+    await bench.cycles(4)
+    if restarted.put_backs != 1 or restarted.done_at is None or restarted.returned_at is not None:
+        bench.error(f"{restarted} was not put back and completed")
+    if dropped.returned_at is None or dropped.started:
+        bench.error(f"{dropped} was not dropped while queued")
+    if bench.cancels:
+        bench.error(f"cancel pulses {bench.cancels}, expected none")
+    bench.check()
+
+
+@cocotb.test()
+async def test_column_0_held_when_host_arrives(dut):
+    """A column 0 already offered when a host launch arrives opens the load: one not kept is
+    cancelled once the core takes that column, with a pulse and a return, and a kept one goes on
+    while the host launch waits."""
+    bench = await bench_for(dut, "column_0_held")
+    for job, kept in ((60, False), (62, True)):
+        if kept:
+            await mark_job(bench, job, 0, 0)
+        bench.hold_at_first_column(0)
         background = bench.launch(job, 0, 0, host=False, three_sense=True, profile=0, bank=0)
-        host = bench.launch(job + 1, 1, 0, host=True, three_sense=host_three, profile=0, bank=0)
+        await bench.wait_until(lambda: background.offered_at is not None, 500, "column 0 offered")
+        host = bench.launch(job + 1, 1, 0, host=True, profile=0, bank=0)
+        await bench.cycles(40)
+        if background.finished or host.first_beat_at is not None:
+            bench.error(f"{background} or {host} went on while column 0 waited")
+        bench.hold_core(0, None)
         await bench.wait_load(background, LOAD_LIMIT)
         await bench.wait_load(host, LOAD_LIMIT)
         await bench.cycles(4)
-        expect_kept(bench, background, host)
-        if host.done_at is None or background.done_at is None:
-            continue
-        if host.launched_at != background.launched_at + 1:
-            bench.error("the host launch did not follow the background launch by one cycle")
-        rest = background.launched_at + bound(background) - host.launched_at
-        bench.info(f"{host} behind a kept {background}: {host.load_cycles} cycles, the kept "
-                   f"load ended {background.done_at - host.launched_at} cycles after the launch")
-        if host.load_cycles > rest + bound(host):
-            bench.error(f"{host} took {host.load_cycles} cycles, bound {rest + bound(host)}")
+        if background.put_backs:
+            bench.error(f"{background}, opened, was put back")
+        if kept:
+            expect_kept(bench, background, host)
+        elif background.returned_at is None or background.columns != 1 or \
+                background.cancelled_at is None:
+            bench.error(f"{background} took {background.columns} columns, expected one, a "
+                        f"cancel pulse and a return")
     bench.check()
 
 
@@ -386,6 +625,10 @@ async def test_random_relaunch(dut):
                                LOAD_LIMIT, "a free context")
         live = {load.job for load in bench.loads if not load.finished}
         job = rng.choice([job for job in jobs if job not in live])
+        # a marked job goes again more often than chance, so kept loads meet host launches
+        marked = [job for job in bench.marks if job not in live]
+        if marked and rng.random() < 0.5:
+            job = rng.choice(sorted(marked))
         host, (profile, bank) = jobs[job]
         key = rng.choice([key for key in bench.contexts if bench.free_context(key)])
         load = bench.launch(job, key[0], key[1], host=host, three_sense=rng.random() < 0.5,
@@ -399,11 +642,14 @@ async def test_random_relaunch(dut):
     done = sum(load.done_at is not None for load in bench.loads)
     kept = [load for load in bench.loads if load.kept]
     passed = [load for load in kept if load.host_behind]
+    put_back = [load for load in bench.loads if load.put_backs]
     bench.info(f"{done} loads completed, {len(bench.returns)} returned, {len(kept)} kept, "
-               f"{len(passed)} of them with a host launch behind, "
+               f"{len(passed)} of them with a host launch behind, {len(put_back)} put back, "
                f"{len(bench.cancels)} cancel pulses")
     if not passed:
         bench.error("no kept load met a host launch")
+    if not put_back:
+        bench.error("no load was put back")
     bench.check()
 
 
