@@ -91,7 +91,12 @@ free.
    * - L + 8
      - column 0 offered to the core from the output register (stage B)
 
-A soft attempt offers its first column in L + 10, once the third sensing of word 0 is in. Both
+A soft attempt offers its first column in L + 10, once the third sensing of word 0 is in.
+
+Column 0 is picked only in a cycle in which ``load_ready`` of the load's core is high. The soft
+core's ready flop answers for ``load_ctx`` whether or not a column is offered, so a context that
+cannot open a load yet, because its cache has a fill outstanding, is offered nothing and the load
+waits with its words buffered. The later columns are picked whatever ``load_ready`` shows. Both
 stages hold their data while the next one is full, so ``load_ready`` may stay low for any number of
 cycles without loss. ``load_valid`` of each core leaves a flop of stage B. ``load_ready`` reaches the
 word-buffer pops in the same cycle.
@@ -120,13 +125,16 @@ to its last, and a soft attempt at Z = 256 takes one sense-buffer word per cycle
      - 159
      - 161
 
-A host load that must first cancel a streaming background load takes up to 6 more cycles: 165 and
-242 cycles were measured on the production profile. A host load that finds a host load or a kept
-background load streaming waits for it to end. Behind a kept soft attempt of the production profile
-whose launch came one cycle earlier, a host load takes 235 cycles more than alone, 394 cycles for
-one sensing and 471 for the soft attempt. A cycle in which a read waits for its bank, because ingest or
-another reader has it, delays a soft attempt at Z = 256 by that cycle. A one-sense load at Z = 256
-reads one word per two columns, so its buffer absorbs such waits.
+A host load that must first cancel or put back a background load takes up to 6 more cycles: 165 and
+242 cycles were measured on the production profile. A host load that finds a host load streaming
+waits for it to end, and one that finds an opened kept background load waits for the rest of that
+load. The rest of one opened background load is thus the longest that a host load waits behind
+background work. It is longest when the host launch is taken in the cycle in which the kept load
+picks column 0: behind a kept soft attempt of the production profile a host load then takes 228
+cycles more than alone, 387 cycles for one sensing and 464 for the soft attempt. A cycle in which a
+read waits for its bank, because ingest or another reader has it, delays a soft attempt at Z = 256
+by that cycle. A one-sense load at Z = 256 reads one word per two columns, so its buffer absorbs
+such waits.
 
 Combining loads
 ---------------
@@ -151,28 +159,34 @@ than a one-sense load, because its accumulator reads are issued on the timing of
 Cancels and returns
 -------------------
 
-A background load that is not kept is cancelled when a host launch is queued while it streams, at
-any point before the core takes its last column. The scheduler's ``cancel_req_valid`` with
-``cancel_req_core`` and ``cancel_req_ctx`` drops a queued launch of that context or cancels its
-load, kept or not. A request for a context that holds no launch, or whose launch is already being
-cancelled or returned, is ignored, so repeated requests are harmless.
+A load is opened from the cycle after its column 0 is picked (section Pipeline) in a cycle in which
+no cancel begins. The column is offered two cycles after the pick, so a host launch taken in cycle
+H finds the load opened exactly when the load offered a column in H + 2 or earlier. When a host
+launch is queued while a background load runs, the generator acts on that load as follows.
 
-The generator holds a mark for every job id, and every mark is clear after reset. The mark of a job
-is set when a background load of it ends cancelled, for a host launch or by a cancel request, and
-cleared when the core takes the last column of a load of it, host or background. A load starts in
-the cycle before its first read is offered, so a launch dropped while queued started no load and
-leaves the mark as it is. The mark is set before the job is returned. A launch takes the mark of
-its job when it arrives, and the load of a background launch that found the mark set is kept. A
-job is thus cancelled for a host launch at most once between two finished loads of it. A mark
-outlives a job that ends without finishing a load, such as an aborted or a drained one, so the next
-job of that id keeps its first background load. This is harmless, because a kept load delays a host
-load by at most the rest of one load, which the start bound of the soft pool allows.
+.. list-table::
+   :header-rows: 1
 
-A cancelled load stops offering reads and columns. A read or a column already offered stays offered
-until it is taken, because the sense buffer and the soft core both rely on a held request. Data of
-the cancelled load that is still in flight is drained from the word buffers. If the column that the
-core takes after the cancel is the last one, the load has completed and nothing is cancelled. Once
-nothing of the load is in flight, buffered or offered, the generator pulses
+   * - Background load
+     - Action
+   * - not opened, kept or not
+     - put back in the queue
+   * - opened, not kept
+     - cancelled and returned, at any point before the core takes its last column
+   * - opened and kept
+     - none, the host load waits for it to end
+
+The scheduler's ``cancel_req_valid`` with ``cancel_req_core`` and ``cancel_req_ctx`` drops a queued
+launch of that context or cancels its load, kept or not and opened or not. A request for a context
+that holds no launch, or whose launch is already being cancelled or returned, is ignored, so
+repeated requests are harmless.
+
+A cancelled load stops offering reads and columns, and so does a load being put back. A read or a
+column already offered stays offered until it is taken, because the sense buffer and the soft core
+both rely on a held request. Data of the load that is still in flight is drained from the word
+buffers, and a column 0 picked in the cycle in which the cancel begins is discarded with them. If
+the column that the core takes after the cancel is the last one, the load has completed and nothing
+is cancelled. Once nothing of the load is in flight, buffered or offered, the generator pulses
 ``cancel_valid[core]`` with ``cancel_ctx`` for one cycle, if the core took at least one column, and
 the next load can start in the cycle of the pulse. A core that took no column has nothing to
 invalidate and gets no pulse. A dropped queued launch gets no pulse either.
@@ -182,9 +196,33 @@ return is offered no earlier than the cycle after the cancel pulse, so the core 
 context before the job table sees the job again. Returns leave one at a time through an output
 register, lowest core and context first.
 
+A put-back drains the load as a cancel does, and in the cycle in which the drain ends the entry
+becomes queued again with its launch, its arrival order and its kept flag. No cancel pulse and no
+return are sent, and ``pending`` stays high. The next load starts in the following cycle by the
+host-first, oldest-first choice, so the load put back starts again from its first read once no host
+launch is queued and no older background launch waits. A load can be put back any number of times.
+A cancel request for the context that comes while the load runs, up to the cycle in which the drain
+ends, makes it a cancelled load instead, which is returned without a pulse. A request in a later
+cycle finds the launch queued and drops it. A host launch that is dropped in the cycle after its
+handshake acts on no background load. With every read accepted when offered and returned after
+three cycles, a host load behind a put-back starts at most 6 cycles later than it would alone.
+
+The generator holds a mark for every job id, and every mark is clear after reset. The mark of a job
+is set when a background load of it ends cancelled and returned, for a host launch or by a cancel
+request, and cleared when the core takes the last column of a load of it, host or background. A load
+starts in the cycle before its first read is offered, so a launch dropped while queued started no
+load and leaves the mark as it is, and so does a put-back. The mark is set before the job is
+returned. A launch takes the mark of its job when it arrives, and the load of a background launch
+that found the mark set is kept. A host launch can only put back a kept load, so a job is cancelled
+for a host launch at most once between two finished loads of it. A mark outlives a job that ends
+without finishing a load, such as an aborted or a drained one, so the next job of that id keeps its
+first background load. This is harmless, because a kept load delays a host load by at most the rest
+of one opened load (section Load times).
+
 ``pending[c][k]`` is high from the cycle after the launch handshake until the entry is empty again:
 it falls in the cycle after the core takes the last column, or in the cycle after the return
-handshake. The context therefore stays reserved until its job is back in the table.
+handshake, and a put-back leaves it high. The context therefore stays reserved until its job is
+back in the table.
 
 Ports
 -----
@@ -253,10 +291,13 @@ request, every offered column and the return hold while they wait, that read dat
 read in flight and finds room in its buffer, that ``pending`` follows the entries, that the credit count equals the words in
 flight and buffered and never exceeds the buffer space, that at most one entry is loading, that
 columns come in order with ``load_last`` on column nb − 1, and that a cancelled context gets no
-column until its next launch. For the marks they check that a kept load is cancelled only after a
-cancel request for it, that a mark is set by a cancelled background load, cleared by a finished
-load and changed by nothing else, that a launch takes the mark of its job, and that no launch of a
-job arrives in the cycle in which a load of that job ends.
+column until its next launch. A load cancelled before it opened must offer no column, and a
+cancel must end with the core having taken a column exactly when the load was opened. A put-back
+must be of a background load, leave its entry queued and every mark unchanged. For the marks they
+check that a kept load is cancelled and returned only after a cancel request for it, that a mark is
+set by a background load that ends cancelled and returned, cleared by a finished load and changed
+by nothing else, that a launch takes the mark of its job, and that no launch of a job arrives in the
+cycle in which a load of that job ends.
 
 Implementation
 --------------
@@ -277,5 +318,7 @@ requests, models the sense-buffer port with its three-cycle latency, random wait
 and random extra cycles of latency in read order, and both cores' ``load_ready`` with random stalls
 and long holds at column 0. It checks every column against a
 mapping written in Python from the rules above, every descriptor, the hold rules, the cancel and
-return order, host-first order, the marks and the kept loads, ``pending`` in every cycle and the
-load times of the table. It runs with the default simulator and with Verilator.
+return order, host-first order, the marks and the kept loads, the put-back of a load that offered
+no column by the second cycle after a host launch, ``pending`` in every cycle and the load times of
+the table. Directed tests hold a core's ``load_ready`` low at column 0 while host launches arrive,
+send cancel requests during a put-back and take host launches at every cycle of a load's opening. It runs with the default simulator and with Verilator.

@@ -388,6 +388,7 @@ async def test_host_behind_kept_load(dut):
     job = 0
     for host_three in (False, True):
         longest = None
+        put_back_longest = 0
         seen = set()
         for offset in range(3, 16):
             background, host = await host_at_offset(bench, job, offset, True, host_three)
@@ -399,6 +400,7 @@ async def test_host_behind_kept_load(dut):
                 seen.add("put back")
                 expect_put_back(bench, background, host)
                 limit = bound(host) + CANCEL_CYCLES
+                put_back_longest = max(put_back_longest, host.load_cycles)
             else:
                 seen.add("kept")
                 expect_kept(bench, background, host)
@@ -413,7 +415,8 @@ async def test_host_behind_kept_load(dut):
         if longest is not None:
             bench.info(f"{'three' if host_three else 'one'}-sense host load behind a kept soft "
                        f"attempt: longest {longest[0]} cycles, host launch {longest[1]} cycles "
-                       f"after the background launch")
+                       f"after the background launch; {put_back_longest} cycles at most behind a "
+                       f"put-back")
     bench.check()
 
 
