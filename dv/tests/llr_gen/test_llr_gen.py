@@ -409,7 +409,7 @@ async def test_host_behind_kept_load(dut):
                 bench.error(f"{host} at offset {offset} took {host.load_cycles} cycles, "
                             f"bound {limit}")
             if longest is None or host.load_cycles > longest[0]:
-                longest = (host.load_cycles, offset)
+                longest = (host.load_cycles, host.launched_at - background.launched_at)
         if seen != {"put back", "kept"}:
             bench.error(f"outcomes {sorted(seen)}, expected both a put-back and a kept load")
         if longest is not None:
