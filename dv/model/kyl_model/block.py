@@ -545,6 +545,8 @@ class BlockModel:
                      if spec[2] is not None}
         self.tables = [Table(t) for t in range(NUM_TABLES)]
         self.jobs = {}
+        # packets of failed reads still outstanding after their job completed, by request
+        self.late_packets = {}
         self.counters = {name: [0, 0] for name in self.counter_names.values()}
         self.irq_cpl_count = 0
         self.ring_tail = 0
@@ -770,6 +772,9 @@ class BlockModel:
         if address == REG_SLOT_STATUS:
             held = sum(len(job.slots) for job in self.jobs.values())
             background = sum(len(job.slots) for job in self.jobs.values() if not job.host)
+            # a slot stays held until the packet into it ends
+            held += len(self.late_packets)
+            background += sum(not job.host for job, _ in self.late_packets.values())
             return Value((NUM_SLOTS - held) | (background << 16)), None
         if address == REG_RING_TAIL:
             return Value(self.ring_tail & 0x1FFFF), None
@@ -910,13 +915,18 @@ class BlockModel:
 
     def packet_done(self, job, request, bits, read_error=False, cycle=None):
         """One packet of the job's current read ended. Returns the step record once the whole read
-        is in, else None."""
+        is in or has failed, else None."""
         record = job.steps[-1]
         record.sensings[request["sense_idx"]] = bits
         if read_error:
             # the counter counts failed packets, three of them at most for a soft attempt
             record.failed_packets += 1
             self.count("read_errors")
+        if record.read_error:
+            return None
+        if read_error:
+            # the read ends at its first failed packet, whatever packets of it are outstanding
+            return self.read_done(job, read_error=True, cycle=cycle, counted=True)
         if self.read_cut(job, record):
             return self.read_done(job, read_error=record.failed_packets > 0, cycle=cycle,
                                   counted=True)
@@ -1169,8 +1179,9 @@ class BlockModel:
 
     def abort(self, job):
         """ABORT of a live job. A read still outstanding ends the job when its requested packets
-        end; a job whose read is in completes aborted at its next boundary, or with the status its running
-        decode decides."""
+        end; a read that waits for its slot requests nothing, so the job completes aborted at once;
+        a job whose read is in completes aborted at its next boundary, or with the status its
+        running decode decides."""
         job.abort_requested = True
         if job.steps and job.steps[-1].read_in_cycle is None:
             record = job.steps[-1]
@@ -1271,6 +1282,20 @@ class BlockModel:
             self.count("uncorrectable", 0, 1)
         self.note_completion_entered()
         self.jobs.pop(job.id, None)
+        record = job.steps[-1] if job.steps else None
+        if record is not None and record.read_error:
+            for request in record.requests:
+                if request["sense_idx"] not in record.sensings:
+                    self.late_packets[id(request)] = (job, request)
+
+    def late_packet_done(self, request, read_error=False):
+        """A packet that ended after the completion of its job, whose read had failed. Returns
+        False for the packet of any other request."""
+        if self.late_packets.pop(id(request), None) is None:
+            return False
+        if read_error:
+            self.count("read_errors")
+        return True
 
     def compare(self, job, record):
         """Field names of a completion record that the model does not accept."""

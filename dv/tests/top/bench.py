@@ -739,6 +739,8 @@ class Bench:
     def packet_end(self, packet, cycle):
         request = packet.request
         self.open_slots.pop(request["slot"], None)
+        if self.model.late_packet_done(request, read_error=packet.read_error):
+            return
         job = self.model.jobs.get(request["job"])
         if job is None or not job.steps or not any(r is request for r in job.steps[-1].requests):
             self.error(f"packet end for job {request['job']} that the model does not expect")
