@@ -110,8 +110,9 @@ async def test_ring_error_beside_long_outputs(dut):
 
 @cocotb.test()
 async def test_soft_attempt_read_error_with_sensings_open(dut):
-    """A failed sensing of the soft attempt while its other two packets are held: the read is
-    done, and the job completes with a read error, only once the held packets end."""
+    """A failed sensing of the soft attempt while its other two packets are held: the job
+    completes with a read error at once, and the slots of the held packets stay out of the free
+    count until those packets end."""
     bench = Bench(dut, seed=614, max_cycles=200_000)
     await bench.start()
     if not bench.soft_cores:
@@ -128,8 +129,8 @@ async def test_soft_attempt_read_error_with_sensings_open(dut):
     await bench.wait_for(lambda: len(bench.seq_model.requests) == 3, 20_000,
                          "the three sensings of job 5")
     await bench.cycles(2000)
-    if bench.completions:
-        bench.error("job 5 completed while two of its sensings were still held")
+    if not bench.completions:
+        bench.error("job 5 had not completed 2,000 cycles after its failed sensing")
     await bench.read(block.REG_SLOT_STATUS)
     bench.seq_model.fault_for = lambda request: []
     bench.seq_model.release()
