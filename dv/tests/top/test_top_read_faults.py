@@ -182,13 +182,15 @@ async def waiting_reads(dut, seed, waiting, aborted_ids, again=None):
         bench.on_completion.append(resubmit)
     aborted = [subs[job] for job in aborted_ids]
     await abort_waiting(bench, stand, aborted)
-    if again is not None:
-        await bench.wait_for(lambda: renewed and "record" in renewed[0], 100,
-                             f"job {aborted_ids[0]} to be admitted again")
-        bench.cover["aborted waiting read's id admitted again"] += 1
     await bench.cycles(200)
+    if again is not None and not (renewed and "record" in renewed[0]):
+        bench.error(f"job {aborted_ids[0]} was not admitted again before the held packets were "
+                    f"released")
 
     stand.release_holders()
+    if again is not None:
+        await bench.wait_for(lambda: renewed and "record" in renewed[0], 20_000,
+                             f"job {aborted_ids[0]} to be admitted again")
     served = [sub for job, sub in subs.items() if job not in aborted_ids] + renewed
     await bench.wait_subs(served, 20_000)
     # host reads first, then background reads, each class in order of admission
