@@ -351,6 +351,33 @@ Tests
      - every class mask host only, a background job aborted 65,836 cycles after its read's last
        beat, and a host job whose write responses are held as long
      - wait and execution parts that carry into the high halves of the totals
+   * - ``test_abort_first_read_waiting``, ``test_abort_read_behind_others``,
+       ``test_abort_background_read_waiting``, ``test_abort_first_reread_waiting``
+     - every slot held by 64 host reads whose packets the sequencer keeps back; host and
+       background jobs wait for a slot with their first read or, submitted at steps 1 to 3, their
+       first re-read; 200 cycles later a job at the head of its queue or behind others is aborted
+     - a read that waits for its slot requests nothing once its job is aborted, and the job
+       completes aborted with no decode within 40 cycles of the ``ABORT`` write; the other reads
+       are served once each, host first and each class in order of request
+   * - ``test_abort_then_same_id_background``, ``test_abort_then_same_id_host``
+     - the same, with the aborted id submitted again in the cycle after its completion is seen, as
+       a background or a host job
+     - the new job is served once, in the order of its class
+   * - ``test_abort_gathering_without_slot``
+     - a host soft attempt aborted while it waits for its first slot, a host read behind it
+     - the same rule for a gathering request, which the design met before the others
+   * - ``test_last_slot_sensing_failed``, ``test_last_slot_sensing_short``,
+       ``test_last_slot_sensing_long``
+     - 63 slots held; sensing 0 of a host soft attempt in the last slot has ``read_fail`` on its
+       first beat, is one beat short or one beat long, with three host reads queued behind it
+     - completion with a read error within 40 cycles of the failed packet, no further sensing,
+       the slot to the first host read and the next freed slots to the other two
+   * - ``test_failed_sensing_0``, ``test_failed_sensing_1``, ``test_failed_sensing_2``,
+       ``test_short_sensing_1``
+     - 61 slots held; one sensing of a host soft attempt fails at once and the other two return
+       1,500 cycles later
+     - the same completion, each slot free within 40 cycles of the end of the packet into it, and
+       host reads in those slots that decode their own data
 
 The soft-pool findings are covered by the soft-pool sections below: R8 also by
 ``test_soft_host_burst_at_limit``, S1 by ``test_soft_quota_gathering``, and R5 and S5 by the

@@ -20,6 +20,8 @@ READ_ERROR_LIMIT = 40
 GRANT_LIMIT = 40
 # the slow sensings of a failed soft attempt return this long after its failed packet
 SLOW_SENSINGS = 1_500
+# cycles in which three host reads of the tiny code complete one after another through one slot
+HOSTS_LIMIT = 1_000
 
 
 class Stand:
@@ -262,34 +264,36 @@ async def test_abort_gathering_without_slot(dut):
     await waiting_reads(dut, 1507, waiting, [100])
 
 
-async def last_slot_failure(dut, seed, fault):
-    """Sixty-three host jobs hold 63 slots. A host soft attempt takes the last slot and requests
-    sensing 0, which returns with the given fault after three host reads were queued behind it.
-    The attempt must complete with a read error within READ_ERROR_LIMIT of that packet, sense no
-    more, and free its slot for the first queued host read; 200 cycles later the held packets are
-    released and the other two host reads take the next slots."""
+async def gathering_failure(dut, seed, fault, free=1, sense=0):
+    """Host jobs hold all slots but free. A host soft attempt takes the free slots and requests
+    their sensings, and sensing sense returns with the given fault after three host reads were
+    queued behind it, while the others are held. The attempt must complete with a read error
+    within READ_ERROR_LIMIT of that packet and sense no more. The queued host reads then take its
+    freed slot one after another, 200 cycles later the attempt's held sensings are released, and
+    200 cycles after that the other held packets."""
     tiny = codes.get_profile("tiny")
     mid = codes.get_profile("mid")
     bench, stand = await start(dut, seed, {0: tiny, 1: mid})
     keep_record(bench)
-    await stand.hold_slots(tiny, 63)
+    await stand.hold_slots(tiny, 64 - free)
 
-    stand.faults[100] = lambda request: [fault, Fault("hold")]
+    stand.faults[100] = lambda request: [fault, Fault("hold")] if request["sense_idx"] == sense \
+        else [Fault("hold")]
     attempt = bench.submit(100, bench.new_page(mid), profile=1, start_step=16)
     await bench.wait_for(lambda: len(bench.seq_model.held) == 64, 2_000,
-                         "sensing 0 of the soft attempt")
+                         f"the {free} sensings of the soft attempt")
     hosts = [bench.submit(job, bench.new_page(tiny, rber=0.002)) for job in (101, 102, 103)]
     await bench.wait_for(lambda: all("record" in sub for sub in hosts), 2_000,
                          "the host reads to be admitted")
     await bench.cycles(100)
-    sensings = stand.requests_for_id(100)
-    if [r["sense_idx"] for r in sensings] != [0]:
-        bench.error(f"the soft attempt sensed {[r['sense_idx'] for r in sensings]} with one slot "
-                    f"free, expected sensing 0 alone")
-    bench.seq_model.release(lambda packet: packet.request["job"] == 100)
-    await bench.wait_for(lambda: stand.end_of(sensings[0]) is not None, 1_000,
+    sensings = {r["sense_idx"]: r for r in stand.requests_for_id(100)}
+    if sorted(sensings) != list(range(free)):
+        bench.error(f"the soft attempt sensed {sorted(sensings)} with {free} slots free")
+        raise AssertionError("\n".join(bench.errors))
+    bench.seq_model.release(lambda packet: packet.request is sensings[sense])
+    await bench.wait_for(lambda: stand.end_of(sensings[sense]) is not None, 1_000,
                          "the failed packet to end")
-    failed = stand.end_of(sensings[0])
+    failed = stand.end_of(sensings[sense])
     await bench.wait_for(lambda: attempt.get("completed") or
                          bench.cycle - failed > READ_ERROR_LIMIT, READ_ERROR_LIMIT + 10,
                          "the soft attempt")
@@ -306,45 +310,57 @@ async def last_slot_failure(dut, seed, fault):
     await bench.wait_for(lambda: stand.requests_of(hosts[0]["record"]) or
                          bench.cycle - failed > GRANT_LIMIT, GRANT_LIMIT + 10,
                          "the first host read")
-    if not stand.requests_of(hosts[0]["record"]):
+    first = stand.requests_of(hosts[0]["record"])
+    if not first:
         bench.error(f"job 101 had no slot {GRANT_LIMIT} cycles after the failed packet of the "
                     f"soft attempt ended")
+    elif first[0]["slot"] != sensings[sense]["slot"]:
+        bench.error(f"job 101 read into slot {first[0]['slot']}, expected slot "
+                    f"{sensings[sense]['slot']} of the failed sensing")
+
+    # the host reads are not held, so they take the freed slot one after another
+    await bench.wait_for(lambda: all(sub.get("completed") for sub in hosts) or
+                         bench.cycle - failed > HOSTS_LIMIT, HOSTS_LIMIT + 10, "the host reads")
+    waiting = [sub["job"] for sub in hosts if not sub.get("completed")]
+    if waiting:
+        bench.error(f"jobs {waiting} had not completed {HOSTS_LIMIT} cycles after the failed "
+                    f"packet of the soft attempt, with its slot free")
+    await bench.cycles(200)
+    stand.faults.clear()
+    bench.seq_model.release(lambda packet: packet.request["job"] == 100)
     await bench.cycles(200)
 
-    released = bench.cycle
     stand.release_holders()
     await bench.wait_subs(hosts, 20_000)
     later = [r for r in stand.requests_for_id(100) if r["cycle"] >= failed]
     if later:
         bench.error(f"the soft attempt requested sensings {[r['sense_idx'] for r in later]} after "
                     f"its failed packet")
-    granted = sorted((r["cycle"], r["job"]) for r in bench.seq_model.requests
-                     if r["cycle"] >= released and r["job"] >= 64)
-    if [job for _, job in granted[:2]] != [102, 103]:
-        bench.error(f"after the release the first reads went to jobs "
-                    f"{[job for _, job in granted[:4]]}, expected 102 and 103")
+    granted = [job for _, job in sorted((r["cycle"], r["job"]) for r in bench.seq_model.requests
+                                        if r["job"] >= 64)]
+    if granted != [100] * free + [101, 102, 103]:
+        bench.error(f"reads granted to jobs {granted} after the held ones, expected the soft "
+                    f"attempt's {free} sensings, then 101, 102 and 103")
     bench.cover["soft attempt failed while gathering"] += 1
-    stand.faults.clear()
-    bench.seq_model.release()
     await bench.finish()
 
 
 @cocotb.test()
 async def test_last_slot_sensing_failed(dut):
     """Sensing 0 of a soft attempt in the last slot returns with read_fail on its first beat."""
-    await last_slot_failure(dut, 1511, Fault("fail", 0))
+    await gathering_failure(dut, 1511, Fault("fail", 0))
 
 
 @cocotb.test()
 async def test_last_slot_sensing_short(dut):
     """Sensing 0 of a soft attempt in the last slot returns one beat short."""
-    await last_slot_failure(dut, 1512, Fault("short", 1))
+    await gathering_failure(dut, 1512, Fault("short", 1))
 
 
 @cocotb.test()
 async def test_last_slot_sensing_long(dut):
     """Sensing 0 of a soft attempt in the last slot returns one beat long."""
-    await last_slot_failure(dut, 1513, Fault("long", 1))
+    await gathering_failure(dut, 1513, Fault("long", 1))
 
 
 async def failed_sensing(dut, seed, sense, fault):
@@ -441,3 +457,10 @@ async def test_short_sensing_1(dut):
     """Sensing 1 of a soft attempt returns one beat short at once, the others 1,500 cycles
     later."""
     await failed_sensing(dut, 1524, 1, Fault("short", 1))
+
+
+@cocotb.test()
+async def test_two_slots_sensing_failed(dut):
+    """A soft attempt holds two slots and waits for its third; sensing 1 fails while sensing 0 is
+    held, and the attempt must neither gather the third slot nor request sensing 2."""
+    await gathering_failure(dut, 1514, Fault("fail", 0), free=2, sense=1)
