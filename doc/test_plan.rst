@@ -367,11 +367,12 @@ Tests
      - a host soft attempt aborted while it waits for its first slot, a host read behind it
      - the same rule for a gathering request, which the design met before the others
    * - ``test_last_slot_sensing_failed``, ``test_last_slot_sensing_short``,
-       ``test_last_slot_sensing_long``
+       ``test_last_slot_sensing_long``, ``test_two_slots_sensing_failed``
      - 63 slots held; sensing 0 of a host soft attempt in the last slot has ``read_fail`` on its
-       first beat, is one beat short or one beat long, with three host reads queued behind it
+       first beat, is one beat short or one beat long, with three host reads queued behind it.
+       Or 62 slots held, and sensing 1 fails while sensing 0 is held
      - completion with a read error within 40 cycles of the failed packet, no further sensing,
-       the slot to the first host read and the next freed slots to the other two
+       and the failed sensing's slot serving the three host reads in order
    * - ``test_failed_sensing_0``, ``test_failed_sensing_1``, ``test_failed_sensing_2``,
        ``test_short_sensing_1``
      - 61 slots held; one sensing of a host soft attempt fails at once and the other two return
