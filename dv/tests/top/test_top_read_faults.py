@@ -11,10 +11,12 @@ QUOTA = 64
 RETRY = {1: [5, 6, 7]}
 HOLD_LIMIT = 20_000
 
-# cycles from the ABORT write's completion to the job's completion on the port
-ABORT_LIMIT = 40
-# cycles from the last beat of a failed packet to the job's completion on the port
-READ_ERROR_LIMIT = 40
+# Cycles from the ABORT write's pready to the job's completion on the port, and from the last beat
+# of a failed packet to the completion. With no packet ending, the read is dropped 2 cycles after
+# pready and read_done follows 2 cycles later; after a last beat read_done follows in 4. The job
+# table's four stages and the completion port add 5, and 5 more are left for other events.
+ABORT_LIMIT = 16
+READ_ERROR_LIMIT = 16
 # cycles from the end of the packet into a slot, or from the admission of a job that finds a slot
 # free, to the sense request of the job that waits for that slot
 GRANT_LIMIT = 40
@@ -195,9 +197,18 @@ async def waiting_reads(dut, seed, waiting, aborted_ids, again=None):
                              f"job {aborted_ids[0]} to be admitted again")
     served = [sub for job, sub in subs.items() if job not in aborted_ids] + renewed
     await bench.wait_subs(served, 20_000)
-    # host reads first, then background reads, each class in order of admission
-    order = sorted(served, key=lambda sub: (sub["job_class"] != 0,
-                                            stand.admitted[id(sub["record"])]))
+    # Host reads first, then background reads, each class in order of admission. A read of an id
+    # submitted again in the class of its dropped read, while that read's entry is still queued,
+    # takes over the entry and its place.
+    queued = {sub["job"]: stand.admitted[id(sub["record"])] for sub in aborted}
+
+    def place(sub):
+        admitted = stand.admitted[id(sub["record"])]
+        old = subs.get(sub["job"])
+        if sub in renewed and (old["job_class"] == 0) == (sub["job_class"] == 0):
+            admitted = queued[sub["job"]]
+        return sub["job_class"] != 0, admitted
+    order = sorted(served, key=place)
     check_served(bench, stand, order, aborted, renewed)
     await bench.finish()
 
@@ -249,8 +260,8 @@ async def test_abort_then_same_id_background(dut):
 @cocotb.test()
 async def test_abort_then_same_id_host(dut):
     """A waiting host read is aborted and its id is submitted again at once as a host job; the
-    new job is served once, after the host read queued before it and before the background
-    read."""
+    new job's read takes over the dropped read's entry, which waits behind the head, so it is
+    served once, in the dropped read's place and before the background read."""
     waiting = [(100, dict()), (101, dict()), (102, dict()), (103, dict(job_class=1))]
     await waiting_reads(dut, 1506, waiting, [101], again=dict())
 
@@ -317,6 +328,9 @@ async def gathering_failure(dut, seed, fault, free=1, sense=0):
     elif first[0]["slot"] != sensings[sense]["slot"]:
         bench.error(f"job 101 read into slot {first[0]['slot']}, expected slot "
                     f"{sensings[sense]['slot']} of the failed sensing")
+    else:
+        bench.log.info("job 101 was granted a slot %d cycles after the failed packet ended",
+                       first[0]["cycle"] - failed)
 
     # the host reads are not held, so they take the freed slot one after another
     await bench.wait_for(lambda: all(sub.get("completed") for sub in hosts) or
@@ -367,8 +381,9 @@ async def failed_sensing(dut, seed, sense, fault):
     """Sixty-one host jobs hold 61 slots and a host soft attempt takes the other three. One of
     its sensings returns at once with the given fault, the other two SLOW_SENSINGS cycles after
     it. The attempt must complete with a read error within READ_ERROR_LIMIT of the failed packet.
-    Three host reads submitted then must get its slots as the packets into them end: the first
-    at once, the other two only after the slow packets, and all decode their own data."""
+    Three host reads submitted then, their packets held, must get its slots as the packets into
+    them end: the first at once, the other two only after the slow packets, and all decode their
+    own data once released."""
     tiny = codes.get_profile("tiny")
     mid = codes.get_profile("mid")
     bench, stand = await start(dut, seed, {0: tiny, 1: mid})
@@ -394,6 +409,8 @@ async def failed_sensing(dut, seed, sense, fault):
         bench.log.info("the soft attempt completed %d cycles after its failed packet",
                        attempt["record"].complete_cycle - failed)
 
+    for job in (101, 102, 103):
+        stand.faults[job] = lambda request: [Fault("hold")]
     hosts = [bench.submit(job, bench.new_page(tiny, rber=0.002)) for job in (101, 102, 103)]
     await bench.wait_for(lambda: all("record" in sub for sub in hosts), 2_000,
                          "the host reads to be admitted")
@@ -418,9 +435,14 @@ async def failed_sensing(dut, seed, sense, fault):
     await bench.wait_for(lambda: all(stand.end_of(r) is not None for r in slow), 1_000,
                          "the slow sensings to end")
     ends = sorted(stand.end_of(r) for r in slow)
-    await bench.wait_subs(hosts, 5_000)
+    await bench.wait_for(lambda: all(stand.requests_of(sub["record"]) for sub in hosts) or
+                         bench.cycle - ends[-1] > GRANT_LIMIT, GRANT_LIMIT + 10,
+                         "the host reads to be granted")
     for sub, end in zip(hosts[1:], ends):
         asked = stand.requests_of(sub["record"])
+        if asked:
+            bench.log.info("job %d was granted a slot %d cycles after a slow sensing ended",
+                           sub["job"], asked[0]["cycle"] - end)
         if asked and asked[0]["cycle"] - end > GRANT_LIMIT:
             bench.error(f"job {sub['job']} was granted a slot {asked[0]['cycle'] - end} cycles "
                         f"after a slow sensing ended, more than {GRANT_LIMIT}")
@@ -429,6 +451,9 @@ async def failed_sensing(dut, seed, sense, fault):
     if slots != sorted(r["slot"] for r in slow):
         bench.error(f"jobs 102 and 103 read into slots {slots}, expected the slots "
                     f"{sorted(r['slot'] for r in slow)} of the slow sensings")
+    stand.faults.clear()
+    bench.seq_model.release(lambda packet: packet.request["job"] >= 100)
+    await bench.wait_subs(hosts, 5_000)
     stand.release_holders()
     bench.cover["soft attempt failed with sensings outstanding"] += 1
     await bench.finish()
