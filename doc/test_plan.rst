@@ -357,12 +357,13 @@ Tests
        background jobs wait for a slot with their first read or, submitted at steps 1 to 3, their
        first re-read; 200 cycles later a job at the head of its queue or behind others is aborted
      - a read that waits for its slot requests nothing once its job is aborted, and the job
-       completes aborted with no decode within 40 cycles of the ``ABORT`` write; the other reads
+       completes aborted with no decode within 16 cycles of the ``ABORT`` write; the other reads
        are served once each, host first and each class in order of request
    * - ``test_abort_then_same_id_background``, ``test_abort_then_same_id_host``
      - the same, with the aborted id submitted again in the cycle after its completion is seen, as
        a background or a host job
-     - the new job is served once, in the order of its class
+     - the new job is served once in its class, in the dropped read's place when it takes over
+       that read's entry
    * - ``test_abort_gathering_without_slot``
      - a host soft attempt aborted while it waits for its first slot, a host read behind it
      - the same rule for a gathering request, which the design met before the others
@@ -371,14 +372,14 @@ Tests
      - 63 slots held; sensing 0 of a host soft attempt in the last slot has ``read_fail`` on its
        first beat, is one beat short or one beat long, with three host reads queued behind it.
        Or 62 slots held, and sensing 1 fails while sensing 0 is held
-     - completion with a read error within 40 cycles of the failed packet, no further sensing,
+     - completion with a read error within 16 cycles of the failed packet, no further sensing,
        and the failed sensing's slot serving the three host reads in order
    * - ``test_failed_sensing_0``, ``test_failed_sensing_1``, ``test_failed_sensing_2``,
        ``test_short_sensing_1``
      - 61 slots held; one sensing of a host soft attempt fails at once and the other two return
-       1,500 cycles later
-     - the same completion, each slot free within 40 cycles of the end of the packet into it, and
-       host reads in those slots that decode their own data
+       1,500 cycles later, with three held host reads queued behind it
+     - the same completion, each slot granted again within 40 cycles of the end of the packet
+       into it, and host reads in those slots that decode their own data
 
 The soft-pool findings are covered by the soft-pool sections below: R8 also by
 ``test_soft_host_burst_at_limit``, S1 by ``test_soft_quota_gathering``, and R5 and S5 by the
@@ -1485,9 +1486,9 @@ checked against the model bit for bit.
 
 The first six are in the ``test_soft_corners`` module of the ``soft_core`` suite, the seventh is
 in the ``test_sched_reset`` module of the ``sched_soft`` suite, and the last is the
-``recovery_alloc`` suite, which drives ``kyl_recovery_alloc`` alone. The job table never releases a
-slot whose packet is outstanding, so in ``kyl_top`` the release-pending state is never entered, and
-only ``test_release_rules`` reaches it.
+``recovery_alloc`` suite, which drives ``kyl_recovery_alloc`` alone. In ``kyl_top`` only the slots
+of a job that completes with a read error while packets into them are outstanding enter the
+release-pending state, which the failed-sensing tests of ``test_top_read_faults`` reach.
 
 Coverage
 --------
