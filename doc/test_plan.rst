@@ -377,7 +377,7 @@ Tests
    * - ``test_failed_sensing_0``, ``test_failed_sensing_1``, ``test_failed_sensing_2``,
        ``test_short_sensing_1``
      - 61 slots held; one sensing of a host soft attempt fails at once and the other two return
-       1,500 cycles later, with three held host reads queued behind it
+       1,500 cycles later; three host reads, their packets held, follow its completion
      - the same completion, each slot granted again within 40 cycles of the end of the packet
        into it, and host reads in those slots that decode their own data
 
