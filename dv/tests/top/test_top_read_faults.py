@@ -92,17 +92,9 @@ async def start(dut, seed, profiles, retry=None, max_cycles=30_000):
     return bench, Stand(bench)
 
 
-def model_job(bench, sub):
-    job = bench.model.jobs.get(sub["job"])
-    if job is None or job.sub is not sub:
-        bench.error(f"job {sub['job']} is not live in the model")
-        raise AssertionError("\n".join(bench.errors))
-    return job
-
-
 async def abort_waiting(bench, stand, subs):
     """Abort each job of subs while every slot is held, and check that it completes aborted
-    within ABORT_LIMIT, names no decoder and requested nothing."""
+    within ABORT_LIMIT and names no decoder."""
     for sub in subs:
         access = await bench.write(block.REG_ABORT, sub["job"])
         done = access["cycle"]
