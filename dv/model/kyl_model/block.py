@@ -1288,6 +1288,16 @@ class BlockModel:
                 if request["sense_idx"] not in record.sensings:
                     self.late_packets[id(request)] = (job, request)
 
+    def late_sensing(self, job, request):
+        """A sensing of a soft attempt granted before its failed packet ended at ingest. Its packet
+        is outstanding until it ends and changes no read."""
+        job.steps[-1].requests.append(request)
+        if request["slot"] not in job.slots:
+            job.slots.append(request["slot"])
+        self.count("sense_reqs")
+        if self.jobs.get(job.id) is not job:
+            self.late_packets[id(request)] = (job, request)
+
     def late_packet_done(self, request, read_error=False):
         """A packet that ended after the completion of its job, whose read had failed. Returns
         False for the packet of any other request."""

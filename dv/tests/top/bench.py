@@ -180,6 +180,8 @@ class Bench:
         self.on_cycle = []
         self.seq_by_slot = {}
         self.open_slots = {}
+        self.failed_gathering = {}
+        self.sreq_idle = 0
         self.apb_commit_cycles = []
         self.cpl_hold = False
         self.cpl_held_cycle = None
@@ -319,6 +321,8 @@ class Bench:
         self.b_waiting = {DATA_ID: collections.deque(), RING_ID: collections.deque()}
         self.seq_by_slot = {}
         self.open_slots = {}
+        self.failed_gathering = {}
+        self.sreq_idle = 0
         self.error_bursts.clear()
         self.apb_expect.clear()
         self.port_records = []
@@ -498,6 +502,8 @@ class Bench:
         else:
             self.cpl_stalled = False
 
+        if not self.high("sreq_valid"):
+            self.sreq_idle = cycle
         if self.high("sreq_valid") and self.seq_model.ready:
             self.seq_model.take_request(self.word("sreq_data"), cycle)
 
@@ -675,6 +681,13 @@ class Bench:
 
     # sense requests and packets
     def sense_request(self, request, bits, faults):
+        job = self.late_sensing(request)
+        if job is not None:
+            self.check_slot(job, request)
+            self.model.late_sensing(job, request)
+            request["bits"] = bits
+            self.cover["sensing granted before a failed packet ended"] += 1
+            return
         job = self.model.jobs.get(request["job"])
         if job is None:
             self.error(f"sense request for job {request['job']}, which is not live")
@@ -723,6 +736,33 @@ class Bench:
         for hook in self.on_request:
             hook(request, job)
 
+    def late_sensing(self, request):
+        """The job of a sensing granted to a soft attempt before its failed packet ended at ingest,
+        2 cycles after the packet's last beat. Such a grant came no later than the cycle after
+        that beat, so its request has been offered since the third cycle after it, in which case
+        the port has been valid in every cycle since."""
+        entry = self.failed_gathering.get(request["job"])
+        if entry is None:
+            return None
+        job, last_beat = entry
+        asked = {r["sense_idx"] for r in job.steps[-1].requests}
+        if self.sreq_idle >= last_beat + 3 or request["transfer_only"] or \
+                request["offset_idx"] or request["sense_idx"] in asked:
+            # the port queues requests in order, so none of the attempt can follow this one
+            del self.failed_gathering[request["job"]]
+            return None
+        return job
+
+    def check_slot(self, job, request):
+        slot = request["slot"]
+        if slot in self.open_slots:
+            self.error(f"job {job.id}: slot {slot} armed while job {self.open_slots[slot]} has a "
+                       f"packet open in it")
+        if slot in self.seq_by_slot and request["seq"] != (self.seq_by_slot[slot] + 1) & 0xF:
+            self.error(f"slot {slot}: sequence {request['seq']} follows {self.seq_by_slot[slot]}")
+        self.seq_by_slot[slot] = request["seq"]
+        self.open_slots[slot] = job.id
+
     def slot_holder(self, slot, requester):
         """Another live job that holds the slot. A job keeps its slots until its completion is
         decided, except that the read event of the soft attempt releases the slot of the earlier
@@ -747,6 +787,9 @@ class Bench:
             return
         record = self.model.packet_done(job, request, request["bits"],
                                         read_error=packet.read_error, cycle=cycle)
+        if record is not None and record.read_error and record.step == block.STEP_SOFT and \
+                len(record.requests) < 3:
+            self.failed_gathering[job.id] = (job, cycle)
         if record is not None:
             self.ladder_cover(job, record)
 
