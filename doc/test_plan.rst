@@ -364,9 +364,11 @@ Tests
        a background or a host job
      - the new job is served once in its class, in the dropped read's place when it takes over
        that read's entry
-   * - ``test_abort_gathering_without_slot``
-     - a host soft attempt aborted while it waits for its first slot, a host read behind it
-     - the same rule for a gathering request, which the design met before the others
+   * - ``test_abort_gathering_without_slot``, ``test_abort_gathering_behind_another``
+     - a host soft attempt aborted while it waits for its first slot, a host read behind it; or
+       the second of two waiting soft attempts aborted
+     - the same rule for a gathering request, which the design met before the others; the second
+       attempt senses nothing and completes within 16 cycles of the first one's third sensing
    * - ``test_last_slot_sensing_failed``, ``test_last_slot_sensing_short``,
        ``test_last_slot_sensing_long``, ``test_two_slots_sensing_failed``
      - 63 slots held; sensing 0 of a host soft attempt in the last slot has ``read_fail`` on its
