@@ -365,10 +365,10 @@ Tests
      - the new job is served once in its class, in the dropped read's place when it takes over
        that read's entry
    * - ``test_abort_gathering_without_slot``, ``test_abort_gathering_behind_another``
-     - a host soft attempt aborted while it waits for its first slot, a host read behind it; or
-       the second of two waiting soft attempts aborted
-     - the same rule for a gathering request, which the design met before the others; the second
-       attempt senses nothing and completes within 16 cycles of the first one's third sensing
+     - a host soft attempt aborted while it waits for its first slot at the head of the gather
+       queue, a host read behind it; or the second of two waiting soft attempts aborted
+     - the same rule for a soft attempt before its first slot, at the head of the gather queue
+       or behind it
    * - ``test_last_slot_sensing_failed``, ``test_last_slot_sensing_short``,
        ``test_last_slot_sensing_long``, ``test_two_slots_sensing_failed``
      - 63 slots held; sensing 0 of a host soft attempt in the last slot has ``read_fail`` on its

@@ -116,7 +116,7 @@ async def abort_waiting(bench, stand, subs):
 
 
 def check_served(bench, stand, order, aborted, renewed):
-    """Each job of order requested exactly one read, in that order, and no aborted job requested
+    """Each job of order requested its read once, in that order, and no aborted job requested
     any before its id was admitted again."""
     for sub in aborted:
         again = [stand.admitted[id(s["record"])] for s in renewed if s["job"] == sub["job"]]
@@ -128,9 +128,10 @@ def check_served(bench, stand, order, aborted, renewed):
     firsts = []
     for sub in order:
         asked = stand.requests_of(sub["record"])
-        if len(asked) != 1:
+        packets = 3 if sub["start_step"] == block.STEP_SOFT else 1
+        if len(asked) != packets:
             bench.error(f"job {sub['job']} (class {sub['job_class']}) requested {len(asked)} "
-                        f"reads, expected one")
+                        f"packets, expected {packets}")
         if asked:
             firsts.append((asked[0]["cycle"], sub["job"]))
     seen = [job for _, job in sorted(firsts)]
@@ -269,37 +270,11 @@ async def test_abort_gathering_without_slot(dut):
 
 @cocotb.test()
 async def test_abort_gathering_behind_another(dut):
-    """Two host soft attempts wait behind 64 held reads and the second is aborted. It becomes the
-    gathering request only once the first has its three slots, and must then complete aborted
-    within ABORT_LIMIT of the first one's third sensing, having sensed nothing."""
-    profile = codes.get_profile("tiny")
-    bench, stand = await start(dut, 1508, {0: profile})
-    keep_record(bench)
-    await stand.hold_slots(profile, 64)
-    first = bench.submit(100, bench.new_page(profile), start_step=16)
-    second = bench.submit(101, bench.new_page(profile), start_step=16)
-    await bench.wait_for(lambda: "record" in first and "record" in second, 2_000,
-                         "the soft attempts to be admitted")
-    await bench.cycles(200)
-    await bench.write(block.REG_ABORT, 101)
-    await bench.cycles(200)
-    stand.release_holders()
-    await bench.wait_for(lambda: len(stand.requests_of(first["record"])) == 3, 5_000,
-                         "job 100 to gather its slots")
-    gathered = stand.requests_of(first["record"])[-1]["cycle"]
-    await bench.wait_for(lambda: second.get("completed") or
-                         bench.cycle - gathered > ABORT_LIMIT, ABORT_LIMIT + 10, "job 101")
-    if not second.get("completed"):
-        bench.error(f"job 101, aborted behind the gathering soft attempt, had not completed "
-                    f"{ABORT_LIMIT} cycles after job 100 took its third slot")
-    else:
-        bench.log.info("job 101 completed %d cycles after job 100 took its third slot",
-                       second["record"].complete_cycle - gathered)
-    await bench.wait_subs([first], 20_000)
-    asked = stand.requests_for_id(101)
-    if asked:
-        bench.error(f"job 101 sensed {[r['sense_idx'] for r in asked]} after its abort")
-    await bench.finish()
+    """Two host soft attempts wait for their first slot behind 64 held reads, and the second,
+    queued behind the gathering one, is aborted; it completes aborted at once and senses nothing,
+    and the first gathers its three slots once the slots free."""
+    waiting = [(100, dict(start_step=16)), (101, dict(start_step=16))]
+    await waiting_reads(dut, 1508, waiting, [101])
 
 
 async def gathering_failure(dut, seed, fault, free=1, sense=0):
