@@ -359,6 +359,37 @@ Tests
      - every class mask host only, a background job aborted 65,836 cycles after its read's last
        beat, and a host job whose write responses are held as long
      - wait and execution parts that carry into the high halves of the totals
+   * - ``test_abort_first_read_waiting``, ``test_abort_read_behind_others``,
+       ``test_abort_background_read_waiting``, ``test_abort_first_reread_waiting``
+     - every slot held by 64 host reads whose packets the sequencer keeps back; host and
+       background jobs wait for a slot with their first read or, submitted at steps 1 to 3, their
+       first re-read; 200 cycles later a job at the head of its queue or behind others is aborted
+     - a read that waits for its slot requests nothing once its job is aborted, and the job
+       completes aborted with no decode within 16 cycles of the ``ABORT`` write; the other reads
+       are served once each, host first and each class in order of request
+   * - ``test_abort_then_same_id_background``, ``test_abort_then_same_id_host``
+     - the same, with the aborted id submitted again in the cycle after its completion is seen, as
+       a background or a host job
+     - the new job is served once in its class, in the dropped read's place when it takes over
+       that read's entry
+   * - ``test_abort_gathering_without_slot``, ``test_abort_gathering_behind_another``
+     - a host soft attempt aborted while it waits for its first slot at the head of the gather
+       queue, a host read behind it; or the second of two waiting soft attempts aborted
+     - the same rule for a soft attempt before its first slot, at the head of the gather queue
+       or behind it
+   * - ``test_last_slot_sensing_failed``, ``test_last_slot_sensing_short``,
+       ``test_last_slot_sensing_long``, ``test_two_slots_sensing_failed``
+     - 63 slots held; sensing 0 of a host soft attempt in the last slot has ``read_fail`` on its
+       first beat, is one beat short or one beat long, with three host reads queued behind it.
+       Or 62 slots held, and sensing 1 fails while sensing 0 is held
+     - completion with a read error within 16 cycles of the failed packet, no further sensing,
+       and the failed sensing's slot serving the three host reads in order
+   * - ``test_failed_sensing_0``, ``test_failed_sensing_1``, ``test_failed_sensing_2``,
+       ``test_short_sensing_1``
+     - 61 slots held; one sensing of a host soft attempt fails at once and the other two return
+       1,500 cycles later; three host reads, their packets held, follow its completion
+     - the same completion, each slot granted again within 40 cycles of the end of the packet
+       into it, and host reads in those slots that decode their own data
 
 The soft-pool findings are covered by the soft-pool sections below: R8 also by
 ``test_soft_host_burst_at_limit``, S1 by ``test_soft_quota_gathering``, and R5 and S5 by the
@@ -1489,9 +1520,9 @@ checked against the model bit for bit.
 
 The first six are in the ``test_soft_corners`` module of the ``soft_core`` suite, the seventh is
 in the ``test_sched_reset`` module of the ``sched_soft`` suite, and the last is the
-``recovery_alloc`` suite, which drives ``kyl_recovery_alloc`` alone. The job table never releases a
-slot whose packet is outstanding, so in ``kyl_top`` the release-pending state is never entered, and
-only ``test_release_rules`` reaches it.
+``recovery_alloc`` suite, which drives ``kyl_recovery_alloc`` alone. In ``kyl_top`` only the slots
+of a job that completes with a read error while packets into them are outstanding enter the
+release-pending state, which the failed-sensing tests of ``test_top_read_faults`` reach.
 
 Coverage
 --------
