@@ -87,6 +87,7 @@ module kyl_soft_ctx
   logic                              switch_pending;
   logic    [   CTX_W-1:0]            switch_target;
   logic                              switch_live;
+  logic                              switch_placed;
   logic    [   CTX_W-1:0]            result_ctx;
   logic    [   CTX_W-1:0]            return_ctx;
   logic    [   CTX_W-1:0]            first_loaded;
@@ -100,6 +101,7 @@ module kyl_soft_ctx
   logic    [CONTEXTS-1:0]            cancel_now;
   logic    [CONTEXTS-1:0]            yield_now;
   logic    [CONTEXTS-1:0]            startable;
+  logic    [CONTEXTS-1:0]            may_start;
   logic    [CONTEXTS-1:0]            start_here;
   logic    [CONTEXTS-1:0]            unloading;
 
@@ -129,6 +131,7 @@ module kyl_soft_ctx
         (ctx_state[c] != CTX_FREE) && (ctx_state[c] != CTX_UNLOADING);
     assign startable[c] = waiting[c] && ((ctx_state[c] != CTX_LOADED) || cache_complete[c]) &&
         !(yield_pending[c] || yield_now[c] || cancel_now[c]);
+    assign may_start[c] = startable[c] && (ctx_desc[c].host || !switch_placed);
     assign start_here[c] = start && (start_ctx == CTX_W'(c)) && (ctx_state[c] != CTX_RUNNING);
     assign unloading[c] = (ctx_state[c] == CTX_UNLOADING);
   end
@@ -160,7 +163,8 @@ module kyl_soft_ctx
   end
 
   assign stays = pass_end && !end_finishes;
-  assign end_suspends = stays && switch_live && (switch_target != pass_ctx);
+  assign end_suspends = stays && ((switch_live && (switch_target != pass_ctx)) ||
+      (switch_placed && !ctx_desc[pass_ctx].host));
   assign keeps_running = stays && !end_suspends;
 
   // next context when the core has none: the switch target only, else a host job first
@@ -181,7 +185,7 @@ module kyl_soft_ctx
       pick       = first_loaded;
     end else begin
       for (int c = CONTEXTS - 1; c >= 0; c--) begin
-        if (startable[c] && (!pick_valid || !ctx_desc[pick].host || ctx_desc[c].host)) begin
+        if (may_start[c] && (!pick_valid || !ctx_desc[pick].host || ctx_desc[c].host)) begin
           pick_valid = 1'b1;
           pick       = CTX_W'(c);
         end
@@ -247,6 +251,17 @@ module kyl_soft_ctx
       switch_target  <= switch_ctx;
     end else if (!switch_live || (start && (start_ctx == switch_target))) begin
       switch_pending <= 1'b0;
+    end
+  end
+
+  // A switch naming a free context is for a host job placed there and not yet loading, so
+  // background work waits as it would for a loading target. The hold lapses a cycle after the
+  // requests stop, as they do when that job is cancelled by a drain or an abort.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      switch_placed <= 1'b0;
+    end else begin
+      switch_placed <= switch_valid && (ctx_state[switch_ctx] == CTX_FREE);
     end
   end
 
@@ -518,6 +533,21 @@ module kyl_soft_ctx
       {ctx_state[0] == CTX_RUNNING, ctx_state[1] == CTX_RUNNING}
   ))
   else $error("kyl_soft_ctx: two contexts running");
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_placed_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+      switch_placed && stays && (pass_ctx == CTX_W'(c)) && !ctx_desc[c].host |=>
+        (ctx_state[c] == CTX_SUSPENDED))
+    else $error("kyl_soft_ctx: background context %0d went on beside a placed host job", c);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      switch_placed && core_free && startable[c] && ctx_desc[c].host |->
+        start && ctx_desc[start_ctx].host)
+    else $error("kyl_soft_ctx: host context %0d held back beside a placed host job", c);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+    switch_placed && start |-> ctx_desc[start_ctx].host)
+  else $error("kyl_soft_ctx: background context %0d started beside a placed host job", start_ctx);
+  assert property (@(posedge clk) disable iff (!rst_n) switch_placed |-> !switch_pending)
+  else $error("kyl_soft_ctx: switch held for a context with a job and for a free one");
   assert property (@(posedge clk) disable iff (!rst_n)
     result_valid && !result_ready |=> result_valid && $stable(
       result
