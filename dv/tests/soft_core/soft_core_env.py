@@ -127,6 +127,7 @@ class SoftCoreBench(UnitBench):
         self.state_log = []
         self.watchers = []
         self.cancelled = {}
+        self.last_switch = None
         self.trace_from = int(os.environ.get("KYL_TRACE_FROM", "0"))
         self.trace_until = int(os.environ.get("KYL_TRACE", "0"))
 
@@ -380,6 +381,8 @@ class SoftCoreBench(UnitBench):
             else:
                 valid.value = 0
                 target.value = self.rng.getrandbits(1)
+        if "switch" in fired:
+            self.last_switch = self.cycle
         if "cancel" in fired:
             ctx = fired["cancel"]
             job = self.ctx_jobs[ctx]

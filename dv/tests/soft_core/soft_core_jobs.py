@@ -59,7 +59,8 @@ def long_job(bench, job_id, prof_index, bank, host, at_least, rber=2.5e-2, budge
 
 
 async def switch_to(bench, ctx):
-    """Switch once the context holds its job, because a switch to a free context is dropped."""
+    """Switch once the context holds its job, because a switch to a free context only holds the
+    background context beside it back while it is repeated."""
     await bench.wait_until(lambda: bench.states[ctx] != FREE, 4000, f"load into context {ctx}")
     bench.pulse("switch", ctx)
 

@@ -623,3 +623,136 @@ async def test_host_contexts_in_load_order(dut):
                         f"job {first.job} decoded, its run ended at {ends_first}")
     await bench.settle()
     bench.report()
+
+
+# a switch request is registered at the end of its cycle, the hold it makes lapses at the end of
+# the first cycle without one, the start comes in the cycle after and the state shows it a cycle
+# later
+RESUME_AFTER_LAST_SWITCH = 3
+
+# cycles for which a switch is repeated until the test clears it
+SWITCH_HELD = 50_000
+
+
+def running_since(bench, ctx, after):
+    return [cycle for cycle, c, _, now in bench.state_log
+            if c == ctx and cycle > after and now == RUNNING]
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_switch_to_placed_context(dut):
+    """A switch repeated for a free context, the place of a host job whose load has not begun,
+    holds back the loaded background context beside it: the host job starts first once it has
+    loaded, and without it the background context starts once the requests stop."""
+    bench = await bench_for(dut, "switch_placed", out_ready_rate=1.0, result_ready_rate=1.0)
+    profile = load_profile("z64")
+    bench.write_bank(0, 0, profile, gen=8)
+    hold = 300
+    for case, host_comes in enumerate([True, False, True, False]):
+        ctx = (case >> 1) & 1
+        background = long_job(bench, 10 + case, 0, 0, host=0, at_least=4)
+        bench.pulse("switch", 1 - ctx, cycles=SWITCH_HELD)
+        bench.submit(background, ctx)
+        await bench.wait_until(lambda: background.loaded_at is not None and not bench.fill.queue,
+                               4 * profile.nb + 2000, "background load and fill")
+        await bench.cycles(hold)
+        if background.started_at is not None:
+            bench.error(f"case {case}: background job started at {background.started_at} while "
+                        f"the switch named the free context {1 - ctx}")
+        jobs = [background]
+        if host_comes:
+            x = codeword(bench, profile)
+            host = bench.make_job(20 + case, 0, 0, one_sense_llr(bench, profile, x, 3e-3), 30,
+                                  host=1, codeword=x)
+            jobs.append(host)
+            bench.submit(host, 1 - ctx)
+            await bench.wait_until(lambda: host.started_at is not None or
+                                   background.started_at is not None,
+                                   4 * profile.nb + 4000, "start after the host load")
+            bench.pulses.clear()
+            if host.started_at is None or (background.started_at is not None and
+                                           background.started_at <= host.started_at):
+                bench.error(f"case {case}: background job started at {background.started_at}, "
+                            f"ahead of the host job placed beside it")
+            elif host.started_at <= host.loaded_at:
+                bench.error(f"case {case}: host job started before its load ended")
+            if background.iterations_seen:
+                bench.error(f"case {case}: a background pass ran before the host job")
+        else:
+            bench.pulses.clear()
+            await bench.wait_until(lambda: background.started_at is not None, 20,
+                                   "background start after the requests stopped")
+            want = bench.last_switch + RESUME_AFTER_LAST_SWITCH
+            if background.started_at != want:
+                bench.error(f"case {case}: background job started at {background.started_at}, "
+                            f"expected {want} after the last switch in {bench.last_switch}")
+        await bench.wait_all(bench.budget_cycles(jobs))
+    await bench.settle()
+    bench.report()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_switch_to_placed_context_at_preemption_point(dut):
+    """A running background context that meets a switch repeated for a free context at its next
+    preemption point is suspended, and the core waits: for the host load when a host job comes,
+    and otherwise until the requests stop, when the background context resumes."""
+    bench = await bench_for(dut, "switch_placed_point", out_ready_rate=1.0,
+                            result_ready_rate=1.0)
+    profile = load_profile("z64")
+    bench.write_bank(0, 0, profile, gen=9)
+    hold = 300
+    for case, host_comes in enumerate([True, False, True, False]):
+        ctx = (case >> 1) & 1
+        background = long_job(bench, 10 + case, 0, 0, host=0, at_least=8)
+        await start_background(bench, background, ctx, 1)
+        await bench.cycles(5)
+        seen = background.iterations_seen
+        bench.pulse("switch", 1 - ctx, cycles=SWITCH_HELD)
+        await bench.wait_until(lambda: bench.states[ctx] == SUSPENDED or
+                               background.done.is_set(),
+                               2 * iteration_estimate(profile) + 500, "background suspended")
+        await bench.cycles(2)
+        suspended_at = max((cycle for cycle, c, _, now in bench.state_log
+                            if c == ctx and now == SUSPENDED), default=bench.cycle)
+        if background.done.is_set():
+            bench.error(f"case {case}: background job ended before the switch, case not reached")
+            continue
+        if background.iterations_seen != seen + 1:
+            bench.error(f"case {case}: background suspended after {background.iterations_seen} "
+                        f"iterations, expected {seen + 1}")
+        await bench.cycles(hold)
+        for running_ctx in range(2):
+            started = running_since(bench, running_ctx, suspended_at)
+            if started:
+                bench.error(f"case {case}: context {running_ctx} ran from {started[0]} while the "
+                            f"switch named a free context")
+        jobs = [background]
+        if host_comes:
+            x = codeword(bench, profile)
+            host = bench.make_job(20 + case, 0, 0, one_sense_llr(bench, profile, x, 3e-3), 30,
+                                  host=1, codeword=x)
+            jobs.append(host)
+            bench.submit(host, 1 - ctx)
+            await bench.wait_until(lambda: host.started_at is not None or
+                                   bool(running_since(bench, ctx, suspended_at)),
+                                   4 * profile.nb + 4000, "start after the host load")
+            bench.pulses.clear()
+            resumed = running_since(bench, ctx, suspended_at)
+            if host.started_at is None or (resumed and resumed[0] <= host.started_at):
+                bench.error(f"case {case}: background job resumed at {resumed}, ahead of the "
+                            f"host job placed beside it")
+            if background.iterations_seen != seen + 1:
+                bench.error(f"case {case}: background ran {background.iterations_seen - seen - 1} "
+                            f"passes while the host job loaded")
+        else:
+            bench.pulses.clear()
+            await bench.wait_until(lambda: bool(running_since(bench, ctx, suspended_at)), 20,
+                                   "background resumed after the requests stopped")
+            resumed = running_since(bench, ctx, suspended_at)[0]
+            want = bench.last_switch + RESUME_AFTER_LAST_SWITCH
+            if resumed != want:
+                bench.error(f"case {case}: background job resumed at {resumed}, expected {want} "
+                            f"after the last switch in {bench.last_switch}")
+        await bench.wait_all(bench.budget_cycles(jobs))
+    await bench.settle()
+    bench.report()
