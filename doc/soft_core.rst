@@ -266,10 +266,19 @@ starts first, and the core waits for its load and cache fill even when the other
 start sooner. ``switch_valid`` names the context that must run next. It takes effect
 at the next preemption point of the running context, or at once when none runs, and until its target
 has started no other context starts. A switch to a context that is still loading therefore leaves
-the core waiting for that load, as the soft-pool rules ask. A switch naming a context that holds no
-job, or the running one, is dropped. The core sees a pass drained two cycles after its last
-write-back and starts the next pass in that cycle. A switch starts the other context in the same
-cycle in which the running one would have started its next pass, so it costs no cycle.
+the core waiting for that load, as the soft-pool rules ask. A switch naming the running context
+withdraws an earlier one, and a switch naming a context that is unloading is dropped. The core sees
+a pass drained two cycles after its last write-back and starts the next pass in that cycle. A
+switch starts the other context in the same cycle in which the running one would have started its
+next pass, so it costs no cycle.
+
+A switch naming a free context stands for a host job placed there whose load has not begun. While
+the request of the previous cycle named a free context, the core starts no background context on
+its own, and a running background context is suspended at its next preemption point, as for a
+target that is loading. Host contexts run as they would without the request. The hold ends one
+cycle after the requests stop naming the free context, as they do when the placed job is cancelled
+by a drain or an abort, so a background context can start in the second cycle after the last such
+request and shows as running in the third.
 
 A switch can name a context of either class, and the target is taken from the last request before
 the preemption point. The scheduler uses this to alternate a protected core between its host and
