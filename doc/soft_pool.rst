@@ -27,10 +27,12 @@ The record also holds the job and whether it is host work. Once the core shows t
 the record of one of its contexts is held.
 
 A core switches between contexts only at a preemption point: the end of an iteration, and the start
-of the count pass that follows the last iteration. When a host context is loading at a preemption
-point of a background job that must yield, the core waits for the load to finish instead of running
-another background iteration. A host context whose load ends while the background job beside it must
-yield runs from the next preemption point, so it can stay loaded for as little as one cycle.
+of the count pass that follows the last iteration. When a host context is placed or loading at a
+preemption point of a background job that must yield, the core waits for the load to finish instead
+of running another background iteration, and a core with no running context waits for it in the same
+way instead of starting its background context. A host context whose load ends while the background
+job beside it must yield runs from the next preemption point, so it can stay loaded for as little as
+one cycle.
 
 Share credit
 ------------
@@ -166,10 +168,10 @@ when that pass is a host pass and minus 256 − t when it is a background pass, 
 of D_k. The scheduler holds D_k for every pass before the running one, because every pass lasts
 longer than the 4 cycles between a pulse and the choice that uses it. The choice at a preemption
 point in cycle x is made from C, D_k, the protection and the context states of cycle x − 2. When
-the choice names a host context that is still loading, the core waits for the load. A host context
-that is placed but not yet loading cannot be switched to, so at that point the core goes on as if
-it were absent, and a core with no running context starts its background context. Two host
-contexts beside no background context run in the order of their placement, as before.
+the choice names a host context that is placed or still loading, the core waits for its load. It
+suspends a running background context at its next preemption point and starts no background
+context while nothing runs, also when its background context has just loaded. Two host contexts
+beside no background context run in the order of their placement, as before.
 
 A core without a runnable background context runs its host context, whatever the credits. A core
 without a runnable host context runs its background context. A core that is not protected runs a
@@ -216,7 +218,9 @@ meets a limit. Apart from f_k, a core runs a pass against its credit only when t
 context is not runnable or C is not positive, and only such a pass can meet a limit of D_k. Each
 such pass moves 256 · b_k by at most 256. In the steady load a context that ends is followed by a
 new one of its kind within E + T_llr, so each job that ends on a core gives at most
-g = 1 + floor((E + T_llr) / T_it) such passes, which is 1 on the production profile. Every job
+g = 1 + floor((E + T_llr) / T_it) such passes, counted with the shortest pass. On the production
+profile, with E = 240, T_llr = 707 and the measured iteration of 659 cycles (Kyllini-LDPC soft
+core, section Cycle counts), g = 1 + floor(947 / 659) = 2. Every job
 runs at least 30 iterations, so at most N / 30 + 4 jobs end in the window on the two cores. With
 one protected core, the other core runs background iterations only in those passes, and the two
 cores complete numbers of iterations that differ by at most their count passes, N / 60 + 2.
@@ -230,8 +234,10 @@ Together this gives
 where the last term for Q = 2 is the target held at 255 for a share of 128. For Q = 1 the core
 that allows host work only runs no background iteration. Above a share of 127 the pool credit then
 gains about N · (s − t / 2) / 256 over N iterations, so it settles at its upper limit and the
-protection is kept, and below it C moves as with one protected core of two. With g = 1 and
-N = 2,048 both bounds are under 0.05 · N. The same formulas give the bound on another profile and
+protection is kept, and below it C moves as with one protected core of two. With g = 2 and
+N = 2,048 the bounds are 2 · (68.3 + 4) + 17.1 + 5 + 2 = 168.6 iterations for Q = 2 and 166.6 for
+Q = 1, which is 0.082 · N and 0.081 · N, so this derivation does not reach the tolerance of 0.05
+given above. The same formulas give the bound on another profile and
 another window length, with g taken from that profile. While C stays between its limits the pool
 credit alone gives the tighter ``|b − s · N / 256| ≤ 2 · W`` for Q = 2, and C is cut at its upper
 limit only while the core credits hold background work back. With host jobs that converge at once
@@ -315,8 +321,8 @@ key reaching L and the placement.
 The age bound needs no host soft work to stop and no credit, so it also covers a share of 0 and a
 window of 0, under which C stays at or below zero once any credit left from an earlier table is
 spent. It is far from tight, because it lets every background job advance by one pass per host
-decode. With the production figures below and budgets of 30, T_d is 25,258 cycles, T_r 810,058
-cycles, and A_L is 1,097,700 cycles (2.7 ms at 400 MHz) for a = 0, each job ahead adding 835,316
+decode. With the production figures below and budgets of 30, T_d is 25,494 cycles, T_r 818,318
+cycles, and A_L is 1,106,196 cycles (2.8 ms at 400 MHz) for a = 0, each job ahead adding 843,812
 cycles.
 
 Credit bound
@@ -357,9 +363,9 @@ completed.
 
 With the default scheduling table (share 64, window 16, aging shift 4, weights of 0) a counts the
 background jobs that became soft-eligible before J, or in the same cycle with a lower id. On the
-production profile (T_it = 760, T_cp = 583, T_llr = 471, T_fill = 404, E = 240), with background
-budgets of 30 and host budgets of 1 to 30, A is 401,572 cycles (1.0 ms at 400 MHz) for a = 0
-and r = 2, and 106,612 cycles when no background job holds a context. Each job ahead adds 172,738
+production profile (T_it = 760, T_cp = 583, T_llr = 707, T_fill = 404, E = 240), with background
+budgets of 30 and host budgets of 1 to 30, A is 437,916 cycles (1.1 ms at 400 MHz) for a = 0
+and r = 2, and 114,636 cycles when no background job holds a context. Each job ahead adds 187,134
 cycles. The window of 16 covers host budgets of up to 30 at the default share. For a share of 127
 or less u / 256 equals 2 · s / 256, so A is the same as under the earlier rule of one protected
 core. For a share above 128 the second term is half of what one protected core gave.
@@ -401,9 +407,11 @@ it is draining.
 While a core holds a background context and a host context that is placed, loading, loaded or
 suspended, the scheduler requests a switch in every cycle, naming the context that the choice of
 the section Choice at a preemption point picks. When that is the running context the request
-withdraws any switch the core still holds. The core takes a request for a host context once it is
-loading, so a core that is free at that point waits for the host load instead of starting the
-background job. A draining core gets no request for its background context.
+withdraws any switch the core still holds. The core takes a request for a host context from its
+placement on, while the context is still free, so a core with no running context waits for the host
+load instead of starting the background job, and a running background job stops at its next
+preemption point. The core waits only while the requests go on, so a placed host job cancelled by a
+drain or an abort releases it. A draining core gets no request for its background context.
 
 Two host contexts of one core run in the order of their placement. The generator serves host loads
 oldest first, so the host loads of a core begin in that order and the core takes the order from
@@ -413,7 +421,10 @@ first, even when the one placed later hits in its cache and could start sooner.
 Loads
 -----
 
-The LLR generator runs one load at a time and serves host loads first. A host launch that finds it
+The LLR generator runs one load at a time and serves host loads first. A host launch that finds a
+background load that the core has not yet opened, because no column is taken while the context's
+cache still has a fill outstanding, puts that load back in the generator's queue instead of
+cancelling it, so its job is not returned and its mark does not change. A host launch that finds it
 streaming a background load cancels that load unless the load is kept: the core's background
 context is invalidated and the job goes back to the table as eligible, to restart later from its
 channel LLRs. A background load is kept when a background load of the same job ended cancelled
@@ -450,14 +461,15 @@ Start bound
 -----------
 
 Let T_it be the iteration length of the background job that the host job waits for, T_llr the host
-load from its launch to the core taking its last column, T_fill the host schedule-cache fill
+load from its launch to the core taking its last column, T_ahead the part of T_llr before the core
+takes its first column, T_fill the host schedule-cache fill from its request
 (2 + ceil(soft_count / 4) words, plus the rest of a fill already on the bus, at most 2 + 256 words)
-and E the election and placement latency.
-The first preemption point of the background job comes at most T_it after the host job is placed,
-and the core then waits for the load and fill of the host context. An escalated host job therefore
-starts within
+and E the election and placement latency. The first preemption point of the background job comes at most T_it after the
+host job is placed, and a core with no running context starts no background context while the host
+job waits for its load. The core then waits for the load and for the fill of the host context,
+which is requested with the first column of the load. An escalated host job therefore starts within
 
-   B = E + max(T_it, T_llr, T_fill)
+   B = E + max(T_it, T_llr, T_ahead + T_fill)
 
 cycles of becoming eligible, because it is placed on an idle core or at rank 1 of the section
 Placement, beside a background context that yields at its next preemption point.
@@ -544,13 +556,17 @@ the bound of a job that is eligible in that time counts from the cycle in which 
 enabled again.
 
 A one-sense load is bound by its nb columns at one per cycle and a soft-attempt load at Z = 256 by
-its 3 · ceil(N / 512) sense-buffer words at one per cycle. On the production profile T_llr is 159
-cycles for one sensing and 236 for the soft attempt, up to 6 cycles more when the generator must
-first cancel a background load, and up to 235 cycles more when it must first finish a kept one,
+its 3 · ceil(N / 512) sense-buffer words at one per cycle. On the production profile a load takes
+159 cycles for one sensing and 236 for the soft attempt. Ahead of the host load the generator may
+first have to cancel a background load, up to 6 cycles, or finish a kept one, up to 235 cycles,
 which is the rest of a soft-attempt load that started in the cycle of the host launch
-(Kyllini-LDPC LLR generator, section Load times). T_llr is thus at most 394 cycles for one sensing
-and 471 for the soft attempt. T_llr counts one read per cycle on the generator's sense-buffer port,
-and every cycle that a soft-attempt read waits for its bank adds one.
+(Kyllini-LDPC LLR generator, section Load times). It then serves the host loads launched before,
+oldest first. A job placed at rank 0 or 1 has no other host job waiting on its own core, so these
+belong to the other core, and one of them at most is ahead unless the other core holds two host
+jobs that have not loaded, the later one placed at rank 2. With one, T_ahead is at most
+235 + 236 = 471 cycles, and T_llr at most 471 + 159 = 630 cycles for one sensing and
+235 + 236 + 236 = 707 for the soft attempt. T_llr counts one read per cycle on the generator's
+sense-buffer port, and every cycle that a soft-attempt read waits for its bank adds one.
 
 E counts from the cycle in which the job becomes soft-eligible to the cycle in which its launch
 reaches the generator. The election trees take 4 cycles, the placement is made in the cycle in
@@ -561,11 +577,25 @@ background dispatch ahead of it adds 1. With positive credit or an aged backgrou
 background dispatch per core goes ahead, because a core holds at most one background context. The
 rest of E is the job table's dispatch queue and launch.
 
-For the production profile T_it stays under 760 cycles, T_llr at most 471 and T_fill under 404, so
-B stays under 1,000 with E up to 240 cycles. A kept background load ahead of the host load leaves B
-unchanged, because T_llr stays below T_it. A profile whose iteration length exceeds
-1,000 − E cycles cannot meet the bound by preemption at iteration boundaries, so the bound is
-stated for the production profile.
+A kept background load ahead of the host load delays the host load only. The core waits for the
+host load at the first preemption point of its background job, or at once when nothing runs, also
+when the kept load is that of its own background context, so the kept load adds to T_llr and
+T_ahead and not to T_it.
+
+For the production profile T_it stays under 760 cycles and T_fill under 404, and with at most one
+host load of the other core ahead T_llr is at most 707 and T_ahead at most 471. T_it and T_llr give
+B = E + 760, within 1,000 cycles for E up to 240, with 53 cycles of bank waits left before T_llr
+reaches T_it. The fill term exceeds T_it when the host context's cache must be filled and T_ahead
+exceeds 356 cycles, which needs a kept background load and a host load of the other core both ahead
+of the host load. T_ahead + T_fill then reaches 471 + 404 = 875 cycles, and B = E + 875 is within
+1,000 cycles only for E up to 125. Without a kept load ahead T_ahead is at most 6 + 236 = 242
+cycles, so T_ahead + T_fill is at most 646, and a context whose cache holds the profile needs no
+fill. With two host loads of the other core ahead, T_ahead reaches 6 + 2 · 236 = 478 cycles, or
+235 + 2 · 236 = 707 behind a kept load, where T_llr reaches 943. T_ahead + T_fill is then 882 or
+1,111 cycles, so B is within 1,000 cycles only for E up to 118 when the cache must be filled and
+not at all behind a kept load, and behind a kept load with no fill only for E up to 57. A profile
+whose iteration length exceeds 1,000 − E cycles cannot meet the bound by preemption at iteration
+boundaries, so the bound is stated for the production profile.
 
 Host progress on a protected core
 ---------------------------------
@@ -583,7 +613,7 @@ the core within
 
 cycles of becoming soft-eligible, whatever the other core does. The end is the result offer, or the
 last output word of a successful decode. On the production profile with a host decode of one pass,
-H is 393,275 cycles at a share of 128 (m = 256) and 28,475 cycles at a share of 120 (m = 16),
-with T_it = 760, T_llr = 471, T_fill = 404 and E = 240. An abort of the host job takes effect at
+H is 393,511 cycles at a share of 128 (m = 256) and 28,711 cycles at a share of 120 (m = 16),
+with T_it = 760, T_llr = 707, T_fill = 404 and E = 240. An abort of the host job takes effect at
 the next preemption point of the host context, or at once when it is loaded or suspended, because
 its context is then yielded, and its job, bank references and slot are freed as for any abort.
