@@ -757,9 +757,13 @@ class SoftProbes:
             return
         share, _ = self.credit.share()
         pools = [self.credit.at(cycle - BOUNDARY_BEFORE - 3), (self.credit.low, self.credit.high)]
+        # a host job placed in a free context counts as host work the core waits for
+        reserved = next((held for c, held in self.reserved_log if c == cycle - BOUNDARY_BEFORE),
+                        [[] for _ in range(SOFT_CORES)])
+        placed = any(not self.background_mask >> job & 1 for job, _ in reserved[core])
         self.boundaries.append(dict(
             cycle=cycle, core=core, ctx=context.ctx, job=context.job, host=context.host,
-            before=before[core], share=share,
+            before=before[core], share=share, placed_host=placed,
             pool=(min(p[0] for p in pools), max(p[1] for p in pools)),
             next_credit=self.credit.next_core_credit(core, bool(context.host)),
             protected=self.protection_near(core, cycle)))
@@ -795,7 +799,8 @@ class SoftProbes:
                     (before[ctx][0], now[ctx][0]) not in SWITCH_STEPS:
                 return self.tally(point, "undecided", f"context {ctx} went from "
                                   f"{CTX_NAMES[before[ctx][0]]} to {CTX_NAMES[now[ctx][0]]}")
-        host_ready = any(state in HOLDING and host for state, _, host in before)
+        host_ready = any(state in HOLDING and host for state, _, host in before) or \
+            point.get("placed_host", False)
         background_ready = any(state in RUNNABLE and not host for state, _, host in before)
         running = [host for state, _, host in now if state == CTX_RUNNING]
         if running:

@@ -579,7 +579,9 @@ class SlowFill:
                       first_host_end=first_end, kept_launch=kept_launch[0],
                       kept_first_column=kept_opened, rise=start["rise"], launch=launch[0],
                       host_first_column=host_first, host_last_column=host_last,
-                      start=start["start"], core=start["core"])
+                      start=start["start"], core=start["core"],
+                      fills=[f for f in trace.fills if f[1] == 0 and
+                             launch[0] <= f[0] <= start["start"]])
         cancels = handbacks(bench, kept, begun)
         if len(cancels) != 1:
             bench.error(f"trial {number}: background job {kept} was handed back at cycles "
