@@ -69,21 +69,21 @@ wall times of synthesis and proof, and the count of x defaults.
      - 2:21
      - 2.6 GB
    * - ``kyl_job_table``
-     - f92f18d
-     - 72,605
+     - 574c2df
+     - 69,692
      - 0
      - proved
-     - 0:14
-     - 0:40
+     - 0:12
+     - 0:24
      - 1.5 GB
    * - ``kyl_recovery``
-     - 8fbdd5f
-     - 48,428
+     - 4b6c5c7
+     - 52,215
      - 0
      - proved
-     -
-     -
-     -
+     - 0:09
+     - 0:21
+     - 1.1 GB
    * - ``kyl_post_check``
      - f92f18d
      - 38,049
@@ -133,12 +133,12 @@ wall times of synthesis and proof, and the count of x defaults.
      - 0:03
      - 0.2 GB
    * - ``kyl_cfg_mgr``
-     - f92f18d
+     - 574c2df
      - 3,240
      - 0
      - proved
      - 0:01
-     - 0:05
+     - 0:02
      - 0.2 GB
    * - ``kyl_soft_core``
      - 184c12e
@@ -149,13 +149,13 @@ wall times of synthesis and proof, and the count of x defaults.
      - 4:24
      - 3.5 GB
    * - ``kyl_llr_gen``
-     - 184c12e
-     - 46,216
+     - d59ee11
+     - 46,762
      - 0
      - proved
-     - 0:24
-     - 0:45
-     - 0.8 GB
+     - 0:05
+     - 0:11
+     - 0.9 GB
    * - ``kyl_sense_buf``
      - 184c12e
      - 18,756
@@ -234,17 +234,17 @@ with a message that names the missing file.
      - 2:11
      - 2.6 GB
    * - ``kyl_job_table``
-     - b4457d3
-     - 130,846
+     - 574c2df
+     - 127,574
      - proved
-     - 0:52
+     - 0:30
      - 1.4 GB
    * - ``kyl_recovery``
-     - 8fbdd5f
-     - 63,067
+     - 4b6c5c7
+     - 66,428
      - proved
-     -
-     -
+     - 0:22
+     - 1.1 GB
    * - ``kyl_post_check``
      - 6d00ede
      - 54,504
@@ -282,11 +282,11 @@ with a message that names the missing file.
      - 0:03
      - 0.2 GB
    * - ``kyl_cfg_mgr``
-     - 184c12e
+     - 574c2df
      - 5,510
      - proved
-     - 0:05
-     - 0.2 GB
+     - 0:02
+     - 0.1 GB
    * - ``kyl_soft_core``
      - 184c12e
      - 335,556
@@ -294,10 +294,10 @@ with a message that names the missing file.
      - 2:11
      - 3.5 GB
    * - ``kyl_llr_gen``
-     - 184c12e
-     - 66,131
+     - d59ee11
+     - 66,824
      - proved
-     - 0:19
+     - 0:11
      - 0.9 GB
    * - ``kyl_sense_buf``
      - 184c12e
