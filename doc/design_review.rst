@@ -8,11 +8,14 @@ way. A reading of the code of the soft-pool share and timing changes gave four f
 every signal between two units, and the read-level tracking engine, were reviewed once more in the
 same way, which gave five more. The bound on the LLR generator's cancels and the
 recovery rules for aborted and failed reads were reviewed from the requirements and the
-specification alone, which gave the last section. Its findings are open: the fix column gives the
-proposed change, and the covering tests are not yet written.
+specification alone, which gave the last section, with the starvation of background soft work
+that the bound mends (K5) and a wait of a host fill found by its tests (K6). K3, K4 and K6 have no
+fix, and the fix column of K3 and K4 gives what the specification now states.
 Each finding below is a case that failed on the plan or the code, the fix now in the specification,
 and the test or run that covers it. Every covering test named here runs in ``make test``, except
-the top-level tests of cross-page parity, which are not yet written. The runs
+the top-level tests of cross-page parity, which are not yet written, and the long form of the share
+tests, which runs with ``KYL_LONG=1``. ``test_host_beside_kept_load_waiting_for_fill`` fails and
+is listed as a known failure. The runs
 named here (the protocol and pipeline models, the hard sweep model, synthesis and the equivalence
 check) are made outside CI by their own make targets.
 
@@ -108,9 +111,11 @@ First review
    * - R11
      - An escalated host job waits for a background LLR load and then a whole iteration.
      - medium
-     - Host loads have priority and cancel a background load at most once per job. A job's next
-       load is kept, and the start bound allows for one background load.
-     - ``test_host_load_cancels_background_load``, ``test_escalated_host_start``
+     - Host loads have priority. A host launch puts back a background load that has not opened
+       and cancels an opened one, except a kept load, which is a load of a job whose load was
+       cancelled since the job's last finished load. The start bound allows for the rest of one kept load.
+     - ``test_host_load_cancels_background_load``, ``test_escalated_host_start``,
+       ``test_host_beside_kept_load``
    * - R12
      - Background jobs at their last iteration run the count pass and delay a host job again.
      - medium
@@ -273,13 +278,18 @@ Code of the share and timing changes
        holds any unknown fails the check.
      - ``make equiv``
    * - C4
-     - A coverage exclusion assumed that the job table releases a slot only after every packet
-       into it has ended, which nothing checked. A release with a packet outstanding would re-arm
-       the slot under the tail of that packet.
+     - The job table releases the slots of a job whose read ended at a failed packet while packets
+       into some of them are still outstanding. A slot freed before its packet ends would be
+       re-armed under the tail of that packet.
      - low
-     - A concurrent assertion in ``kyl_top`` (``a_no_release_while_packet_outstanding``), and the
-       exclusion's reason names it.
-     - every top-level suite
+     - The allocator holds such a slot release pending and frees it in the cycle after its packet
+       ends. Two assertions of ``kyl_top`` check that no slot is free while a packet into it is
+       outstanding (``a_no_release_while_packet_outstanding``) and that a slot is named with its
+       packet outstanding only with the record of a job whose status is read error
+       (``a_outstanding_release_after_read_error``).
+     - the two assertions in every top-level suite; ``test_release_rules`` of the
+       ``recovery_alloc`` suite; the failed-sensing tests of ``test_top_read_faults``, which enter
+       the release-pending state
 
 Registered unit boundaries and read-level tracking
 --------------------------------------------------
@@ -425,10 +435,15 @@ Kept loads and read recovery
        B = E + max(T_it, T_llr, T_fill) is passed by the rest of the kept load, and 1,000 cycles
        are passed for E above 104 (for every E at the stated T_it of 760).
      - high
-     - Open. A core does not start its background context on its own while a host context beside
-       it is placed and not yet loading, as it already waits when the switch is taken during the
-       host load. B then keeps its form with T_llr up to 471.
-     - ``test_escalated_host_beside_kept_load`` (not yet written)
+     - A switch naming a free context stands for a host job placed there whose load has not
+       begun. While it is requested the core starts no background context on its own and suspends
+       a running one at its next preemption point (Kyllini-LDPC soft core, section Contexts). H
+       then starts once its load and fill end, and the kept load counts in T_llr and T_ahead of
+       the start bound, not in T_it.
+     - ``test_switch_to_placed_context``,
+       ``test_switch_to_placed_context_at_preemption_point`` of the ``soft_core`` suite;
+       ``test_host_beside_kept_load`` (host launches early, in the middle and late in the kept
+       load)
    * - K2
      - A bank swap of the production profile makes every hard core request a fill of at least 154
        words. J's first load into soft core 0 context 0 takes column 0 and requests a background
@@ -439,10 +454,14 @@ Kept loads and read recovery
        up to six hard fills, a host fill and its own fill, about 1,200 cycles. Every host load
        waits behind it, and T_llr of an escalated host job reaches about 1,430 cycles.
      - high
-     - Open. A host launch cancels a kept load whose core has taken no column, and the load stays
-       kept (nothing is lost, because no column was taken). Or the generator starts a kept load
-       only once its context has no fill outstanding.
-     - ``test_kept_load_behind_fill`` (not yet written)
+     - A host launch puts back a background load that has not opened, kept or not. The load is
+       drained, queued again with its kept flag and started again after the host load, with no
+       cancel pulse and no return (Kyllini-LDPC LLR generator, section Cancels and returns). Only
+       an opened kept load makes a host load wait, for at most its rest.
+     - ``test_put_back_held_at_column_0``, ``test_put_back_kept_held_at_column_0``,
+       ``test_cancel_request_during_put_back`` and ``test_put_back_boundary`` of the ``llr_gen``
+       suite; ``test_host_beside_kept_load_waiting_for_fill``, which fails on K6 and is a listed
+       known failure
    * - K3
      - Kept soft attempt K streams from cycle L on the production profile. Escalated host jobs H1
        and H2 are placed on the two soft cores, which both have a place at rank 1, and launch in L
@@ -451,9 +470,12 @@ Kept loads and read recovery
        then stays under 1,000 only while E and the cycles that the three loads' reads wait for
        their banks add up to at most about 293, and those bank waits are not bounded.
      - medium
-     - Open. T_llr counts every host load that can be queued ahead of the job, and the start
-       bound bounds the bank waits of the generator's reads or keeps them out of the margin.
-     - ``test_escalated_host_start`` with two escalations behind a kept load (not yet written)
+     - None. Kyllini-LDPC soft pool, section Start bound, now gives T_llr as at most 707 cycles
+       with a kept load and a host load of the other core ahead, which leaves 53 cycles of bank
+       waits before T_llr reaches T_it. It states that with two host loads of the other core
+       ahead T_llr reaches 943 and B is not within 1,000 cycles behind a kept load with a fill.
+       Bank waits remain unbounded.
+     - specification; no test places two escalated host jobs behind a kept load
    * - K4
      - Delivered share, production profile. A host context ends and the next host context is
        loaded within E + T_llr = 240 + 471 = 711 cycles, now that a host load can wait for a kept
@@ -462,20 +484,50 @@ Kept loads and read recovery
        the section Delivered share is 168.6 iterations, or 0.082 of N, so the stated tolerance of
        0.05 no longer follows. The test plan still takes T_llr with a cancel (242).
      - medium
-     - Open. g is computed from the shortest pass of the profile, and the tolerance is derived
-       again, or the kept load is kept out of the steady load's refill time.
-     - ``test_soft_share`` long form with g from the new T_llr (not yet run)
+     - None. Kyllini-LDPC soft pool, section Delivered share, now derives g = 2 from T_llr = 707,
+       and with it a bound of 0.082 · N for Q = 2 and 0.081 · N for Q = 1 at N = 2,048. It states
+       that this derivation does not reach the 0.05 · N that the section asks of b / N.
+     - specification; the long form of the share tests takes g = 2 in its tolerance and has not
+       been run with it
+   * - K5
+     - Fourteen host soft attempts of a 512-bit code, which converge in one or two iterations, stay
+       live, each completion followed by a new one, beside a background soft attempt of the
+       production profile. Every host launch cancelled the streaming background load, so every
+       load of the background job was cancelled and the job was never decoded.
+     - high
+     - The LLR generator keeps a mark per job. A background load of a job whose load was
+       cancelled since the job's last finished load is kept, and a host launch waits for it once
+       it has opened, so a job is cancelled for a host launch at most once between two finished loads
+       (Kyllini-LDPC LLR generator, section Cancels and returns).
+     - ``test_background_beside_short_host_stream`` and ``..._split_masks``;
+       ``test_kept_background_load``, ``test_marks_of_cancel_requests``,
+       ``test_host_behind_kept_load`` and ``test_random_relaunch`` of the ``llr_gen`` suite; the
+       kept-load check of the soft-pool monitor in every soft-pool test
+   * - K6
+     - Just after a commit of the production profile, hard fills keep the fill bus busy.
+       Background job J opens its load in soft core 0 context 0, and its background fill waits on
+       the bus behind the hard fills. A host launch for soft core 1 cancels the load, J is placed
+       in context 0 again, and escalated host job H is placed in context 1. The put-back lets H's
+       load run at once, but the core requests H's fill only once the fill of context 0 has ended,
+       so H starts 1,124 to 1,318 cycles after it became eligible. T_fill of the start bound
+       counts only the rest of one fill already on the bus.
+     - high
+     - None. The host fill must not wait for the background fill of the same core, which needs a
+       change of the fill path.
+     - ``test_host_beside_kept_load_waiting_for_fill``, a listed known failure
    * - F1
      - ``SLOT_QUOTA`` 64. Sixty-two host jobs hold 62 slots with their packets held
        back, host soft attempt Y gathers the last two slots and waits for a third, and host soft
        attempt X waits behind it. An ``ABORT`` of X is taken. X requests nothing, but it is
        dropped only once it becomes the gathering request, so it completes only after a held packet
-       ends and Y takes the freed slot. The interface's Abort section now states this wait, while
-       the job has requested no packet and its next step boundary has passed.
+       ends and Y takes the freed slot, although it has requested no packet and its next step
+       boundary has passed.
      - medium
-     - Open. A marked three-sense request that waits behind the gathering one is dropped as a
-       waiting single-slot read is, through a bit per job in the gather queue.
-     - ``test_abort_soft_attempt_behind_gathering`` (not yet written)
+     - A three-sense read that has taken no slot waits as a bit per job, and an abort drops it
+       through the same pick as a waiting single-slot read, wherever it is in the gather queue
+       (Kyllini-LDPC slots, ingest and sense buffer, section Aborts and failed packets).
+     - ``test_abort_gathering_behind_another``; ``test_abort_of_waiting_soft_attempt_and_reread``
+       and ``test_abort_and_failure_traffic`` of the ``recovery_alloc`` suite
    * - F2
      - Jobs 3 and 5 wait for slots and are aborted two cycles apart. The pick register takes 3 and
        drops it in cycle d. In d it takes the lowest job whose flop is set, and the flop of 3 still
@@ -483,9 +535,12 @@ Kept loads and read recovery
        end and a second completion, or 5 is dropped in d + 2, while the stated timing drops it in
        d + 1, the first cycle in which no other waiting read is dropped.
      - medium
-     - Open. The pick skips the job it drops in that cycle, or its flop clears with the drop, and
-       the slots document says so.
-     - the random test of the ``recovery_alloc`` suite, with the model's drop cycle exact
+     - The pick takes the lowest job whose flop is set other than the job it drops in that cycle,
+       and the drop clears the job's waiting bit, so reads are dropped one per cycle and each once
+       (Kyllini-LDPC slots, ingest and sense buffer, section Aborts and failed packets).
+     - the assertions ``a_drop_once`` and ``a_drop_not_repicked`` of ``kyl_recovery_alloc`` and
+       ``a_cancel_outstanding`` of ``kyl_recovery``; ``test_abort_of_waiting_reads`` and
+       ``test_abort_and_failure_traffic`` of the ``recovery_alloc`` suite
    * - F3
      - Host reads of jobs 5 and 9 wait for slots, 5 first. 5 is aborted and dropped, and its
        entry stays in the host queue. 5 completes and is submitted again with ``start_step`` 0,
@@ -493,15 +548,23 @@ Kept loads and read recovery
        algorithms document, section Slots, grants each class in order of request. Had the old
        entry reached the head first, 5 would go after 9.
      - low
-     - Open. The algorithms document states the take-over as the exception to the order, or the
-       read joins at the end of its queue.
-     - the random test of the ``recovery_alloc`` suite
+     - The take-over is the rule. A read of an id submitted again takes over the dropped read's
+       entry and its place while that entry still waits in the same queue with the same class,
+       also in the cycle in which the entry is at the head (Kyllini-LDPC slots, ingest and sense
+       buffer, section Aborts and failed packets), and the algorithms document, section Slots,
+       names it beside the order of request. A new read at the end of the queue would leave the
+       dropped entries of an id that is aborted and submitted again without bound to fill the
+       queue.
+     - ``test_abort_then_same_id_host``; ``test_abort_of_waiting_reads`` of the
+       ``recovery_alloc`` suite
    * - F4
      - The sequencer holds ``sreq_ready`` low and the sense request FIFO is full. Job X's decode
        at step 2 fails and its re-read of step 3 waits in the re-read queue. X is aborted. Once
        the FIFO drains the re-read is issued, because a re-read is issued whatever the mark, and
        X completes only after that packet ends, so an abort starts a sensing.
      - low
-     - Open. A marked job's re-read that is not yet issued from cycle a + 2 is dropped with its
-       slot, or the Abort section names the re-read as the exception.
-     - ``test_abort_reread_behind_full_fifo`` (not yet written)
+     - A re-read that waits in the re-read queue is dropped as the other waiting reads are, with
+       the slot its job holds, and no slot is granted while a re-read head waits for its drop
+       (Kyllini-LDPC slots, ingest and sense buffer, section Aborts and failed packets).
+     - ``test_abort_of_waiting_soft_attempt_and_reread`` and ``test_abort_and_failure_traffic``
+       of the ``recovery_alloc`` suite
