@@ -360,7 +360,8 @@ Tests
        beat, and a host job whose write responses are held as long
      - wait and execution parts that carry into the high halves of the totals
    * - ``test_abort_first_read_waiting``, ``test_abort_read_behind_others``,
-       ``test_abort_background_read_waiting``, ``test_abort_first_reread_waiting``
+       ``test_abort_background_read_waiting``, ``test_abort_first_reread_waiting`` (module
+       ``test_top_read_faults``, as the four rows below)
      - every slot held by 64 host reads whose packets the sequencer keeps back; host and
        background jobs wait for a slot with their first read or, submitted at steps 1 to 3, their
        first re-read; 200 cycles later a job at the head of its queue or behind others is aborted
@@ -428,8 +429,8 @@ names that hit each one, and fails when a point is not hit.
        probes), ``test_soft_host_burst_at_limit``
    * - design review findings
      - 22, one per row of the first and second reviews and of T1 to T3 of the third
-     - the scene of the covering test or bench check, as named in the list. The rows of the later
-       reviews (P1 to P3 and C1 to C4) have no cover point
+     - the scene of the covering test or bench check, as named in the list. The other rows of
+       the later reviews have no cover point
    * - job class and ladder step
      - 20
      - the model's step records of matched completions: first read and re-read, each with its
@@ -652,7 +653,9 @@ a core as protected only where the two agree.
 
 At every iteration pulse the block model predicts what the core runs from that preemption point
 (section Choice at a preemption point), from the contexts three cycles before the pulse, the
-protection, the pool credit and D'. Four cycles after the pulse the monitor compares the
+protection, the pool credit and D'. A host job dispatched to a free context of the core whose load
+has not begun counts there as host work, because the core suspends its background context for it
+(Kyllini-LDPC soft core, section Contexts). Four cycles after the pulse the monitor compares the
 prediction with the context that runs, or with a host context that the core waits for. A point is
 left undecided when a context changed state around it for another reason than the switch, when the
 protection changed there, or when the sign of a credit that the choice needs is not known; a decode
@@ -751,12 +754,15 @@ every background decode runs its whole budget, which the test checks in the mode
        iterations of both cores. The short form runs the Z = 128 code with 128 iterations of
        warm-up and N = 512. The tolerance is the bound of that section,
        g · (N / 30 + 4) + N / 120 + 5 + N / 1,024 over N, with g = 1 + floor((E + T_llr) / T_it)
-       from E = 240, the profile's soft-attempt load with a cancel and T_it the iteration that
+       from E = 240, T_llr a soft-attempt load behind the rest of a kept one (65 cycles on the
+       Z = 128 code, 471 on the production profile) and T_it the iteration that
        the rules of Kyllini-LDPC soft core, section Cycle counts, give for the profile's soft
        list (117 cycles on the Z = 128 code, 659 on the production profile). On the Z = 128 code
-       (T_llr = 38) that is g = 3 and 0.143. With
+       that is g = 3 and 0.143. With
        ``KYL_LONG=1`` each runs the section's measurement, the production profile with 512 and
-       N = 2,048, where g = 1 and the tolerance is 0.047. The
+       N = 2,048, where g = 2 and the tolerance is 0.082, above the 0.05 that the section asks of
+       b / N. The soft pool document's T_llr of 707 gives the same g. The long form has not been
+       run with g = 2. The
        test fails when the steady load is broken in any cycle of the window, and when fewer than 20
        preemption points of a protected core with both kinds of work are judged (share above 0).
        Every background wait that begins after the share takes effect and ends by the window's
@@ -866,7 +872,30 @@ every background decode runs its whole budget, which the test checks in the mode
        T_llr = 471), the cancelled load within E + 4 · T_llr = 2,124 cycles of its dispatch, the
        kept load to the completion within E + T_r for one pass and the output, 14,035 cycles, and
        42,533 cycles in all from its first eligibility, with 240 cycles allowed for the job table
-       to take the return
+       to take the return. These bounds take T_llr = 471, a soft-attempt load behind the rest of a
+       kept one, where Kyllini-LDPC soft pool, section Background wait, gives the production
+       profile T_llr = 707 and T_it = 760, so the test's bounds are the tighter ones. Covers K5
+   * - ``test_host_beside_kept_load`` (module ``test_soft_kept_loads``)
+     - K1. Production profile, soft core 1 allowed class 3 only and holding such a job
+       throughout. A background soft attempt whose first load on soft core 0 was cancelled for a
+       host launch is placed there again, and an escalated host soft attempt launched early, in
+       the middle or late in the kept load (by thirds of the load, at least one trial each) is
+       placed beside it. The host job must start within 1,000 cycles and within B = E + max(T_it,
+       T_llr, T_ahead + T_fill), with its own E from eligibility to launch, T_it = 659 from the
+       cycle-count rules and T_llr and T_ahead behind the rest of the kept load, and no background
+       iteration may start before it. The background job must be handed back once and complete as
+       the model decides
+   * - ``test_host_beside_kept_load_waiting_for_fill`` (module ``test_soft_kept_loads``)
+     - K2, K6. Both profiles committed, so every cache is cold, and twelve hard jobs alternating
+       between two codes keep the fill bus busy while a background soft attempt opens its load
+       on soft core 0, so its fill waits. A host launch for soft core 1 cancels that load, and the
+       job's kept load then waits for column 0 in the same context. An escalated host soft
+       attempt launched 20, 300 or 700 cycles after the end of the first host load must have its
+       first column within 16 cycles of its launch, and must start within 1,000 cycles and within
+       B with a put-back and one host load ahead. The test fails unless one trial meets the kept
+       load waiting for column 0. It is a listed known failure, because the host context's fill
+       waits for the background fill of the other context and the host job starts 1,124 to 1,318
+       cycles after its eligibility (K6)
    * - ``test_gathering_held_by_quota``
      - S1. Quota of 4, three background jobs holding slots and a fourth at the soft attempt; the
        gathering request stops at one slot while twelve host jobs get slots and complete, then
@@ -1307,6 +1336,67 @@ cold one must fill it.
        cycles: a cold context 1 loaded ahead of a warm context 0, then the warm context loaded
        ahead of a cold one
      - start order of two host contexts, wait for the load and schedule-cache fill of the first
+   * - ``test_switch_to_placed_context``
+     - a loaded background context and a switch repeated for the free context beside it, with a
+       host job loaded there later or never
+     - no background start while the switch names a free context; the host job starts first
+       once loaded, and the background context once the requests stop (K1)
+   * - ``test_switch_to_placed_context_at_preemption_point``
+     - a running background context that meets a switch repeated for the free context at its
+       next preemption point, with a host job loaded there later or never
+     - the background context is suspended and the core waits for the host load, or resumes the
+       background context once the requests stop (K1)
+
+LLR generator marks and put-backs
+---------------------------------
+
+The ``llr_gen`` suite drives ``kyl_llr_gen`` alone with the bench of Kyllini-LDPC LLR generator,
+section Verification, and follows the job marks, the kept loads and the put-backs at the ports.
+Of its 23 tests, those below aim at the cancels of host launches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``test_kept_background_load``
+     - a background soft attempt of the production profile cancelled once for a host launch and
+       launched again, and a host launch after 20 columns of that load
+     - the next load is kept and the host load begins after it; the finished load clears the
+       mark, so the load after it can be cancelled again (K5)
+   * - ``test_marks_of_cancel_requests``
+     - cancel requests for loading and queued launches, and for a kept load
+     - a load cancelled by a request marks its job, a launch dropped while queued does not, and
+       a request still stops a kept load
+   * - ``test_host_behind_kept_load``
+     - host launches at every cycle of the opening of a kept soft attempt
+     - put-back before column 0 is picked, a wait for the rest of the load after it, and the
+       longest host load behind a kept load
+   * - ``test_put_back_while_reads_wait``
+     - a host launch while the reads of a background load wait at the sense-buffer port
+     - put-back with no cancel pulse and no return, and the load again after the host load
+   * - ``test_put_back_boundary``
+     - host launches at every cycle of the opening of a load that is not kept
+     - put-back of a load that offered no column by the second cycle after the launch, cancel
+       after the core takes the offered column, and nothing of a put-back load at the core (K2)
+   * - ``test_put_back_held_at_column_0``, ``test_put_back_kept_held_at_column_0``
+     - a background load, not kept or kept, whose core holds ``load_ready`` low at column 0 when
+       a host launch arrives
+     - put-back, the host load first and the load completed later; a kept load stays kept, and a
+       put-back load dropped while queued leaves its mark clear (K2)
+   * - ``test_cancel_request_during_put_back``
+     - cancel requests for a load being put back and for the host launch
+     - the load is returned without a pulse and its job marked, or the host launch is dropped
+       and the load starts again (K2)
+   * - ``test_column_0_held_when_host_arrives``
+     - a column 0 already offered when a host launch arrives
+     - the load counts as opened: cancelled with a pulse once the core takes the column, or,
+       when kept, waited for
+   * - ``test_random_relaunch``
+     - random launches, returned jobs launched again, cancels and stalls
+     - marks set, kept and cleared as the rules give, with at least one put-back
 
 Cross-page parity
 -----------------
@@ -1510,19 +1600,61 @@ checked against the model bit for bit.
    * - ``test_no_request_around_reset``
      - the scheduler in reset and in its first cycles after it, with nothing placed
      - no switch, yield or cancel without a context to act on
+
+The first six are in the ``test_soft_corners`` module of the ``soft_core`` suite, and the last is
+in the ``test_sched_reset`` module of the ``sched_soft`` suite.
+
+Slot allocator
+--------------
+
+The ``recovery_alloc`` suite drives ``kyl_recovery_alloc`` alone and checks it against a model of
+the slot states and queues written from Kyllini-LDPC slots, ingest and sense buffer. In ``kyl_top``
+only the slots of a job that completes with a read error while packets into them are outstanding
+enter the release-pending state, which ``test_soft_attempt_read_error_with_sensings_open`` of
+``test_top_corners`` and the failed-sensing tests of ``test_top_read_faults`` reach, and
+``test_release_rules`` meets every case of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Stimulus
+     - Covers
    * - ``test_release_rules``
      - 6,000 cycles of single-slot host and background requests, packet ends and releases of one
        to three slots, which name held slots, slots whose packet is outstanding and slots whose
        packet ends in the same cycle, each case at least 20 times
      - each released slot is free from the cycle that the slots document gives, and the free and
        background counts, the granted slot, job and sequence number, and the job named at each
-       packet end agree with a model of the slot states
-
-The first six are in the ``test_soft_corners`` module of the ``soft_core`` suite, the seventh is
-in the ``test_sched_reset`` module of the ``sched_soft`` suite, and the last is the
-``recovery_alloc`` suite, which drives ``kyl_recovery_alloc`` alone. In ``kyl_top`` only the slots
-of a job that completes with a read error while packets into them are outstanding enter the
-release-pending state, which the failed-sensing tests of ``test_top_read_faults`` reach.
+       packet end agree with the model
+   * - ``test_abort_of_waiting_reads``
+     - abort marks on single-slot reads that wait at the head and deep in the host and background
+       queues; the ids submitted again while the dropped entries still wait, in the same class and
+       in the other
+     - no request once the mark is seen, drops with no slot, lowest job first; each new read
+       granted once in its class, taking over its entry in the same class (F2, F3)
+   * - ``test_cancel_beside_gathering_cancel``
+     - the drop of a waiting single-slot read in the cycle of an aborted gathering request's
+       cancel
+     - the drop in the next cycle without a packet end, each cancel naming its job once
+   * - ``test_failed_gathering``
+     - a failed packet into a slot of the gathering request, also in a cycle with a free slot,
+       and one of another job
+     - the request stops in the cycle the packet ends with the slots it holds, another job's
+       failure leaves it, and the next request gathers
+   * - ``test_abort_of_waiting_soft_attempt_and_reread``
+     - abort marks on a soft attempt behind the gathering request and on a re-read that waits for
+       room in the sense request FIFO; two dropped soft attempts' ids submitted again, in the
+       same class and in the other
+     - both dropped without a freed slot or room, the soft attempt with no slot and the re-read
+       with its slot; take-over in the same class, a new entry at the end in the other (F1, F4)
+   * - ``test_abort_and_failure_traffic``
+     - 20,000 cycles of single-slot, gathering and re-read requests of both classes in phases
+       that hold packets back and that end them, abort marks, failed packets and ids submitted
+       again soon after their drops
+     - agreement with the model in every cycle, no grant after a mark is seen or a read ended, and
+       each named case met (F1 to F4)
 
 Coverage
 --------
@@ -1687,7 +1819,8 @@ of release 1.0, seed 1 and three jobs at a time on a machine shared with other w
 The run was stopped before its three soft-share shards ended, and those three were run again
 alone into the same folder and merged by ``make coverage-report``.
 The simulator column is the CI run of commit ``b91492f``. The tests added between the two commits
-ran on the simulator only.
+ran on the simulator only. The Tests column counts the tests of each suite in ``make test`` now, and
+the tests added after a run are given as not run in its column.
 
 .. list-table::
    :header-rows: 1
@@ -1697,41 +1830,49 @@ ran on the simulator only.
      - Simulator
      - Verilator
    * - ``cells``
-     - 22
-     - 22 passed
-     - 20 passed, 2 listed
+     - 25
+     - 22 passed, 3 added later not run
+     - 20 passed, 2 listed, 3 added later not run
    * - ``hard_core``
      - 19
      - 19 passed
      - 19 passed
    * - ``soft_core``
-     - 32
-     - 32 passed
-     - 30 passed, 2 added later not run
+     - 34
+     - 32 passed, 2 added later not run
+     - 30 passed, 4 added later not run
    * - ``llr_gen``
-     - 14
-     - 14 passed
-     - 14 passed
+     - 23
+     - 14 passed (13 of them still in the suite), 10 added later not run
+     - 14 passed (13 of them still in the suite), 10 added later not run
    * - ``sched_soft``
      - 18
      - 18 passed
      - 16 passed, 2 added later not run
    * - ``recovery_alloc``
-     - 1
-     - 1 passed
+     - 6
+     - 1 passed, 5 added later not run
      - not run
+   * - ``parity``
+     - 15
+     - added later, not run
+     - added later, not run
    * - ``top``
-     - 57
-     - 57 passed
-     - 54 passed, 3 added later not run
+     - 81
+     - 57 passed, 24 added later not run
+     - 54 passed, 27 added later not run
    * - ``top_sched``
-     - 43
-     - 43 passed
-     - 42 passed, 1 added later not run
+     - 51
+     - 43 passed, 8 added later not run
+     - 42 passed, 9 added later not run
    * - ``top_drain``
-     - 24
-     - 24 passed
-     - 24 passed
+     - 25
+     - 24 passed, 1 added later not run
+     - 24 passed, 1 added later not run
+   * - ``top_track``
+     - 27
+     - added later, not run
+     - added later, not run
 
 No verdict differs apart from the two macro model checks of the cells suite, which need unknown
 values and are listed in ``dv/tests/known_failures.verilator.txt``. The ``kyl_top`` build on
