@@ -188,9 +188,9 @@ nothing else. The macros have no layout of their own, so the rails exist only in
    * - ``kyl_soft_core``
      - 274 ``fakeregfile_128x64``, 72 ``fakeregfile_64x64``
    * - ``kyl_job_table``
-     - 5 ``fakeregfile_128x64``
+     - 6 ``fakeregfile_128x64``
    * - ``kyl_recovery``
-     - 1 ``fakeregfile_128x64``
+     - 2 ``fakeregfile_128x64``
    * - ``kyl_sense_buf``
      - 48 ``fakeram7_256x256``
    * - ``kyl_profile_store``
@@ -265,8 +265,10 @@ sides, the time left for the wires of the top is
 
    left = out_slack + in_slack − 1,450 ps
 
-which must not be negative. The script takes the connections from the instances of ``kyl_top``, and
-a signal that passes one of the top's OR gates counts as driven by the unit before the gate. The
+which must not be negative. The script takes the connections from the instances of ``kyl_top``,
+every signal of a concatenation included, and fails on a connection that it cannot resolve to
+signals. A signal that passes one of the top's OR gates counts as driven by the unit before the
+gate. The
 gates themselves and the wires of the top are outside every layout, so the time left must hold
 them. Each part is counted from the clock at the reference pin of its own unit, so the check holds
 only if the top's clock tree reaches both reference pins at the same time (see Known limits).
@@ -341,30 +343,23 @@ Results
 -------
 
 Each unit was laid out with ``make pnr-unit PNR_UNIT=<unit>``, the target that
-``make pnr UNIT=<unit>`` runs, on a machine that other jobs shared, so the wall times are longer
-than those of an idle machine. The load average was 12 to 18 on
-8 cores during the layouts of ``kyl_sched``, ``kyl_hard_core``, ``kyl_recovery`` and
-``kyl_track``, which ran one at a time on three cores (``PNR_CORES=3``). ``kyl_cfg_mgr``,
-``kyl_cpl``, ``kyl_dma``, ``kyl_job_table``, ``kyl_out_arb``, ``kyl_post_check``,
-``kyl_profile_store`` and ``kyl_regs`` were laid out on two cores, the others on three. Slacks are
-in ps after the final extraction. Cells exclude fill and tap cells and macros, and include the
-buffers of the layout. Wall time and peak memory cover synthesis and layout together.
+``make pnr UNIT=<unit>`` runs, on two cores (``PNR_CORES=2``) with up to two other layouts and the
+simulations of other jobs beside it on 8 cores, so the wall times are longer than those of an idle
+machine. Slacks are in ps after the final extraction. Cells exclude fill and tap cells and macros,
+and include the buffers of the layout. Wall time and peak memory cover synthesis and layout
+together. The layout settings and constraints are those of the present commit for every unit.
 
-The RTL of every unit is that of commit f92f18d. The second column names the commit that each
-layout was made from. Between that commit and f92f18d, the files that the unit's synthesis
-elaborates differ only in one line of ``rtl/kyl_pkg.sv`` (after commits 184c12e, 1f61efc and
-6d00ede), which adds the type ``retry_len_t``. None of those units uses it, so their netlists do
-not change. ``rtl/kyl_par_pkg.sv`` and the files of ``kyl_parity`` changed too, but no unit of
-``kyl_top`` reads them. The layout settings and constraints are those of commit f92f18d for every
-unit. The settings of ``kyl_out_arb`` at commit 1f61efc lack its hold margin, but its layout's
-logs show that hold repair ran with the margin of 10 ps that commit f92f18d sets.
-``kyl_dma`` is the exception to that RTL. Its row is the layout of commit ca26ee4, whose write
-master keeps ``bready`` high and tracks responses by step-ending marks, laid out with the settings
-and constraints of commit f92f18d on two cores. ``kyl_recovery`` is the other. Its row is the layout of commit
-8fbdd5f, where every slot keeps a flop copy of its job's reads left, laid out on two cores. The
-boundary check below was run again with both and passed with the same least figure.
+The second column names the commit that each layout was made from, and the files that each
+unit's synthesis elaborates at that commit are those of commit 1b459bb. Twelve units were laid
+out from commit 967f4ce, and their figures equal those of their layouts on the release RTL.
+``kyl_job_table`` and ``kyl_cfg_mgr`` were laid out from commit 574c2df, ``kyl_recovery`` from
+commit 4b6c5c7, ``kyl_llr_gen`` from commit d59ee11 and ``kyl_soft_core`` from commit 1b459bb,
+after the changes of the job step's miscorrection count, the recovery unit's aborts and failed
+packets, the LLR generator's kept and put-back loads and the soft core's hold for a placed host
+context. The configuration manager's change after the release is a comment, and its figures are
+those of its earlier layout.
 
-.. list-table:: ``make pnr-unit`` on the RTL of commit f92f18d
+.. list-table:: ``make pnr-unit`` on the RTL of commit 1b459bb
    :header-rows: 1
 
    * - Unit
@@ -378,17 +373,17 @@ boundary check below was run again with both and passed with the same least figu
      - DRC, antenna violations
      - Wall time, peak memory
    * - ``kyl_soft_core``
-     - 184c12e
-     - +831.1, 0
-     - +12.9
-     - +1,182, +31.4
-     - 335,210
+     - 1b459bb
+     - +816.8, 0
+     - +12.3
+     - +1,189, +26.7
+     - 334,378
      - 346
-     - 134,559 µm², 44 %
+     - 134,360 µm², 44 %
      - 0, 0
-     - 14 min 47 s, 5.4 GB
+     - 10 min 41 s, 5.5 GB
    * - ``kyl_sched``
-     - f92f18d
+     - 967f4ce
      - +327.5, 0
      - +4.8
      - +1,155, +42
@@ -396,9 +391,9 @@ boundary check below was run again with both and passed with the same least figu
      - 0
      - 26,222 µm², 20 %
      - 0, 0
-     - 11 min 40 s, 3.7 GB
+     - 5 min 28 s, 3.7 GB
    * - ``kyl_hard_core``
-     - f92f18d
+     - 967f4ce
      - +1,048, 0
      - +5.9
      - +1,247, +13.5
@@ -406,39 +401,39 @@ boundary check below was run again with both and passed with the same least figu
      - 48
      - 37,596 µm², 45 %
      - 0, 0
-     - 8 min 58 s, 3.3 GB
+     - 5 min 33 s, 3.3 GB
    * - ``kyl_job_table``
-     - b4457d3
-     - +480.2, 0
-     - +15.1
-     - +966.6, +60.8
-     - 130,840
+     - 574c2df
+     - +596.1, 0
+     - +15.2
+     - +1,091, +30.9
+     - 127,568
      - 6
-     - 18,012 µm², 8 %
+     - 17,729 µm², 8 %
      - 0, 0
-     - 5 min 23 s, 2.5 GB
-   * - ``kyl_recovery``
-     - 8fbdd5f
-     - +641.8, 0
-     - +4.4
-     - +1,318, +27
-     - 63,066
-     - 1
-     - 8,790 µm², 47 %
-     - 0, 0
-     - 1 min 43 s, 1 GB
+     - 3 min 47 s, 2.5 GB
    * - ``kyl_llr_gen``
-     - 184c12e
-     - +622.3, 0
-     - +4
-     - +1,306, +45.9
-     - 66,131
+     - d59ee11
+     - +599.3, 0
+     - +3.7
+     - +1,295, +41.4
+     - 66,824
      - 0
-     - 8,423 µm², 31 %
+     - 8,530 µm², 31 %
      - 0, 0
-     - 4 min 49 s, 1.2 GB
+     - 1 min 48 s, 1.2 GB
+   * - ``kyl_recovery``
+     - 4b6c5c7
+     - +499.9, 0
+     - +7.8
+     - +1,236, +23.8
+     - 66,426
+     - 2
+     - 9,508 µm², 47 %
+     - 0, 0
+     - 1 min 50 s, 1.1 GB
    * - ``kyl_post_check``
-     - 6d00ede
+     - 967f4ce
      - +962.9, 0
      - +2.4
      - +1,464, +40.8
@@ -446,9 +441,9 @@ boundary check below was run again with both and passed with the same least figu
      - 0
      - 7,369 µm², 23 %
      - 0, 0
-     - 2 min 19 s, 1 GB
+     - 1 min 25 s, 1 GB
    * - ``kyl_sense_buf``
-     - 184c12e
+     - 967f4ce
      - +1,020, 0
      - +1.1
      - +1,586, +37.2
@@ -456,9 +451,9 @@ boundary check below was run again with both and passed with the same least figu
      - 48
      - 139,839 µm², 41 %
      - 0, 0
-     - 3 min 44 s, 2.5 GB
+     - 4 min 13 s, 2.5 GB
    * - ``kyl_profile_store``
-     - b4457d3
+     - 967f4ce
      - +1,004, 0
      - +7.9
      - +1,473, +19
@@ -466,9 +461,9 @@ boundary check below was run again with both and passed with the same least figu
      - 8
      - 31,244 µm², 37 %
      - 0, 0
-     - 1 min 30 s, 0.8 GB
+     - 1 min 19 s, 0.8 GB
    * - ``kyl_track``
-     - f92f18d
+     - 967f4ce
      - +830, 0
      - +7.3
      - +1,498, +14.2
@@ -476,9 +471,9 @@ boundary check below was run again with both and passed with the same least figu
      - 2
      - 3,515 µm², 28 %
      - 0, 0
-     - 1 min 46 s, 0.6 GB
+     - 1 min 5 s, 0.6 GB
    * - ``kyl_out_arb``
-     - 1f61efc
+     - 967f4ce
      - +1,187, 0
      - +7.7
      - +1,580, +58.4
@@ -486,9 +481,9 @@ boundary check below was run again with both and passed with the same least figu
      - 0
      - 2,439 µm², 4 %
      - 0, 0
-     - 1 min 52 s, 0.7 GB
+     - 0 min 56 s, 0.8 GB
    * - ``kyl_hard_loader``
-     - 184c12e
+     - 967f4ce
      - +1,169, 0
      - +2.4
      - +1,569, +38.1
@@ -496,9 +491,9 @@ boundary check below was run again with both and passed with the same least figu
      - 0
      - 2,399 µm², 13 %
      - 0, 0
-     - 1 min 21 s, 0.5 GB
+     - 0 min 51 s, 0.5 GB
    * - ``kyl_ingest``
-     - 184c12e
+     - 967f4ce
      - +1,295, 0
      - +3.9
      - +1,374, +48.4
@@ -506,9 +501,9 @@ boundary check below was run again with both and passed with the same least figu
      - 0
      - 2,446 µm², 50 %
      - 0, 0
-     - 0 min 54 s, 0.5 GB
+     - 0 min 51 s, 0.5 GB
    * - ``kyl_cpl``
-     - 184c12e
+     - 967f4ce
      - +738.6, 0
      - +10
      - +1,227, +53.9
@@ -516,9 +511,9 @@ boundary check below was run again with both and passed with the same least figu
      - 0
      - 2,089 µm², 52 %
      - 0, 0
-     - 0 min 38 s, 0.5 GB
+     - 0 min 51 s, 0.5 GB
    * - ``kyl_dma``
-     - ca26ee4
+     - 967f4ce
      - +754.4, 0
      - +3.1
      - +1,154, +44.5
@@ -526,9 +521,9 @@ boundary check below was run again with both and passed with the same least figu
      - 0
      - 1,665 µm², 17 %
      - 0, 0
-     - 1 min 22 s, 0.5 GB
+     - 0 min 43 s, 0.5 GB
    * - ``kyl_regs``
-     - 2ac4993
+     - 967f4ce
      - +623, 0
      - +7.1
      - +1,295, +48.9
@@ -536,9 +531,9 @@ boundary check below was run again with both and passed with the same least figu
      - 0
      - 1,153 µm², 28 %
      - 0, 0
-     - 1 min 5 s, 0.4 GB
+     - 0 min 44 s, 0.4 GB
    * - ``kyl_cfg_mgr``
-     - 184c12e
+     - 574c2df
      - +1,142, 0
      - +4.1
      - +1,556, +46.8
@@ -546,7 +541,8 @@ boundary check below was run again with both and passed with the same least figu
      - 0
      - 708 µm², 11 %
      - 0, 0
-     - 1 min 2 s, 0.4 GB
+     - 0 min 40 s, 0.4 GB
+
    * - ``kyl_parity`` (not in ``kyl_top``)
      - 067adab
      - +1,082, 0
@@ -561,8 +557,8 @@ boundary check below was run again with both and passed with the same least figu
 Every unit meets every target: setup and hold at both corners, no DRC violation and no antenna
 violation. The thinnest margins are the hold slacks at BC of ``kyl_sense_buf`` (+1.1 ps) and
 ``kyl_dma`` (+3.1 ps), the hold slack at WC of ``kyl_hard_core`` (+13.5 ps) and the setup slack of
-the scheduler at WC (+327.5 ps). The four units whose RTL changed after their previous layouts met
-every target at the first run, with their settings unchanged.
+the scheduler at WC (+327.5 ps). The four units whose RTL changed after the release met every
+target at the first run, with their settings unchanged.
 
 ``kyl_regs`` has a larger core than the other small units (``CORE_UTILIZATION`` 20), because its
 registered answers raised its port bits to 2,643. Hold repair aims 10 ps above zero in
@@ -585,17 +581,17 @@ boundaries, gives the unit for its integration.
 Boundaries
 ^^^^^^^^^^
 
-``make pnr-boundaries`` checked 242 signals between 79 pairs of units from the layouts above, all
+``make pnr-boundaries`` checked 244 signals between 81 pairs of units from the layouts above, all
 under the common budget of 500 ps at every port. The check passes. No signal overruns the period:
-the least left for the wires of the top is 305.2 ps (``job_since``, job table to scheduler), then
-575.5 ps (``ctx_state``, soft core to scheduler). Every signal is registered in one of its two
+the least left for the wires of the top is 232.8 ps (``job_since``, job table to scheduler), then
+480.9 ps (``hard_eligible``, job table to scheduler). Every signal is registered in one of its two
 units at least, and the side that the figures give agrees with the units document. Every input
-between two units has a timed path inside its unit, so every signal has a sum. The rows of
-``kyl_dma`` come from its layout of commit ca26ee4, with which the check was run again and passed
-with the same least figure.
+between two units has a timed path inside its unit, so every signal has a sum. The idle outputs of
+the hard cores and the loader's ``load_pending``, which reach the configuration manager in
+concatenations, pass logic in their drivers and enter registers of the configuration manager.
 
-.. list-table:: ``make pnr-boundaries`` on the layouts of the RTL of commit f92f18d and of ``kyl_dma``
-   of commit ca26ee4, worst signal of each pair
+.. list-table:: ``make pnr-boundaries`` on the layouts of the Results section, worst signal of each
+   pair
    :header-rows: 1
 
    * - Driver
@@ -612,10 +608,10 @@ with the same least figure.
      - +1,974.0
    * - ``kyl_cfg_mgr``
      - ``kyl_job_table``
-     - ``cur_bank``
-     - +1,755.3
-     - +1,565.1
-     - +1,870.4
+     - ``cur_gen``
+     - +1,774.4
+     - +1,648.9
+     - +1,973.3
    * - ``kyl_cfg_mgr``
      - ``kyl_profile_store``
      - ``store``
@@ -638,8 +634,8 @@ with the same least figure.
      - ``kyl_soft_core``
      - ``commit_profile``
      - +1,786.6
-     - +1,615.0
-     - +1,951.6
+     - +1,614.4
+     - +1,951.0
    * - ``kyl_cpl``
      - ``kyl_dma``
      - ``ring_wr_valid``
@@ -650,8 +646,8 @@ with the same least figure.
      - ``kyl_job_table``
      - ``entry_ready``
      - +1,775.1
-     - +666.2
-     - +991.4
+     - +848.2
+     - +1,173.4
    * - ``kyl_cpl``
      - ``kyl_regs``
      - ``evt_completion``
@@ -668,8 +664,8 @@ with the same least figure.
      - ``kyl_job_table``
      - ``out_done``
      - +1,429.7
-     - +1,661.8
-     - +1,641.6
+     - +1,710.1
+     - +1,689.9
    * - ``kyl_dma``
      - ``kyl_post_check``
      - ``wr_ready``
@@ -683,6 +679,12 @@ with the same least figure.
      - +1,781.0
      - +1,160.7
    * - ``kyl_hard_core``
+     - ``kyl_cfg_mgr``
+     - ``hard_idle``
+     - +1,048.5
+     - +1,789.5
+     - +1,388.0
+   * - ``kyl_hard_core``
      - ``kyl_hard_loader``
      - ``load_ready``
      - +1,654.4
@@ -692,8 +694,8 @@ with the same least figure.
      - ``kyl_job_table``
      - ``hard_result``
      - +1,453.5
-     - +1,660.2
-     - +1,663.7
+     - +1,526.1
+     - +1,529.7
    * - ``kyl_hard_core``
      - ``kyl_out_arb``
      - ``core_out_valid``
@@ -713,6 +715,12 @@ with the same least figure.
      - +1,314.2
      - +1,585.9
    * - ``kyl_hard_loader``
+     - ``kyl_cfg_mgr``
+     - ``load_pending``
+     - +1,685.2
+     - +1,789.7
+     - +2,025.0
+   * - ``kyl_hard_loader``
      - ``kyl_hard_core``
      - ``load_valid``
      - +1,782.0
@@ -722,8 +730,8 @@ with the same least figure.
      - ``kyl_job_table``
      - ``launch_ready``
      - +1,789.3
-     - +841.2
-     - +1,180.5
+     - +981.8
+     - +1,321.1
    * - ``kyl_hard_loader``
      - ``kyl_sched``
      - ``core_load_start``
@@ -740,8 +748,8 @@ with the same least figure.
      - ``kyl_recovery``
      - ``slot_done``
      - +1,767.2
-     - +813.3
-     - +1,130.5
+     - +499.9
+     - +817.0
    * - ``kyl_ingest``
      - ``kyl_regs``
      - ``evt_tag_drop``
@@ -757,105 +765,105 @@ with the same least figure.
    * - ``kyl_job_table``
      - ``kyl_cfg_mgr``
      - ``ref_inc_valid``
-     - +719.7
+     - +763.2
      - +1,797.7
-     - +1,067.3
+     - +1,110.9
    * - ``kyl_job_table``
      - ``kyl_cpl``
      - ``entry_valid``
-     - +1,699.2
+     - +1,706.3
      - +1,114.9
-     - +1,364.2
+     - +1,371.3
    * - ``kyl_job_table``
      - ``kyl_dma``
      - ``out_done_ready``
-     - +1,691.1
+     - +1,728.9
      - +1,210.6
-     - +1,451.7
+     - +1,489.5
    * - ``kyl_job_table``
      - ``kyl_hard_core``
      - ``hard_result_ready``
-     - +1,691.4
+     - +1,421.2
      - +1,481.7
-     - +1,723.1
+     - +1,453.0
    * - ``kyl_job_table``
      - ``kyl_hard_loader``
      - ``launch_data``
-     - +1,457.3
+     - +1,562.1
      - +1,510.2
-     - +1,517.6
+     - +1,622.4
    * - ``kyl_job_table``
      - ``kyl_llr_gen``
      - ``soft_launch``
-     - +1,516.5
-     - +1,220.0
-     - +1,286.5
+     - +1,512.3
+     - +1,187.7
+     - +1,250.0
    * - ``kyl_job_table``
      - ``kyl_profile_store``
-     - ``retry_list``
-     - +1,476.3
-     - +1,236.4
-     - +1,262.7
+     - ``retry_index``
+     - +1,698.3
+     - +1,211.0
+     - +1,459.3
    * - ``kyl_job_table``
      - ``kyl_recovery``
-     - ``slot_release_slots``
-     - +1,559.8
-     - +848.7
-     - +958.5
+     - ``read_req``
+     - +1,566.1
+     - +546.9
+     - +663.0
    * - ``kyl_job_table``
      - ``kyl_regs``
-     - ``abort_refused``
-     - +517.8
-     - +1,797.5
-     - +865.3
+     - ``evt_rejected``
+     - +752.1
+     - +1,782.6
+     - +1,084.7
    * - ``kyl_job_table``
      - ``kyl_sched``
      - ``job_since``
-     - +1,416.3
+     - +1,343.8
      - +338.9
-     - +305.2
+     - +232.8
    * - ``kyl_job_table``
      - ``kyl_soft_core``
      - ``soft_result_ready``
-     - +1,594.4
-     - +1,524.0
-     - +1,668.4
+     - +1,638.6
+     - +1,546.9
+     - +1,735.4
    * - ``kyl_job_table``
      - ``kyl_track``
      - ``track_sample_valid``
-     - +942.9
+     - +1,111.3
      - +1,764.1
-     - +1,257.0
+     - +1,425.3
    * - ``kyl_llr_gen``
      - ``kyl_cfg_mgr``
      - ``llr_core_pending``
-     - +1,790.9
+     - +1,787.1
      - +1,789.7
-     - +2,130.7
+     - +2,126.8
    * - ``kyl_llr_gen``
      - ``kyl_job_table``
      - ``soft_launch_ready``
-     - +1,785.3
-     - +1,245.9
-     - +1,581.2
+     - +1,772.0
+     - +1,150.7
+     - +1,472.7
    * - ``kyl_llr_gen``
      - ``kyl_sched``
      - ``llr_pending``
-     - +1,790.9
+     - +1,787.1
      - +810.3
-     - +1,151.2
+     - +1,147.3
    * - ``kyl_llr_gen``
      - ``kyl_sense_buf``
-     - ``sb_req``
-     - +1,517.8
-     - +1,628.7
-     - +1,696.5
+     - ``sb_req_valid``
+     - +1,394.1
+     - +1,714.7
+     - +1,658.8
    * - ``kyl_llr_gen``
      - ``kyl_soft_core``
      - ``soft_cancel_ctx``
-     - +1,789.0
-     - +872.2
-     - +1,211.2
+     - +1,758.3
+     - +816.8
+     - +1,125.0
    * - ``kyl_out_arb``
      - ``kyl_hard_core``
      - ``core_out_ready``
@@ -872,8 +880,8 @@ with the same least figure.
      - ``kyl_soft_core``
      - ``core_out_ready``
      - +1,770.9
-     - +1,015.7
-     - +1,336.6
+     - +1,050.6
+     - +1,371.5
    * - ``kyl_post_check``
      - ``kyl_dma``
      - ``wr_beats``
@@ -914,14 +922,14 @@ with the same least figure.
      - ``kyl_job_table``
      - ``retry_lengths``
      - +1,760.6
-     - +719.7
-     - +1,030.2
+     - +752.1
+     - +1,062.7
    * - ``kyl_profile_store``
      - ``kyl_llr_gen``
      - ``prof_hdr``
      - +1,670.5
-     - +1,248.9
-     - +1,469.5
+     - +1,211.7
+     - +1,432.3
    * - ``kyl_profile_store``
      - ``kyl_post_check``
      - ``prof_hdr``
@@ -930,28 +938,28 @@ with the same least figure.
      - +1,313.3
    * - ``kyl_profile_store``
      - ``kyl_soft_core``
-     - ``fill_word``
-     - +1,779.6
-     - +954.7
-     - +1,284.4
+     - ``fill_req_ready``
+     - +1,788.3
+     - +1,043.3
+     - +1,381.5
    * - ``kyl_recovery``
      - ``kyl_ingest``
      - ``arm``
-     - +1,283.4
+     - +1,273.5
      - +1,793.1
-     - +1,626.5
+     - +1,616.7
    * - ``kyl_recovery``
      - ``kyl_job_table``
      - ``read_req_ready``
-     - +1,773.5
-     - +1,079.8
-     - +1,403.3
+     - +1,784.6
+     - +1,136.5
+     - +1,471.1
    * - ``kyl_recovery``
      - ``kyl_regs``
      - ``evt_sense_req``
-     - +1,322.1
+     - +1,296.0
      - +1,784.0
-     - +1,656.1
+     - +1,630.0
    * - ``kyl_regs``
      - ``kyl_cfg_mgr``
      - ``tbl_req``
@@ -968,14 +976,14 @@ with the same least figure.
      - ``kyl_job_table``
      - ``abort_job``
      - +1,779.6
-     - +480.2
-     - +809.8
+     - +596.1
+     - +925.7
    * - ``kyl_regs``
      - ``kyl_recovery``
      - ``slot_quota``
      - +1,751.8
-     - +832.8
-     - +1,134.6
+     - +553.2
+     - +855.0
    * - ``kyl_regs``
      - ``kyl_track``
      - ``shift_wr_group``
@@ -990,22 +998,22 @@ with the same least figure.
      - +2,057.0
    * - ``kyl_sched``
      - ``kyl_job_table``
-     - ``hard_dispatch_job``
-     - +1,777.9
-     - +535.3
-     - +863.2
+     - ``soft_dispatch_job``
+     - +1,715.4
+     - +683.5
+     - +948.9
    * - ``kyl_sched``
      - ``kyl_llr_gen``
      - ``cancel_req_ctx``
      - +1,781.8
-     - +622.3
-     - +954.0
+     - +599.3
+     - +931.0
    * - ``kyl_sched``
      - ``kyl_soft_core``
      - ``yield_valid``
      - +1,763.4
-     - +890.0
-     - +1,203.3
+     - +824.6
+     - +1,138.0
    * - ``kyl_sense_buf``
      - ``kyl_hard_loader``
      - ``sb_req_ready``
@@ -1022,8 +1030,8 @@ with the same least figure.
      - ``kyl_llr_gen``
      - ``sb_rsp_valid``
      - +1,703.9
-     - +1,001.1
-     - +1,255.0
+     - +1,007.4
+     - +1,261.3
    * - ``kyl_sense_buf``
      - ``kyl_post_check``
      - ``sb_rsp_data``
@@ -1033,45 +1041,45 @@ with the same least figure.
    * - ``kyl_soft_core``
      - ``kyl_cfg_mgr``
      - ``soft_idle``
-     - +912.6
+     - +918.1
      - +1,789.5
-     - +1,252.2
+     - +1,257.6
    * - ``kyl_soft_core``
      - ``kyl_job_table``
-     - ``soft_result``
-     - +1,448.8
-     - +1,656.4
-     - +1,655.2
+     - ``soft_return``
+     - +1,561.7
+     - +1,733.2
+     - +1,844.9
    * - ``kyl_soft_core``
      - ``kyl_llr_gen``
      - ``soft_load_ready``
-     - +1,689.1
-     - +726.2
-     - +965.3
+     - +1,703.3
+     - +723.2
+     - +976.5
    * - ``kyl_soft_core``
      - ``kyl_out_arb``
      - ``core_out_valid``
-     - +1,722.9
+     - +1,739.7
      - +1,200.6
-     - +1,473.5
+     - +1,490.2
    * - ``kyl_soft_core``
      - ``kyl_profile_store``
      - ``fill_req``
-     - +1,658.0
+     - +1,613.1
      - +1,740.0
-     - +1,947.9
+     - +1,903.1
    * - ``kyl_soft_core``
      - ``kyl_sched``
      - ``ctx_state``
-     - +1,666.1
+     - +1,624.4
      - +359.4
-     - +575.5
+     - +533.8
    * - ``kyl_track``
      - ``kyl_job_table``
      - ``group_shift``
      - +1,672.7
-     - +1,123.5
-     - +1,346.2
+     - +1,220.1
+     - +1,442.8
    * - ``kyl_track``
      - ``kyl_regs``
      - ``evt_track_sample``
