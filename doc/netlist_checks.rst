@@ -141,13 +141,13 @@ wall times of synthesis and proof, and the count of x defaults.
      - 0:02
      - 0.2 GB
    * - ``kyl_soft_core``
-     - 184c12e
-     - 206,705
+     - 1b459bb
+     - 207,232
      - 0
      - proved
-     - 1:27
-     - 4:24
-     - 3.5 GB
+     - 0:33
+     - 1:53
+     - 3.7 GB
    * - ``kyl_llr_gen``
      - d59ee11
      - 46,762
@@ -189,6 +189,12 @@ wall times of synthesis and proof, and the count of x defaults.
      - 0:04
      -
 
+``kyl_job_table``, ``kyl_cfg_mgr``, ``kyl_recovery``, ``kyl_llr_gen`` and ``kyl_soft_core`` were
+proved with ``make equiv UNIT=<unit>`` and ``make equiv-routed UNIT=<unit>`` on the RTL of the
+commits in the tables, whose files of each unit are those of commit 1b459bb, after the layouts of
+the layout document and beside other layouts and simulations on 8 cores. The files of the other
+units have not changed since the commits given for them.
+
 The units of commit f92f18d were proved with ``make equiv UNIT=<unit>``, one at a time,
 beside layouts and other jobs on a machine whose load average was 12 to 17 on 8 cores, so the wall
 times are longer than those of an idle machine. Each was proved with no unknown in its reference.
@@ -196,10 +202,7 @@ The five units of commit 184c12e were proved the same way earlier in the same ru
 their RTL is that of commit f92f18d (the one line that commit f92f18d adds to the package is a type
 that none of them uses). The RTL of ``kyl_regs`` at commit 2ac4993 is that of commit f92f18d. The eight units that had x defaults on earlier RTL (32 in all, 14 of them in
 ``kyl_soft_core``) were rewritten in the register forms above. ``kyl_dma`` was proved again on
-the RTL of commit ca26ee4, which changed its response tracking. ``kyl_recovery`` was proved
-again on the RTL of commit 8fbdd5f, which keeps a copy of each slot's reads left, with no time
-recorded. Its new RTL is held to the old by the assertion that the copy equals the job's count in
-every simulation, not by a proof.
+the RTL of commit ca26ee4, which changed its response tracking.
 
 The tracking registers, added to ``kyl_regs`` after commit e636d53, loaded the slave's ``owner``
 and ``apb_prdata`` in branches that exclude each other, which gave its reference two x defaults.
@@ -211,8 +214,8 @@ own synthesis as hints. It reads each unit's routed netlist from the layout's re
 ``build/pnr`` (``ROUTED_DIR``), or from ``ROUTED_NETLIST_<unit>``, and fails a unit that has none
 with a message that names the missing file.
 
-.. list-table:: ``make equiv-routed`` against the RTL of commit f92f18d, wall times in minutes and
-   seconds
+.. list-table:: ``make equiv-routed`` against the RTL of the layouts' commits, wall times in
+   minutes and seconds
    :header-rows: 1
 
    * - Unit
@@ -288,11 +291,11 @@ with a message that names the missing file.
      - 0:02
      - 0.1 GB
    * - ``kyl_soft_core``
-     - 184c12e
-     - 335,556
+     - 1b459bb
+     - 334,724
      - proved
-     - 2:11
-     - 3.5 GB
+     - 1:37
+     - 3.4 GB
    * - ``kyl_llr_gen``
      - d59ee11
      - 66,824
