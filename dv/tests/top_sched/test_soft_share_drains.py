@@ -1,8 +1,9 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from kyl_model import block
 
-from pool_env import SOFT_CORE_BASE, read_lanes
+from pool_env import SOFT_CORE_BASE, child, read_lanes
 from sched_env import sched_word0
 from share import WINDOW, ShareScene, share_bench, soft_masks
 
@@ -17,6 +18,16 @@ CANCEL_AFTER = 400
 def draining(probes, core):
     value = read_lanes(probes.core_handles[1], 1)
     return bool(value and value[0] >> (SOFT_CORE_BASE + core) & 1)
+
+
+async def count_core_returns(dut, counts):
+    """Jobs that the soft cores hand back to the job table, one a core and cycle at most."""
+    valid = child(dut, "soft_return_valid")
+    ready = child(dut, "soft_return_ready")
+    while True:
+        await RisingEdge(dut.clk)
+        if valid.value.is_resolvable and ready.value.is_resolvable:
+            counts["core"] += bin(int(valid.value) & int(ready.value)).count("1")
 
 
 @cocotb.test()
@@ -39,6 +50,8 @@ async def test_soft_share_drains(dut):
 
     await iterations(SETTLE_ITERATIONS, "the share traffic to settle")
     returns = len(probes.returns)
+    core_returns = {"core": 0}
+    counter = cocotb.start_soon(count_core_returns(dut, core_returns))
     for core, cancel in ((0, False), (1, True), (1, False), (0, True)):
         mask = ALL_CORES & ~(1 << (SOFT_CORE_BASE + core))
         await bench.write(block.REG_CORE_ENABLE, mask)
@@ -61,10 +74,13 @@ async def test_soft_share_drains(dut):
         await iterations(SETTLE_ITERATIONS, f"the share traffic after the drain of soft core "
                                             f"{core}")
 
+    counter.cancel()
     placements = dict(probes.placements)
-    handed_back = len(probes.returns) - returns
+    handed_back = len(probes.returns) - returns + core_returns["core"]
     bench.log.info("host placements judged %s, preemption points %s, %d jobs handed back while "
-                   "the cores changed", placements, probes.choice_summary(), handed_back)
+                   "the cores changed (%d by the LLR generator, %d by the soft cores)", placements,
+                   probes.choice_summary(), handed_back, len(probes.returns) - returns,
+                   core_returns["core"])
     if not placements.get("other core closed"):
         bench.error("no host placement was made while the other soft core was disabled or "
                     "draining")
