@@ -303,12 +303,12 @@ Implementation
 --------------
 
 ``make synth UNIT=kyl_llr_gen FILELIST=dv/tests/llr_gen/llr_gen.f`` meets the 2.5 ns clock at the
-slow corner with 262 ps to spare, by the synthesis tool's layout estimate, with 46,754 cells,
-10,626 of them registers, and an area of 6,805 µm². The word buffers (three of 4 × 512 bits), the
+slow corner with 254 ps to spare, by the synthesis tool's layout estimate, with 46,762 cells,
+10,628 of them registers, and an area of 6,804 µm². The word buffers (three of 4 × 512 bits), the
 two column stages and the 128 job marks are flops. The longest path runs from ``cancel_req_ctx``
 through the choice of the next load and its profile header to ``last_word``. The timing report of
-the same run, with the ports' fifth of the period outside, misses by 9 ps on one bit of
-``last_word``.
+the same run, with the ports' fifth of the period outside, misses by 16 ps on two bits of
+``last_word``, which the unit's layout meets with 599 ps to spare.
 
 Verification
 ------------

@@ -412,14 +412,14 @@ Implementation
 --------------
 
 ``make synth UNIT=kyl_soft_core FILELIST=rtl/kyl_soft_core.f`` meets the 2.5 ns clock at the slow
-corner, with 250 ps of the period kept for layout wires, with 129 ps to spare by the synthesis
-estimate. It gives 207,834 cells, 35,835 of them registers, and 346 register-file macros. The
+corner, with 250 ps of the period kept for layout wires, with 148 ps to spare by the synthesis
+estimate. It gives 207,232 cells, 35,839 of them registers, and 346 register-file macros. The
 longest path runs from the held list entry through the scoreboard lookup into the pending bits of
 the issue stage. The lane mask of the syndrome and count checks is registered, so the pass's Z does
 not reach the population count of the count pass.
 
 The path report of the same run takes the clock as ideal and wires by fan-out, and leaves out the
-buffers that layout will add. Its worst endpoint has 208 ps to spare. The worst path into each
+buffers that layout will add. Its worst endpoint has 129 ps to spare. The worst path into each
 kind of macro pin that a memory control drives is listed below.
 
 .. list-table::
