@@ -420,7 +420,8 @@ not reach the population count of the count pass.
 
 The path report of the same run takes the clock as ideal and wires by fan-out, and leaves out the
 buffers that layout will add. Its worst endpoint has 129 ps to spare. The worst path into each
-kind of macro pin that a memory control drives is listed below.
+kind of macro pin that a memory control drives is listed below from an earlier run, before the
+context unit's hold for a placed host context, and was not measured again.
 
 .. list-table::
    :header-rows: 1
