@@ -1737,19 +1737,27 @@ tracking suite again at commit ``4dffe78`` (27 tests passed), and ``make coverag
 ``73248d4`` merged it with the other ten suites of the first run, whose RTL and tests had not
 changed.
 
+The run of every suite was made again on the RTL of commit 1b459bb, with the tests of commit
+d8ec991, in 35 min 15 s with six jobs on a machine shared with other work. Every test passed on
+Verilator except the two macro model checks listed for Verilator and the listed known failure of
+``test_soft_kept_loads``. The table failed on 5 exclusions whose lines the mends had moved, which
+were moved to their lines, and on the package of cross-page parity, whose two combining
+functions no unit of ``kyl_top`` calls yet, so its 10 lines and 8 branches are unhit and it fails
+the target of every unit. No other point is unhit.
+
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Result
    * - lines of ``rtl/``
-     - 2,621 of 2,621 (100.0 %), 95.8 % without the exclusions
+     - 2,765 of 2,775 (99.6 %), 95.7 % without the exclusions
    * - branches of ``rtl/``
-     - 1,496 of 1,496 (100.0 %), 98.7 % without the exclusions
+     - 1,660 of 1,668 (99.5 %), 98.3 % without the exclusions
    * - lowest unit
-     - every unit at 100.0 % of its lines
+     - ``kyl_par_pkg`` at 0.0 % of its lines, every other unit at 100.0 %
    * - exclusions
-     - 30, removing 114 line points and 20 branch points
+     - 30
    * - cover points
      - 87 of 87 hit
 
