@@ -15,7 +15,42 @@ SEQ_MODULUS = 16
 FREE, ARMED, HELD, PENDING = "free", "armed", "held", "release pending"
 
 
-class SlotModel:
+class SlotStates:
+    """The state, class and owner of every slot, and the release and packet-end rules that both
+    models of the allocator share."""
+
+    def __init__(self, quota):
+        self.quota = quota
+        self.state = [FREE] * NUM_SLOTS
+        self.background = [False] * NUM_SLOTS
+        self.owner = [None] * NUM_SLOTS
+        self.arms = [0] * NUM_SLOTS
+
+    def free_slots(self):
+        return [s for s in range(NUM_SLOTS) if self.state[s] == FREE]
+
+    def background_count(self):
+        return sum(1 for s in range(NUM_SLOTS) if self.background[s])
+
+    def settle(self, end_slot, released):
+        """A release frees a slot whose packet has ended, a packet end one released before."""
+        for slot in released:
+            if self.state[slot] == HELD or slot == end_slot:
+                self.free(slot)
+            else:
+                self.state[slot] = PENDING
+        if end_slot is not None and end_slot not in released:
+            if self.state[end_slot] == PENDING:
+                self.free(end_slot)
+            else:
+                self.state[end_slot] = HELD
+
+    def free(self, slot):
+        self.state[slot] = FREE
+        self.background[slot] = False
+
+
+class SlotModel(SlotStates):
     """Slot states, queues and counts of the allocator as the slots document gives them.
 
     A request accepted in one cycle can be granted from the next, host requests before
@@ -24,19 +59,9 @@ class SlotModel:
     """
 
     def __init__(self, quota):
-        self.quota = quota
-        self.state = [FREE] * NUM_SLOTS
-        self.background = [False] * NUM_SLOTS
-        self.owner = [None] * NUM_SLOTS
-        self.arms = [0] * NUM_SLOTS
+        super().__init__(quota)
         self.host = deque()
         self.waiting = deque()
-
-    def free_slots(self):
-        return [s for s in range(NUM_SLOTS) if self.state[s] == FREE]
-
-    def background_count(self):
-        return sum(1 for s in range(NUM_SLOTS) if self.background[s])
 
     def grant(self, cycle, room):
         """The request and slot of this cycle's grant, or None."""
@@ -58,20 +83,7 @@ class SlotModel:
             self.background[slot] = background
             self.owner[slot] = job
             self.arms[slot] += 1
-        for slot in released:
-            if self.state[slot] == HELD or slot == end_slot:
-                self.free(slot)
-            else:
-                self.state[slot] = PENDING
-        if end_slot is not None and end_slot not in released:
-            if self.state[end_slot] == PENDING:
-                self.free(end_slot)
-            else:
-                self.state[end_slot] = HELD
-
-    def free(self, slot):
-        self.state[slot] = FREE
-        self.background[slot] = False
+        self.settle(end_slot, released)
 
 
 def pack_slots(slots):
@@ -205,7 +217,7 @@ async def test_release_rules(dut):
 GATHER_SENSES = 3
 
 
-class QueueModel:
+class QueueModel(SlotStates):
     """The four request queues, the slot states, drops and cancels of the allocator as the slots
     document gives them, cycle by cycle.
 
@@ -219,11 +231,7 @@ class QueueModel:
     """
 
     def __init__(self, quota):
-        self.quota = quota
-        self.state = [FREE] * NUM_SLOTS
-        self.background = [False] * NUM_SLOTS
-        self.owner = [None] * NUM_SLOTS
-        self.arms = [0] * NUM_SLOTS
+        super().__init__(quota)
         self.gathering = [False] * NUM_SLOTS
         self.queues = {"host": deque(), "background": deque()}
         self.waiting = {"host": set(), "background": set(), "reread": set()}
@@ -235,12 +243,6 @@ class QueueModel:
         self.taken = 0
         self.drop_due = set()
         self.pick = None
-
-    def free_slots(self):
-        return [s for s in range(NUM_SLOTS) if self.state[s] == FREE]
-
-    def background_count(self):
-        return sum(1 for s in range(NUM_SLOTS) if self.background[s])
 
     @staticmethod
     def kind(intake):
@@ -398,20 +400,7 @@ class QueueModel:
                 self.background[slot] = pick == "background" or (pick == "gather" and head[1])
                 self.owner[slot] = decision["job"]
             self.arms[slot] += 1
-        for slot in released:
-            if self.state[slot] == HELD or slot == end_slot:
-                self.free(slot)
-            else:
-                self.state[slot] = PENDING
-        if end_slot is not None and end_slot not in released:
-            if self.state[end_slot] == PENDING:
-                self.free(end_slot)
-            else:
-                self.state[end_slot] = HELD
-
-    def free(self, slot):
-        self.state[slot] = FREE
-        self.background[slot] = False
+        self.settle(end_slot, released)
 
 
 class QueueBench:
