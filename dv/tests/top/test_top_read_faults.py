@@ -277,6 +277,21 @@ async def test_abort_gathering_behind_another(dut):
     await waiting_reads(dut, 1508, waiting, [101])
 
 
+async def completes_after_failure(bench, attempt, failed, what):
+    """Whether the soft attempt completed within READ_ERROR_LIMIT cycles of the cycle in which
+    its failed packet ended; an error if not."""
+    await bench.wait_for(lambda: attempt.get("completed") or
+                         bench.cycle - failed > READ_ERROR_LIMIT, READ_ERROR_LIMIT + 10,
+                         "the soft attempt")
+    if not attempt.get("completed"):
+        bench.error(f"the soft attempt had not completed {READ_ERROR_LIMIT} cycles after its "
+                    f"{what} ended in cycle {failed}")
+        return False
+    bench.log.info("the soft attempt completed %d cycles after its failed packet",
+                   attempt["record"].complete_cycle - failed)
+    return True
+
+
 async def gathering_failure(dut, seed, fault, free=1, sense=0):
     """Host jobs hold all slots but free. A host soft attempt takes the free slots and requests
     their sensings, and sensing sense returns with the given fault after three host reads were
@@ -307,15 +322,7 @@ async def gathering_failure(dut, seed, fault, free=1, sense=0):
     await bench.wait_for(lambda: stand.end_of(sensings[sense]) is not None, 1_000,
                          "the failed packet to end")
     failed = stand.end_of(sensings[sense])
-    await bench.wait_for(lambda: attempt.get("completed") or
-                         bench.cycle - failed > READ_ERROR_LIMIT, READ_ERROR_LIMIT + 10,
-                         "the soft attempt")
-    if not attempt.get("completed"):
-        bench.error(f"the soft attempt had not completed {READ_ERROR_LIMIT} cycles after its "
-                    f"failed packet ended in cycle {failed}")
-    else:
-        bench.log.info("the soft attempt completed %d cycles after its failed packet",
-                       attempt["record"].complete_cycle - failed)
+    if await completes_after_failure(bench, attempt, failed, "failed packet"):
         if attempt["record"].completion["status"] != STATUS_READ_ERROR:
             bench.error(f"the soft attempt completed with status "
                         f"{STATUS_NAMES.get(attempt['record'].completion['status'])}, expected "
@@ -401,15 +408,7 @@ async def failed_sensing(dut, seed, sense, fault):
     await bench.wait_for(lambda: stand.end_of(sensings[sense]) is not None, 1_000,
                          f"sensing {sense} to end")
     failed = stand.end_of(sensings[sense])
-    await bench.wait_for(lambda: attempt.get("completed") or
-                         bench.cycle - failed > READ_ERROR_LIMIT, READ_ERROR_LIMIT + 10,
-                         "the soft attempt")
-    if not attempt.get("completed"):
-        bench.error(f"the soft attempt had not completed {READ_ERROR_LIMIT} cycles after its "
-                    f"failed sensing {sense} ended in cycle {failed}")
-    else:
-        bench.log.info("the soft attempt completed %d cycles after its failed packet",
-                       attempt["record"].complete_cycle - failed)
+    await completes_after_failure(bench, attempt, failed, f"failed sensing {sense}")
 
     for job in (101, 102, 103):
         stand.faults[job] = lambda request: [Fault("hold")]
