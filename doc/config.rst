@@ -336,15 +336,19 @@ no reference when it was written, so no resident soft context can be using it.
 Fill bus
 --------
 
-Each core requests a fill of its schedule cache with ``fill_req_valid`` and ``kyl_fill_req_t``,
-held until ``fill_req_ready`` pulses. Requesters 0 to 5 are the hard cores and 6 and 7 the soft
-cores. The profile store takes the requests into flops and grants from them, and ``fill_req_ready``
-leaves a flop in the cycle after the grant, so a request rising in cycle r is granted no sooner than
-cycle r + 1 and answered no sooner than cycle r + 2. The store serves one fill at a time. When it
-is idle, it grants a requester whose request has both ``soft_list`` and ``host`` set, if there is
-one, and otherwise any requester, in both cases in rotation from the requester after the last one
-granted. A granted request shows in the flops for two more cycles, in which its own fill holds the
-store, so it is never granted twice.
+The fill bus has ten request lines. Lines 0 to 5 are the hard cores, lines 6 and 7 contexts 0 and 1
+of soft core 6, and lines 8 and 9 contexts 0 and 1 of soft core 7. Each line requests a fill with
+``fill_req_valid`` and ``kyl_fill_req_t``, held until ``fill_req_ready`` of that line pulses. A hard
+core requests on its one line. A soft context requests on its own line as soon as its cache waits
+for a fill, whatever the other line of its core does, so a soft core can have a request on both
+lines at once and a host context's request never waits behind a request of the core's background
+context. The profile store takes the requests into flops and grants from them, and
+``fill_req_ready`` leaves a flop in the cycle after the grant, so a request rising in cycle r is
+granted no sooner than cycle r + 1 and answered no sooner than cycle r + 2. The store serves one
+fill at a time. When it is idle, it grants a line whose request has both ``soft_list`` and
+``host`` set, if there is one, and otherwise any line, in both cases in rotation from the line
+after the last one granted. A granted request shows in the flops for two more cycles, in which its
+own fill holds the store, so it is never granted twice.
 
 A fill streams header words 0 and 1 and then the list that it names, from the header copy of the
 requested profile bank.
@@ -363,9 +367,13 @@ requested profile bank.
      - ceil(``soft_count`` / 4), at most 256
 
 The store reads one word per cycle from the profile RAM and broadcasts it two cycles after the read
-as ``kyl_fill_word_t``, with ``dest`` the requester, the word's index and ``last`` on the final word.
-The word is registered once for each core and ``fill_word`` has one copy per requester, all equal,
-because a single register would drive the loads of eight cores across the block.
+as ``kyl_fill_word_t``, with ``dest`` the core of the granted line, the word's index and ``last`` on
+the final word. The word is registered once for each core and ``fill_word`` has one copy per core,
+all equal, because a single register would drive the loads of eight cores across the block.
+Because the store serves one fill at a time, every word for a core belongs to the fill that was
+answered last on one of its lines. The first word of a fill comes two or more cycles after its
+answer, and the answer of a core's next fill can come in the cycle of the last word of its
+previous fill.
 The next fill is granted in the cycle after the last read of the previous one. A table word for the
 profile RAM takes the RAM in the cycle in which it arrives, and the fill read of that cycle moves
 to the next one, so ``fill_word_valid`` can drop between words of a fill. Because table words

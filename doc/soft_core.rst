@@ -257,8 +257,13 @@ Contexts
 
 A load opens with a beat for a free context at column 0 when the context's cache has no fill
 outstanding, and then takes a beat per cycle. The first beat sets the tag of the
-cache, and a fill is requested when the tag differs, with ``host`` from ``load_desc``. A host fill
-is requested before a background one. A loaded context runs only with a complete cache.
+cache, and a fill is requested when the tag differs, with ``host`` from ``load_desc``. Each context
+requests on its own line of the fill bus once its cache waits for a fill, also while
+the other context's request waits or its fill streams, so the profile store's host-first grant
+applies to a host context's fill from its request on (Kyllini-LDPC configuration path, section
+Fill bus). The core keeps one fill open at a time, the one last answered on either line, and the
+answer of the next can come in the cycle of the open fill's last word. A loaded context runs only
+with a complete cache.
 
 When no context runs, the core starts a loaded or suspended context on its own, a host context
 first and context 0 on a tie. When both contexts hold host work, the one whose load began first

@@ -250,12 +250,14 @@ needs the header of every profile bank (``prof_hdr[4][2]`` from the profile stor
 
 The schedule cache of a buffer is tagged with profile, bank and generation. When a load's tag differs
 the core requests a fill, and the fill bus delivers header words 0 and 1 and then the hard list. A
-core decodes only with a complete cache of the right tag. A core has at most one fill outstanding,
-because fill words name only the core.
+core decodes only with a complete cache of the right tag. A hard core has at most one fill
+outstanding, because fill words name only the core.
 
 ``kyl_profile_store`` holds the profile RAM (``kyl_ram_1p``, 8,192 words of 72 bits), the LLR-map and
 retry tables in flops, and copies of every profile header in flops (``prof_hdr``). It serves table
-writes from ``kyl_cfg_mgr`` and fill requests, host soft fills first, then in rotation. It also
+writes from ``kyl_cfg_mgr`` and the fill requests of ten lines, one for each hard core and one for
+each soft context (Kyllini-LDPC configuration path, section Fill bus), host soft fills first, then
+in rotation. It also
 answers a retry lookup (``retry_bank``, ``retry_list``, ``retry_index``) with ``retry_offset`` from a
 flop in the next cycle, and drives the length of every retry list of both banks
 (``retry_lengths``) from the flops that hold them.
@@ -372,8 +374,10 @@ Soft cores
      - ``cancel_valid``, ``cancel_ctx``: a loading or loaded context that is not running is
        invalidated at once
    * - fill
-     - as the hard core, with ``soft_list`` set; the fill bus delivers header words 0 and 1 and the
-       soft list, four entries a word
+     - ``fill_req_valid[2]``, ``fill_req_ready[2]``, ``fill_req[2]`` (``kyl_fill_req_t``), one
+       request line per context, with ``soft_list`` set and ``host`` from the context's load;
+       ``fill_word_valid`` and ``fill_word`` as the hard core; the fill bus delivers header words 0
+       and 1 and the soft list, four entries a word
    * - invalidate
      - ``commit_valid``, ``commit_profile``, ``commit_bank``, as the hard core
    * - control
