@@ -338,7 +338,8 @@ Fill bus
 
 The fill bus has ten request lines. Lines 0 to 5 are the hard cores, lines 6 and 7 contexts 0 and 1
 of soft core 6, and lines 8 and 9 contexts 0 and 1 of soft core 7. Each line requests a fill with
-``fill_req_valid`` and ``kyl_fill_req_t``, held until ``fill_req_ready`` of that line pulses. A hard
+``fill_req_valid`` and ``kyl_fill_req_t``, held until ``fill_req_ready`` of that line pulses or, on
+a soft core's line, until the request is dropped as described below. A hard
 core requests on its one line. A soft context requests on its own line as soon as its cache waits
 for a fill, whatever the other line of its core does, so a soft core can have a request on both
 lines at once and a host context's request never waits behind a request of the core's background
@@ -349,6 +350,13 @@ fill at a time. When it is idle, it grants a line whose request has both ``soft_
 ``host`` set, if there is one, and otherwise any line, in both cases in rotation from the line
 after the last one granted. A granted request shows in the flops for two more cycles, in which its
 own fill holds the store, so it is never granted twice.
+
+A soft core lowers a line before its answer when the context that requested is freed with its fill
+still waiting (a cancelled load or a job handed back), so that the next load of that context is
+not held behind a fill that no job needs. Because the store grants from its flops, an answer on
+that line in either of the first two cycles in which it is low is the answer to the dropped
+request. That fill streams, and the core takes none of its words. The line stays low in those two
+cycles and the context takes no load until they have passed.
 
 A fill streams header words 0 and 1 and then the list that it names, from the header copy of the
 requested profile bank.

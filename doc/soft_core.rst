@@ -262,8 +262,11 @@ requests on its own line of the fill bus once its cache waits for a fill, also w
 the other context's request waits or its fill streams, so the profile store's host-first grant
 applies to a host context's fill from its request on (Kyllini-LDPC configuration path, section
 Fill bus). The core keeps one fill open at a time, the one last answered on either line, and the
-answer of the next can come in the cycle of the open fill's last word. A loaded context runs only
-with a complete cache.
+answer of the next can come in the cycle of the open fill's last word. A context that is freed
+while its request is still unanswered drops the request, and its cache is empty two cycles later,
+so a host load placed in that context opens then and requests its own fill. A fill that was
+answered before the context was freed streams into the cache to its end. A loaded context runs
+only with a complete cache.
 
 When no context runs, the core starts a loaded or suspended context on its own, a host context
 first and context 0 on a tie. When both contexts hold host work, the one whose load began first
