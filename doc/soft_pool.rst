@@ -433,9 +433,12 @@ returns). A job is thus cancelled for a host launch at most once before it finis
 background job placed again after such a cancel keeps its load and runs. A host launch that finds a
 kept background load or a host load streaming waits for it. A cancel request of the scheduler, for
 a drain or an abort, cancels a kept load as well. Schedule-cache fills of host soft contexts take
-the fill bus ahead of every other fill when the current fill ends. The profile store keeps four
-soft-list entries per word, so the production profile's soft list of 573 circulants fills in
-2 + 144 cycles.
+the fill bus ahead of every other fill when the current fill ends. Each soft context requests its
+fill on a line of its own (Kyllini-LDPC configuration path, section Fill bus), so a host context's
+request waits neither for a background request of its core nor for the hard fills ahead of that
+request, also when the host launch has cancelled or put back the background load. The profile
+store keeps four soft-list entries per word, so the production profile's soft list of 573
+circulants fills in 2 + 144 cycles.
 
 Drains
 ------
