@@ -15,12 +15,12 @@ module kyl_soft_cache
     input gen_t                  claim_gen,
     input logic                  claim_host,
 
-    // fill bus
-    output logic           fill_req_valid,
-    input  logic           fill_req_ready,
-    output kyl_fill_req_t  fill_req,
-    input  logic           fill_word_valid,
-    input  kyl_fill_word_t fill_word,
+    // fill bus, one request line per context
+    output logic           [CONTEXTS-1:0] fill_req_valid,
+    input  logic           [CONTEXTS-1:0] fill_req_ready,
+    output kyl_fill_req_t  [CONTEXTS-1:0] fill_req,
+    input  logic                          fill_word_valid,
+    input  kyl_fill_word_t                fill_word,
 
     // commit of a profile bank
     input logic      commit_valid,
@@ -63,14 +63,13 @@ module kyl_soft_cache
   logic         [   CONTEXTS-1:0] fill_start;
   logic         [   CONTEXTS-1:0] fill_write;
 
-  logic                           fill_accept;
+  logic                           fill_answer;
+  logic         [      CTX_W-1:0] fill_answer_ctx;
   logic                           fill_mine;
   logic                           fill_take;
+  logic                           fill_end;
   logic                           fill_open;
   logic         [      CTX_W-1:0] fill_ctx;
-  logic         [      CTX_W-1:0] fill_req_ctx;
-  logic         [      CTX_W-1:0] fill_target;
-  logic         [      CTX_W-1:0] fill_pick;
   logic                           list_write;
   logic         [LIST_FULL_W-1:0] list_write_address;
   logic         [ PS_INDEX_W-1:0] list_offset;
@@ -83,8 +82,8 @@ module kyl_soft_cache
     assign waiting[c] = (state[c] == CACHE_WAIT);
     assign idle[c] = (state[c] == CACHE_EMPTY) || (state[c] == CACHE_FULL);
     assign complete[c] = (state[c] == CACHE_FULL);
-    assign fill_start[c] = fill_accept && (fill_req_ctx == CTX_W'(c));
-    assign fill_write[c] = fill_take && (fill_target == CTX_W'(c));
+    assign fill_start[c] = fill_req_valid[c] && fill_req_ready[c];
+    assign fill_write[c] = fill_take && (fill_ctx == CTX_W'(c));
   end
 
   // tag and fill state per context
@@ -107,7 +106,7 @@ module kyl_soft_cache
           tag_host[c]    <= claim_host;
         end else if (fill_start[c]) begin
           state[c] <= CACHE_FILL;
-        end else if (fill_write[c] && fill_word.last) begin
+        end else if (fill_write[c] && fill_end) begin
           state[c] <= CACHE_FULL;
         end
 
@@ -125,46 +124,54 @@ module kyl_soft_cache
     end
   end
 
-  // one fill at a time, a host context first
-  assign fill_accept = fill_req_valid && fill_req_ready;
-  assign fill_mine   = fill_word_valid && (fill_word.dest == CORE_W'(CORE_ID));
-  assign fill_take   = fill_mine && (fill_open || fill_accept);
-  assign fill_target = fill_open ? fill_ctx : fill_req_ctx;
-
-  always_comb begin
-    fill_pick = waiting[0] ? CTX_W'(0) : CTX_W'(1);
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (waiting[c] && tag_host[c]) begin
-        fill_pick = CTX_W'(c);
+  // request lines
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_req_valid <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (claim_here[c] && !hit[c]) begin
+          fill_req_valid[c] <= 1'b1;
+        end else if (fill_start[c]) begin
+          fill_req_valid[c] <= 1'b0;
+        end
       end
     end
   end
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_request
+    assign fill_req[c].profile   = tag_profile[c];
+    assign fill_req[c].bank      = tag_bank[c];
+    assign fill_req[c].soft_list = 1'b1;
+    assign fill_req[c].host      = tag_host[c];
+  end
+
+  // words go to the fill answered last, and an answer can come with the open fill's last word
+  always_comb begin
+    fill_answer_ctx = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (fill_start[c]) begin
+        fill_answer_ctx = CTX_W'(c);
+      end
+    end
+  end
+
+  assign fill_answer = (fill_start != '0);
+  assign fill_mine   = fill_word_valid && (fill_word.dest == CORE_W'(CORE_ID));
+  assign fill_take   = fill_mine && fill_open;
+  assign fill_end    = fill_take && fill_word.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_req_valid <= 1'b0;
-      fill_req_ctx   <= '0;
-      fill_open      <= 1'b0;
-      fill_ctx       <= '0;
+      fill_open <= 1'b0;
+      fill_ctx  <= '0;
     end else begin
-      if (fill_accept) begin
-        fill_req_valid <= 1'b0;
-        fill_open      <= !(fill_take && fill_word.last);
-        fill_ctx       <= fill_req_ctx;
-      end else if (fill_take && fill_word.last) begin
-        fill_open <= 1'b0;
-      end
-      if (!fill_req_valid && !fill_open && (waiting != '0)) begin
-        fill_req_valid <= 1'b1;
-        fill_req_ctx   <= fill_pick;
+      fill_open <= fill_answer || (fill_open && !fill_end);
+      if (fill_answer) begin
+        fill_ctx <= fill_answer_ctx;
       end
     end
   end
-
-  assign fill_req.profile   = tag_profile[fill_req_ctx];
-  assign fill_req.bank      = tag_bank[fill_req_ctx];
-  assign fill_req.soft_list = 1'b1;
-  assign fill_req.host      = tag_host[fill_req_ctx];
 
   // header words and the first two list words in flops
   always_ff @(posedge clk) begin
@@ -184,7 +191,7 @@ module kyl_soft_cache
   // soft list, both contexts in one array
   assign list_offset = fill_word.index - PS_INDEX_W'(PS_SOFT_BASE);
   assign list_write = fill_take && (fill_word.index >= PS_INDEX_W'(PS_SOFT_BASE));
-  assign list_write_address = {fill_target, list_offset[LIST_ADDR_W-1:0]};
+  assign list_write_address = {fill_ctx, list_offset[LIST_ADDR_W-1:0]};
   assign unused_fill = ^{fill_word.data[PS_WORD_W-1:LIST_W], list_offset[PS_INDEX_W-1:LIST_ADDR_W]};
 
   kyl_ram_2p #(
@@ -208,21 +215,30 @@ module kyl_soft_cache
     assert property (@(posedge clk) disable iff (!rst_n)
       fill_start[c] |-> waiting[c] && !claim_here[c])
     else $error("kyl_soft_cache: fill of context %0d started without a miss", c);
-    assert property (@(posedge clk) disable iff (!rst_n)
-      fill_write[c] |-> (state[c] == CACHE_FILL) || fill_start[c])
+    assert property (@(posedge clk) disable iff (!rst_n) fill_write[c] |-> (state[c] == CACHE_FILL))
     else $error("kyl_soft_cache: fill word for context %0d outside a fill", c);
+
+    // a context waits on its own line, whatever the other line does
+    assert property (@(posedge clk) disable iff (!rst_n) waiting[c] |-> fill_req_valid[c])
+    else $error("kyl_soft_cache: context %0d waits with its line down", c);
+    assert property (@(posedge clk) disable iff (!rst_n) fill_req_valid[c] |-> waiting[c])
+    else $error("kyl_soft_cache: line %0d raised without a waiting context", c);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fill_req_valid[c] && !fill_req_ready[c] |=> fill_req_valid[c] && $stable(
+        fill_req[c]
+    ))
+    else $error("kyl_soft_cache: line %0d dropped or changed before its answer", c);
   end
   assert property (@(posedge clk) disable iff (!rst_n) read |-> complete[read_ctx])
   else $error("kyl_soft_cache: list read from an incomplete cache");
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fill_req_valid && !fill_req_ready |=> fill_req_valid && $stable(
-      fill_req
-  ))
-  else $error("kyl_soft_cache: fill request changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n) fill_mine |-> fill_open || fill_accept)
+
+  // one fill open at a time
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_start))
+  else $error("kyl_soft_cache: both lines answered at once");
+  assert property (@(posedge clk) disable iff (!rst_n) fill_answer && fill_open |-> fill_end)
+  else $error("kyl_soft_cache: answer while a fill is open, outside its last word");
+  assert property (@(posedge clk) disable iff (!rst_n) fill_mine |-> fill_open)
   else $error("kyl_soft_cache: fill word without an open fill");
-  assert property (@(posedge clk) disable iff (!rst_n) fill_accept |-> !fill_open)
-  else $error("kyl_soft_cache: second fill while one is open");
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_take |-> (fill_word.index < PS_INDEX_W'(PS_SOFT_BASE + LIST_WORDS)))
   else $error("kyl_soft_cache: fill word beyond the soft list");

@@ -20,12 +20,12 @@ module kyl_soft_core
     input logic             cancel_valid,
     input logic [CTX_W-1:0] cancel_ctx,
 
-    // schedule cache fill
-    output logic           fill_req_valid,
-    input  logic           fill_req_ready,
-    output kyl_fill_req_t  fill_req,
-    input  logic           fill_word_valid,
-    input  kyl_fill_word_t fill_word,
+    // schedule cache fill, one request line per context
+    output logic           [CONTEXTS-1:0] fill_req_valid,
+    input  logic           [CONTEXTS-1:0] fill_req_ready,
+    output kyl_fill_req_t  [CONTEXTS-1:0] fill_req,
+    input  logic                          fill_word_valid,
+    input  kyl_fill_word_t                fill_word,
 
     // commit of a profile bank
     input logic      commit_valid,
