@@ -1,8 +1,10 @@
 module kyl_profile_store
   import kyl_pkg::*;
 #(
+    parameter int unsigned SOFT_CONTEXTS = 2,
     localparam int unsigned RETRY_IDX_W = 4,
-    localparam int unsigned RETRY_LEN_W = 4
+    localparam int unsigned RETRY_LEN_W = 4,
+    localparam int unsigned FILL_LINES = NUM_HARD + NUM_SOFT * SOFT_CONTEXTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,12 +26,12 @@ module kyl_profile_store
     // retry list lengths in flops
     output retry_len_t [NUM_BANKS-1:0][NUM_RETRY-1:0] retry_lengths,
 
-    // fill bus
-    input  logic           [NUM_CORES-1:0] fill_req_valid,
-    output logic           [NUM_CORES-1:0] fill_req_ready,
-    input  kyl_fill_req_t  [NUM_CORES-1:0] fill_req,
-    output logic                           fill_word_valid,
-    output kyl_fill_word_t [NUM_CORES-1:0] fill_word
+    // fill bus, a request line per hard core and per soft context
+    input  logic           [FILL_LINES-1:0] fill_req_valid,
+    output logic           [FILL_LINES-1:0] fill_req_ready,
+    input  kyl_fill_req_t  [FILL_LINES-1:0] fill_req,
+    output logic                            fill_word_valid,
+    output kyl_fill_word_t [ NUM_CORES-1:0] fill_word
 );
 
   localparam int unsigned PS_DEPTH = NUM_PROFILES * NUM_BANKS * PS_WORDS_PER_REGION;
@@ -42,6 +44,8 @@ module kyl_profile_store
   localparam int unsigned LATER_OFFSETS = MAX_REREADS - FIRST_OFFSETS;
   localparam int unsigned RETRY_ROW_W = (2 ** RETRY_IDX_W) * OFFSET_W;
   localparam logic [PS_INDEX_W-1:0] HEADER_LAST = PS_INDEX_W'(HEADER_WORDS - 1);
+  localparam int unsigned LINE_W = $clog2(FILL_LINES);
+  localparam int unsigned REQ_W = $bits(kyl_fill_req_t);
 
   logic store_ram;
   logic [NUM_RETRY-1:0][MAX_REREADS-1:0][OFFSET_W-1:0] retry_offsets_bank[NUM_BANKS];
@@ -60,15 +64,18 @@ module kyl_profile_store
   logic [FILL_COUNT_W-1:0] fill_remaining;
   logic fill_issue;
   logic fill_last;
-  logic [NUM_CORES-1:0] request_valid;
-  kyl_fill_req_t [NUM_CORES-1:0] request;
-  logic [NUM_CORES-1:0] host_soft;
-  logic [NUM_CORES-1:0] arb_request;
-  logic [NUM_CORES-1:0] arb_grant;
-  core_id_t arb_index;
+  logic [FILL_LINES-1:0] request_valid;
+  kyl_fill_req_t [FILL_LINES-1:0] request;
+  core_id_t [FILL_LINES-1:0] line_core;
+  logic [FILL_LINES-1:0] host_soft;
+  logic [FILL_LINES-1:0] arb_request;
+  logic [FILL_LINES-1:0] arb_grant;
+  logic [LINE_W-1:0] arb_index;
   logic arb_valid;
   logic start_fill;
+  logic [REQ_W-1:0] start_bits;
   kyl_fill_req_t start_req;
+  core_id_t start_core;
   logic [NUM_PROFILES-1:0][NUM_BANKS-1:0][FILL_COUNT_W-1:0] soft_length;
   logic [NUM_PROFILES-1:0][NUM_BANKS-1:0][FILL_COUNT_W-1:0] hard_length;
   logic [FILL_COUNT_W-1:0] start_words;
@@ -158,16 +165,18 @@ module kyl_profile_store
     end
   end
 
-  // fill arbitration: host soft fills first, then rotation
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_host_soft
-    assign host_soft[c] = request_valid[c] && request[c].soft_list && request[c].host;
+  // fill arbitration: host soft fills first, then rotation over the lines
+  for (genvar line = 0; line < FILL_LINES; line++) begin : g_line
+    assign host_soft[line] = request_valid[line] && request[line].soft_list && request[line].host;
+    assign line_core[line] = (line < NUM_HARD) ? CORE_W'(line) :
+        CORE_W'(NUM_HARD + (line - NUM_HARD) / SOFT_CONTEXTS);
   end
 
   assign arb_request = (host_soft != '0) ? host_soft : request_valid;
   assign start_fill  = rst_n && arb_valid && !fill_active;
 
   kyl_rr_arb #(
-      .N(NUM_CORES)
+      .N(FILL_LINES)
   ) u_fill_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -186,8 +195,18 @@ module kyl_profile_store
     end
   end
 
-  assign start_req = request[arb_index];
-  assign unused_fields = start_req.host;
+  // the one-hot grant selects, because an index into ten lines could pass the last one
+  always_comb begin
+    start_bits = '0;
+    start_core = '0;
+    for (int line = 0; line < FILL_LINES; line++) begin
+      start_bits = start_bits | ({REQ_W{arb_grant[line]}} & request[line]);
+      start_core = start_core | ({CORE_W{arb_grant[line]}} & line_core[line]);
+    end
+  end
+
+  assign start_req = kyl_fill_req_t'(start_bits);
+  assign unused_fields = ^{start_req.host, arb_index};
 
   // fill lengths per bank, header words included, registered off the arbitration path
   for (genvar p = 0; p < NUM_PROFILES; p++) begin : g_length
@@ -246,7 +265,7 @@ module kyl_profile_store
       end
       if (start_fill) begin
         fill_active <= 1'b1;
-        fill_core <= arb_index;
+        fill_core <= start_core;
         fill_profile <= start_req.profile;
         fill_bank <= start_req.bank;
         fill_index <= PS_INDEX_W'(PS_HDR_BASE);
@@ -324,21 +343,58 @@ module kyl_profile_store
     store_valid && (store.table_id == TABLE_RETRY) |-> store.index < PS_INDEX_W'(2 * NUM_RETRY))
   else $error("kyl_profile_store: retry word index out of range");
 
-  // fill requests hold until granted, one fill at a time
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_fill_checks
+  // each line holds until answered, one answer at a time
+  for (genvar line = 0; line < FILL_LINES; line++) begin : g_line_checks
     assert property (@(posedge clk) disable iff (!rst_n)
-      fill_req_valid[c] && !fill_req_ready[c] |=> fill_req_valid[c] && $stable(
-        fill_req[c]
+      fill_req_valid[line] && !fill_req_ready[line] |=> fill_req_valid[line] && $stable(
+        fill_req[line]
     ))
-    else $error("kyl_profile_store: fill request %0d dropped before its grant", c);
+    else $error("kyl_profile_store: fill request of line %0d dropped before its answer", line);
   end
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_req_ready))
-  else $error("kyl_profile_store: two fills granted at once");
+  else $error("kyl_profile_store: two lines answered at once");
+
+  // fills as each core sees them
+  logic [NUM_CORES-1:0] core_answer;
+  logic [NUM_CORES-1:0] core_word;
+  logic [NUM_CORES-1:0] core_end;
+  logic [NUM_CORES-1:0] core_open;
+
+  always_comb begin
+    core_answer = '0;
+    for (int line = 0; line < FILL_LINES; line++) begin
+      if (fill_req_ready[line]) begin
+        core_answer[line_core[line]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_checks
+    assign core_word[core] = fill_word_valid && (fill_word[core].dest == CORE_W'(core));
+    assign core_end[core]  = core_word[core] && fill_word[core].last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        core_open[core] <= 1'b0;
+      end else begin
+        core_open[core] <= core_answer[core] || (core_open[core] && !core_end[core]);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      core_answer[core] && core_open[core] |-> core_end[core])
+    else $error("kyl_profile_store: core %0d answered before the last word of its open fill", core);
+    assert property (@(posedge clk) disable iff (!rst_n) core_word[core] |-> core_open[core])
+    else $error("kyl_profile_store: fill word for core %0d without an open fill", core);
+    assert property (@(posedge clk) disable iff (!rst_n) core_answer[core] |=> !core_word[core])
+    else $error("kyl_profile_store: fill word for core %0d in the cycle after its answer", core);
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) start_fill |-> !fill_active)
   else $error("kyl_profile_store: fill granted while another streams");
   assert property (@(posedge clk) disable iff (!rst_n) (fill_req_ready != '0) == $past(start_fill))
   else $error("kyl_profile_store: fill answered outside the cycle after its grant");
-  logic [NUM_CORES-1:0] answered_before;
+  logic [FILL_LINES-1:0] answered_before;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
