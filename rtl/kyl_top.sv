@@ -159,10 +159,12 @@ module kyl_top
   logic             [       OFFSET_W-1:0]                   retry_offset;
   retry_len_t       [      NUM_BANKS-1:0][   NUM_RETRY-1:0] retry_lengths;
 
-  // fill bus, one requester per core
-  logic             [      NUM_CORES-1:0]                   fill_req_valid;
-  logic             [      NUM_CORES-1:0]                   fill_req_ready;
-  kyl_fill_req_t    [      NUM_CORES-1:0]                   fill_req;
+  // fill bus, a request line per hard core and per soft context
+  localparam int unsigned FILL_LINES = NUM_HARD + NUM_SOFT * kyl_soft_pkg::CONTEXTS;
+
+  logic             [     FILL_LINES-1:0]                   fill_req_valid;
+  logic             [     FILL_LINES-1:0]                   fill_req_ready;
+  kyl_fill_req_t    [     FILL_LINES-1:0]                   fill_req;
   logic                                                     fill_word_valid;
   kyl_fill_word_t   [      NUM_CORES-1:0]                   fill_word;
 
@@ -412,7 +414,9 @@ module kyl_top
       .drain_done        (drain_done)
   );
 
-  kyl_profile_store u_profile_store (
+  kyl_profile_store #(
+      .SOFT_CONTEXTS(kyl_soft_pkg::CONTEXTS)
+  ) u_profile_store (
       .clk            (clk),
       .rst_n          (rst_n),
       .store_valid    (store_valid),
@@ -686,6 +690,7 @@ module kyl_top
 
   for (genvar i = 0; i < NUM_SOFT; i++) begin : g_soft
     localparam int unsigned CORE = NUM_HARD + i;
+    localparam int unsigned LINE = NUM_HARD + i * kyl_soft_pkg::CONTEXTS;
 
     kyl_soft_core #(
         .CORE_ID(CORE)
@@ -701,9 +706,9 @@ module kyl_top
         .load_desc      (soft_load_desc),
         .cancel_valid   (soft_cancel_valid[i]),
         .cancel_ctx     (soft_cancel_ctx),
-        .fill_req_valid (fill_req_valid[CORE]),
-        .fill_req_ready (fill_req_ready[CORE]),
-        .fill_req       (fill_req[CORE]),
+        .fill_req_valid (fill_req_valid[LINE+:kyl_soft_pkg::CONTEXTS]),
+        .fill_req_ready (fill_req_ready[LINE+:kyl_soft_pkg::CONTEXTS]),
+        .fill_req       (fill_req[LINE+:kyl_soft_pkg::CONTEXTS]),
         .fill_word_valid(fill_word_valid),
         .fill_word      (fill_word[CORE]),
         .commit_valid   (commit_valid),
