@@ -228,6 +228,204 @@ class FillResponder:
             self.queue.append((index, data, int(position == len(words) - 1)))
 
 
+class FillLines:
+    """Fill bus of a soft core with a request line per context (Kyllini-LDPC configuration path,
+    section Fill bus). Raised lines are answered one at a time in random order, at times the next
+    one in the cycle of the open fill's last word, and the first word of a fill comes two or more
+    cycles after its answer. Words for other cores and idle noise go in between.
+
+    The claims and commits seen by the bench give the contexts that wait for a fill. A waiting
+    context must have its line up from the cycle after its claim, and a line must never be up
+    without a waiting context. A raised line holds its request, with the tag of its context,
+    until it is answered.
+    """
+
+    def __init__(self, bench, lines, ready_rate=0.6, gap_rate=0.2, noise_rate=0.2,
+                 chain_rate=0.5):
+        self.bench = bench
+        self.dut = bench.dut
+        self.rng = bench.rng
+        self.core_id = bench.core_id
+        self.lines = lines
+        self.ready_rate = ready_rate
+        self.gap_rate = gap_rate
+        self.noise_rate = noise_rate
+        self.chain_rate = chain_rate
+        self.widths = dict(FILL_WORD.fields)
+
+        # lines that the test keeps unanswered
+        self.hold = set()
+
+        # answers as (cycle, request) and (cycle, line, request), last words and rises as
+        # (cycle, line)
+        self.requests = []
+        self.answers = []
+        self.ends = []
+        self.rises = []
+        self.reset()
+
+    def reset(self):
+        # words of the open fill as (index, data, last, line), and the cycle of its first word
+        self.queue = deque()
+        self.first_at = 0
+        self.ready = 0
+        self.last_driven = None
+        self.raised = 0
+
+        # tag of each context as (profile, bank, gen, host), whether it can still hit, and
+        # whether its cache is complete
+        self.tags = [None] * self.lines
+        self.tag_valid = [False] * self.lines
+        self.complete = [False] * self.lines
+
+        # claim cycle of each waiting context, and whether the claim hit in the cycle of a
+        # commit of its bank, which may fill or not
+        self.waits = [None] * self.lines
+        self.unsure = [False] * self.lines
+        self.reported = [False] * self.lines
+        self.claims_now = []
+        self.commits_now = []
+
+    def random_word(self, dest, last):
+        return FILL_WORD.pack(dest=dest, index=self.rng.getrandbits(self.widths["index"]),
+                              last=last, data=self.rng.getrandbits(self.widths["data"]))
+
+    def claim(self, ctx, desc):
+        """A load's first beat into a free context in this cycle."""
+        self.claims_now.append((ctx, desc))
+
+    def commit(self, prof_index, bank):
+        """A commit broadcast in this cycle."""
+        self.commits_now.append((prof_index, bank))
+
+    def drive(self):
+        dut = self.dut
+        bench = self.bench
+        self.last_driven = None
+        if self.queue and bench.cycle >= self.first_at and self.rng.random() >= self.gap_rate:
+            index, data, last, line = self.queue.popleft()
+            dut.fill_word_valid.value = 1
+            dut.fill_word.value = FILL_WORD.pack(dest=self.core_id, index=index, last=last,
+                                                 data=data)
+            if last:
+                self.last_driven = line
+        elif self.rng.random() < self.noise_rate:
+            cores = 1 << self.widths["dest"]
+            other = self.rng.choice([d for d in range(cores) if d != self.core_id])
+            dut.fill_word_valid.value = 1
+            dut.fill_word.value = self.random_word(other, self.rng.getrandbits(1))
+        else:
+            dut.fill_word_valid.value = 0
+            dut.fill_word.value = self.random_word(self.core_id, 1)
+
+        # the lines leave flops, so those seen now are those of the coming edge
+        value = dut.fill_req_valid.value
+        valid = int(value) if value.is_resolvable else 0
+        raised = [line for line in range(self.lines) if valid >> line & 1]
+        ready = 0
+        for line in range(self.lines):
+            if line not in raised and self.rng.random() < self.noise_rate:
+                ready |= 1 << line
+        candidates = [line for line in raised if line not in self.hold]
+        rate = self.chain_rate if self.last_driven is not None else self.ready_rate
+        if candidates and not self.queue and self.rng.random() < rate:
+            ready |= 1 << self.rng.choice(candidates)
+        self.ready = ready
+        dut.fill_req_ready.value = ready
+
+    def watch(self):
+        """After ReadOnly of the cycle that drive() set up."""
+        bench = self.bench
+        cycle = bench.cycle
+        valid = int(self.dut.fill_req_valid.value)
+        words = split_lanes(int(self.dut.fill_req.value), self.lines, FILL_REQ.width)
+        answered = []
+        for line in range(self.lines):
+            up = valid >> line & 1
+            ready = self.ready >> line & 1
+            if up and not self.raised >> line & 1:
+                self.rises.append((cycle, line))
+            self.check_line(line, up, FILL_REQ.unpack(words[line]))
+            if bench.handshake(f"fill_req line {line}", up, words[line] if up else None, ready):
+                answered.append(line)
+        self.raised = valid
+        if len(answered) > 1:
+            bench.error(f"test bench answered lines {answered} at once")
+
+        # the context of the last word has a complete cache from the next cycle on
+        if self.last_driven is not None:
+            self.ends.append((cycle, self.last_driven))
+            self.complete[self.last_driven] = True
+        for line in answered:
+            self.answer(line, FILL_REQ.unpack(words[line]))
+        self.take_claims()
+
+    def check_line(self, line, up, request):
+        bench = self.bench
+        since = self.waits[line]
+        if since is None:
+            if up:
+                bench.error(f"fill line {line} raised while context {line} waits for no fill")
+            return
+        if not up:
+            if bench.cycle > since:
+                if self.unsure[line]:
+                    # the claim met a commit of its bank and counted as a hit
+                    self.waits[line] = None
+                    self.unsure[line] = False
+                elif not self.reported[line]:
+                    bench.error(f"context {line} waits for a fill since its claim in cycle "
+                                f"{since}, and its line is still down")
+                    self.reported[line] = True
+            return
+        self.unsure[line] = False
+        profile, bank, _, host = self.tags[line]
+        want = dict(profile=profile, bank=bank, soft_list=1, host=host)
+        if request != want:
+            bench.error(f"fill line {line}: request {request}, context {line} claimed {want}")
+
+    def answer(self, line, request):
+        bench = self.bench
+        self.requests.append((bench.cycle, request))
+        self.answers.append((bench.cycle, line, request))
+        self.waits[line] = None
+        self.unsure[line] = False
+        if self.queue:
+            bench.error(f"test bench answered line {line} with {len(self.queue)} words of the "
+                        f"open fill to come")
+        key = (request["profile"], request["bank"])
+        if key not in bench.banks:
+            bench.error(f"fill request for an unwritten bank {key}")
+            return
+        words = store_words(bench.banks[key][0], True)
+        for position, (index, data) in enumerate(words):
+            self.queue.append((index, data, int(position == len(words) - 1), line))
+        self.first_at = bench.cycle + 2
+
+    def take_claims(self):
+        cycle = self.bench.cycle
+        committed = set(self.commits_now)
+        for ctx, desc in self.claims_now:
+            tag = (desc["profile"], desc["bank"], desc["gen"], desc["host"])
+            dropped = (desc["profile"], desc["bank"]) in committed
+            hit = self.tag_valid[ctx] and self.complete[ctx] and self.tags[ctx][:3] == tag[:3]
+            if not hit or dropped:
+                self.waits[ctx] = cycle
+                self.unsure[ctx] = hit
+                self.reported[ctx] = False
+                self.tags[ctx] = tag
+                self.complete[ctx] = False
+            self.tag_valid[ctx] = not dropped
+        claimed = {ctx for ctx, _ in self.claims_now}
+        for ctx in range(self.lines):
+            if ctx in claimed or self.tags[ctx] is None:
+                continue
+            if self.tags[ctx][:2] in committed:
+                self.tag_valid[ctx] = False
+        self.claims_now = []
+        self.commits_now = []
+
+
 # bench setup
 
 class UnitBench:
@@ -250,11 +448,14 @@ class UnitBench:
         self.dut._log.info(text)
 
     def check_widths(self, ports):
-        """Each port against the struct it carries, so a stale field list fails at once."""
+        """Each port against the struct it carries, or (struct, count) for an array of them, so a
+        stale field list fails at once."""
         for port, struct in ports.items():
+            struct, count = struct if isinstance(struct, tuple) else (struct, 1)
             width = len(getattr(self.dut, port))
-            if width != struct.width:
-                self.error(f"{port} is {width} bits, {struct.name} packs {struct.width}")
+            if width != count * struct.width:
+                self.error(f"{port} is {width} bits, {count} x {struct.name} packs "
+                           f"{count * struct.width}")
 
     def handshake(self, name, valid, value, ready):
         """True on a transfer; a valid that waits must stay, with its data, into the next cycle."""

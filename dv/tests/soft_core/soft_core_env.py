@@ -6,8 +6,7 @@ import numpy as np
 from cocotb.triggers import Event, FallingEdge, ReadOnly
 
 from kyl_bench import (DEC_HDR, DEC_RESULT, FILL_REQ, FILL_WORD, LLR_BITS, SOFT_LOAD,
-                       SOFT_RETURN, FillResponder, UnitBench, bits_to_words, join_lanes,
-                       split_lanes)
+                       SOFT_RETURN, FillLines, UnitBench, bits_to_words, join_lanes, split_lanes)
 from kyl_model import channel, encoder, soft
 from kyl_model.block import DECODER_SOFT
 
@@ -36,8 +35,9 @@ INPUTS = ["load_valid", "load_ctx", "load_column", "load_llr", "load_last", "loa
 OUTPUTS = ["load_ready", "fill_req_valid", "iteration_done", "result_valid", "return_valid",
            "out_valid"]
 
-PORT_STRUCTS = {"load_desc": SOFT_LOAD, "fill_req": FILL_REQ, "fill_word": FILL_WORD,
-                "result": DEC_RESULT, "return_data": SOFT_RETURN, "out_hdr": DEC_HDR}
+PORT_STRUCTS = {"load_desc": SOFT_LOAD, "fill_req": (FILL_REQ, CONTEXTS),
+                "fill_word": FILL_WORD, "result": DEC_RESULT, "return_data": SOFT_RETURN,
+                "out_hdr": DEC_HDR}
 
 
 def iteration_estimate(profile):
@@ -87,7 +87,7 @@ class SoftCoreBench(UnitBench):
 
     def __init__(self, dut, test_name, core_id=6, out_ready_rate=0.7, result_ready_rate=0.7,
                  return_ready_rate=0.7, fill_gap_rate=0.2, fill_noise_rate=0.2,
-                 load_gap_rate=0.1, fill_ready_rate=0.6):
+                 load_gap_rate=0.1, fill_ready_rate=0.6, fill_chain_rate=0.5):
         super().__init__(dut, test_name)
         self.core_id = core_id
         self.np_rng = np.random.default_rng(self.rng.getrandbits(32))
@@ -106,9 +106,9 @@ class SoftCoreBench(UnitBench):
         self.load = None
         self.load_beat = None
 
-        # fill bus
-        self.fill = FillResponder(self, soft_list=True, ready_rate=fill_ready_rate,
-                                  gap_rate=fill_gap_rate, noise_rate=fill_noise_rate)
+        # fill bus, a line per context
+        self.fill = FillLines(self, CONTEXTS, ready_rate=fill_ready_rate, gap_rate=fill_gap_rate,
+                              noise_rate=fill_noise_rate, chain_rate=fill_chain_rate)
 
         # control
         self.commit_queue = deque()
@@ -162,7 +162,7 @@ class SoftCoreBench(UnitBench):
         self.load_queue.clear()
         self.load = None
         self.load_beat = None
-        self.fill.queue.clear()
+        self.fill.reset()
         self.pulses.clear()
         self.held.clear()
         self.out_beats, self.out_hdr = [], None
@@ -342,6 +342,7 @@ class SoftCoreBench(UnitBench):
         if load["index"] == 0:
             self.ctx_jobs[load["ctx"]] = job
             self.suspended[load["ctx"]] = 0
+            self.fill.claim(load["ctx"], job.desc)
         load["index"] += 1
         self.load_beat = None
         if load["index"] == len(load["words"]):
@@ -356,6 +357,7 @@ class SoftCoreBench(UnitBench):
         dut = self.dut
         if self.commit_queue:
             prof_index, bank = self.commit_queue.popleft()
+            self.fill.commit(prof_index, bank)
             dut.commit_valid.value = 1
             dut.commit_profile.value = prof_index
             dut.commit_bank.value = bank
