@@ -529,20 +529,6 @@ async def test_repeated_requests(dut):
     bench.report()
 
 
-def fill_ends(bench):
-    """Watcher that records the cycle of the last word of every fill."""
-    ends = []
-    busy = [False]
-
-    def watcher():
-        now = bool(bench.fill.queue)
-        if busy[0] and not now:
-            ends.append(bench.cycle)
-        busy[0] = now
-    bench.watchers.append(watcher)
-    return ends, watcher
-
-
 def run_end(bench, ctx, after):
     """Cycles at which ctx left running, and whether it was suspended, from cycle after on."""
     ends = [cycle for cycle, c, before, _ in bench.state_log
@@ -581,12 +567,12 @@ async def test_host_contexts_in_load_order(dut):
         warm = long_job(bench, 20 + case, 0, 0, host=1, at_least=6, rber=4e-2, fail=False)
         first, second = (cold, warm) if case == 0 else (warm, cold)
         requests_before = len(bench.fill.requests)
-        ends, watcher = fill_ends(bench)
+        ends_before = len(bench.fill.ends)
         since = bench.cycle
         bench.submit(first, 1 if first is cold else 0)
         bench.submit(second, 1 if second is cold else 0)
         await bench.wait_all(bench.budget_cycles([first, second]))
-        bench.watchers.remove(watcher)
+        ends = [cycle for cycle, _ in bench.fill.ends[ends_before:]]
 
         # one fill, for the cold context
         requests = [request for _, request in bench.fill.requests[requests_before:]]

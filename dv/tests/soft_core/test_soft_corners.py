@@ -47,7 +47,8 @@ async def test_load_after_cancel_waits_for_fill(dut):
 
 @cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
 async def test_fill_request_host(dut):
-    """Every schedule-cache fill request carries the host flag of the load that asked for it."""
+    """Every schedule-cache fill request comes on the line of the context that asked for it and
+    carries the host flag of its load."""
     bench = await bench_for(dut, "fill_request_host")
     for index, name in enumerate(["z64", "z128", "heavy"]):
         bench.write_bank(index, index & 1, load_profile(name), gen=11 + index)
@@ -57,16 +58,17 @@ async def test_fill_request_host(dut):
         x = codeword(bench, profile)
         job = bench.make_job(job_id, prof_index, prof_index & 1,
                              one_sense_llr(bench, profile, x, 2e-3), 20, host=host, codeword=x)
-        seen = len(bench.fill.requests)
-        bench.submit(job, job_id & 1)
+        seen = len(bench.fill.answers)
+        ctx = job_id & 1
+        bench.submit(job, ctx)
         await bench.wait_job(job, bench.budget_cycles([job]))
-        requests = bench.fill.requests[seen:]
-        if not requests:
+        answers = bench.fill.answers[seen:]
+        if not answers:
             bench.error(f"job {job_id} on profile {prof_index} loaded without a fill request")
-        for cycle, request in requests:
-            if request["host"] != host:
-                bench.error(f"cycle {cycle}: fill request {request} for job {job_id}, whose "
-                            f"load_desc.host is {host}")
+        for cycle, line, request in answers:
+            if line != ctx or request["host"] != host:
+                bench.error(f"cycle {cycle}: fill request {request} on line {line} for job "
+                            f"{job_id} in context {ctx}, whose load_desc.host is {host}")
         job_id += 1
     await bench.settle()
     bench.report()
