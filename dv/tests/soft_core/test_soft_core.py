@@ -18,13 +18,20 @@ async def test_error_free_every_z(dut):
     for index, name in enumerate(SHIPPED):
         bench.write_bank(index, index & 1, load_profile(name), gen=index + 1)
     job_id = 0
+    three_sense_map = soft.LlrMap([0, 0], [9, 7, 4, 1, -1, -4, -7, -9])
     for index, name in enumerate(SHIPPED):
         profile = bench.banks[(index, index & 1)][0]
         for sense in (1, 3):
             x = codeword(bench, profile)
-            llr = one_sense_llr(bench, profile, x, 0) if sense == 1 else \
-                three_sense_llr(bench, profile, x, 1e-6, soft.LlrMap([0, 0], [9, 7, 4, 1, -1, -4,
-                                                                              -7, -9]))
+
+            # the cell model can still misread a cell at this rate, so a read is drawn again
+            # until every sign is right
+            for _ in range(20):
+                llr = one_sense_llr(bench, profile, x, 0) if sense == 1 else \
+                    three_sense_llr(bench, profile, x, 1e-6, three_sense_map)
+                if np.array_equal((llr < 0).astype(np.uint8), x):
+                    break
+                dut._log.info(f"{name}: three-sense read with a misread cell drawn again")
             job = bench.make_job(job_id, index, index & 1, llr, bench.rng.randint(1, 30),
                                  host=bench.rng.getrandbits(1), codeword=x)
             assert job.expected.success and job.expected.iterations == 1
