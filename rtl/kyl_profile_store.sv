@@ -343,13 +343,34 @@ module kyl_profile_store
     store_valid && (store.table_id == TABLE_RETRY) |-> store.index < PS_INDEX_W'(2 * NUM_RETRY))
   else $error("kyl_profile_store: retry word index out of range");
 
-  // each line holds until answered, one answer at a time
+  // A hard line holds until answered. A soft line can fall before its answer, and then stays low
+  // for two cycles, in which an answer from the registered copy is still allowed.
   for (genvar line = 0; line < FILL_LINES; line++) begin : g_line_checks
-    assert property (@(posedge clk) disable iff (!rst_n)
-      fill_req_valid[line] && !fill_req_ready[line] |=> fill_req_valid[line] && $stable(
-        fill_req[line]
-    ))
-    else $error("kyl_profile_store: fill request of line %0d dropped before its answer", line);
+    if (line < NUM_HARD) begin : g_hard
+      assert property (@(posedge clk) disable iff (!rst_n)
+        fill_req_valid[line] && !fill_req_ready[line] |=> fill_req_valid[line] && $stable(
+          fill_req[line]
+      ))
+      else $error("kyl_profile_store: fill request of line %0d dropped before its answer", line);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        fill_req_ready[line] |-> fill_req_valid[line])
+      else $error("kyl_profile_store: fill granted without a request on line %0d", line);
+    end else begin : g_soft
+      assert property (@(posedge clk) disable iff (!rst_n)
+        fill_req_valid[line] && !fill_req_ready[line] ##1 fill_req_valid[line] |-> $stable(
+          fill_req[line]
+      ))
+      else $error("kyl_profile_store: fill request of line %0d changed before its answer", line);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        fill_req_valid[line] && !fill_req_ready[line] ##1 !fill_req_valid[line] |=>
+          !fill_req_valid[line])
+      else $error("kyl_profile_store: line %0d raised again in the cycle after its drop", line);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        fill_req_ready[line] && !fill_req_valid[line] |->
+          $past(fill_req_valid[line]) || $past(fill_req_valid[line], 2))
+      else $error("kyl_profile_store: line %0d answered more than two cycles after its drop",
+                  line);
+    end
   end
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_req_ready))
   else $error("kyl_profile_store: two lines answered at once");
@@ -407,8 +428,6 @@ module kyl_profile_store
   assert property (@(posedge clk) disable iff (!rst_n)
     start_fill |-> (arb_grant & (fill_req_ready | answered_before)) == '0)
   else $error("kyl_profile_store: fill granted again from a request that was already answered");
-  assert property (@(posedge clk) disable iff (!rst_n) (fill_req_ready & ~fill_req_valid) == '0)
-  else $error("kyl_profile_store: fill granted without a request");
   assert property (@(posedge clk) disable iff (!rst_n) fill_active |-> fill_remaining != '0)
   else $error("kyl_profile_store: fill active with no words left");
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,6 +15,9 @@ module kyl_soft_cache
     input gen_t                  claim_gen,
     input logic                  claim_host,
 
+    // contexts that hold no job
+    input logic [CONTEXTS-1:0] ctx_free,
+
     // fill bus, one request line per context
     output logic           [CONTEXTS-1:0] fill_req_valid,
     input  logic           [CONTEXTS-1:0] fill_req_ready,
@@ -61,6 +64,12 @@ module kyl_soft_cache
   logic         [   CONTEXTS-1:0] hit;
   logic         [   CONTEXTS-1:0] waiting;
   logic         [   CONTEXTS-1:0] fill_start;
+  logic         [   CONTEXTS-1:0] drop;
+  logic         [   CONTEXTS-1:0] dropped_first;
+  logic         [   CONTEXTS-1:0] dropped_second;
+  logic         [   CONTEXTS-1:0] drop_window;
+  logic         [   CONTEXTS-1:0] orphan_start;
+  logic         [   CONTEXTS-1:0] answer;
   logic         [   CONTEXTS-1:0] fill_write;
 
   logic                           fill_answer;
@@ -68,7 +77,9 @@ module kyl_soft_cache
   logic                           fill_mine;
   logic                           fill_take;
   logic                           fill_end;
+  logic                           fill_keep;
   logic                           fill_open;
+  logic                           fill_orphan;
   logic         [      CTX_W-1:0] fill_ctx;
   logic                           list_write;
   logic         [LIST_FULL_W-1:0] list_write_address;
@@ -80,10 +91,30 @@ module kyl_soft_cache
     assign hit[c] = tag_valid[c] && (state[c] == CACHE_FULL) && (tag_profile[c] == claim_profile) &&
         (tag_bank[c] == claim_bank) && (tag_gen[c] == claim_gen);
     assign waiting[c] = (state[c] == CACHE_WAIT);
-    assign idle[c] = (state[c] == CACHE_EMPTY) || (state[c] == CACHE_FULL);
+    assign idle[c] = ((state[c] == CACHE_EMPTY) || (state[c] == CACHE_FULL)) && !drop_window[c];
     assign complete[c] = (state[c] == CACHE_FULL);
     assign fill_start[c] = fill_req_valid[c] && fill_req_ready[c];
-    assign fill_write[c] = fill_take && (fill_ctx == CTX_W'(c));
+    assign fill_write[c] = fill_keep && (fill_ctx == CTX_W'(c));
+  end
+
+  // A free context drops its unanswered request. The store grants from a copy of the line one
+  // cycle old, so an answer can still come in the first two cycles with the line low, and the
+  // context stays closed to loads until then.
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_drop
+    assign drop[c] = waiting[c] && ctx_free[c] && !fill_req_ready[c];
+    assign drop_window[c] = dropped_first[c] || dropped_second[c];
+    assign orphan_start[c] = drop_window[c] && fill_req_ready[c];
+    assign answer[c] = fill_start[c] || orphan_start[c];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_first  <= '0;
+      dropped_second <= '0;
+    end else begin
+      dropped_first  <= drop;
+      dropped_second <= dropped_first;
+    end
   end
 
   // tag and fill state per context
@@ -106,6 +137,8 @@ module kyl_soft_cache
           tag_host[c]    <= claim_host;
         end else if (fill_start[c]) begin
           state[c] <= CACHE_FILL;
+        end else if (drop[c]) begin
+          state[c] <= CACHE_EMPTY;
         end else if (fill_write[c] && fill_end) begin
           state[c] <= CACHE_FULL;
         end
@@ -120,6 +153,9 @@ module kyl_soft_cache
                      (commit_bank == tag_bank[c])) begin
           tag_valid[c] <= 1'b0;
         end
+        if (drop[c]) begin
+          tag_valid[c] <= 1'b0;
+        end
       end
     end
   end
@@ -132,7 +168,7 @@ module kyl_soft_cache
       for (int c = 0; c < CONTEXTS; c++) begin
         if (claim_here[c] && !hit[c]) begin
           fill_req_valid[c] <= 1'b1;
-        end else if (fill_start[c]) begin
+        end else if (fill_start[c] || drop[c]) begin
           fill_req_valid[c] <= 1'b0;
         end
       end
@@ -150,25 +186,29 @@ module kyl_soft_cache
   always_comb begin
     fill_answer_ctx = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (fill_start[c]) begin
+      if (answer[c]) begin
         fill_answer_ctx = CTX_W'(c);
       end
     end
   end
 
-  assign fill_answer = (fill_start != '0);
+  assign fill_answer = (answer != '0);
   assign fill_mine   = fill_word_valid && (fill_word.dest == CORE_W'(CORE_ID));
   assign fill_take   = fill_mine && fill_open;
   assign fill_end    = fill_take && fill_word.last;
+  assign fill_keep   = fill_take && !fill_orphan;
 
+  // a dropped request's fill streams to its end and is written nowhere
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_open <= 1'b0;
-      fill_ctx  <= '0;
+      fill_open   <= 1'b0;
+      fill_orphan <= 1'b0;
+      fill_ctx    <= '0;
     end else begin
       fill_open <= fill_answer || (fill_open && !fill_end);
       if (fill_answer) begin
-        fill_ctx <= fill_answer_ctx;
+        fill_orphan <= (orphan_start != '0);
+        fill_ctx    <= fill_answer_ctx;
       end
     end
   end
@@ -190,7 +230,7 @@ module kyl_soft_cache
 
   // soft list, both contexts in one array
   assign list_offset = fill_word.index - PS_INDEX_W'(PS_SOFT_BASE);
-  assign list_write = fill_take && (fill_word.index >= PS_INDEX_W'(PS_SOFT_BASE));
+  assign list_write = fill_keep && (fill_word.index >= PS_INDEX_W'(PS_SOFT_BASE));
   assign list_write_address = {fill_ctx, list_offset[LIST_ADDR_W-1:0]};
   assign unused_fill = ^{fill_word.data[PS_WORD_W-1:LIST_W], list_offset[PS_INDEX_W-1:LIST_ADDR_W]};
 
@@ -224,17 +264,30 @@ module kyl_soft_cache
     assert property (@(posedge clk) disable iff (!rst_n) fill_req_valid[c] |-> waiting[c])
     else $error("kyl_soft_cache: line %0d raised without a waiting context", c);
     assert property (@(posedge clk) disable iff (!rst_n)
-      fill_req_valid[c] && !fill_req_ready[c] |=> fill_req_valid[c] && $stable(
+      fill_req_valid[c] && !fill_req_ready[c] && !ctx_free[c] |=> fill_req_valid[c] && $stable(
         fill_req[c]
     ))
     else $error("kyl_soft_cache: line %0d dropped or changed before its answer", c);
+
+    // dropped requests
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_free[c] && fill_req_valid[c] |=> !fill_req_valid[c])
+    else $error("kyl_soft_cache: free context %0d kept its line up for a second cycle", c);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      drop[c] |=> !fill_req_valid[c] && !idle[c] ##1 !fill_req_valid[c] && !idle[c])
+    else $error("kyl_soft_cache: line %0d up or context open within two cycles of its drop", c);
+    assert property (@(posedge clk) disable iff (!rst_n) drop[c] |=> !tag_valid[c])
+    else $error("kyl_soft_cache: context %0d kept the tag of its dropped request", c);
   end
   assert property (@(posedge clk) disable iff (!rst_n) read |-> complete[read_ctx])
   else $error("kyl_soft_cache: list read from an incomplete cache");
 
   // one fill open at a time
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_start))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(answer))
   else $error("kyl_soft_cache: both lines answered at once");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_take && fill_orphan |-> !list_write && (fill_write == '0))
+  else $error("kyl_soft_cache: word of a dropped request's fill written to a context");
   assert property (@(posedge clk) disable iff (!rst_n) fill_answer && fill_open |-> fill_end)
   else $error("kyl_soft_cache: answer while a fill is open, outside its last word");
   assert property (@(posedge clk) disable iff (!rst_n) fill_mine |-> fill_open)
@@ -243,7 +296,7 @@ module kyl_soft_cache
     fill_take |-> (fill_word.index < PS_INDEX_W'(PS_SOFT_BASE + LIST_WORDS)))
   else $error("kyl_soft_cache: fill word beyond the soft list");
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {claim, fill_req_ready, fill_word_valid, commit_valid, read}
+      {claim, ctx_free, fill_req_ready, fill_word_valid, commit_valid, read}
   ))
   else $error("kyl_soft_cache: unknown control input");
 `endif

@@ -66,6 +66,7 @@ module kyl_soft_core
   logic                                         load_fire;
   logic                                         load_claim;
   logic                                         load_open;
+  logic           [   CONTEXTS-1:0]             ctx_free;
 
   // schedule caches
   logic           [   CONTEXTS-1:0]             cache_idle;
@@ -165,6 +166,10 @@ module kyl_soft_core
     end
   end
 
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_free
+    assign ctx_free[c] = (ctx_state[c] == CTX_FREE);
+  end
+
   kyl_soft_cache #(
       .CORE_ID(CORE_ID)
   ) u_cache (
@@ -176,6 +181,7 @@ module kyl_soft_core
       .claim_bank     (load_desc.bank),
       .claim_gen      (load_desc.gen),
       .claim_host     (load_desc.host),
+      .ctx_free       (ctx_free),
       .fill_req_valid (fill_req_valid),
       .fill_req_ready (fill_req_ready),
       .fill_req       (fill_req),
