@@ -237,11 +237,17 @@ class FillLines:
     The claims and commits seen by the bench give the contexts that wait for a fill. A waiting
     context must have its line up from the cycle after its claim, and a line must never be up
     without a waiting context. A raised line holds its request, with the tag of its context,
-    until it is answered.
+    until it is answered, or until it is dropped because its context is free.
+
+    A line may fall unanswered only in the cycle after one in which its context was free, and
+    must then fall there. It stays low for two cycles, in which the bus may still answer it with
+    the dropped request, as the store does from its registered copy, and the context takes no
+    load. The words of such a fill are sent in full. The context's cache counts as empty with no
+    tag after the drop, so its next claim must raise a fresh request.
     """
 
-    def __init__(self, bench, lines, ready_rate=0.6, gap_rate=0.2, noise_rate=0.2,
-                 chain_rate=0.5):
+    def __init__(self, bench, lines, freed, ready_rate=0.6, gap_rate=0.2, noise_rate=0.2,
+                 chain_rate=0.5, drop_rate=0.5):
         self.bench = bench
         self.dut = bench.dut
         self.rng = bench.rng
@@ -251,17 +257,27 @@ class FillLines:
         self.gap_rate = gap_rate
         self.noise_rate = noise_rate
         self.chain_rate = chain_rate
+        self.drop_rate = drop_rate
         self.widths = dict(FILL_WORD.fields)
 
-        # lines that the test keeps unanswered
+        # free flag of each context in this cycle, read after ReadOnly
+        self.freed = freed
+
+        # lines that the test keeps unanswered, and dropped lines that it answers in the given
+        # low cycle, 0 or 1
         self.hold = set()
+        self.drop_plan = {}
 
         # answers as (cycle, request) and (cycle, line, request), last words and rises as
-        # (cycle, line)
+        # (cycle, line); answers of dropped requests also go in orphans as (cycle, line, low
+        # cycle, request), their last words in orphan_ends and the first low cycles in drops
         self.requests = []
         self.answers = []
         self.ends = []
         self.rises = []
+        self.orphans = []
+        self.orphan_ends = []
+        self.drops = []
         self.reset()
 
     def reset(self):
@@ -271,6 +287,17 @@ class FillLines:
         self.ready = 0
         self.last_driven = None
         self.raised = 0
+
+        # lines answered in the last cycle, context free flags of the last cycle, the request
+        # last seen on each line, and the low cycle (0 or 1) of each line dropped unanswered
+        self.answered_last = set()
+        self.free_before = [False] * self.lines
+        self.seen = [None] * self.lines
+        self.low_age = [None] * self.lines
+        self.drop_answered = [False] * self.lines
+        self.stale = [False] * self.lines
+        self.dropped_at = [None] * self.lines
+        self.drop_request = [None] * self.lines
 
         # tag of each context as (profile, bank, gen, host), whether it can still hit, and
         # whether its cache is complete
@@ -302,13 +329,15 @@ class FillLines:
         dut = self.dut
         bench = self.bench
         self.last_driven = None
+        self.last_orphan = False
         if self.queue and bench.cycle >= self.first_at and self.rng.random() >= self.gap_rate:
-            index, data, last, line = self.queue.popleft()
+            index, data, last, line, orphan = self.queue.popleft()
             dut.fill_word_valid.value = 1
             dut.fill_word.value = FILL_WORD.pack(dest=self.core_id, index=index, last=last,
                                                  data=data)
             if last:
                 self.last_driven = line
+                self.last_orphan = orphan
         elif self.rng.random() < self.noise_rate:
             cores = 1 << self.widths["dest"]
             other = self.rng.choice([d for d in range(cores) if d != self.core_id])
@@ -322,14 +351,34 @@ class FillLines:
         value = dut.fill_req_valid.value
         valid = int(value) if value.is_resolvable else 0
         raised = [line for line in range(self.lines) if valid >> line & 1]
+
+        # the first two low cycles of a line that fell unanswered, answered at most once
+        for line in range(self.lines):
+            if line in raised:
+                self.low_age[line] = None
+            elif self.raised >> line & 1 and line not in self.answered_last:
+                self.low_age[line] = 0
+                self.drop_answered[line] = False
+            else:
+                self.low_age[line] = 1 if self.low_age[line] == 0 else None
+        low = [line for line in range(self.lines) if self.low_age[line] is not None]
+        open_drops = [line for line in low if not self.drop_answered[line]]
+
         ready = 0
         for line in range(self.lines):
-            if line not in raised and self.rng.random() < self.noise_rate:
+            if line not in raised and line not in low and self.rng.random() < self.noise_rate:
                 ready |= 1 << line
-        candidates = [line for line in raised if line not in self.hold]
+        free_bus = not self.queue
         rate = self.chain_rate if self.last_driven is not None else self.ready_rate
-        if candidates and not self.queue and self.rng.random() < rate:
+        planned = [line for line in open_drops if self.drop_plan.get(line) == self.low_age[line]]
+        candidates = [line for line in raised if line not in self.hold]
+        dropped = [line for line in open_drops if line not in self.hold]
+        if planned and free_bus:
+            ready |= 1 << planned[0]
+        elif candidates and free_bus and self.rng.random() < rate:
             ready |= 1 << self.rng.choice(candidates)
+        elif dropped and free_bus and self.rng.random() < self.drop_rate:
+            ready |= 1 << self.rng.choice(dropped)
         self.ready = ready
         dut.fill_req_ready.value = ready
 
@@ -339,26 +388,71 @@ class FillLines:
         cycle = bench.cycle
         valid = int(self.dut.fill_req_valid.value)
         words = split_lanes(int(self.dut.fill_req.value), self.lines, FILL_REQ.width)
+        free = self.freed()
         answered = []
+        orphans = []
         for line in range(self.lines):
             up = valid >> line & 1
             ready = self.ready >> line & 1
-            if up and not self.raised >> line & 1:
+            was_up = self.raised >> line & 1
+            unanswered = was_up and line not in self.answered_last
+            if unanswered and not up:
+                self.line_fell(line)
+            elif unanswered and self.free_before[line] and not self.stale[line]:
+                bench.error(f"fill line {line} still up, unanswered, a cycle after its context "
+                            f"was free")
+                self.stale[line] = True
+            if not up:
+                self.stale[line] = False
+            if up and self.low_age[line] is not None:
+                bench.error(f"fill line {line} up in low cycle {self.low_age[line]} of its drop")
+            if up and not was_up:
                 self.rises.append((cycle, line))
             self.check_line(line, up, FILL_REQ.unpack(words[line]))
+            if up:
+                self.seen[line] = words[line]
             if bench.handshake(f"fill_req line {line}", up, words[line] if up else None, ready):
                 answered.append(line)
+            elif ready and self.low_age[line] is not None:
+                if self.drop_answered[line]:
+                    bench.error(f"test bench answered the dropped request of line {line} twice")
+                self.drop_answered[line] = True
+                orphans.append(line)
         self.raised = valid
-        if len(answered) > 1:
-            bench.error(f"test bench answered lines {answered} at once")
+        self.free_before = free
+        if len(answered) + len(orphans) > 1:
+            bench.error(f"test bench answered lines {answered + orphans} at once")
 
-        # the context of the last word has a complete cache from the next cycle on
-        if self.last_driven is not None:
+        # the context of the last word has a complete cache from the next cycle on, unless the
+        # fill answers a dropped request
+        if self.last_driven is not None and self.last_orphan:
+            self.orphan_ends.append((cycle, self.last_driven))
+        elif self.last_driven is not None:
             self.ends.append((cycle, self.last_driven))
             self.complete[self.last_driven] = True
         for line in answered:
             self.answer(line, FILL_REQ.unpack(words[line]))
+        for line in orphans:
+            self.orphans.append((cycle, line, self.low_age[line],
+                                 FILL_REQ.unpack(self.drop_request[line])))
+            self.answer(line, FILL_REQ.unpack(self.drop_request[line]), orphan=True)
+        self.answered_last = set(answered + orphans)
         self.take_claims()
+
+    def line_fell(self, line):
+        """A line that fell before its answer, legal only after a cycle with its context free."""
+        bench = self.bench
+        if not self.free_before[line]:
+            bench.error(f"fill line {line} fell before its answer while its context held a job")
+            return
+        bench.held.pop(f"fill_req line {line}", None)
+        self.drops.append((bench.cycle, line))
+        self.dropped_at[line] = bench.cycle
+        self.drop_request[line] = self.seen[line]
+        self.waits[line] = None
+        self.unsure[line] = False
+        self.tag_valid[line] = False
+        self.complete[line] = False
 
     def check_line(self, line, up, request):
         bench = self.bench
@@ -384,12 +478,13 @@ class FillLines:
         if request != want:
             bench.error(f"fill line {line}: request {request}, context {line} claimed {want}")
 
-    def answer(self, line, request):
+    def answer(self, line, request, orphan=False):
         bench = self.bench
         self.requests.append((bench.cycle, request))
         self.answers.append((bench.cycle, line, request))
-        self.waits[line] = None
-        self.unsure[line] = False
+        if not orphan:
+            self.waits[line] = None
+            self.unsure[line] = False
         if self.queue:
             bench.error(f"test bench answered line {line} with {len(self.queue)} words of the "
                         f"open fill to come")
@@ -399,13 +494,17 @@ class FillLines:
             return
         words = store_words(bench.banks[key][0], True)
         for position, (index, data) in enumerate(words):
-            self.queue.append((index, data, int(position == len(words) - 1), line))
+            self.queue.append((index, data, int(position == len(words) - 1), line, orphan))
         self.first_at = bench.cycle + 2
 
     def take_claims(self):
         cycle = self.bench.cycle
         committed = set(self.commits_now)
         for ctx, desc in self.claims_now:
+            dropped = self.dropped_at[ctx]
+            if dropped is not None and cycle < dropped + 2:
+                self.bench.error(f"context {ctx} claimed in cycle {cycle}, within two cycles of "
+                                 f"the drop of its request in cycle {dropped}")
             tag = (desc["profile"], desc["bank"], desc["gen"], desc["host"])
             dropped = (desc["profile"], desc["bank"]) in committed
             hit = self.tag_valid[ctx] and self.complete[ctx] and self.tags[ctx][:3] == tag[:3]

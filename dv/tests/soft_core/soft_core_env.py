@@ -107,7 +107,8 @@ class SoftCoreBench(UnitBench):
         self.load_beat = None
 
         # fill bus, a line per context
-        self.fill = FillLines(self, CONTEXTS, ready_rate=fill_ready_rate, gap_rate=fill_gap_rate,
+        self.fill = FillLines(self, CONTEXTS, lambda: [s == FREE for s in self.read_states()],
+                              ready_rate=fill_ready_rate, gap_rate=fill_gap_rate,
                               noise_rate=fill_noise_rate, chain_rate=fill_chain_rate)
 
         # control

@@ -1,7 +1,7 @@
 import cocotb
 
 from kyl_bench import load_profile
-from soft_core_env import codeword, one_sense_llr
+from soft_core_env import FREE, codeword, one_sense_llr
 from soft_core_jobs import TEST_LIMIT_NS, bench_for
 
 
@@ -30,6 +30,20 @@ def rises_on(bench, line, since):
     return [cycle for cycle, seen in bench.fill.rises if seen == line and cycle >= since]
 
 
+def drops_on(bench, line, since):
+    return [cycle for cycle, seen in bench.fill.drops if seen == line and cycle >= since]
+
+
+def orphans_on(bench, line, since):
+    return [(cycle, age) for cycle, seen, age, _ in bench.fill.orphans
+            if seen == line and cycle >= since]
+
+
+def freed_at(bench, ctx, since):
+    return [cycle for cycle, seen, _, now in bench.state_log
+            if seen == ctx and now == FREE and cycle >= since]
+
+
 def both_raised(bench):
     return bench.fill.raised == 0b11
 
@@ -51,7 +65,8 @@ def write_banks(bench, profiles, gen):
 async def test_host_line_beside_waiting_background(dut):
     """A background context whose fill waits unanswered leaves the other line free: a host load
     beside it raises its own line at its claim, is answered first and decodes before the
-    background fill is answered, also when the background context was cancelled meanwhile."""
+    background fill is answered. When the background context was cancelled meanwhile, its line
+    falls unanswered instead, and the next load into that context fills afresh."""
     bench = await bench_for(dut, "host_line_beside_background")
     profiles = [load_profile("z64"), load_profile("heavy")]
     job_id = 0
@@ -91,36 +106,46 @@ async def test_host_line_beside_waiting_background(dut):
         if not rises or rises[0] >= host.loaded_at:
             bench.error(f"case {case}: host line {host_ctx} rose at {rises}, host load "
                         f"{host.load_started_at} to {host.loaded_at}")
-        if not bench.fill.raised >> background_ctx & 1:
+        dropped = drops_on(bench, background_ctx, since)
+        if cancelled and not dropped:
+            bench.error(f"case {case}: line {background_ctx} of the cancelled context still up")
+        elif not cancelled and not bench.fill.raised >> background_ctx & 1:
             bench.error(f"case {case}: background line {background_ctx} down before its answer")
         dut._log.info(f"case {case}: host load from {host.load_started_at}, line up at "
                       f"{rises[:1]}, answered at {answers_on(bench, host_ctx, since)}, started at "
                       f"{host.started_at}")
 
-        # background fill last
+        # background fill last, none for the cancelled context
         await bench.cycles(bench.rng.randint(0, 60))
         bench.fill.hold = set()
         await bench.wait_job(host, bench.budget_cycles([host]))
-        await bench.wait_until(lambda: ends_on(bench, background_ctx, since), 2000,
-                               "background fill")
-        answered = answers_on(bench, background_ctx, since)
-        if not answered or answered[0] <= host.started_at:
-            bench.error(f"case {case}: background line answered at {answered}, host start at "
-                        f"{host.started_at}")
         jobs = [host]
         if cancelled:
-            # the fill into the emptied context leaves a complete cache of its tag
+            # the dropped request left the context empty, so the next load fills again
+            if answers_on(bench, background_ctx, since):
+                bench.error(f"case {case}: the dropped request of line {background_ctx} was "
+                            f"answered while the test held it")
             follower = corrected_job(bench, job_id, background_bank, background_bank, host=1)
             job_id += 1
             answers_before = len(bench.fill.answers)
             bench.submit(follower, background_ctx)
             jobs.append(follower)
         else:
+            await bench.wait_until(lambda: ends_on(bench, background_ctx, since), 2000,
+                                   "background fill")
+            answered = answers_on(bench, background_ctx, since)
+            if not answered or answered[0] <= host.started_at:
+                bench.error(f"case {case}: background line answered at {answered}, host start "
+                            f"at {host.started_at}")
             jobs.append(background)
         await bench.wait_all(bench.budget_cycles(jobs))
-        if cancelled and len(bench.fill.answers) != answers_before:
-            bench.error(f"case {case}: the load after the cancel filled again, its tag is that "
-                        f"of the fill that ended")
+        if cancelled:
+            fills = [(line, request) for _, line, request in bench.fill.answers[answers_before:]]
+            want = [(background_ctx, dict(profile=background_bank, bank=background_bank,
+                                          soft_list=1, host=1))]
+            if fills != want:
+                bench.error(f"case {case}: fills {fills} for the load after the cancel, expected "
+                            f"{want}")
         check_output(bench, case, jobs)
     await bench.settle()
     bench.report()
@@ -229,5 +254,185 @@ async def test_host_fill_after_background_last_word(dut):
             bench.error(f"case {case}: host job started at {host.started_at}, its fill ended "
                         f"at {host_end}")
         check_output(bench, case, [background, host])
+    await bench.settle()
+    bench.report()
+
+
+async def free_waiting_background(bench, job, ctx, how):
+    """Load job into ctx with its line held unanswered, then free the context: by a cancel of the
+    aborted load, a cancel of the loaded context, or a yield of the loaded context and the
+    hand-back of its job. The first cycle in which the context is free is returned."""
+    since = bench.cycle
+    bench.fill.hold.add(ctx)
+    if how == "abort":
+        job.outcome = "cancel"
+        bench.submit(job, ctx, abort_after=3)
+        await bench.wait_until(lambda: bench.load is None and not bench.load_queue, 2000,
+                               "aborted background load")
+    else:
+        job.outcome = "return" if how == "yield" else "cancel"
+        bench.submit(job, ctx)
+        await bench.wait_until(lambda: job.loaded_at is not None, 2000, "background load")
+    if not rises_on(bench, ctx, since):
+        bench.error(f"background line {ctx} never rose")
+    bench.pulse("yield" if how == "yield" else "cancel", ctx)
+    await bench.wait_job(job, 200)
+    if job.finished_how != job.outcome:
+        bench.error(f"background job {job.job} ended by {job.finished_how}, expected "
+                    f"{job.outcome}")
+
+    # a returned job is taken a cycle before its context is free
+    await bench.wait_until(lambda: freed_at(bench, ctx, since), 20, f"free context {ctx}")
+    return freed_at(bench, ctx, since)[-1]
+
+
+async def host_after_drop(bench, case, host, ctx, freed, since):
+    """A host load queued behind the freed context: the line falls a cycle after the context is
+    free, and the host load opens and raises the line afresh within a few cycles. Returns the
+    cycle of that rise."""
+    await bench.wait_until(lambda: drops_on(bench, ctx, since), 20, f"drop of line {ctx}")
+    dropped = drops_on(bench, ctx, since)[0]
+    if dropped - freed not in (1, 2):
+        bench.error(f"case {case}: line {ctx} fell in cycle {dropped}, its context was free from "
+                    f"{freed}")
+    await bench.wait_until(lambda: rises_on(bench, ctx, dropped), 40,
+                           f"host line {ctx} after the drop")
+    rise = rises_on(bench, ctx, dropped)[0]
+    bench.fill.hold.discard(ctx)
+    if rise - freed > 14:
+        bench.error(f"case {case}: host line {ctx} rose in cycle {rise}, the context was free "
+                    f"from {freed}")
+    bench.info(f"case {case}: context {ctx} free {freed}, line down {dropped}, host load from "
+               f"{host.load_started_at}, host line up {rise}")
+    return rise
+
+
+def check_host_fill(bench, case, host, ctx, rise):
+    answered = [(cycle, request) for cycle, line, request in bench.fill.answers
+                if line == ctx and cycle >= rise]
+    want = dict(profile=host.desc["profile"], bank=host.desc["bank"], soft_list=1, host=1)
+    if not answered or answered[0][1] != want:
+        bench.error(f"case {case}: host line {ctx} answered with {answered[:1]}, expected {want}")
+        return None
+    ends = ends_on(bench, ctx, answered[0][0])
+    if not ends or host.started_at is None or host.started_at <= ends[0]:
+        bench.error(f"case {case}: host job started at {host.started_at}, its fill ended at "
+                    f"{ends[:1]}")
+    return answered[0][0]
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_cancelled_background_drops_line(dut):
+    """A background load claims and its line is held unanswered, then the context is cancelled:
+    the line falls a cycle after the context is free, and a host load into the same context
+    opens within a few cycles, requests its own fill with host set and decodes exactly."""
+    bench = await bench_for(dut, "cancelled_background_drops")
+    profiles = [load_profile("z64"), load_profile("heavy")]
+    job_id = 0
+    for case, (ctx, how, host_bank) in enumerate([(0, "abort", 0), (1, "abort", 1),
+                                                  (1, "cancel", 0), (0, "cancel", 1)]):
+        write_banks(bench, profiles, 10 * case + 1)
+        since = bench.cycle
+        background = corrected_job(bench, job_id, 0, 0, host=0)
+        host = corrected_job(bench, job_id + 1, host_bank, host_bank, host=1)
+        job_id += 2
+
+        freed = await free_waiting_background(bench, background, ctx, how)
+        bench.submit(host, ctx)
+        rise = await host_after_drop(bench, case, host, ctx, freed, since)
+        await bench.wait_job(host, bench.budget_cycles([host]))
+        if orphans_on(bench, ctx, since):
+            bench.error(f"case {case}: the dropped request was answered while the test held it")
+        check_host_fill(bench, case, host, ctx, rise)
+        check_output(bench, case, [host])
+    await bench.settle()
+    bench.report()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_dropped_line_answered(dut):
+    """As the cancel test, with the dropped line answered in its first or its second low cycle:
+    the fill streams to its end and is written nowhere, the host load into the same context
+    follows with its own fill and decodes exactly, and the other context keeps the complete
+    cache that it held, so a job there hits and decodes exactly."""
+    bench = await bench_for(dut, "dropped_line_answered")
+    profiles = [load_profile("z64"), load_profile("heavy")]
+    job_id = 0
+    for case, (ctx, age, host_bank) in enumerate([(0, 0, 0), (1, 1, 1), (1, 0, 1), (0, 1, 0)]):
+        other = 1 - ctx
+        write_banks(bench, profiles, 10 * case + 1)
+
+        # a complete cache of the heavy bank in the other context
+        warm = corrected_job(bench, job_id, 1, 1, host=0)
+        job_id += 1
+        bench.submit(warm, other)
+        await bench.wait_job(warm, bench.budget_cycles([warm]))
+        await bench.wait_until(lambda: not bench.fill.queue, 2000, "fill words of the warm job")
+        since = bench.cycle
+
+        # the z64 request dropped, answered in the planned low cycle
+        background = corrected_job(bench, job_id, 0, 0, host=0)
+        host = corrected_job(bench, job_id + 1, host_bank, host_bank, host=1)
+        job_id += 2
+        bench.fill.drop_plan = {ctx: age}
+        freed = await free_waiting_background(bench, background, ctx, "abort")
+        bench.submit(host, ctx)
+        rise = await host_after_drop(bench, case, host, ctx, freed, since)
+        bench.fill.drop_plan = {}
+        orphans = orphans_on(bench, ctx, since)
+        dropped = drops_on(bench, ctx, since)
+        if not dropped or orphans != [(dropped[0] + age, age)]:
+            bench.error(f"case {case} not reached: dropped line {ctx} answered at {orphans}, "
+                        f"the line fell at {dropped[:1]}, planned low cycle {age}")
+        await bench.wait_job(host, bench.budget_cycles([host]))
+        host_answer = check_host_fill(bench, case, host, ctx, rise)
+        orphan_ends = [cycle for cycle, line in bench.fill.orphan_ends
+                       if line == ctx and cycle >= since]
+        if not orphan_ends or (host_answer is not None and host_answer < orphan_ends[0]):
+            bench.error(f"case {case}: host line answered at {host_answer}, the fill of the "
+                        f"dropped request ended at {orphan_ends[:1]}")
+        check_output(bench, case, [host])
+
+        # the other context's cache is intact
+        follower = corrected_job(bench, job_id, 1, 1, host=1)
+        job_id += 1
+        answers_before = len(bench.fill.answers)
+        bench.submit(follower, other)
+        await bench.wait_job(follower, bench.budget_cycles([follower]))
+        if len(bench.fill.answers) != answers_before:
+            bench.error(f"case {case}: context {other} filled again after the dropped fill")
+        check_output(bench, case, [follower])
+    await bench.settle()
+    bench.report()
+
+
+@cocotb.test(timeout_time=TEST_LIMIT_NS, timeout_unit="ns")
+async def test_yielded_background_drops_line(dut):
+    """A loaded background context whose fill waits unanswered is yielded and its job handed
+    back: the line falls a cycle after the context is free, the dropped request is left
+    unanswered or answered in its first or second low cycle, and a host load into the same
+    context fills afresh and decodes exactly."""
+    bench = await bench_for(dut, "yielded_background_drops")
+    profiles = [load_profile("z64"), load_profile("heavy")]
+    job_id = 0
+    for case, (ctx, host_bank, plan) in enumerate([(0, 0, None), (1, 1, 0), (1, 0, 1),
+                                                   (0, 1, None)]):
+        write_banks(bench, profiles, 10 * case + 1)
+        since = bench.cycle
+        background = corrected_job(bench, job_id, 0, 0, host=0)
+        host = corrected_job(bench, job_id + 1, host_bank, host_bank, host=1)
+        job_id += 2
+        bench.fill.drop_plan = {} if plan is None else {ctx: plan}
+        freed = await free_waiting_background(bench, background, ctx, "yield")
+        bench.submit(host, ctx)
+        rise = await host_after_drop(bench, case, host, ctx, freed, since)
+        bench.fill.drop_plan = {}
+        orphans = orphans_on(bench, ctx, since)
+        if [age for _, age in orphans] != ([] if plan is None else [plan]):
+            bench.error(f"case {case} not reached: dropped line {ctx} answered at {orphans}, "
+                        f"planned low cycle {plan}")
+        await bench.wait_job(host, bench.budget_cycles([host]))
+        check_host_fill(bench, case, host, ctx, rise)
+        check_output(bench, case, [host])
     await bench.settle()
     bench.report()
