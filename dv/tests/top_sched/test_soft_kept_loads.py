@@ -7,7 +7,7 @@ from kyl_model import block
 from kyl_model.nand import Fault
 
 import codes
-from kyl_bench import FILL_WORD, SOFT_LAUNCH, SOFT_LOAD
+from kyl_bench import FILL_REQ, FILL_WORD, SOFT_LAUNCH, SOFT_LOAD
 from sched_env import Traffic, sched_word0
 from pool_env import (CTX_FREE, CTX_LOADING, CTX_RUNNING, SOFT_CORE_BASE, START_BOUND, SoftBench,
                       busy_page, child, read_bit, read_lanes, soft_core_handle, sweep_variant)
@@ -63,7 +63,9 @@ FILL_AIMS = (20, 300, 700)
 class PoolTrace:
     """Launches at the LLR generator, the first and last columns of each load, the cancel pulses
     and the schedule-cache fills of the soft cores, from the nets that Kyllini-LDPC units names
-    between the job table, the generator and the soft cores."""
+    between the job table, the generator and the soft cores. A soft core requests its fills on
+    one line per context, and each request is kept with its line, its host bit and the cycle in
+    which the line took it."""
 
     def __init__(self, bench):
         dut = bench.dut
@@ -76,13 +78,15 @@ class PoolTrace:
         for index in range(2):
             core = soft_core_handle(dut, index)
             self.fill.append({name: child(core, name) for name in
-                              ("fill_req_valid", "fill_req_ready", "fill_word_valid",
+                              ("fill_req_valid", "fill_req_ready", "fill_req", "fill_word_valid",
                                "fill_word", "cancel_valid")})
+        self.lines = [len(handles["fill_req_valid"]) for handles in self.fill]
         self.launches = []
         self.columns = []
         self.fills = []
+        self.requests = []
         self.cancels = []
-        self.asking = [0, 0]
+        self.asking = [[None] * lines for lines in self.lines]
         bench.probes.cycle_hooks.append(self.sample)
 
     def sample(self, cycle):
@@ -100,18 +104,35 @@ class PoolTrace:
                     job = SOFT_LOAD.unpack(self.load["desc"].value.to_unsigned())["job"]
                     self.columns.append((cycle, core, job, column, last))
         for core, handles in enumerate(self.fill):
-            asking = read_bit(handles["fill_req_valid"])
-            if asking and not self.asking[core]:
-                self.fills.append((cycle, core, "request"))
-            self.asking[core] = asking
-            if asking and read_bit(handles["fill_req_ready"]):
-                self.fills.append((cycle, core, "taken"))
+            self.sample_lines(cycle, core, handles)
             if read_bit(handles["fill_word_valid"]):
                 word = FILL_WORD.unpack(handles["fill_word"].value.to_unsigned())
                 if word["dest"] == SOFT_CORE_BASE + core and word["last"]:
-                    self.fills.append((cycle, core, "end"))
+                    self.fills.append((cycle, core, "end", None, None))
             if read_bit(handles["cancel_valid"]):
                 self.cancels.append((cycle, core))
+
+    def sample_lines(self, cycle, core, handles):
+        lines = self.lines[core]
+        valid = read_lanes(handles["fill_req_valid"], lines) or [0] * lines
+        ready = read_lanes(handles["fill_req_ready"], lines) or [0] * lines
+        words = read_lanes(handles["fill_req"], lines)
+        for line in range(lines):
+            request = self.asking[core][line]
+            if valid[line] and request is None:
+                host = FILL_REQ.unpack(words[line])["host"] if words is not None else None
+                request = dict(core=core, line=line, host=host, rise=cycle, taken=None)
+                self.requests.append(request)
+                self.asking[core][line] = request
+                self.fills.append((cycle, core, "request", line, host))
+            if valid[line] and ready[line]:
+                request["taken"] = cycle
+                self.asking[core][line] = None
+                self.fills.append((cycle, core, "taken", line, request["host"]))
+            elif not valid[line] and request is not None:
+                self.asking[core][line] = None
+                self.bench.error(f"soft core {core}: fill request {request} dropped at cycle "
+                                 f"{cycle} before fill_req_ready took it")
 
     def launch_of(self, job, after):
         return next((entry for entry in self.launches if entry[1] == job and entry[0] > after),
@@ -126,12 +147,18 @@ class PoolTrace:
                     None)
 
     def fill_requests(self, core, low, high):
-        return [c for c, k, kind in self.fills if k == core and kind == "request" and
-                low <= c <= high]
+        return [request["rise"] for request in self.requests
+                if request["core"] == core and low <= request["rise"] <= high]
+
+    def waiting_requests(self, core, cycle):
+        """Requests of a core raised by a cycle and not taken before it."""
+        return [request for request in self.requests if request["core"] == core and
+                request["rise"] <= cycle and (request["taken"] is None or
+                                              request["taken"] >= cycle)]
 
     def fill_end(self, core, after):
-        return next((c for c, k, kind in self.fills if k == core and kind == "end" and c > after),
-                    None)
+        return next((c for c, k, kind, _, _ in self.fills if k == core and kind == "end" and
+                     c > after), None)
 
 
 def hold_jobs(bench, jobs):
