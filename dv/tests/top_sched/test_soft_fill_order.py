@@ -1,0 +1,368 @@
+import time
+
+import cocotb
+import numpy as np
+
+from kyl_model import block, soft
+
+import codes
+from sched_env import Traffic
+from pool_env import CTX_FREE, CTX_RUNNING, DEFAULT_MAP, SoftBench, busy_page, sweep_variant
+from aging import CANCEL, fill_cycles, iteration_cycles, soft_attempt_cycles
+from test_soft_starvation import sensed_page
+from test_soft_kept_loads import (FIRST_OFFER, PoolTrace, handbacks, held_sensings, hold_jobs,
+                                  host_start, judge_start, soft_masks, start_bound)
+
+PRODUCTION = 0
+# two codes of the production size with no user data or metadata, so the hard jobs write nothing
+# and each one misses the schedule cache of its hard core
+HARD_PROFILES = (1, 2)
+HOST_CLASS = 0
+HARD_CLASS = 1
+BACKGROUND_CLASS = 2
+OTHER_CLASS = 3
+HARD_JOBS = 12
+HOST_BUDGET = 4
+BACKGROUND_BUDGET = 3
+OTHER_BUDGET = 30
+HOST_ERRORS = 20
+
+# soft core 7 takes background work only; between trials soft core 6 refuses class 3, so the
+# job that soft core 7 runs throughout is always placed there again
+TRIAL_MASKS = soft_masks(0xF, 0xE)
+IDLE_MASKS = soft_masks(0x7, 0xE)
+# iterations that the job on soft core 7 must have left when a trial begins, so that it runs
+# through the trial
+OTHER_LEFT = 8
+
+OTHER_DIE = 0
+BACKGROUND_DIE = 1
+HOST_DIE = 2
+HARD_DIES = range(3, 3 + HARD_JOBS)
+
+# release of the background read after the hard reads, and of the host read before the end of
+# the background read, in cycles; a host read released 60 cycles after that end meets the
+# background load done and its context waiting for the fill
+DELAYS = (0, 150)
+LEADS = (200, 30, -60)
+ROUNDS = 2
+MORE_ROUNDS = 1
+LEAD_JITTER = 12
+
+# cycles after the host launch in which a cancel of the background load for it is handed back
+CANCEL_WINDOW = 64
+# The host fill is requested with the first column of its load. The testbench allows this many
+# cycles from the column to the rise of the request, because no document gives the cycle.
+REQUEST_SLACK = 8
+
+
+def empty_code(profile, number):
+    code = sweep_variant(profile, number)
+    code.user_bytes = 0
+    code.meta_bytes = 0
+    code.name = f"{profile.name}_empty{number}"
+    return code
+
+
+def host_page(bench, profile, die, tries=40):
+    """A soft-attempt page with HOST_ERRORS bit errors in sensing 0 and none in sensings 1 and 2,
+    which the model's soft decode corrects in one iteration."""
+    llr_map = soft.LlrMap(*DEFAULT_MAP)
+    for _ in range(tries):
+        user = bench.nprng.integers(0, 256, profile.user_bytes, dtype=np.uint8).tobytes()
+        meta = bench.nprng.integers(0, 256, profile.meta_bytes, dtype=np.uint8).tobytes()
+        x = codes.encode(profile, user, meta)
+        first = x.copy()
+        first[bench.nprng.choice(x.size, HOST_ERRORS, replace=False)] ^= 1
+        sensings = [first, x.copy(), x.copy()]
+        result = bench.codec.soft_decode(profile, llr_map.map_three(*sensings), HOST_BUDGET)
+        if result.success and result.iterations == 1 and np.array_equal(result.x, x) and \
+                bench.codec.check(profile, result.x, first).crc_ok:
+            return sensed_page(bench, profile, x, user, meta, sensings, die)
+    raise AssertionError(f"no page of {profile.name} with {HOST_ERRORS} errors converging in one "
+                         f"iteration in {tries} tries")
+
+
+class ReadEnds:
+    """The cycle at which each packet of a job ended on the sensing port."""
+
+    def __init__(self, bench):
+        self.ends = {}
+        sequencer = bench.seq_model
+        forward = sequencer.on_packet_end
+
+        def ended(packet, cycle):
+            self.ends.setdefault(packet.request["job"], []).append(cycle)
+            forward(packet, cycle)
+        sequencer.on_packet_end = ended
+
+    def last(self, job, after, count):
+        ends = [cycle for cycle in self.ends.get(job, []) if cycle > after]
+        return ends[count - 1] if len(ends) >= count else None
+
+
+class FillOrder:
+    """After a commit of every profile, twelve hard jobs keep the fill bus busy while a
+    background soft attempt J opens its load on soft core 6, so that the fill of its context
+    waits. A host soft attempt H that becomes eligible during that load is placed beside it."""
+
+    def __init__(self, bench, trace, production, hard_codes):
+        self.bench = bench
+        self.trace = trace
+        self.production = production
+        self.hard_codes = hard_codes
+        self.reads = ReadEnds(bench)
+        # the host load behind a cancel or a put-back of the background load
+        self.margin = start_bound(production, CANCEL)
+        self.jobs = Traffic(bench, ids=range(0, 100))
+        self.held = set()
+        hold_jobs(bench, self.held)
+        self.records = []
+
+    def submit_held(self, page, **fields):
+        job = self.jobs.submit(page, **fields)
+        self.held.add(job)
+        return job
+
+    def release(self, jobs):
+        jobs = set(jobs)
+        self.held -= jobs
+        self.bench.seq_model.release(lambda packet: packet.request["job"] in jobs)
+        return self.bench.cycle
+
+    def other_running(self):
+        """The job on soft core 7 runs with OTHER_LEFT iterations or more to go."""
+        return any(c.state == CTX_RUNNING and not c.host and
+                   c.iterations <= OTHER_BUDGET - OTHER_LEFT
+                   for c in self.bench.probes.contexts[1])
+
+    def time_left(self, background, host):
+        """Cycles until the end of the background read, were the host read released now: the
+        sensing port takes one beat a cycle from a channel drawn among those with a packet
+        ready."""
+        queues = self.bench.seq_model.queues
+        beats = sum(len(packet.beats) - packet.sent for queue in queues for packet in queue
+                    if packet.request["job"] == background)
+        others = sum(1 for queue in queues if queue and
+                     queue[0].request["job"] not in (background, host))
+        return beats * (others + 2)
+
+    def first_write(self, job, after):
+        entry = next((j for j in reversed(self.bench.admitted) if j.id == job), None)
+        if entry is None:
+            return None
+        cycles = [o.first_aw_cycle for o in entry.outputs if o.first_aw_cycle is not None]
+        return min((c for c in cycles if c > after), default=None)
+
+    async def run(self, number, delay, lead):
+        bench = self.bench
+        core6 = bench.probes.contexts[0]
+        await bench.wait_for(lambda: all(c.state == CTX_FREE for c in core6) and
+                             self.other_running(), 60_000,
+                             "soft core 6 to be idle beside the background job of soft core 7")
+        await bench.set_sched(masks=TRIAL_MASKS)
+        for index in (PRODUCTION,) + HARD_PROFILES:
+            await bench.write(block.REG_COMMIT, index)
+
+        hard = [self.submit_held(bench.new_page(self.hard_codes[count % 2], die=die),
+                                 profile=HARD_PROFILES[count % 2], job_class=HARD_CLASS)
+                for count, die in enumerate(HARD_DIES)]
+        background = self.submit_held(busy_page(bench, self.production, die=BACKGROUND_DIE),
+                                      profile=PRODUCTION, job_class=BACKGROUND_CLASS,
+                                      start_step=block.STEP_SOFT, iter_budget=BACKGROUND_BUDGET)
+        host = self.submit_held(host_page(bench, self.production, HOST_DIE), profile=PRODUCTION,
+                                job_class=HOST_CLASS, start_step=block.STEP_SOFT,
+                                iter_budget=HOST_BUDGET)
+        await bench.wait_for(lambda: all(held_sensings(bench, j) == 3
+                                         for j in (background, host)) and
+                             all(held_sensings(bench, j) == 1 for j in hard), 20_000,
+                             "every sensing held")
+
+        # the hard reads first, then the background read, then the host read near its end
+        begun = self.release(hard)
+        if delay:
+            await bench.cycles(delay)
+        self.release([background])
+        aim = lead + bench.rng.randint(-LEAD_JITTER, LEAD_JITTER)
+        if aim > 0:
+            while self.time_left(background, host) > aim:
+                await bench.cycles(1)
+        else:
+            await bench.wait_for(lambda: self.reads.last(background, begun, 3) is not None,
+                                 10_000, f"the read of background job {background} to end")
+            await bench.cycles(-aim)
+        released = self.release([host])
+        await bench.wait_for(lambda: host_start(bench, host, released) is not None, 10_000,
+                             f"host job {host} to start on a soft core")
+        start = host_start(bench, host, released)
+        await bench.set_sched(masks=IDLE_MASKS)
+        for job in [host, background] + hard:
+            await bench.wait_job(job, 40_000)
+        self.judge(number, delay, lead, begun, released, background, host, start)
+
+    def judge(self, number, delay, lead, begun, released, background, host, start):
+        bench = self.bench
+        probes = bench.probes
+        trace = self.trace
+        launch = trace.launch_of(host, released)
+        background_launch = trace.launch_of(background, begun)
+        if launch is None or background_launch is None:
+            bench.error(f"trial {number}: launches of host job {host} ({launch}) or of "
+                        f"background job {background} ({background_launch}) not seen")
+            return
+        read_end = self.reads.last(background, begun, 3)
+        host_read_end = self.reads.last(host, begun, 3)
+        opened = trace.first_column(background, background_launch[0])
+        ended = trace.last_column(background, background_launch[0])
+        host_first = trace.first_column(host, launch[0])
+        cancels = handbacks(bench, background, begun)
+        dispatched = probes.host_dispatches.get(host, (None, None))
+
+        # where the host launch found the background load; a load whose last column the core
+        # takes just after the launch has completed, as one that ended before it
+        if cancels and launch[0] <= cancels[0] <= launch[0] + CANCEL_WINDOW:
+            case = "cancelled"
+        elif opened is None or opened > launch[0] + 2:
+            case = "put back"
+        elif ended is not None and not (cancels and cancels[0] < ended) and \
+                ended <= launch[0] + CANCEL_WINDOW:
+            case = "load done"
+        else:
+            case = None
+        # the background job is the only one of the trial with a load on soft core 6
+        waiting = [r for r in trace.waiting_requests(0, host_first or start["start"])
+                   if r["host"] == 0 and r["rise"] > begun]
+        beside = dispatched[0] is not None and background_launch[2] == 0 and \
+            background_launch[0] < dispatched[0] and not any(c < dispatched[0] for c in cancels)
+        reached = bool(waiting) and beside and start["core"] == 0 and case is not None
+
+        asked = next((r["rise"] for r in trace.requests if r["core"] == 0 and r["host"] == 1 and
+                      host_first is not None and r["rise"] >= host_first), None)
+        if reached and (asked is None or asked > host_first + REQUEST_SLACK):
+            bench.error(f"trial {number}: the load of host job {host} took its first column at "
+                        f"cycle {host_first} while the fill request of background job "
+                        f"{background} raised at {waiting[0]['rise']} waited, and the host fill "
+                        f"was requested at {asked}, not within {REQUEST_SLACK} cycles")
+        if len(cancels) > 1:
+            bench.error(f"trial {number}: background job {background} was handed back at "
+                        f"cycles {cancels}, once at most expected")
+        if start["core"] != 0:
+            bench.error(f"trial {number}: host job {host} started on soft core 7, whose mask "
+                        f"takes no host work")
+        figure, own, bound = judge_start(bench, f"trial {number} ({case})", host, start,
+                                         launch[0], self.margin)
+        write = self.first_write(host, released)
+        record = dict(number=number, delay=delay, lead=lead, case=case, reached=reached,
+                      host=host, background=background, read_end=read_end,
+                      host_released=released, lead_seen=read_end - released if read_end else None,
+                      host_read_end=host_read_end, background_launch=background_launch[0],
+                      background_first=opened, background_last=ended, cancels=cancels,
+                      rise=start["rise"], dispatch=dispatched[0], launch=launch[0],
+                      host_first=host_first, host_request=asked, start=start["start"],
+                      first_write=write,
+                      read_to_write=write - host_read_end if write and host_read_end else None,
+                      waiting=[(r["line"], r["rise"], r["taken"]) for r in waiting],
+                      fills=[f for f in trace.fills if f[1] == 0 and
+                             background_launch[0] <= f[0] <= start["start"]],
+                      figure=figure, own_e=own, bound=bound)
+        self.records.append(record)
+        bench.log.info("trial %d: %s", number, record)
+        if not reached:
+            bench.log.info("trial %d: the scene was not reached (host launch %s, background fill "
+                           "waiting %s, host placed beside the background job %s)", number, case,
+                           bool(waiting), beside)
+
+    def reached(self, delay=None, lead=None, cases=None):
+        return [r for r in self.records if r["reached"] and
+                (delay is None or r["delay"] == delay) and (lead is None or r["lead"] == lead) and
+                (cases is None or r["case"] in cases)]
+
+    def missing(self):
+        """Parts of the scene that no trial has reached yet."""
+        found = [f"a = {delay}, lead {lead}" for delay in DELAYS for lead in LEADS
+                 if not self.reached(delay, lead)]
+        if not self.reached(cases=("cancelled",)):
+            found.append("a host launch cancelling the streaming background load")
+        if not self.reached(cases=("load done",)):
+            found.append("a host launch after the end of the background load, whose context "
+                         "waits for its fill")
+        return found
+
+
+async def fill_order(dut, seed):
+    wall = time.monotonic()
+    bench = SoftBench(dut, seed=seed, max_cycles=300_000, cpl_ready=1.0, sreq_ready=1.0,
+                      latency=(1, 4), axis_pause=0.0, axi_pause=0.0, sub_gap=0.0)
+    await bench.start()
+    production = codes.get_profile("production")
+    hard_codes = [empty_code(production, number) for number in HARD_PROFILES]
+    profiles = {PRODUCTION: production, HARD_PROFILES[0]: hard_codes[0],
+                HARD_PROFILES[1]: hard_codes[1]}
+    await bench.setup(profiles, epoch=0x6D)
+    # both banks hold the same codes, so a commit alone leaves every cache cold
+    for index, code in profiles.items():
+        await bench.load_profile(index, code, commit=False)
+    await bench.set_sched(masks=IDLE_MASKS)
+    trace = PoolTrace(bench)
+
+    # soft core 7 keeps a background job throughout
+    other_page = busy_page(bench, production, die=OTHER_DIE)
+    others = Traffic(bench, ids=range(100, 128))
+    running = [True]
+
+    def submit_other(*_):
+        if running[0]:
+            others.submit(other_page, profile=PRODUCTION, job_class=OTHER_CLASS,
+                          start_step=block.STEP_SOFT, iter_budget=OTHER_BUDGET)
+    others.on_done.append(submit_other)
+    submit_other()
+
+    margin = start_bound(production, CANCEL)
+    trials = FillOrder(bench, trace, production, hard_codes)
+    plan = [(delay, lead) for _ in range(ROUNDS) for delay in DELAYS for lead in LEADS]
+    number = 0
+    while number < len(plan) or (trials.missing() and
+                                 number < len(plan) + MORE_ROUNDS * len(DELAYS) * len(LEADS)):
+        delay, lead = plan[number % len(plan)]
+        await trials.run(number, delay, lead)
+        number += 1
+    running[0] = False
+
+    missing = trials.missing()
+    if missing:
+        bench.error(f"not reached in {number} trials: {', '.join(missing)}")
+    judged = trials.reached()
+    for case in ("cancelled", "put back", "load done"):
+        figures = [r["figure"] for r in judged if r["case"] == case]
+        bench.log.info("%s: %d trials, starts %s cycles after eligibility", case, len(figures),
+                       sorted(figures))
+    for delay in DELAYS:
+        for lead in LEADS:
+            rows = trials.reached(delay, lead)
+            bench.log.info("a = %d, lead %d: starts %s, E %s, host read end to first write %s",
+                           delay, lead, [r["figure"] for r in rows], [r["own_e"] for r in rows],
+                           [r["read_to_write"] for r in rows])
+    bench.log.info("fill order: %d trials, %d in the scene, worst start %s cycles; margin "
+                   "max(T_it, T_llr, T_ahead + T_fill) = max(%d, %d, %d) = %d; iterations "
+                   "measured %s", number, len(judged),
+                   max((r["figure"] for r in trials.records), default=None),
+                   iteration_cycles(production), CANCEL + soft_attempt_cycles(production),
+                   CANCEL + FIRST_OFFER + fill_cycles(production), margin,
+                   sorted(set(bench.probes.iteration_lengths()))[:8])
+    await bench.set_sched(masks=soft_masks(0xF, 0xF))
+    await bench.finish()
+    bench.log.info("%d cycles in %.0f s", bench.cycle, time.monotonic() - wall)
+
+
+@cocotb.test()
+async def test_host_fill_beside_waiting_background_fill(dut):
+    """Just after a commit of every profile, twelve hard jobs alternating between two codes keep
+    the fill bus busy while a background soft attempt opens its load on soft core 6, so the fill
+    of its context waits. Soft core 7 runs a background job throughout and takes no host work. A
+    host soft attempt released 200 or 30 cycles before the end of the background read, or 60
+    cycles after it, is placed beside the background job while its fill request waits, and its
+    launch either cancels the streaming load or finds the load done. The host fill must be
+    requested with the first column of the host load, and the host job must start within
+    B = E + max(T_it, T_llr, T_ahead + T_fill) of the soft pool's start bound and within 1,000
+    cycles of becoming eligible, and the model decides every result."""
+    await fill_order(dut, seed=731)
