@@ -41,10 +41,10 @@ HOST_DIE = 2
 HARD_DIES = range(3, 3 + HARD_JOBS)
 
 # release of the background read after the hard reads, and of the host read before the end of
-# the background read, in cycles; a host read released 60 cycles after that end meets the
+# the background read, in cycles; a host read released 120 cycles after that end meets the
 # background load done and its context waiting for the fill
 DELAYS = (0, 150)
-LEADS = (200, 30, -60)
+LEADS = (200, 30, -120)
 ROUNDS = 2
 MORE_ROUNDS = 1
 LEAD_JITTER = 12
@@ -359,7 +359,7 @@ async def test_host_fill_beside_waiting_background_fill(dut):
     """Just after a commit of every profile, twelve hard jobs alternating between two codes keep
     the fill bus busy while a background soft attempt opens its load on soft core 6, so the fill
     of its context waits. Soft core 7 runs a background job throughout and takes no host work. A
-    host soft attempt released 200 or 30 cycles before the end of the background read, or 60
+    host soft attempt released 200 or 30 cycles before the end of the background read, or 120
     cycles after it, is placed beside the background job while its fill request waits, and its
     launch either cancels the streaming load or finds the load done. The host fill must be
     requested with the first column of the host load, and the host job must start within
