@@ -65,7 +65,9 @@ class PoolTrace:
     and the schedule-cache fills of the soft cores, from the nets that Kyllini-LDPC units names
     between the job table, the generator and the soft cores. A soft core requests its fills on
     one line per context, and each request is kept with its line, its host bit and the cycle in
-    which the line took it."""
+    which the line took it. A line may drop its request unanswered only when its context is freed
+    (Kyllini-LDPC configuration path, section Fill bus), and an answer in the first two cycles in
+    which it is low belongs to the dropped request."""
 
     def __init__(self, bench):
         dut = bench.dut
@@ -87,6 +89,8 @@ class PoolTrace:
         self.requests = []
         self.cancels = []
         self.asking = [[None] * lines for lines in self.lines]
+        self.dropping = [[None] * lines for lines in self.lines]
+        self.drops = []
         bench.probes.cycle_hooks.append(self.sample)
 
     def sample(self, cycle):
@@ -131,8 +135,33 @@ class PoolTrace:
                 self.fills.append((cycle, core, "taken", line, request["host"]))
             elif not valid[line] and request is not None:
                 self.asking[core][line] = None
+                request["dropped"] = cycle
+                self.dropping[core][line] = request
+                self.drops.append(request)
+                self.fills.append((cycle, core, "dropped", line, request["host"]))
+            self.after_drop(cycle, core, line, valid[line], ready[line])
+
+    def after_drop(self, cycle, core, line, valid, ready):
+        """The two cycles after a line drops its request: the line stays low, an answer there
+        is the answer to the dropped request, and the context must show free by the second."""
+        request = self.dropping[core][line]
+        if request is None:
+            return
+        since = cycle - request["dropped"]
+        if valid and since < 2:
+            self.bench.error(f"soft core {core}: line {line} raised again at cycle {cycle}, "
+                             f"{since} cycles after it dropped {request}")
+        if ready and since < 2 and request["taken"] is None:
+            request["taken"] = cycle
+            self.fills.append((cycle, core, "taken", line, request["host"]))
+        if since >= 2:
+            self.dropping[core][line] = None
+            context = self.bench.probes.contexts[core][line]
+            if not any(context.at(c)[0] == CTX_FREE for c in range(request["dropped"] - 2,
+                                                                    cycle + 1)):
                 self.bench.error(f"soft core {core}: fill request {request} dropped at cycle "
-                                 f"{cycle} before fill_req_ready took it")
+                                 f"{request['dropped']} before fill_req_ready took it, while "
+                                 f"{context} was not freed")
 
     def launch_of(self, job, after):
         return next((entry for entry in self.launches if entry[1] == job and entry[0] > after),
@@ -151,10 +180,11 @@ class PoolTrace:
                 if request["core"] == core and low <= request["rise"] <= high]
 
     def waiting_requests(self, core, cycle):
-        """Requests of a core raised by a cycle and not taken before it."""
+        """Requests of a core raised by a cycle and neither taken nor dropped before it."""
         return [request for request in self.requests if request["core"] == core and
-                request["rise"] <= cycle and (request["taken"] is None or
-                                              request["taken"] >= cycle)]
+                request["rise"] <= cycle and
+                (request["taken"] is None or request["taken"] >= cycle) and
+                request.get("dropped", cycle + 1) > cycle]
 
     def fill_end(self, core, after):
         return next((c for c, k, kind, _, _ in self.fills if k == core and kind == "end" and
