@@ -229,8 +229,9 @@ class FillOrder:
             case = "load done"
         else:
             case = None
-        # the background job is the only one of the trial with a load on soft core 6
-        waiting = [r for r in trace.waiting_requests(0, host_first or start["start"])
+        # the background job is the only one of the trial with a load on soft core 6; a cancel
+        # frees its context, which drops the request, so the request is looked for at the launch
+        waiting = [r for r in trace.waiting_requests(0, launch[0])
                    if r["host"] == 0 and r["rise"] > begun]
         beside = dispatched[0] is not None and background_launch[2] == 0 and \
             background_launch[0] < dispatched[0] and not any(c < dispatched[0] for c in cancels)
