@@ -2,12 +2,16 @@ import time
 
 import cocotb
 import numpy as np
+from cocotb.handle import ArrayObject
 
 from kyl_model import block, soft
 
 import codes
 from sched_env import Traffic
-from pool_env import CTX_FREE, CTX_RUNNING, DEFAULT_MAP, SoftBench, busy_page, sweep_variant
+from bench import BenchError
+from kyl_bench import FILL_REQ, SOFT_LOAD
+from pool_env import (CTX_FREE, CTX_RUNNING, DEFAULT_MAP, START_BOUND, SoftBench, busy_page,
+                      child, read_bit, read_lanes, soft_core_handle, sweep_variant)
 from aging import CANCEL, fill_cycles, iteration_cycles, soft_attempt_cycles
 from test_soft_starvation import sensed_page
 from test_soft_kept_loads import (FIRST_OFFER, PoolTrace, handbacks, held_sensings, hold_jobs,
@@ -39,6 +43,7 @@ OTHER_DIE = 0
 BACKGROUND_DIE = 1
 HOST_DIE = 2
 HARD_DIES = range(3, 3 + HARD_JOBS)
+SECOND_HOST_DIE = 3 + HARD_JOBS
 
 # release of the background read after the hard reads, and of the host read before the end of
 # the background read, in cycles; a host read released 120 cycles after that end meets the
@@ -367,3 +372,440 @@ async def test_host_fill_beside_waiting_background_fill(dut):
     B = E + max(T_it, T_llr, T_ahead + T_fill) of the soft pool's start bound and within 1,000
     cycles of becoming eligible, and the model decides every result."""
     await fill_order(dut, seed=731)
+
+
+# the fill bus of kyl_top: lines 0 to 5 the hard cores, then two lines for each soft context
+FILL_LINES = 10
+# the request line of context 0 of soft core 6
+FREED_LINE = 6
+# soft core 7 allows class 3 only, so the background job J goes to soft core 6; then only soft
+# core 7 takes host work, so the launch of host job H1 there cancels the streaming load of J; then
+# only soft core 6 takes host work and no core takes class 2, so J waits while host job H2 is
+# placed in the freed context
+FREED_BACKGROUND = soft_masks(0x4, 0x8)
+FREED_CANCEL = soft_masks(0x0, 0x9)
+FREED_HOST = soft_masks(0x1, 0x8)
+# the commit that lets H1 onto soft core 7, after the rise of the fill request of J, and the
+# release of the read of H2 after the commit that lets soft core 6 take host work, in cycles
+COMMIT_LEADS = (0, 80)
+HOST_OFFSETS = (0, 120)
+FREED_ROUNDS = 2
+COMMIT_JITTER = 20
+# The drop, the empty cache two cycles after the free and the first column of a load offered to a
+# free context are given no exact cycle, so the testbench allows this many cycles for each.
+DROP_SLACK = 4
+OPEN_SLACK = 4
+# a pause of the fill words longer than this, with no answer, shows the profile store idle
+IDLE_GAP = 6
+
+
+def lanes_of(handle, count):
+    """Lanes of a packed port, each None while any of its bits is unknown."""
+    if isinstance(handle, ArrayObject):
+        return read_lanes(handle, count) or [None] * count
+    text = str(handle.value)
+    width = len(text) // count
+    lanes = []
+    for index in range(count):
+        bits = text[len(text) - (index + 1) * width:len(text) - index * width]
+        lanes.append(int(bits, 2) if set(bits) <= {"0", "1"} else None)
+    return lanes
+
+
+class FillBus:
+    """The ten request lines of the fill bus at the profile store, every answer with its line and
+    whether the host-first grant picked it, and the spans in which the store was idle. Lines 6 to
+    9 must agree with the lines of the soft cores."""
+
+    def __init__(self, bench, trace):
+        self.bench = bench
+        dut = bench.dut
+        self.valid = child(dut, "fill_req_valid")
+        self.ready = child(dut, "fill_req_ready")
+        self.word = child(dut, "fill_req")
+        for handle in (self.valid, self.ready):
+            if len(handle) != FILL_LINES:
+                raise BenchError(f"{handle._name} has {len(handle)} lines, the fill bus "
+                                 f"{FILL_LINES}")
+        self.trace = trace
+        self.answers = []
+        self.idle = []
+        self.active = None
+        self.mismatch = False
+        bench.probes.cycle_hooks.append(self.sample)
+
+    def sample(self, cycle):
+        valid = [bit or 0 for bit in lanes_of(self.valid, FILL_LINES)]
+        ready = [bit or 0 for bit in lanes_of(self.ready, FILL_LINES)]
+        words = lanes_of(self.word, FILL_LINES)
+        self.compare(valid)
+        busy = read_bit(self.trace.fill[0]["fill_word_valid"])
+        for line in range(FILL_LINES):
+            if ready[line]:
+                request = FILL_REQ.unpack(words[line] or 0)
+                first = bool(valid[line] and request["soft_list"] and request["host"])
+                self.answers.append((cycle, line, first))
+                busy = 1
+        if busy:
+            if self.active is not None and cycle - self.active > IDLE_GAP:
+                self.idle.append((self.active, cycle))
+            self.active = cycle
+
+    def compare(self, valid):
+        if self.mismatch:
+            return
+        for core, handles in enumerate(self.trace.fill):
+            lines = read_lanes(handles["fill_req_valid"], 2)
+            base = FREED_LINE + 2 * core
+            if lines is not None and lines != valid[base:base + 2]:
+                self.mismatch = True
+                self.bench.error(f"fill lines {base} and {base + 1} of the store show "
+                                 f"{valid[base:base + 2]}, soft core {core} drives {lines}")
+
+    def would_wait(self, line, since, until):
+        """Whether a background request of a line that stood at cycle since would, had it stayed,
+        still be unanswered at cycle until: the store was never idle, and no answer in between
+        was the line's own or passed over it in the rotation from the line answered last."""
+        now = self.bench.cycle
+        idle = list(self.idle)
+        if self.active is not None and now - self.active > IDLE_GAP:
+            idle.append((self.active, now))
+        if any(low < until and high > since for low, high in idle):
+            return False
+        last = next((granted for cycle, granted, _ in reversed(self.answers) if cycle < since),
+                    None)
+        for cycle, granted, first in self.answers:
+            if not since <= cycle <= until:
+                continue
+            if granted == line:
+                return False
+            if not first:
+                if last is None:
+                    return False
+                span = (granted - last) % FILL_LINES or FILL_LINES
+                if 0 < (line - last) % FILL_LINES < span:
+                    return False
+            last = granted
+        return True
+
+
+class Offers:
+    """The first cycle in which the LLR generator offered column 0 of each load, and the context
+    that took it."""
+
+    def __init__(self, bench, trace):
+        self.trace = trace
+        self.context = [child(soft_core_handle(bench.dut, core), "load_ctx") for core in range(2)]
+        self.offers = []
+        self.opened = []
+        self.offering = [None, None]
+        bench.probes.cycle_hooks.append(self.sample)
+
+    def sample(self, cycle):
+        load = self.trace.load
+        valid = read_lanes(load["valid"], 2) or [0, 0]
+        ready = read_lanes(load["ready"], 2) or [0, 0]
+        for core in range(2):
+            if not valid[core]:
+                self.offering[core] = None
+                continue
+            if load["column"].value.to_unsigned() != 0:
+                continue
+            job = SOFT_LOAD.unpack(load["desc"].value.to_unsigned())["job"]
+            if self.offering[core] != job:
+                self.offering[core] = job
+                self.offers.append((cycle, core, job))
+            if ready[core]:
+                self.opened.append((cycle, core, job, read_bit(self.context[core])))
+                self.offering[core] = None
+
+    def offer(self, job, after):
+        return next((c for c, _, j in self.offers if j == job and c > after), None)
+
+    def opened_in(self, job, after):
+        return next(((c, core, ctx) for c, core, j, ctx in self.opened if j == job and c > after),
+                    None)
+
+
+class FreedContext:
+    """After a commit of every profile, twelve hard jobs keep the fill bus busy while a
+    background soft attempt J opens its load into context 0 of soft core 6, so the fill request of
+    that context waits. The launch of host job H1 on soft core 7 cancels that load, which frees the
+    context with its request unanswered, and host job H2 is placed there while that request, had
+    it stayed, would still wait."""
+
+    def __init__(self, bench, trace, production, hard_codes):
+        self.bench = bench
+        self.trace = trace
+        self.production = production
+        self.hard_codes = hard_codes
+        self.bus = FillBus(bench, trace)
+        self.offers = Offers(bench, trace)
+        # the cancel of J's load and the load of H1 ahead of the load of H2
+        self.margin = start_bound(production, CANCEL + soft_attempt_cycles(production))
+        self.jobs = Traffic(bench, ids=range(0, 100))
+        self.held = set()
+        hold_jobs(bench, self.held)
+        self.records = []
+
+    def submit_held(self, page, **fields):
+        job = self.jobs.submit(page, **fields)
+        self.held.add(job)
+        return job
+
+    def release(self, jobs):
+        jobs = set(jobs)
+        self.held -= jobs
+        self.bench.seq_model.release(lambda packet: packet.request["job"] in jobs)
+        return self.bench.cycle
+
+    def other_running(self):
+        return any(c.state == CTX_RUNNING and not c.host and
+                   c.iterations <= OTHER_BUDGET - OTHER_LEFT
+                   for c in self.bench.probes.contexts[1])
+
+    def rise_after(self, job, after):
+        return next((cycle for cycle, level in self.bench.probes.edges.get(job, [])
+                     if level and cycle > after), None)
+
+    def background_request(self, job_launch, before):
+        return next((r for r in self.trace.requests if r["core"] == 0 and r["line"] == 0 and
+                     r["host"] == 0 and job_launch < r["rise"] <= before), None)
+
+    async def run(self, number, lead, offset):
+        bench = self.bench
+        probes = bench.probes
+        trace = self.trace
+        core6 = probes.contexts[0]
+        await bench.wait_for(lambda: all(c.state == CTX_FREE for c in core6) and
+                             self.other_running(), 60_000,
+                             "soft core 6 to be idle beside the background job of soft core 7")
+        await bench.set_sched(masks=FREED_BACKGROUND)
+        for index in (PRODUCTION,) + HARD_PROFILES:
+            await bench.write(block.REG_COMMIT, index)
+
+        hard = [self.submit_held(bench.new_page(self.hard_codes[count % 2], die=die),
+                                 profile=HARD_PROFILES[count % 2], job_class=HARD_CLASS)
+                for count, die in enumerate(HARD_DIES)]
+        background = self.submit_held(busy_page(bench, self.production, die=BACKGROUND_DIE),
+                                      profile=PRODUCTION, job_class=BACKGROUND_CLASS,
+                                      start_step=block.STEP_SOFT, iter_budget=BACKGROUND_BUDGET)
+        first_host, host = (self.submit_held(host_page(bench, self.production, die),
+                                             profile=PRODUCTION, job_class=HOST_CLASS,
+                                             start_step=block.STEP_SOFT, iter_budget=HOST_BUDGET)
+                            for die in (HOST_DIE, SECOND_HOST_DIE))
+        await bench.wait_for(lambda: all(held_sensings(bench, j) == 3
+                                         for j in (background, first_host, host)) and
+                             all(held_sensings(bench, j) == 1 for j in hard), 20_000,
+                             "every sensing held")
+        begun = bench.cycle
+
+        # H1 waits eligible, since no core takes host work yet
+        self.release([first_host])
+        await bench.wait_for(lambda: self.rise_after(first_host, begun) is not None, 5_000,
+                             f"host job {first_host} to become soft-eligible")
+
+        # the hard reads first, so their fills hold the bus when the load of J opens
+        hard_released = self.release(hard)
+        self.release([background])
+        await bench.wait_for(lambda: trace.launch_of(background, begun) is not None and
+                             self.background_request(trace.launch_of(background, begun)[0],
+                                                     bench.cycle) is not None, 10_000,
+                             f"the fill request of background job {background}")
+        await bench.cycles(lead + bench.rng.randint(0, COMMIT_JITTER))
+        cancel_commit = bench.cycle
+        await bench.set_sched(masks=FREED_CANCEL)
+        await bench.wait_for(lambda: handbacks(bench, background, begun) or
+                             trace.last_column(background, begun) is not None, 3_000,
+                             f"the load of background job {background} to end")
+        await bench.set_sched(masks=FREED_HOST)
+        host_commit = bench.cycle
+        if offset:
+            await bench.cycles(offset)
+        released = self.release([host])
+        await bench.wait_for(lambda: host_start(bench, host, released) is not None, 10_000,
+                             f"host job {host} to start on a soft core")
+        start = host_start(bench, host, released)
+        await bench.set_sched(masks=IDLE_MASKS)
+        for job in [host, first_host, background] + hard:
+            await bench.wait_job(job, 40_000)
+        self.judge(number, lead, offset, begun, hard_released, cancel_commit, host_commit,
+                   released, background, first_host, host, start)
+
+    def judge(self, number, lead, offset, begun, hard_released, cancel_commit, host_commit,
+              released, background, first_host, host, start):
+        bench = self.bench
+        probes = bench.probes
+        trace = self.trace
+        name = f"freed trial {number}"
+        background_launch = trace.launch_of(background, begun)
+        first_launch = trace.launch_of(first_host, cancel_commit)
+        launch = trace.launch_of(host, released)
+        if background_launch is None or first_launch is None or launch is None:
+            bench.error(f"{name}: launches of background job {background} "
+                        f"({background_launch}), host job {first_host} ({first_launch}) or host "
+                        f"job {host} ({launch}) not seen")
+            return
+        cancels = handbacks(bench, background, begun)
+        freed = next((entry[0] for entry in probes.transitions
+                      if entry[1] == 0 and entry[2] == 0 and entry[4] == CTX_FREE and
+                      entry[0] >= first_launch[0]), None)
+        request = self.background_request(background_launch[0], first_launch[0])
+        offered = self.offers.offer(host, launch[0])
+        opened = self.offers.opened_in(host, launch[0])
+        host_first = trace.first_column(host, launch[0])
+        # the load of H2 starts once the load of H1 ahead of it has ended, and column 0 is picked
+        # only while the context can take it, so its offer is due FIRST_OFFER cycles after that
+        first_last = trace.last_column(first_host, first_launch[0])
+        offer = max(launch[0], first_last or launch[0]) + FIRST_OFFER
+        if freed is not None:
+            offer = max(offer, freed + 2)
+        again = trace.launch_of(background, cancels[0]) if cancels else None
+        dispatched = probes.host_dispatches.get(host, (None, None))[0]
+        asked = next((r["rise"] for r in trace.requests if r["core"] == 0 and r["line"] == 0 and
+                      r["host"] == 1 and host_first is not None and r["rise"] >= host_first),
+                     None)
+
+        # the scene: J cancelled by the launch of H1 on soft core 7, its context freed with the
+        # request unanswered, H2 in that context, and J not placed again before H2
+        cancelled = bool(cancels) and first_launch[2] == 1 and \
+            first_launch[0] <= cancels[0] <= first_launch[0] + CANCEL_WINDOW and \
+            background_launch[2] == 0 and background_launch[3] == 0
+        unanswered = request is not None and freed is not None and \
+            (request["taken"] is None or request["taken"] > freed)
+        placed = launch[2] == 0 and launch[3] == 0 and start["core"] == 0 and \
+            (again is None or again[0] > launch[0]) and start["rise"] > host_commit
+        ends = [c for c in (request["taken"], request.get("dropped"))
+                if c is not None] if request else []
+        ended = min(ends) if ends else None
+        if request is None:
+            stale = False
+        elif request.get("dropped") is not None and request["dropped"] <= offer:
+            stale = (request["taken"] is None or request["taken"] > offer) and \
+                self.bus.would_wait(FREED_LINE, request["dropped"], offer)
+        else:
+            stale = request["taken"] is None or request["taken"] > offer
+        reached = cancelled and unanswered and placed and stale
+
+        failures = []
+        if unanswered and cancelled and (ended is None or ended > freed + DROP_SLACK):
+            failures.append(f"context 0 of soft core 6 was freed at cycle {freed} with the fill "
+                            f"request of background job {background} (raised at "
+                            f"{request['rise']}) unanswered, and the request ended at {ended}, "
+                            f"not within {DROP_SLACK} cycles")
+        if reached and (host_first is None or host_first > offer + OPEN_SLACK):
+            failures.append(f"column 0 of the load of host job {host} was due at {offer}, "
+                            f"{offer - freed} cycles after the free, and taken at {host_first}, "
+                            f"not within {OPEN_SLACK} cycles")
+        if reached and (asked is None or asked > host_first + REQUEST_SLACK):
+            failures.append(f"the fill of host job {host} was requested at {asked}, not within "
+                            f"{REQUEST_SLACK} cycles of its first column at {host_first}")
+        if len(cancels) > 1:
+            failures.append(f"background job {background} was handed back at cycles {cancels}, "
+                            f"once at most expected")
+        if start["core"] != 0:
+            failures.append(f"host job {host} started on soft core 7, whose mask takes no host "
+                            f"work when it becomes eligible")
+        figure = start["start"] - start["rise"]
+        own = launch[0] - start["rise"]
+        bound = own + self.margin
+        if figure > START_BOUND:
+            failures.append(f"host job {host} started {figure} cycles after it became "
+                            f"eligible, more than {START_BOUND}")
+        if figure > bound:
+            failures.append(f"host job {host} started {figure} cycles after it became "
+                            f"eligible, more than B = E + max(T_it, T_llr, T_ahead + T_fill) = "
+                            f"{own} + {self.margin} = {bound}")
+        # one error a trial, to stay within the bench's error limit on a design that fails
+        if failures:
+            bench.error(f"{name}: " + "; ".join(failures))
+
+        record = dict(number=number, lead=lead, offset=offset, reached=reached,
+                      cancelled=cancelled, unanswered=unanswered, placed=placed, stale=stale,
+                      background=background, first_host=first_host, host=host,
+                      hard_released=hard_released, background_launch=background_launch[0],
+                      background_first=trace.first_column(background, background_launch[0]),
+                      request=(request["rise"], request["taken"], request.get("dropped"))
+                      if request else None,
+                      cancel_commit=cancel_commit, first_launch=first_launch[0],
+                      first_core=first_launch[2], cancels=cancels, freed=freed,
+                      host_commit=host_commit, host_released=released, rise=start["rise"],
+                      dispatch=dispatched, launch=launch[0], launch_place=launch[2:4],
+                      first_last=first_last, offer=offer, offered=offered, opened=opened, host_first=host_first, host_request=asked,
+                      start=start["start"], again=again[0] if again else None,
+                      stale_answer=next((c for c, line, _ in self.bus.answers
+                                         if line == FREED_LINE and request is not None and
+                                         c >= request["rise"]), None),
+                      figure=figure, own_e=own, bound=bound,
+                      first_column_wait=host_first - offer if host_first and offer else None)
+        self.records.append(record)
+        bench.log.info("%s: %s", name, record)
+        if not reached:
+            bench.log.info("%s: the scene was not reached (cancel %s, freed with the request "
+                           "unanswered %s, H2 placed there %s, request still waiting at the "
+                           "offer %s)", name, cancelled, unanswered, placed, stale)
+
+
+async def freed_context(dut, seed):
+    wall = time.monotonic()
+    bench = SoftBench(dut, seed=seed, max_cycles=200_000, cpl_ready=1.0, sreq_ready=1.0,
+                      latency=(1, 4), axis_pause=0.0, axi_pause=0.0, sub_gap=0.0)
+    await bench.start()
+    production = codes.get_profile("production")
+    hard_codes = [empty_code(production, number) for number in HARD_PROFILES]
+    profiles = {PRODUCTION: production, HARD_PROFILES[0]: hard_codes[0],
+                HARD_PROFILES[1]: hard_codes[1]}
+    await bench.setup(profiles, epoch=0x6E)
+    # both banks hold the same codes, so a commit alone leaves every cache cold
+    for index, code in profiles.items():
+        await bench.load_profile(index, code, commit=False)
+    await bench.set_sched(masks=IDLE_MASKS)
+    trace = PoolTrace(bench)
+
+    # soft core 7 keeps a background job throughout
+    other_page = busy_page(bench, production, die=OTHER_DIE)
+    others = Traffic(bench, ids=range(100, 128))
+    running = [True]
+
+    def submit_other(*_):
+        if running[0]:
+            others.submit(other_page, profile=PRODUCTION, job_class=OTHER_CLASS,
+                          start_step=block.STEP_SOFT, iter_budget=OTHER_BUDGET)
+    others.on_done.append(submit_other)
+    submit_other()
+
+    trials = FreedContext(bench, trace, production, hard_codes)
+    plan = [(lead, offset) for _ in range(FREED_ROUNDS) for lead in COMMIT_LEADS
+            for offset in HOST_OFFSETS]
+    for number, (lead, offset) in enumerate(plan):
+        await trials.run(number, lead, offset)
+    running[0] = False
+
+    judged = [r for r in trials.records if r["reached"]]
+    for lead in COMMIT_LEADS:
+        if not any(r["lead"] == lead for r in judged):
+            bench.error(f"no trial with the commit {lead} cycles after the fill request of J "
+                        f"reached the scene")
+    bench.log.info("freed context: %d trials, %d in the scene; starts %s cycles after "
+                   "eligibility (E %s, B %s); column 0 taken %s cycles after it was due; worst "
+                   "start %s, margin %d", len(trials.records), len(judged),
+                   [r["figure"] for r in trials.records], [r["own_e"] for r in trials.records],
+                   [r["bound"] for r in trials.records],
+                   [r["first_column_wait"] for r in trials.records],
+                   max((r["figure"] for r in trials.records), default=None), trials.margin)
+    await bench.set_sched(masks=soft_masks(0xF, 0xF))
+    await bench.finish()
+    bench.log.info("%d cycles in %.0f s", bench.cycle, time.monotonic() - wall)
+
+
+@cocotb.test()
+async def test_host_in_context_freed_with_waiting_fill(dut):
+    """Just after a commit of every profile, twelve hard jobs keep the fill bus busy while a
+    background soft attempt J opens its load into context 0 of soft core 6, so the fill request of
+    that context waits. The launch of a host soft attempt H1 on soft core 7 cancels that load, and
+    a host soft attempt H2 is placed in the freed context while J, back in the table, is kept out
+    by the class masks. The freed context must drop its request, the load of H2 must open within
+    a few cycles of its offer and request its own fill with its first column, and H2 must start
+    within B = E + max(T_it, T_llr, T_ahead + T_fill) of the soft pool's start bound and within
+    1,000 cycles of becoming eligible, and the model decides every result."""
+    await freed_context(dut, seed=733)
