@@ -521,6 +521,7 @@ class SlowFill:
         self.releases = []
         self.records = []
         self.exposed = 0
+        self.dropped = 0
 
     def submit_held(self, page, profile=PRODUCTION, **fields):
         job = self.jobs.submit(page, profile=profile, **fields)
@@ -630,6 +631,15 @@ class SlowFill:
         host_last = trace.last_column(host, launch[0])
         # the kept load waits for column 0 from the end of the host load ahead of it
         waiting = kept_opened is not None and first_end < launch[0] < kept_opened
+        # a context freed with its request unanswered drops it, so the kept load opens once the
+        # host loads ahead of it have ended
+        request = next((r for r in trace.requests if r["core"] == 0 and r["line"] == 0 and
+                        r["host"] == 0 and (opened or begun) <= r["rise"] <= cancelled), None)
+        dropped = request is not None and request.get("dropped") is not None and \
+            (request["taken"] is None or request["taken"] >= request["dropped"])
+        ahead_end = first_end
+        if host_last is not None and kept_opened is not None and host_last < kept_opened:
+            ahead_end = max(ahead_end, host_last)
         record = dict(number=number, aim=aim, host=host, kept=kept, first_column=opened,
                       fill_requested=fill_asked[:1], fill_done=fill_done, cancelled=cancelled,
                       first_host_launch=first_launch[0] if first_launch else None,
@@ -645,9 +655,17 @@ class SlowFill:
                         f"{cancels}, once expected")
         figure, own, bound = judge_start(bench, f"fill trial {number}", host, start, launch[0],
                                          self.margin)
-        record.update(figure=figure, own_e=own, bound=bound, met_unopened=waiting)
+        record.update(figure=figure, own_e=own, bound=bound, met_unopened=waiting,
+                      dropped=request.get("dropped") if dropped else None)
         self.records.append(record)
         bench.log.info("fill trial %d: %s", number, record)
+        if dropped and not waiting:
+            self.dropped += 1
+            if kept_opened is None or kept_opened > ahead_end + FIRST_COLUMN:
+                bench.error(f"fill trial {number}: the fill request of background job {kept} "
+                            f"was dropped at cycle {request['dropped']} and the loads ahead of "
+                            f"its kept load ended at {ahead_end}, but the kept load took column "
+                            f"0 at {kept_opened}, more than {FIRST_COLUMN} cycles later")
         if not waiting:
             bench.log.info("fill trial %d: the launch of host job %d did not meet the kept load "
                            "waiting for its first column", number, host)
@@ -678,11 +696,12 @@ async def slow_fill(dut, seed):
     trials = SlowFill(bench, trace, production, second)
     for number, aim in enumerate(FILL_AIMS):
         await trials.run(number, aim)
-    if not trials.exposed:
-        bench.error(f"no host launch met a kept load waiting for column 0 in {len(FILL_AIMS)} "
-                    f"trials")
-    bench.log.info("slow fill: %d of %d trials judged, worst start %s cycles, margin %d; kept "
-                   "loads %s", trials.exposed, len(FILL_AIMS),
+    if not trials.exposed and not trials.dropped:
+        bench.error(f"in {len(FILL_AIMS)} trials no host launch met a kept load waiting for "
+                    f"column 0, and no cancel dropped the waiting fill request of its context")
+    bench.log.info("slow fill: %d of %d trials met the kept load waiting for column 0 and %d "
+                   "saw the request dropped, worst start %s cycles, margin %d; kept loads %s",
+                   trials.exposed, len(FILL_AIMS), trials.dropped,
                    max((r["figure"] for r in trials.records), default=None), trials.margin,
                    bench.probes.kept.summary())
     await bench.set_sched(masks=soft_masks(0xF, 0xF))
@@ -695,8 +714,9 @@ async def test_host_beside_kept_load_waiting_for_fill(dut):
     """Just after a commit of both profiles, twelve hard jobs alternating between them keep the
     fill bus busy while a background soft attempt opens its load on soft core 0, so its fill
     waits. A host launch for soft core 1 cancels that load, and the job is placed again in the
-    same context, where its kept load waits for column 0 behind the fill. An escalated host soft
-    attempt launched then must not wait behind that load: its first column comes within 16
-    cycles of its launch and it starts within the start bound, and the background job is handed
-    back only once and completes as the model decides."""
+    same context. The freed context drops its fill request, so the kept load opens once the host
+    loads ahead of it have ended. Where a kept load still waits for column 0 behind a fill, an
+    escalated host soft attempt launched then must not wait behind it: its first column comes
+    within 16 cycles of its launch. The host job starts within the start bound, and the
+    background job is handed back only once and completes as the model decides."""
     await slow_fill(dut, seed=722)
