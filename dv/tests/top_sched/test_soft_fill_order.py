@@ -527,7 +527,7 @@ class Offers:
                     None)
 
 
-class FreedContext:
+class FreedContext(FillOrder):
     """After a commit of every profile, twelve hard jobs keep the fill bus busy while a
     background soft attempt J opens its load into context 0 of soft core 6, so the fill request of
     that context waits. The launch of host job H1 on soft core 7 cancels that load, which frees the
@@ -535,34 +535,11 @@ class FreedContext:
     it stayed, would still wait."""
 
     def __init__(self, bench, trace, production, hard_codes):
-        self.bench = bench
-        self.trace = trace
-        self.production = production
-        self.hard_codes = hard_codes
+        super().__init__(bench, trace, production, hard_codes)
         self.bus = FillBus(bench, trace)
         self.offers = Offers(bench, trace)
         # the cancel of J's load and the load of H1 ahead of the load of H2
         self.margin = start_bound(production, CANCEL + soft_attempt_cycles(production))
-        self.jobs = Traffic(bench, ids=range(0, 100))
-        self.held = set()
-        hold_jobs(bench, self.held)
-        self.records = []
-
-    def submit_held(self, page, **fields):
-        job = self.jobs.submit(page, **fields)
-        self.held.add(job)
-        return job
-
-    def release(self, jobs):
-        jobs = set(jobs)
-        self.held -= jobs
-        self.bench.seq_model.release(lambda packet: packet.request["job"] in jobs)
-        return self.bench.cycle
-
-    def other_running(self):
-        return any(c.state == CTX_RUNNING and not c.host and
-                   c.iterations <= OTHER_BUDGET - OTHER_LEFT
-                   for c in self.bench.probes.contexts[1])
 
     def rise_after(self, job, after):
         return next((cycle for cycle, level in self.bench.probes.edges.get(job, [])
@@ -733,9 +710,7 @@ class FreedContext:
                       dispatch=dispatched, launch=launch[0], launch_place=launch[2:4],
                       first_last=first_last, offer=offer, offered=offered, opened=opened, host_first=host_first, host_request=asked,
                       start=start["start"], again=again[0] if again else None,
-                      stale_answer=next((c for c, line, _ in self.bus.answers
-                                         if line == FREED_LINE and request is not None and
-                                         c >= request["rise"]), None),
+                      stale_answer=request["taken"] if request else None,
                       figure=figure, own_e=own, bound=bound,
                       first_column_wait=host_first - offer if host_first and offer else None)
         self.records.append(record)
