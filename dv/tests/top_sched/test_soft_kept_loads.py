@@ -7,7 +7,7 @@ from kyl_model import block
 from kyl_model.nand import Fault
 
 import codes
-from kyl_bench import FILL_WORD, SOFT_LAUNCH, SOFT_LOAD
+from kyl_bench import FILL_REQ, FILL_WORD, SOFT_LAUNCH, SOFT_LOAD
 from sched_env import Traffic, sched_word0
 from pool_env import (CTX_FREE, CTX_LOADING, CTX_RUNNING, SOFT_CORE_BASE, START_BOUND, SoftBench,
                       busy_page, child, read_bit, read_lanes, soft_core_handle, sweep_variant)
@@ -63,7 +63,11 @@ FILL_AIMS = (20, 300, 700)
 class PoolTrace:
     """Launches at the LLR generator, the first and last columns of each load, the cancel pulses
     and the schedule-cache fills of the soft cores, from the nets that Kyllini-LDPC units names
-    between the job table, the generator and the soft cores."""
+    between the job table, the generator and the soft cores. A soft core requests its fills on
+    one line per context, and each request is kept with its line, its host bit and the cycle in
+    which the line took it. A line may drop its request unanswered only when its context is freed
+    (Kyllini-LDPC configuration path, section Fill bus), and an answer in the first two cycles in
+    which it is low belongs to the dropped request."""
 
     def __init__(self, bench):
         dut = bench.dut
@@ -76,13 +80,17 @@ class PoolTrace:
         for index in range(2):
             core = soft_core_handle(dut, index)
             self.fill.append({name: child(core, name) for name in
-                              ("fill_req_valid", "fill_req_ready", "fill_word_valid",
+                              ("fill_req_valid", "fill_req_ready", "fill_req", "fill_word_valid",
                                "fill_word", "cancel_valid")})
+        self.lines = [len(handles["fill_req_valid"]) for handles in self.fill]
         self.launches = []
         self.columns = []
         self.fills = []
+        self.requests = []
         self.cancels = []
-        self.asking = [0, 0]
+        self.asking = [[None] * lines for lines in self.lines]
+        self.dropping = [[None] * lines for lines in self.lines]
+        self.drops = []
         bench.probes.cycle_hooks.append(self.sample)
 
     def sample(self, cycle):
@@ -100,18 +108,60 @@ class PoolTrace:
                     job = SOFT_LOAD.unpack(self.load["desc"].value.to_unsigned())["job"]
                     self.columns.append((cycle, core, job, column, last))
         for core, handles in enumerate(self.fill):
-            asking = read_bit(handles["fill_req_valid"])
-            if asking and not self.asking[core]:
-                self.fills.append((cycle, core, "request"))
-            self.asking[core] = asking
-            if asking and read_bit(handles["fill_req_ready"]):
-                self.fills.append((cycle, core, "taken"))
+            self.sample_lines(cycle, core, handles)
             if read_bit(handles["fill_word_valid"]):
                 word = FILL_WORD.unpack(handles["fill_word"].value.to_unsigned())
                 if word["dest"] == SOFT_CORE_BASE + core and word["last"]:
-                    self.fills.append((cycle, core, "end"))
+                    self.fills.append((cycle, core, "end", None, None))
             if read_bit(handles["cancel_valid"]):
                 self.cancels.append((cycle, core))
+
+    def sample_lines(self, cycle, core, handles):
+        lines = self.lines[core]
+        valid = read_lanes(handles["fill_req_valid"], lines) or [0] * lines
+        ready = read_lanes(handles["fill_req_ready"], lines) or [0] * lines
+        words = read_lanes(handles["fill_req"], lines)
+        for line in range(lines):
+            request = self.asking[core][line]
+            if valid[line] and request is None:
+                host = FILL_REQ.unpack(words[line])["host"] if words is not None else None
+                request = dict(core=core, line=line, host=host, rise=cycle, taken=None)
+                self.requests.append(request)
+                self.asking[core][line] = request
+                self.fills.append((cycle, core, "request", line, host))
+            if valid[line] and ready[line]:
+                request["taken"] = cycle
+                self.asking[core][line] = None
+                self.fills.append((cycle, core, "taken", line, request["host"]))
+            elif not valid[line] and request is not None:
+                self.asking[core][line] = None
+                request["dropped"] = cycle
+                self.dropping[core][line] = request
+                self.drops.append(request)
+                self.fills.append((cycle, core, "dropped", line, request["host"]))
+            self.after_drop(cycle, core, line, valid[line], ready[line])
+
+    def after_drop(self, cycle, core, line, valid, ready):
+        """The two cycles after a line drops its request: the line stays low, an answer there
+        is the answer to the dropped request, and the context must show free by the second."""
+        request = self.dropping[core][line]
+        if request is None:
+            return
+        since = cycle - request["dropped"]
+        if valid and since < 2:
+            self.bench.error(f"soft core {core}: line {line} raised again at cycle {cycle}, "
+                             f"{since} cycles after it dropped {request}")
+        if ready and since < 2 and request["taken"] is None:
+            request["taken"] = cycle
+            self.fills.append((cycle, core, "taken", line, request["host"]))
+        if since >= 2:
+            self.dropping[core][line] = None
+            context = self.bench.probes.contexts[core][line]
+            if not any(context.at(c)[0] == CTX_FREE for c in range(request["dropped"] - 2,
+                                                                    cycle + 1)):
+                self.bench.error(f"soft core {core}: fill request {request} dropped at cycle "
+                                 f"{request['dropped']} before fill_req_ready took it, while "
+                                 f"{context} was not freed")
 
     def launch_of(self, job, after):
         return next((entry for entry in self.launches if entry[1] == job and entry[0] > after),
@@ -126,12 +176,19 @@ class PoolTrace:
                     None)
 
     def fill_requests(self, core, low, high):
-        return [c for c, k, kind in self.fills if k == core and kind == "request" and
-                low <= c <= high]
+        return [request["rise"] for request in self.requests
+                if request["core"] == core and low <= request["rise"] <= high]
+
+    def waiting_requests(self, core, cycle):
+        """Requests of a core raised by a cycle and neither taken nor dropped before it."""
+        return [request for request in self.requests if request["core"] == core and
+                request["rise"] <= cycle and
+                (request["taken"] is None or request["taken"] >= cycle) and
+                request.get("dropped", cycle + 1) > cycle]
 
     def fill_end(self, core, after):
-        return next((c for c, k, kind in self.fills if k == core and kind == "end" and c > after),
-                    None)
+        return next((c for c, k, kind, _, _ in self.fills if k == core and kind == "end" and
+                     c > after), None)
 
 
 def hold_jobs(bench, jobs):
@@ -464,6 +521,7 @@ class SlowFill:
         self.releases = []
         self.records = []
         self.exposed = 0
+        self.dropped = 0
 
     def submit_held(self, page, profile=PRODUCTION, **fields):
         job = self.jobs.submit(page, profile=profile, **fields)
@@ -573,6 +631,15 @@ class SlowFill:
         host_last = trace.last_column(host, launch[0])
         # the kept load waits for column 0 from the end of the host load ahead of it
         waiting = kept_opened is not None and first_end < launch[0] < kept_opened
+        # a context freed with its request unanswered drops it, so the kept load opens once the
+        # host loads ahead of it have ended
+        request = next((r for r in trace.requests if r["core"] == 0 and r["line"] == 0 and
+                        r["host"] == 0 and (opened or begun) <= r["rise"] <= cancelled), None)
+        dropped = request is not None and request.get("dropped") is not None and \
+            (request["taken"] is None or request["taken"] >= request["dropped"])
+        ahead_end = first_end
+        if host_last is not None and kept_opened is not None and host_last < kept_opened:
+            ahead_end = max(ahead_end, host_last)
         record = dict(number=number, aim=aim, host=host, kept=kept, first_column=opened,
                       fill_requested=fill_asked[:1], fill_done=fill_done, cancelled=cancelled,
                       first_host_launch=first_launch[0] if first_launch else None,
@@ -588,9 +655,17 @@ class SlowFill:
                         f"{cancels}, once expected")
         figure, own, bound = judge_start(bench, f"fill trial {number}", host, start, launch[0],
                                          self.margin)
-        record.update(figure=figure, own_e=own, bound=bound, met_unopened=waiting)
+        record.update(figure=figure, own_e=own, bound=bound, met_unopened=waiting,
+                      dropped=request.get("dropped") if dropped else None)
         self.records.append(record)
         bench.log.info("fill trial %d: %s", number, record)
+        if dropped and not waiting:
+            self.dropped += 1
+            if kept_opened is None or kept_opened > ahead_end + FIRST_COLUMN:
+                bench.error(f"fill trial {number}: the fill request of background job {kept} "
+                            f"was dropped at cycle {request['dropped']} and the loads ahead of "
+                            f"its kept load ended at {ahead_end}, but the kept load took column "
+                            f"0 at {kept_opened}, more than {FIRST_COLUMN} cycles later")
         if not waiting:
             bench.log.info("fill trial %d: the launch of host job %d did not meet the kept load "
                            "waiting for its first column", number, host)
@@ -621,11 +696,12 @@ async def slow_fill(dut, seed):
     trials = SlowFill(bench, trace, production, second)
     for number, aim in enumerate(FILL_AIMS):
         await trials.run(number, aim)
-    if not trials.exposed:
-        bench.error(f"no host launch met a kept load waiting for column 0 in {len(FILL_AIMS)} "
-                    f"trials")
-    bench.log.info("slow fill: %d of %d trials judged, worst start %s cycles, margin %d; kept "
-                   "loads %s", trials.exposed, len(FILL_AIMS),
+    if not trials.exposed and not trials.dropped:
+        bench.error(f"in {len(FILL_AIMS)} trials no host launch met a kept load waiting for "
+                    f"column 0, and no cancel dropped the waiting fill request of its context")
+    bench.log.info("slow fill: %d of %d trials met the kept load waiting for column 0 and %d "
+                   "saw the request dropped, worst start %s cycles, margin %d; kept loads %s",
+                   trials.exposed, len(FILL_AIMS), trials.dropped,
                    max((r["figure"] for r in trials.records), default=None), trials.margin,
                    bench.probes.kept.summary())
     await bench.set_sched(masks=soft_masks(0xF, 0xF))
@@ -638,8 +714,9 @@ async def test_host_beside_kept_load_waiting_for_fill(dut):
     """Just after a commit of both profiles, twelve hard jobs alternating between them keep the
     fill bus busy while a background soft attempt opens its load on soft core 0, so its fill
     waits. A host launch for soft core 1 cancels that load, and the job is placed again in the
-    same context, where its kept load waits for column 0 behind the fill. An escalated host soft
-    attempt launched then must not wait behind that load: its first column comes within 16
-    cycles of its launch and it starts within the start bound, and the background job is handed
-    back only once and completes as the model decides."""
+    same context. The freed context drops its fill request, so the kept load opens once the host
+    loads ahead of it have ended. Where a kept load still waits for column 0 behind a fill, an
+    escalated host soft attempt launched then must not wait behind it: its first column comes
+    within 16 cycles of its launch. The host job starts within the start bound, and the
+    background job is handed back only once and completes as the model decides."""
     await slow_fill(dut, seed=722)
