@@ -9,13 +9,14 @@ every signal between two units, and the read-level tracking engine, were reviewe
 same way, which gave five more. The bound on the LLR generator's cancels and the
 recovery rules for aborted and failed reads were reviewed from the requirements and the
 specification alone, which gave the last section, with the starvation of background soft work
-that the bound mends (K5) and a wait of a host fill found by its tests (K6). K3, K4 and K6 have no
-fix, and the fix column of K3 and K4 gives what the specification now states.
+that the bound mends (K5) and a wait of a host fill found by its tests (K6). The fill bus of one
+request line per soft context that mends K6 was reviewed from the specification and its code,
+which gave K7. K3 and K4 have no fix, and their fix column gives what the specification now
+states.
 Each finding below is a case that failed on the plan or the code, the fix now in the specification,
 and the test or run that covers it. Every covering test named here runs in ``make test``, except
 the top-level tests of cross-page parity, which are not yet written, and the long form of the share
-tests, which runs with ``KYL_LONG=1``. ``test_host_beside_kept_load_waiting_for_fill`` fails and
-is listed as a known failure. The runs
+tests, which runs with ``KYL_LONG=1``. The runs
 named here (the protocol and pipeline models, the hard sweep model, synthesis and the equivalence
 check) are made outside CI by their own make targets.
 
@@ -460,8 +461,7 @@ Kept loads and read recovery
        an opened kept load makes a host load wait, for at most its rest.
      - ``test_put_back_held_at_column_0``, ``test_put_back_kept_held_at_column_0``,
        ``test_cancel_request_during_put_back`` and ``test_put_back_boundary`` of the ``llr_gen``
-       suite; ``test_host_beside_kept_load_waiting_for_fill``, which fails on K6 and is a listed
-       known failure
+       suite; ``test_host_beside_kept_load_waiting_for_fill``
    * - K3
      - Kept soft attempt K streams from cycle L on the production profile. Escalated host jobs H1
        and H2 are placed on the two soft cores, which both have a place at rank 1, and launch in L
@@ -512,9 +512,28 @@ Kept loads and read recovery
        so H starts 1,124 to 1,318 cycles after it became eligible. T_fill of the start bound
        counts only the rest of one fill already on the bus.
      - high
-     - None. The host fill must not wait for the background fill of the same core, which needs a
-       change of the fill path.
-     - ``test_host_beside_kept_load_waiting_for_fill``, a listed known failure
+     - Each soft context requests its fill on a line of its own, and the profile store grants a
+       host soft line ahead of every other line when the current fill ends (Kyllini-LDPC
+       configuration path, section Fill bus), so a host fill waits only for the rest of the fill
+       on the bus and for host fills ahead of it.
+     - ``test_host_beside_kept_load_waiting_for_fill``, ``test_host_fill_beside_waiting_background_fill``;
+       ``test_host_line_beside_waiting_background``, ``test_answer_in_last_word_cycle`` and
+       ``test_host_fill_after_background_last_word`` of the ``soft_core`` suite; the
+       ``profile_store`` suite
+   * - K7
+     - With one line per context, a background load of soft core 0 context 0 streams while its
+       fill request waits behind the hard fills. A host launch for soft core 1 cancels the load,
+       and context 0 is free with its request still raised. An escalated host job placed on the
+       idle soft core 0 takes context 0, whose load cannot open until that fill of no job has
+       ended, and starts 1,035 to 1,272 cycles after it became eligible.
+     - high
+     - A soft context freed while its fill request is unanswered drops the request. The line
+       stays low for two cycles, an answer in them streams a fill that the core writes nowhere,
+       and the context takes a load once they have passed (Kyllini-LDPC configuration path,
+       section Fill bus).
+     - ``test_host_in_context_freed_with_waiting_fill``; ``test_cancelled_background_drops_line``,
+       ``test_dropped_line_answered`` and ``test_yielded_background_drops_line`` of the
+       ``soft_core`` suite
    * - F1
      - ``SLOT_QUOTA`` 64. Sixty-two host jobs hold 62 slots with their packets held
        back, host soft attempt Y gathers the last two slots and waits for a third, and host soft

@@ -889,13 +889,34 @@ every background decode runs its whole budget, which the test checks in the mode
      - K2, K6. Both profiles committed, so every cache is cold, and twelve hard jobs alternating
        between two codes keep the fill bus busy while a background soft attempt opens its load
        on soft core 0, so its fill waits. A host launch for soft core 1 cancels that load, and the
-       job's kept load then waits for column 0 in the same context. An escalated host soft
-       attempt launched 20, 300 or 700 cycles after the end of the first host load must have its
-       first column within 16 cycles of its launch, and must start within 1,000 cycles and within
-       B with a put-back and one host load ahead. The test fails unless one trial meets the kept
-       load waiting for column 0. It is a listed known failure, because the host context's fill
-       waits for the background fill of the other context and the host job starts 1,124 to 1,318
-       cycles after its eligibility (K6)
+       job is placed in the same context again. An escalated host soft attempt launched 20, 300 or
+       700 cycles after the end of the first host load must have its first column within 16
+       cycles of its launch, and must start within 1,000 cycles and within B with a put-back and
+       one host load ahead. A trial counts when the kept load waits for column 0 or when the
+       freed context dropped its fill request, and in the latter the kept load's first column
+       must come within 16 cycles of the end of the loads ahead of it
+   * - ``test_host_fill_beside_waiting_background_fill`` (module ``test_soft_fill_order``)
+     - K6. The production code at profile 0 and two codes of its size with no user or metadata
+       bytes at profiles 1 and 2, all rewritten and committed, so every cache is cold; soft core
+       7 allows the background classes only and runs a 30-iteration job throughout. Twelve hard
+       reads alternating between profiles 1 and 2 are released at once, a background soft
+       attempt's sensings 0 or 150 cycles later, and an escalated host soft attempt's about 200
+       or 30 cycles before, or 120 cycles after, the end of the background read, two trials each.
+       A trial counts only when a background fill request of soft core 6 waits at the host
+       launch and the host job is placed beside the background job; every pair of release times
+       and both the cancelled and the finished background load must be met. The host job must
+       request its fill within 8 cycles of its first column and start within 1,000 cycles and
+       within B = E + max(T_it, T_llr, T_ahead + T_fill) with T_it = 659
+   * - ``test_host_in_context_freed_with_waiting_fill`` (module ``test_soft_fill_order``)
+     - K7. The same cold caches and hard reads. A background soft attempt streams into soft core
+       6 context 0 while its fill request waits, a host launch for soft core 7 cancels it, and a
+       second host job is placed on soft core 6 in the freed context while the background job
+       is kept out by the class masks; eight trials over two commit times and two release times.
+       A trial counts only when the dropped request would still wait, by a model of the store's
+       rotation, when the host load's column 0 is due. The request must drop within 4 cycles of
+       the free, the host load's column 0 must come within 4 cycles of being due, its fill must
+       be requested within 8 cycles of that column, and the host job must start within 1,000
+       cycles and within B
    * - ``test_gathering_held_by_quota``
      - S1. Quota of 4, three background jobs holding slots and a fourth at the soft attempt; the
        gathering request stops at one slot while twelve host jobs get slots and complete, then
@@ -1315,6 +1336,54 @@ record from its last write response to the cycle before it was seen.
   to the cycle after it, and while the completion port has offered records for 4 cycles or more.
 
 The round-robin order and the timing of the level-update port are not checked in this run.
+
+Soft-core fill lines
+--------------------
+
+The ``test_soft_fill_lines`` module of the ``soft_core`` suite drives one soft core at its ports
+with a model of the fill bus of Kyllini-LDPC configuration path, section Fill bus. The model
+answers the raised lines of the core in random order, at times in the cycle of the open fill's
+last word, and answers a dropped request in one of its two low cycles at random. It fails a test
+when a waiting context's line is not up from the cycle after its claim, when a line is up with no
+context waiting, when a line changes or falls before its answer other than in the cycle after its
+context was freed, or when a dropped line rises within two cycles. Every decode is checked
+against the model bit for bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``test_host_line_beside_waiting_background``
+     - a background claim whose line is held unanswered, then a host load into the other
+       context, both context orders, the background job loaded or cancelled
+     - the host line rises while the background line waits, and the host starts before the
+       background fill is answered (K6)
+   * - ``test_answer_in_last_word_cycle``
+     - both lines up, one answered, the other answered in the cycle of the first fill's last word,
+       both orders and every mix of host and background
+     - a fill that opens in the cycle that closes another
+   * - ``test_host_fill_after_background_last_word``
+     - the background line answered first and the host line in the cycle of its last word, the
+       host line raised before the background answer or while its fill streams
+     - a host fill right after a background fill
+   * - ``test_cancelled_background_drops_line``
+     - a background context whose line is held unanswered, cancelled while loading or loaded,
+       then a host load into the same context
+     - the line falls within two cycles of the free, the host load opens and requests its own
+       fill with ``host`` set (K7)
+   * - ``test_dropped_line_answered``
+     - the dropped request answered in the first or the second low cycle, with a complete cache in
+       the other context
+     - the fill of no job streams and writes nothing, the other context's cache stays whole, and
+       the host fill follows it
+   * - ``test_yielded_background_drops_line``
+     - a loaded background context with an unanswered fill, yielded and its job handed back, the
+       dropped request unanswered or answered in either low cycle, then a host load into the
+       context
+     - the drop after a hand-back
 
 Soft-core contexts
 ------------------
