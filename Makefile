@@ -5,9 +5,9 @@ PYTHON ?= python3
 include $(ROOT)/tools/tools.mk
 
 # suites run by make test, each a folder of dv/tests
-TEST_SUITES := cells hard_core soft_core llr_gen sched_soft recovery_alloc parity top top_sched \
-  top_drain top_track top_start hard_core_start soft_core_start llr_gen_start sched_soft_start \
-  recovery_alloc_start
+TEST_SUITES := cells hard_core soft_core llr_gen sched_soft recovery_alloc profile_store parity top \
+  top_sched top_drain top_track top_start hard_core_start soft_core_start llr_gen_start \
+  sched_soft_start recovery_alloc_start
 
 # builds that are shipped, each rtl/<name>.f with top module <name>
 SHIPPED_BUILDS ?= kyl_top kyl_hard_core kyl_soft_core

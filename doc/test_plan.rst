@@ -1656,6 +1656,69 @@ enter the release-pending state, which ``test_soft_attempt_read_error_with_sensi
      - agreement with the model in every cycle, no grant after a mark is seen or a read ended, and
        each named case met (F1 to F4)
 
+Profile store
+-------------
+
+The ``profile_store`` suite drives ``kyl_profile_store`` alone, with a requester on every fill
+line and the table words of the configuration manager, and checks its fill bus cycle by cycle
+against a model written from Kyllini-LDPC configuration path, section Fill bus. The bench reads
+the number of lines from the width of ``fill_req_valid``, so it also runs on a store with one line
+per core. Each requester holds its request until it is answered. A table word reaches the store at
+most once in three cycles and is written only into a bank that no request or fill names. A
+profile's other bank is written whole and swapped in once its fills have ended.
+
+The model takes the requests into flops, grants a line whose request has ``soft_list`` and
+``host`` set ahead of the others, each class in rotation from the line after the last one granted,
+and answers in the next cycle. It reads a word in every cycle from the answer on, except in the
+cycle of a profile table word, and sends each word two cycles after its read. The next grant comes
+in the cycle after the last read. The rotation's start after reset is not specified, so the first
+grant may go to any line that the rule allows and sets it. Every test checks the following in
+every cycle.
+
+* ``fill_req_ready`` and every fill word agree with the model, and all copies of ``fill_word``
+  are equal.
+* An answer goes to a raised line, at least two cycles after its request rose, never in the same
+  cycle as another and never before the last word of the previous fill.
+* The first word of a fill comes two or more cycles after its answer, and every word for a core
+  belongs to the fill answered last, in an earlier cycle, on one of its lines.
+* Each fill sends header words 0 and 1 and then the list that its request names (from index 64,
+  ceil(``soft_count`` / 4) words, or from index 512, ``hard_words`` words), the data last written
+  there and ``last`` on its final word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``test_fill_traffic``
+     - 50,000 cycles of requests of the cores' kinds (hard lines without ``soft_list`` or
+       ``host``, soft lines with ``soft_list`` and ``host`` in half of them), both lines of a
+       soft core often raised in one cycle, phases of light and heavy load, table words of every
+       table and about 150 bank swaps
+     - host lines ahead of others and in rotation, rotation among raised lines, grants in the
+       cycle after a last read, profile and other table words during fills, an answer in the
+       cycle of its core's last word, the longest soft and hard lists
+   * - ``test_fill_request_fields``
+     - 20,000 cycles as above with ``soft_list`` and ``host`` drawn at random on every line
+     - the request's fields alone choose the list and the host class
+   * - ``test_host_fill_after_hard_fill``
+     - lines 6 (background) and 7 (host) and hard lines 1 to 5 raised in one cycle while line
+       0's hard fill streams
+     - line 7 answered in the cycle of line 0's last word, then lines 1 to 6 in rotation
+   * - ``test_table_words_during_fill``
+     - profile, LLR and retry words at their highest rate during a hard and a host soft fill
+     - each profile word delays its fill by one cycle, other table words by none
+   * - ``test_list_lengths``
+     - headers of one to five soft entries and 1,021 and 1,024, and of one to three, 511 and 512
+       hard words
+     - the shortest and longest lists that a commit accepts
+   * - ``test_list_lengths_out_of_range``
+     - headers with counts that a commit refuses: zero, and 1,025 to 2,047 soft entries and 513
+       to 1,023 hard words
+     - an empty list, and lists cut to 256 soft or 512 hard words
+
 Coverage
 --------
 
