@@ -215,7 +215,6 @@ class Line:
         self.raised = None
         self.fill = None
         self.free_at = 0
-        self.answers = []
 
 
 class StoreBench(UnitBench):
@@ -416,7 +415,6 @@ class StoreBench(UnitBench):
                 if previous is not None and previous.last_word == cycle:
                     self.cover["answer in the cycle of the core's last word"] += 1
                 self.last_answer[line.core] = fill
-            line.answers.append(cycle)
             line.fill = fill
             line.request = None
             line.raised = None

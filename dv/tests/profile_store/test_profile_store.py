@@ -25,8 +25,6 @@ async def run(bench, body):
         await body()
     except StopTest as stop:
         bench.error(f"test stopped: {stop}")
-    except AssertionError:
-        raise
     finally:
         for name, count in sorted(bench.cover.items()):
             bench.info(f"{name}: {count}")
@@ -128,13 +126,13 @@ class Traffic:
                 self.jobs.append(profile)
                 self.swaps += 1
 
-    def requests(self, raising=True):
+    def requests(self):
         bench = self.bench
         rng = self.rng
         if bench.cycle % 400 == 0:
             self.load = rng.choice([0.005, 0.03, 0.1, 0.3])
         open_profiles = [p for p in range(PROFILES) if not self.draining[p]]
-        if not raising or not open_profiles:
+        if not open_profiles:
             return
         pairs = {k for pair in bench.soft_pairs for k in pair}
         for pair in bench.soft_pairs:
@@ -150,7 +148,8 @@ class Traffic:
                 self.raise_random(line.index, open_profiles)
 
     def free(self, index):
-        """A hard line asks again only once its fill has ended, a soft line at any time."""
+        """A hard line asks again only once its fill has ended, a soft line also while its fill
+        streams."""
         line = self.bench.line[index]
         if line.soft and self.rng.random() < 0.5:
             return True
