@@ -349,17 +349,21 @@ machine. Slacks are in ps after the final extraction. Cells exclude fill and tap
 and include the buffers of the layout. Wall time and peak memory cover synthesis and layout
 together. The layout settings and constraints are those of the present commit for every unit.
 
-The second column names the commit that each layout was made from, and the files that each
-unit's synthesis elaborates at that commit are those of commit 1b459bb. Twelve units were laid
-out from commit 967f4ce, and their figures equal those of their layouts on the release RTL.
-``kyl_job_table`` and ``kyl_cfg_mgr`` were laid out from commit 574c2df, ``kyl_recovery`` from
-commit 4b6c5c7, ``kyl_llr_gen`` from commit d59ee11 and ``kyl_soft_core`` from commit 1b459bb,
-after the changes of the job step's miscorrection count, the recovery unit's aborts and failed
-packets, the LLR generator's kept and put-back loads and the soft core's hold for a placed host
-context. The configuration manager's change after the release is a comment, and its figures are
-those of its earlier layout.
+The second column names the commit that each layout was made from. The files that each unit's
+synthesis elaborates at that commit are those of commit 418ebb6, the last change of the RTL.
+Twelve units were laid out from commit 967f4ce, and their figures equal those of their layouts on
+the release RTL. ``kyl_job_table`` and ``kyl_cfg_mgr`` were laid out from commit 574c2df,
+``kyl_recovery`` from commit 4b6c5c7 and ``kyl_llr_gen`` from commit d59ee11, after the changes of
+the job step's miscorrection count, the recovery unit's aborts and failed packets and the LLR
+generator's kept and put-back loads. ``kyl_soft_core`` and ``kyl_profile_store`` were laid out from
+commit 6d10daf, whose RTL is that of commit 418ebb6, after the change to one fill request line per
+soft context and the drop of a freed context's request. The configuration manager's change after
+the release is a comment, and its figures are those of its earlier layout. The other fifteen
+units were laid out again from commit d81ac3b, whose files of each of them are those of its commit
+in this table, for the boundary check below, and every figure of theirs but the wall time came out
+as the table gives it.
 
-.. list-table:: ``make pnr-unit`` on the RTL of commit 1b459bb
+.. list-table:: ``make pnr-unit`` on the RTL of commit 418ebb6
    :header-rows: 1
 
    * - Unit
@@ -373,15 +377,15 @@ those of its earlier layout.
      - DRC, antenna violations
      - Wall time, peak memory
    * - ``kyl_soft_core``
-     - 1b459bb
-     - +816.8, 0
-     - +12.3
-     - +1,189, +26.7
-     - 334,378
+     - 6d10daf
+     - +848.5, 0
+     - +4.5
+     - +1,234, +40.3
+     - 334,901
      - 346
-     - 134,360 µm², 44 %
+     - 134,508 µm², 44 %
      - 0, 0
-     - 10 min 41 s, 5.5 GB
+     - 11 min 6 s, 5.4 GB
    * - ``kyl_sched``
      - 967f4ce
      - +327.5, 0
@@ -453,15 +457,15 @@ those of its earlier layout.
      - 0, 0
      - 4 min 13 s, 2.5 GB
    * - ``kyl_profile_store``
-     - 967f4ce
-     - +1,004, 0
-     - +7.9
-     - +1,473, +19
-     - 27,472
+     - 6d10daf
+     - +1,010, 0
+     - +7.3
+     - +1,472, +17.5
+     - 28,467
      - 8
-     - 31,244 µm², 37 %
+     - 31,339 µm², 37 %
      - 0, 0
-     - 1 min 19 s, 0.8 GB
+     - 1 min 27 s, 0.8 GB
    * - ``kyl_track``
      - 967f4ce
      - +830, 0
@@ -616,8 +620,8 @@ concatenations, pass logic in their drivers and enter registers of the configura
      - ``kyl_profile_store``
      - ``store``
      - +1,751.0
-     - +1,075.8
-     - +1,376.8
+     - +1,150.7
+     - +1,451.8
    * - ``kyl_cfg_mgr``
      - ``kyl_regs``
      - ``tbl_req_ack``
@@ -634,8 +638,8 @@ concatenations, pass logic in their drivers and enter registers of the configura
      - ``kyl_soft_core``
      - ``commit_profile``
      - +1,786.6
-     - +1,614.4
-     - +1,951.0
+     - +1,599.5
+     - +1,936.1
    * - ``kyl_cpl``
      - ``kyl_dma``
      - ``ring_wr_valid``
@@ -706,8 +710,8 @@ concatenations, pass logic in their drivers and enter registers of the configura
      - ``kyl_profile_store``
      - ``fill_req``
      - +1,623.2
-     - +1,740.0
-     - +1,913.2
+     - +1,708.7
+     - +1,881.9
    * - ``kyl_hard_core``
      - ``kyl_sched``
      - ``core_free``
@@ -802,8 +806,8 @@ concatenations, pass logic in their drivers and enter registers of the configura
      - ``kyl_profile_store``
      - ``retry_index``
      - +1,698.3
-     - +1,211.0
-     - +1,459.3
+     - +1,127.8
+     - +1,376.1
    * - ``kyl_job_table``
      - ``kyl_recovery``
      - ``read_req``
@@ -826,8 +830,8 @@ concatenations, pass logic in their drivers and enter registers of the configura
      - ``kyl_soft_core``
      - ``soft_result_ready``
      - +1,638.6
-     - +1,546.9
-     - +1,735.4
+     - +1,508.8
+     - +1,697.4
    * - ``kyl_job_table``
      - ``kyl_track``
      - ``track_sample_valid``
@@ -862,8 +866,8 @@ concatenations, pass logic in their drivers and enter registers of the configura
      - ``kyl_soft_core``
      - ``soft_cancel_ctx``
      - +1,758.3
-     - +816.8
-     - +1,125.0
+     - +859.3
+     - +1,167.6
    * - ``kyl_out_arb``
      - ``kyl_hard_core``
      - ``core_out_ready``
@@ -880,8 +884,8 @@ concatenations, pass logic in their drivers and enter registers of the configura
      - ``kyl_soft_core``
      - ``core_out_ready``
      - +1,770.9
-     - +1,050.6
-     - +1,371.5
+     - +897.7
+     - +1,218.6
    * - ``kyl_post_check``
      - ``kyl_dma``
      - ``wr_beats``
@@ -903,45 +907,45 @@ concatenations, pass logic in their drivers and enter registers of the configura
    * - ``kyl_profile_store``
      - ``kyl_cfg_mgr``
      - ``prof_hdr``
-     - +1,670.5
+     - +1,680.8
      - +1,260.8
-     - +1,481.3
+     - +1,491.6
    * - ``kyl_profile_store``
      - ``kyl_hard_core``
      - ``fill_word``
-     - +1,779.6
+     - +1,729.4
      - +1,117.8
-     - +1,447.5
+     - +1,397.3
    * - ``kyl_profile_store``
      - ``kyl_hard_loader``
      - ``prof_hdr``
-     - +1,670.5
+     - +1,680.8
      - +1,169.2
-     - +1,389.7
+     - +1,400.0
    * - ``kyl_profile_store``
      - ``kyl_job_table``
      - ``retry_lengths``
-     - +1,760.6
+     - +1,753.6
      - +752.1
-     - +1,062.7
+     - +1,055.7
    * - ``kyl_profile_store``
      - ``kyl_llr_gen``
      - ``prof_hdr``
-     - +1,670.5
+     - +1,680.8
      - +1,211.7
-     - +1,432.3
+     - +1,442.6
    * - ``kyl_profile_store``
      - ``kyl_post_check``
      - ``prof_hdr``
-     - +1,670.5
+     - +1,680.8
      - +1,092.8
-     - +1,313.3
+     - +1,323.6
    * - ``kyl_profile_store``
      - ``kyl_soft_core``
-     - ``fill_req_ready``
-     - +1,788.3
-     - +1,043.3
-     - +1,381.5
+     - ``fill_word``
+     - +1,729.4
+     - +1,016.0
+     - +1,295.5
    * - ``kyl_recovery``
      - ``kyl_ingest``
      - ``arm``
@@ -1012,8 +1016,8 @@ concatenations, pass logic in their drivers and enter registers of the configura
      - ``kyl_soft_core``
      - ``yield_valid``
      - +1,763.4
-     - +824.6
-     - +1,138.0
+     - +848.5
+     - +1,161.9
    * - ``kyl_sense_buf``
      - ``kyl_hard_loader``
      - ``sb_req_ready``
@@ -1041,39 +1045,39 @@ concatenations, pass logic in their drivers and enter registers of the configura
    * - ``kyl_soft_core``
      - ``kyl_cfg_mgr``
      - ``soft_idle``
-     - +918.1
+     - +1,011.2
      - +1,789.5
-     - +1,257.6
+     - +1,350.7
    * - ``kyl_soft_core``
      - ``kyl_job_table``
-     - ``soft_return``
-     - +1,561.7
-     - +1,733.2
-     - +1,844.9
+     - ``soft_result``
+     - +1,514.1
+     - +1,716.0
+     - +1,780.2
    * - ``kyl_soft_core``
      - ``kyl_llr_gen``
      - ``soft_load_ready``
-     - +1,703.3
+     - +1,723.2
      - +723.2
-     - +976.5
+     - +996.4
    * - ``kyl_soft_core``
      - ``kyl_out_arb``
      - ``core_out_valid``
-     - +1,739.7
+     - +1,764.4
      - +1,200.6
-     - +1,490.2
+     - +1,514.9
    * - ``kyl_soft_core``
      - ``kyl_profile_store``
      - ``fill_req``
-     - +1,613.1
-     - +1,740.0
-     - +1,903.1
+     - +1,690.7
+     - +1,708.7
+     - +1,949.4
    * - ``kyl_soft_core``
      - ``kyl_sched``
      - ``ctx_state``
-     - +1,624.4
+     - +1,658.9
      - +359.4
-     - +533.8
+     - +568.3
    * - ``kyl_track``
      - ``kyl_job_table``
      - ``group_shift``

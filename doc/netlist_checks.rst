@@ -101,12 +101,12 @@ wall times of synthesis and proof, and the count of x defaults.
      - 0:13
      - 0.5 GB
    * - ``kyl_profile_store``
-     - f92f18d
-     - 17,135
+     - 6d10daf
+     - 17,204
      - 0
      - proved
      - 0:03
-     - 0:08
+     - 0:05
      - 0.4 GB
    * - ``kyl_cpl``
      - f92f18d
@@ -141,13 +141,13 @@ wall times of synthesis and proof, and the count of x defaults.
      - 0:02
      - 0.2 GB
    * - ``kyl_soft_core``
-     - 1b459bb
-     - 207,232
+     - 6d10daf
+     - 207,194
      - 0
      - proved
-     - 0:33
-     - 1:53
-     - 3.7 GB
+     - 0:30
+     - 1:40
+     - 3.4 GB
    * - ``kyl_llr_gen``
      - d59ee11
      - 46,762
@@ -189,11 +189,11 @@ wall times of synthesis and proof, and the count of x defaults.
      - 0:04
      -
 
-``kyl_job_table``, ``kyl_cfg_mgr``, ``kyl_recovery``, ``kyl_llr_gen`` and ``kyl_soft_core`` were
-proved with ``make equiv UNIT=<unit>`` and ``make equiv-routed UNIT=<unit>`` on the RTL of the
-commits in the tables, whose files of each unit are those of commit 1b459bb, after the layouts of
-the layout document and beside other layouts and simulations on 8 cores. The files of the other
-units have not changed since the commits given for them.
+``kyl_job_table``, ``kyl_cfg_mgr``, ``kyl_recovery``, ``kyl_llr_gen``, ``kyl_soft_core`` and
+``kyl_profile_store`` were proved with ``make equiv UNIT=<unit>`` and ``make equiv-routed
+UNIT=<unit>`` on the RTL of the commits in the tables, whose files of each unit are those of
+commit 418ebb6, after the layouts of the layout document and beside other layouts and simulations
+on 8 cores. The files of the other units have not changed since the commits given for them.
 
 The units of commit f92f18d were proved with ``make equiv UNIT=<unit>``, one at a time,
 beside layouts and other jobs on a machine whose load average was 12 to 17 on 8 cores, so the wall
@@ -255,10 +255,10 @@ with a message that names the missing file.
      - 0:38
      - 0.8 GB
    * - ``kyl_profile_store``
-     - b4457d3
-     - 27,480
+     - 6d10daf
+     - 28,475
      - proved
-     - 0:12
+     - 0:06
      - 0.4 GB
    * - ``kyl_track``
      - f92f18d
@@ -291,11 +291,11 @@ with a message that names the missing file.
      - 0:02
      - 0.1 GB
    * - ``kyl_soft_core``
-     - 1b459bb
-     - 334,724
+     - 6d10daf
+     - 335,247
      - proved
-     - 1:37
-     - 3.4 GB
+     - 1:53
+     - 3.5 GB
    * - ``kyl_llr_gen``
      - d59ee11
      - 66,824
