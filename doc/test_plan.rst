@@ -1869,13 +1869,12 @@ tracking suite again at commit ``4dffe78`` (27 tests passed), and ``make coverag
 ``73248d4`` merged it with the other ten suites of the first run, whose RTL and tests had not
 changed.
 
-The run of every suite was made again on the RTL of commit 1b459bb, with the tests of commit
-d8ec991, in 35 min 15 s with six jobs on a machine shared with other work. Every test passed on
-Verilator except the two macro model checks listed for Verilator and the listed known failure of
-``test_soft_kept_loads``. The table failed on 5 exclusions whose lines the mends had moved, which
-were moved to their lines, and on the package of cross-page parity, whose two combining
-functions no unit of ``kyl_top`` calls yet, so its 10 lines and 8 branches are unhit and it fails
-the target of every unit. No other point is unhit.
+The run of every suite was made again on commit 8a6c814, whose RTL is that of commit 418ebb6 with
+the fill line of each soft context, in 47 min 55 s with five jobs on a machine shared with other
+work. Every test passed on Verilator except the two macro model checks listed for Verilator and the
+listed known failure of the ``profile_store`` suite. The table fails on the package of cross-page
+parity, whose two combining functions no unit of ``kyl_top`` calls yet, so its 10 lines and 8
+branches are unhit and it fails the target of every unit. No other point is unhit.
 
 .. list-table::
    :header-rows: 1
@@ -1883,9 +1882,9 @@ the target of every unit. No other point is unhit.
    * - Figure
      - Result
    * - lines of ``rtl/``
-     - 2,765 of 2,775 (99.6 %), 95.7 % without the exclusions
+     - 2,778 of 2,788 (99.6 %), 95.7 % without the exclusions
    * - branches of ``rtl/``
-     - 1,660 of 1,668 (99.5 %), 98.3 % without the exclusions
+     - 1,668 of 1,676 (99.5 %), 98.3 % without the exclusions
    * - lowest unit
      - ``kyl_par_pkg`` at 0.0 % of its lines, every other unit at 100.0 %
    * - exclusions
