@@ -254,7 +254,7 @@ module kyl_soft_lines_formal
         cover (fill_req_ready[c] && passed_by_host[c]);
       end
       cover (answer && open_ends);
-      cover (claim && (hit != '0) && !open);
+      cover ((hit & claimed) != '0);
       cover (open && tag_dropped[open_ctx] && (open_age == 2'd2));
       cover (open_ends && hdr0_known[open_ctx] && hdr1_known[open_ctx] && first_known[open_ctx] &&
              second_known[open_ctx]);
