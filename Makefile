@@ -311,7 +311,7 @@ sim_script_verilator = sh -c 'model=$(TEST_DIR)/models/$$(echo "$(strip $(VERILA
 # protocol models, outside CI
 
 RUMUR_MODELS := $(wildcard dv/rumur/*.m)
-RUMUR_TIMEOUT ?= 300
+RUMUR_TIMEOUT ?= 900
 
 # constants that take back one rule of a model, each of which must give a counterexample
 RUMUR_VARIANTS := soft_pool:DROP_ON_EVERY_COMMIT soft_pool:HAND_BACK_BEFORE_CANCEL \

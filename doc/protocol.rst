@@ -12,9 +12,12 @@ The model holds two jobs, one profile with two banks, and two soft cores of two 
 which is the smallest size at which two elections, a load and a swap meet. Its units are the job
 table, the configuration manager with the profile store, the LLR generator and the soft cores.
 Each unit changes its own state in one step. Results and returned jobs travel to the job table,
-and fills travel from the profile store to a core, as messages that can be delayed without bound
-and overtake one another. A message that its receiver does not expect in its present state is an
-error.
+and fills travel from the profile store to a context, as messages that can be delayed without bound
+and overtake one another. Each context requests its fill on its own line, and the store answers the
+waiting requests in any order. One step of the model takes the answer of a fill and all its words,
+so a core takes one fill at a time. The answer changes nothing that another unit reads, so an answer
+taken at the start of its words leaves out no order of the other steps. A message that its receiver
+does not expect in its present state is an error.
 
 Firmware can at any time submit a free job of either class, write the bank that is not current
 while its reference count is zero, commit the other bank, drain a core, and enable an offline core
@@ -64,9 +67,11 @@ which leaves aborts out (section Limits), and the scheduler testbench and the ab
    runs at the next preemption point and finishes on that core. Every background context is invalidated, which
    cancels a load into it, and only then is its job returned. A draining core never starts or
    resumes a background context.
-#. A core has at most one fill outstanding, because fill words name the core and not the context.
-   A context whose fill is outstanding takes no election. A fill that ends in a context that was
-   emptied or dropped meanwhile is discarded.
+#. Each context requests its fill on its own line, also while the other context's fill waits or
+   streams. A core takes the words of one fill at a time, those of the fill answered last, because
+   fill words name the core and not the context, so the store streams one fill of a core at a
+   time. A context whose fill is outstanding takes no election. A fill that ends in a context that
+   was emptied or dropped meanwhile is discarded.
 #. A commit drops the schedule caches tagged with the committed profile and bank only when that
    bank was written since it was last current. A commit back to an unchanged bank drops nothing,
    because that bank can have live jobs, and one of them can be decoding with its cache.
@@ -81,7 +86,10 @@ and its wrap is harmless.
 Either context of a core may run at any preemption point in the model: a host context may preempt
 a background one, and a protected core may go back from a host context to its background context.
 Each of the rules 1, 3, 4 and 6 can be taken back by a constant of the model, and ``make model``
-checks that each such variant ends in a counterexample.
+checks that each such variant ends in a counterexample. Of rule 5, the model takes the words of a
+fill as one step. That the profile store streams one fill at a time and the schedule cache gives
+the words to the context answered last is proved by ``fill_order`` and ``soft_fill_lines``
+(Kyllini-LDPC formal proofs).
 
 .. list-table::
    :header-rows: 1
@@ -225,9 +233,11 @@ Results
 -------
 
 Every model and variant was run by ``dv/rumur/run_model.sh``, which ``make model`` calls, on two
-threads of a shared machine at a load of 3 to 5 on its 8 cores. The times are those the checker
-reports, without the few seconds of the C compile. The last ``make model`` run passed as a whole
-in 12 minutes, with every variant ending in its counterexample.
+threads of a shared machine at a load of 6 to 7 on its 8 cores. The times are those the checker
+reports, without the few seconds of the C compile. The last ``make model`` run, on the protocol
+model with a fill line per context, passed as a whole in 20 min 47 s, with every variant ending in
+its counterexample. Each run has a limit of 900 s (``RUMUR_TIMEOUT``), because the protocol model
+and its ``DRAIN_HOLDS_HOST`` variant now take over six minutes each.
 
 .. list-table::
    :header-rows: 1
@@ -238,28 +248,34 @@ in 12 minutes, with every variant ending in its counterexample.
      - Time
    * - ``soft_pool``
      - no error, every cover point reached
-     - 2,274,987
-     - 123 to 124 s
+     - 6,010,094
+     - 378 s
    * - ``soft_pool`` variants other than ``DRAIN_HOLDS_HOST``
      - counterexample
-     - 150 to 55,456
-     - 2 s or less
+     - 46 to 63,089
+     - 1 s or less
    * - ``soft_pool`` with ``DRAIN_HOLDS_HOST``
      - counterexample (progress, found after the whole state space)
-     - 2,274,987
-     - 143 to 144 s
+     - 6,010,094
+     - 437 s
    * - ``soft_pipeline``
      - no error, every cover point reached
      - 21,902
-     - 137 s
+     - 142 s
    * - ``soft_pipeline`` variants other than ``PENDING_AT_FIRST_BEAT``
      - counterexample
-     - 96 to 17,578
-     - 29 s or less
+     - 96 to 17,561
+     - 27 s or less
    * - ``soft_pipeline`` with ``PENDING_AT_FIRST_BEAT``
      - counterexample (progress, found after the whole state space)
      - 23,323
-     - 165 s
+     - 154 s
+
+With one fill per core, the protocol model had 2,274,987 states and took 123 s. A fill line per
+context lets a context be elected and request its fill while the other context's fill is
+outstanding, and the two fills of a core arrive in either order, which gives the larger state
+space. Two new cover points reach both contexts of a core waiting for their fills, and a host
+context's fill waiting beside the fill of a background context of the same core.
 
 Limits
 ------
@@ -276,6 +292,13 @@ host jobs could be suspended; with both it ran past five minutes on a loaded mac
 which take the drain path for the context that holds the job, were taken out. Enabling a draining core only ends its
 drain early, and leaving it out makes the progress property for drains strong: a drain must reach
 offline without help. The drain cancelled by an enable is left to the top-level tests.
+
+A form of the protocol model in which the store's answer is a step of its own, so that a core
+streams one fill at a time and gives its words to the context answered last, passed 24,792,986
+states without an error and reached the nine cover points that it had, without the two of fills,
+in 1,658 s on two threads. It is not
+part of ``make model`` for its run time, and the one-step fill keeps every order of the other
+steps, as the section Model says.
 
 The protocol model starts a load in the election itself. A host election that finds a kept load
 is therefore not enabled until that load ends, where the design places the host job and queues
@@ -305,8 +328,9 @@ top-level tests.
 Top-level tests
 ---------------
 
-Each counterexample and each race that the models cover is a test of the ``top_drain`` suite.
-Expected values come from the reference model.
+Each counterexample and each race that the models cover is a test of the ``top_drain`` suite,
+except the two cover points of fills, which no test of the table drives yet. Expected values come
+from the reference model.
 
 .. list-table::
    :header-rows: 1

@@ -40,18 +40,16 @@ type
     ctx: array [ctx_t] of ctx_r;
   end;
 
-  -- a job has at most one message to the table, and a core at most one fill, so each channel is a
-  -- slot per sender
+  -- a job has at most one message to the table, and a context at most one fill, so each channel
+  -- is a slot per sender
   table_message_t: record
     pending: boolean;
     kind: message_kind_t;
   end;
 
   fill_t: record
-    active: boolean;
-    ctx: ctx_t;
+    requested: boolean;
     bank: bank_t;
-    stale: boolean;
   end;
 
 var
@@ -65,7 +63,7 @@ var
   llr_core: core_t;
   llr_ctx: ctx_t;
   to_table: array [job_t] of table_message_t;
-  fills: array [core_t] of fill_t;
+  fills: array [core_t] of array [ctx_t] of fill_t;
 
   -- LLR generator: a job whose background load ended cancelled keeps its next load; the count of
   -- host cancels since the job's last finished load is property state
@@ -156,14 +154,14 @@ end;
 
 procedure request_fill(c: core_t; x: ctx_t);
 begin
-  assert !fills[c].active "second fill outstanding on a core";
+  assert !fills[c][x].requested "second fill outstanding on a context";
   cores[c].ctx[x].cache := K_FILLING;
   cores[c].ctx[x].tag_bank := jobs[cores[c].ctx[x].job].bank;
-  cores[c].ctx[x].stale := false;
-  fills[c].active := true;
-  fills[c].ctx := x;
-  fills[c].bank := jobs[cores[c].ctx[x].job].bank;
-  fills[c].stale := written[fills[c].bank];
+  -- the fill is stale when its bank was written after the bank was last current, or is written
+  -- before the fill arrives
+  cores[c].ctx[x].stale := written[jobs[cores[c].ctx[x].job].bank];
+  fills[c][x].requested := true;
+  fills[c][x].bank := jobs[cores[c].ctx[x].job].bank;
 end;
 
 procedure cancel_load();
@@ -201,11 +199,9 @@ begin
   for c: core_t do
     cores[c].enabled := true;
     cores[c].draining := false;
-    fills[c].active := false;
-    undefine fills[c].ctx;
-    undefine fills[c].bank;
-    undefine fills[c].stale;
     for x: ctx_t do
+      fills[c][x].requested := false;
+      undefine fills[c][x].bank;
       cores[c].ctx[x].state := X_EMPTY;
       undefine cores[c].ctx[x].job;
       cores[c].ctx[x].cache := K_INVALID;
@@ -252,11 +248,6 @@ ruleset b: bank_t do
         if cores[c].ctx[x].cache != K_INVALID & cores[c].ctx[x].tag_bank = b then
           cores[c].ctx[x].stale := true;
         end;
-      end;
-    end;
-    for c: core_t do
-      if fills[c].active & fills[c].bank = b then
-        fills[c].stale := true;
       end;
     end;
   end;
@@ -322,8 +313,6 @@ ruleset c: core_t; x: ctx_t; j: job_t do
     & (!llr_busy
        | (jobs[j].host & !jobs[cores[llr_core].ctx[llr_ctx].job].host
           & (!kept_load() | HOST_CANCELS_KEPT_LOAD)))
-    & (!fills[c].active
-       | (cores[c].ctx[x].cache = K_COMPLETE & cores[c].ctx[x].tag_bank = jobs[j].bank))
   ==>
     -- a host load cancels a background load that is not kept and sends that job back; a host
     -- election that finds a kept load is not enabled, which stands for the host load waiting
@@ -360,17 +349,19 @@ rule "load done"
   cancel_load();
 end;
 
--- profile store fills
+-- profile store fills: each context requests on its own line and the store answers the lines in
+-- any order. One step takes the answer and every word of the fill, so a core takes one fill at a
+-- time. An answer changes nothing that another unit reads, so taking it only at the start of its
+-- words leaves out no order of the other steps.
 
-ruleset c: core_t do
+ruleset c: core_t; x: ctx_t do
   rule "fill arrives"
-    fills[c].active
+    fills[c][x].requested
   ==>
-    alias f: fills[c]; k: cores[c].ctx[fills[c].ctx] do
+    alias f: fills[c][x]; k: cores[c].ctx[x] do
       if k.cache = K_FILLING then
         assert k.tag_bank = f.bank "fill of another bank";
         k.cache := K_COMPLETE;
-        k.stale := f.stale;
       elsif k.cache = K_DROPPING then
         k.cache := K_INVALID;
         undefine k.tag_bank;
@@ -378,10 +369,8 @@ ruleset c: core_t do
       else
         error "fill for a context that expects none";
       end;
-      f.active := false;
-      undefine f.ctx;
+      f.requested := false;
       undefine f.bank;
-      undefine f.stale;
     end;
   end;
 end;
@@ -391,7 +380,7 @@ end;
 ruleset c: core_t; x: ctx_t do
   rule "refill"
     (cores[c].ctx[x].state = X_READY | cores[c].ctx[x].state = X_SUSPENDED)
-    & cores[c].ctx[x].cache = K_INVALID & !fills[c].active
+    & cores[c].ctx[x].cache = K_INVALID
   ==>
     request_fill(c, x);
   end;
@@ -518,12 +507,11 @@ invariant "a job is cancelled for a host load at most once between two finished 
 invariant "the LLR generator loads only a loading context"
   llr_busy -> cores[llr_core].ctx[llr_ctx].state = X_LOADING;
 
-invariant "a core has a fill outstanding exactly when it waits for one"
-  forall c: core_t do
-    fills[c].active
-    = (exists x: ctx_t do
-         cores[c].ctx[x].cache = K_FILLING | cores[c].ctx[x].cache = K_DROPPING end)
-  end;
+invariant "a context has a fill outstanding exactly when its cache waits for one"
+  forall c: core_t do forall x: ctx_t do
+    fills[c][x].requested
+    = (cores[c].ctx[x].cache = K_FILLING | cores[c].ctx[x].cache = K_DROPPING)
+  end end;
 
 liveness "every job can complete"
   forall j: job_t do jobs[j].state = J_FREE end;
@@ -572,3 +560,13 @@ cover "a drain meets a kept background load"
   exists c: core_t do exists x: ctx_t do
     cores[c].draining & cores[c].ctx[x].state = X_LOADING & marked[cores[c].ctx[x].job]
   end end;
+
+cover "both contexts of a core wait for their fills"
+  exists c: core_t do forall x: ctx_t do fills[c][x].requested end end;
+
+cover "a host fill waits beside a background fill"
+  exists c: core_t do exists x: ctx_t do exists y: ctx_t do
+    x != y & fills[c][x].requested & fills[c][y].requested
+    & holds(c, x) & holds(c, y)
+    & jobs[cores[c].ctx[x].job].host & !jobs[cores[c].ctx[y].job].host
+  end end end;
