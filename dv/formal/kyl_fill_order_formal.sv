@@ -88,12 +88,15 @@ module kyl_fill_order_formal
 
   // protocol: a line holds its request until answered, table words at most once in three cycles
   logic [1:0] store_recent;
+  logic [1:0] ram_recent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       store_recent <= '0;
+      ram_recent   <= '0;
     end else begin
       store_recent <= {store_recent[0], store_valid};
+      ram_recent   <= {ram_recent[0], store_valid && (store.table_id <= TABLE_PROFILE3)};
     end
   end
 
@@ -119,6 +122,7 @@ module kyl_fill_order_formal
   logic                  open_ends;
   logic                  open_after;
   logic                  word_missed;
+  logic                  word_missed_before;
   logic                  idle_waiting;
 
   assign answer = (fill_req_ready != '0);
@@ -137,13 +141,14 @@ module kyl_fill_order_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open         <= 1'b0;
-      open_core    <= '0;
-      open_soft    <= 1'b0;
-      open_age     <= 2'd2;
-      open_index   <= '0;
-      word_missed  <= 1'b0;
-      idle_waiting <= 1'b0;
+      open               <= 1'b0;
+      open_core          <= '0;
+      open_soft          <= 1'b0;
+      open_age           <= 2'd2;
+      open_index         <= '0;
+      word_missed        <= 1'b0;
+      word_missed_before <= 1'b0;
+      idle_waiting       <= 1'b0;
     end else begin
       if (answer) begin
         open       <= 1'b1;
@@ -156,8 +161,9 @@ module kyl_fill_order_formal
         if (open_age != 2'd2) open_age <= open_age + 2'd1;
         if (word) open_index <= next_index(open_index, open_soft);
       end
-      word_missed  <= open && !open_ends && !answer && (open_age == 2'd2) && !word;
-      idle_waiting <= (waiting != '0) && !open_after;
+      word_missed        <= open && !open_ends && !answer && (open_age == 2'd2) && !word;
+      word_missed_before <= word_missed && !open_ends && !answer;
+      idle_waiting       <= (waiting != '0) && !open_after;
     end
   end
 
@@ -193,7 +199,7 @@ module kyl_fill_order_formal
 
       // a fill goes on at two words in three cycles, and the store never idles while a request
       // waits
-      assert (!word_missed || word);
+      assert (!(word_missed || word_missed_before) || word);
       assert (!idle_waiting || answer);
       assert (!(open_ends && (waiting_before != '0)) || answer);
 
@@ -253,6 +259,7 @@ module kyl_fill_order_formal
              host_waiting_before[NUM_HARD + 1]);
       cover (answer && open_ends);
       cover (word_missed && word);
+      cover (word_missed_before && word && !open_ends);
       cover (idle_waiting && answer);
       cover (open_ends && (waiting_before != '0) && answer);
     end
@@ -275,6 +282,7 @@ module kyl_fill_order_formal
       assert (u_store.request_valid == seen_valid);
       assert (u_store.request == seen_req);
       assert (store_recent != 2'b11);
+      assert ((ram_recent & ~store_recent) == '0);
       assert (u_store.u_fill_arb.pointer < LINES);
       assert (settled || ((seen_valid == '0) && !u_store.fill_active));
       for (int profile = 0; profile < NUM_PROFILES; profile++) begin
@@ -312,9 +320,11 @@ module kyl_fill_order_formal
         assert (!u_store.fill_active || (u_store.fill_index == issue_expected));
         assert (!u_store.read_valid || (u_store.read_core == open_core));
         assert (!u_store.read_valid || (u_store.read_index == read_expected));
-        assert (!u_store.fill_active || u_store.read_valid || store_recent[0] ||
+        assert (!u_store.fill_active || u_store.read_valid || ram_recent[0] ||
                 (open_age == 2'd1));
         assert ((open_age != 2'd2) || word || u_store.read_valid || !u_store.fill_active);
+        assert (!(word_missed && word && !open_ends) || u_store.read_valid);
+        assert ((open_age != 2'd1) || (u_store.read_valid != ram_recent[0]));
       end
 
       // the pointer has passed every line served in a window and not the waiting line
