@@ -1,15 +1,17 @@
 Kyllini-LDPC formal proofs
 ==========================
 
-Five properties of the block are proved with SymbiYosys on small harnesses in ``dv/formal``: one
+Six properties of the block are proved with SymbiYosys on small harnesses in ``dv/formal``: one
 completion per job, the bank reference counts (in two proofs, one per side of the reference ports),
 the preemption rules of the soft pool (in two proofs, the switch requests of the scheduler and the
-spending of a protected core's credit), the cycle bound of a soft core's pass, and the handling of
+spending of a protected core's credit), the cycle bound of a soft core's pass, the handling of
 read-level tracking (in five proofs, of the outcome of each sample with the shift moves, of the
 accumulated values, of the decisions, of the level-update port and of the shifts bound at
-submission). Every proof is complete. It runs k-induction with the
-``smtbmc`` engine and Yices, except for the prove tasks of the two job table proofs, which use
-Bitwuzla, and passes only when both the base case and the induction step pass.
+submission), and the order of the fill bus (in two proofs, the answers of the profile store to its
+ten request lines and the request lines of a soft core's schedule cache). Every proof is complete.
+It runs k-induction with the ``smtbmc`` engine and Yices, except for the prove tasks of the two job
+table proofs and of ``soft_fill_lines``, which use Bitwuzla, and passes only when both the base case
+and the induction step pass.
 Each proof also has a cover task, which must reach the events that its assertions check, so that
 assumptions which exclude every run cannot pass unnoticed. ``make formal`` runs the prove and cover
 task of every proof, two at a time, and fails unless all of them end in a pass.
@@ -18,7 +20,11 @@ The prover takes immediate assertions and clocked assertions of a single express
 implications or sequences, so the harnesses state each property as immediate assertions. The same
 properties are written again as concurrent assertions at the end of ``kyl_job_table``,
 ``kyl_cfg_mgr``, ``kyl_sched_soft``, ``kyl_sched_credit``, ``kyl_soft_issue``, ``kyl_track`` and
-``kyl_top``, where every simulation checks them.
+``kyl_top``, where every simulation checks them. For the fill bus, the concurrent assertions of
+``kyl_profile_store`` and ``kyl_soft_cache`` check one answer at a time, the held requests, the open
+fill of each core, the host-first grant and the lines raised exactly while their contexts wait. The
+count of fills granted while a host soft request waits, the rate of a fill and the store that never
+idles while a request waits are proved only.
 
 .. list-table::
    :header-rows: 1
@@ -108,6 +114,27 @@ properties are written again as concurrent assertions at the end of ``kyl_job_ta
        that cycle, which changes only at the end of a cycle with a firmware write, to the written
        value, or with the add of a sample of the group
      - 10
+   * - ``fill_order``
+     - ``kyl_profile_store``
+     - at most one line is answered in a cycle, and only a line that is raised and whose request
+       the store holds in its flops unanswered; a fill is answered only while none is open or in
+       the cycle of the open fill's last word, and each of its words comes from the second cycle
+       after the answer, names the core of the answered line and carries the next index of the
+       header words and the named list; of any three cycles from then to its last word, at most
+       one has no word, and the store never idles while a request waits; a fill granted while a line with
+       ``soft_list`` and ``host`` set is in the flops goes to such a line; from the cycle in which
+       a host soft request reaches the flops to its answer, only lines with ``soft_list`` and
+       ``host`` set are granted, each other line at most once
+     - 2
+   * - ``soft_fill_lines``
+     - ``kyl_soft_cache``
+     - each context's line is raised exactly while its cache waits for a fill, from the cycle after
+       the claim of a miss to the answer on that line, whatever the other line does, and names the
+       claimed profile and bank with ``soft_list`` set and ``host`` of the claim; ``idle`` and
+       ``complete`` of each context follow the answer on its own line and the last word of its own
+       fill, and the header flops, the first two list words and the list writes of a fill go to
+       the context answered last, also when the next answer comes with that fill's last word
+     - 2
 
 Sizes
 -----
@@ -127,6 +154,11 @@ is proved at 4 jobs only. The configuration proof with 128 jobs did not finish i
 and was stopped, so it also runs with 4 jobs.
 
 The scheduler proofs run at full size, with 128 jobs.
+
+The fill bus proofs run at full size, with ten request lines, both contexts of a soft core and fills
+of every length that the header flops give, up to 2 + 512 words. The profile RAM of
+``kyl_profile_store`` and the list RAM of ``kyl_soft_cache`` are replaced by models whose read data
+is free at every read, so every header and list content is included.
 
 The tracking proofs run with 4 groups, set by the ``GROUPS`` parameter of ``kyl_track``, and the
 package is not copied. Samples, firmware writes and window reads name groups 0 to 3 only. Shifts,
@@ -219,6 +251,18 @@ them.
    * - tracking proofs
      - samples, firmware writes, window reads and submissions name one of the 4 groups
      - the size of the proof
+   * - ``fill_order``
+     - each line holds its request, unchanged, until the cycle of its answer, and table words come
+       at most once in three cycles
+     - Kyllini-LDPC configuration path, section Fill bus
+   * - ``soft_fill_lines``
+     - the store answers only a raised line and one line at a time, answers a fill of the core
+       only while none is open or in the cycle of the open fill's last word, and sends the words
+       of a fill from the second cycle after its answer
+     - Kyllini-LDPC configuration path, section Fill bus; proved by ``fill_order``
+   * - ``soft_fill_lines``
+     - the core claims only a context whose cache is idle
+     - Kyllini-LDPC soft core, section Contexts
 
 The payload and totals RAMs of the job table are replaced in these proofs by a model whose read
 data is chosen freely at every read, except for the profile, binding and rejected fields of the
@@ -278,6 +322,20 @@ each offer made while a group waits brings the round robin closer to it. ``track
 every cycle and keeps the shift of each group by the rules, set by a firmware write at the end of
 its cycle and by the engine only at the end of the add of one of the group's samples.
 
+The requests of ``fill_order`` are otherwise free, so the hard lines may also carry ``soft_list``
+and ``host``. In the design only lines 6 to 9 carry ``soft_list``, so a host soft request waits for
+the rest of the fill on the bus and at most three other fills. ``soft_fill_lines`` leaves ``dest``,
+``index``, ``last`` and the data of every word free, so fills of a single word, words beyond the
+list and words for other cores are included. Its claims, commits and list reads are free.
+
+The fill order harness follows the fill answered last from its answer to its last word and relates
+it to the fill engine, the read stage and the broadcast registers of the store: the core, the list
+base, the next index, the last flags, and that a cycle of the engine without a read had a table word
+for the profile RAM in the cycle before. For the count it asserts that the rotation pointer has passed every line served
+while a host soft request waits and has not passed the waiting line. The cache harness keeps each
+context's state and tag as the soft-core document describes them, and relates them to the state,
+tag and open-fill registers of the cache.
+
 The pass proof takes the issue stage as it is, with its scoreboard and layer-close rule, and
 replaces the check and update stages by a model of their depths that returns the column of every
 issued circulant to the scoreboard in W4. The schedule cache and its memory are left out, so every
@@ -312,6 +370,12 @@ check each decision and restart against the register fields of the sample's flig
 ``track_levels`` does, over all 256 groups. Their check of the offer of a free port starts in the
 second cycle after reset, because a reset that ends at a clock edge is seen by the port and by the
 disable of the assertion in different cycles.
+
+The fill bus proofs cover the order of the answers and where the words go, not their content nor
+the length of a fill against its header. That a host soft request is answered within a number of
+cycles follows from the counts, the longest fill of 2 + 256 soft or 2 + 512 hard words and the rate
+of two words in three cycles, and is not proved as a cycle bound. The wiring of the ten lines in
+``kyl_top`` and the soft core's claims, which follow ``idle``, are checked in simulation only.
 
 ``track_binding`` proves the shift that the job table is given in the submission cycle, not the
 job table itself. That the job table takes it in that cycle, keeps it to the job's completion and
@@ -364,8 +428,7 @@ on their own, two tasks at a time, on the same machine under a load of about 20 
 processes on eight cores. Both passed by k-induction, and both cover tasks passed. The prove task
 of ``job_completion`` took 760 s and that of ``bank_references_table`` 994 s, with cover tasks of
 33 s and 28 s. The ``job_completion`` prove task of the code before the totals stage took 598 s in
-the same period, so the load accounts for most of the increase over the table above. The full ``make formal`` has not been run on the
-current code.
+the same period, so the load accounts for most of the increase over the table above.
 
 The prove task of ``bank_references_table`` is run with Bitwuzla and the stage 1 invariant because
 with Yices alone it had taken 1,636 s of its 1,800 s limit on a loaded machine. Pinned to two cores
@@ -430,6 +493,75 @@ level-update port they reach a change while an offer waits, an offer made in the
 firmware write of its group, and each group passed over by 3 offers before its own. The binding
 task reaches submissions in the cycle of a firmware write that changes the shift, in the cycle
 after a firmware write, and in the cycle after a move by the engine.
+
+The fill bus proofs were added with the ten request lines of the profile store, and the full
+``make formal`` of all 13 proofs then ran its 26 tasks, two at a time on the eight-core machine
+under a load of 5 to 6 runnable processes, in 2 min 37 s of wall time. Every task passed, and every
+prove task ended in a proof by k-induction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Prove task
+     - Cover task
+   * - ``job_completion``
+     - 25 s
+     - 10 s
+   * - ``bank_references_table``
+     - 36 s
+     - 10 s
+   * - ``bank_references_config``
+     - 13 s
+     - 2 s
+   * - ``soft_switch``
+     - 30 s
+     - 40 s
+   * - ``host_progress``
+     - 9 s
+     - 0 s
+   * - ``soft_pass``
+     - 21 s
+     - 3 s
+   * - ``track_samples``
+     - 7 s
+     - 1 s
+   * - ``track_values``
+     - 24 s
+     - 2 s
+   * - ``track_decisions``
+     - 37 s
+     - 2 s
+   * - ``track_levels``
+     - 8 s
+     - 2 s
+   * - ``track_binding``
+     - 7 s
+     - 1 s
+   * - ``fill_order``
+     - 4 s
+     - 4 s
+   * - ``soft_fill_lines``
+     - 1 s
+     - 1 s
+
+The prove task of ``soft_fill_lines`` runs with Bitwuzla because with Yices its induction step had
+not finished after 15 minutes and was stopped. Its cover task stays on Yices. The induction step of
+``fill_order`` fails at depth 1 and passes at depth 2. That of ``soft_fill_lines`` passes at depth
+1, and the proof runs to depth 2 all the same.
+
+The cover task of ``fill_order`` reaches a host soft request answered while a request without
+``host`` has waited longer, a host soft request answered after the fill of another host soft line
+granted while it waited, an answer to one line of soft core 6 while both its lines wait with
+``host`` set, an answer in the cycle of the last word of the fill before, a fill word delayed by a
+table word, a word two cycles after such a delay, an answer to a request that found the store idle,
+and an answer with the last word to a request that waited through that word.
+
+The cover task of ``soft_fill_lines`` reaches, on each line, a background context's line raised
+first, passed by the answer of the host context's line and answered after it, an answer in the
+cycle of the open fill's last word, a claim that hits, a commit that drops the tag of a context
+whose fill streams, and the last word of a fill that has written both header words and the first
+two list words.
 
 The cover task of ``soft_pass`` reaches an ``iteration_done`` exactly at the bound, 23 cycles after
 the start of a pass of two layers of one circulant each, the second reading the column of the
