@@ -188,7 +188,8 @@ module kyl_fill_order_formal
       assert ((fill_req_ready & ~(fill_req_valid & waiting_before)) == '0);
 
       // one fill at a time: an answer only when no fill is open or in the cycle of its last
-      // word, and every word belongs to the open fill, in order, from the third cycle on
+      // word, and every word belongs to the open fill, in order, from the second cycle after
+      // the answer
       assert (!answer || !open || open_ends);
       assert (!word || (open && (open_age == 2'd2)));
       for (int core = 0; core < NUM_CORES; core++) begin
@@ -197,8 +198,8 @@ module kyl_fill_order_formal
       assert (!word || (open_word.dest == open_core));
       assert (!word || (open_word.index == open_index));
 
-      // a fill goes on at two words in three cycles, and the store never idles while a request
-      // waits
+      // at most one cycle in three without a word of the open fill, and no idle store while a
+      // request waits
       assert (!(word_missed || word_missed_before) || word);
       assert (!idle_waiting || answer);
       assert (!(open_ends && (waiting_before != '0)) || answer);
