@@ -64,6 +64,9 @@ module kyl_fill_order_formal
   logic          [LINES-1:0] host_waiting;
   logic          [LINES-1:0] waiting_before;
   logic          [LINES-1:0] host_waiting_before;
+  kyl_fill_req_t [LINES-1:0] seen_req_before;
+  logic          [LINES-1:0] dropped;
+  logic          [LINES-1:0] dropped_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,21 +75,28 @@ module kyl_fill_order_formal
       waiting_before      <= '0;
       host_waiting_before <= '0;
       seen_req            <= '0;
+      seen_req_before     <= '0;
+      dropped_before      <= '0;
     end else begin
       seen_valid          <= fill_req_valid;
       answered_before     <= fill_req_ready;
       waiting_before      <= waiting;
       host_waiting_before <= host_waiting;
       seen_req            <= fill_req;
+      seen_req_before     <= seen_req;
+      dropped_before      <= dropped;
     end
   end
 
   for (genvar line = 0; line < LINES; line++) begin : g_waiting
     assign waiting[line] = seen_valid[line] && !answered_before[line];
     assign host_waiting[line] = waiting[line] && seen_req[line].soft_list && seen_req[line].host;
+    assign dropped[line] = waiting[line] && !fill_req_valid[line];
   end
 
-  // protocol: a line holds its request until answered, table words at most once in three cycles
+  // Protocol: a hard line holds its request until answered. A soft line holds it until answered or
+  // dropped, and stays low in the cycle after a drop. Table words come at most once in three
+  // cycles.
   logic [1:0] store_recent;
   logic [1:0] ram_recent;
 
@@ -103,7 +113,11 @@ module kyl_fill_order_formal
   always_comb begin
     if (rst_n) begin
       for (int line = 0; line < LINES; line++) begin
-        assume (!waiting[line] || (fill_req_valid[line] && (fill_req[line] == seen_req[line])));
+        if (line < NUM_HARD) begin
+          assume (!waiting[line] || fill_req_valid[line]);
+        end
+        assume (!waiting[line] || !fill_req_valid[line] || (fill_req[line] == seen_req[line]));
+        assume (!dropped_before[line] || !fill_req_valid[line]);
       end
       assume (!store_valid || (store_recent == '0));
     end
@@ -153,7 +167,7 @@ module kyl_fill_order_formal
       if (answer) begin
         open       <= 1'b1;
         open_core  <= line_core(answer_line);
-        open_soft  <= fill_req[answer_line].soft_list;
+        open_soft  <= seen_req_before[answer_line].soft_list;
         open_age   <= 2'd1;
         open_index <= PS_INDEX_W'(PS_HDR_BASE);
       end else begin
@@ -183,9 +197,17 @@ module kyl_fill_order_formal
 
   always_comb begin
     if (rst_n) begin
-      // one answer at a time, only to a request that the store had seen and not answered
+      // One answer at a time, only to a request that the store had seen and not answered. A hard
+      // line is answered only while raised, a dropped soft line only in its first two cycles low.
       assert ((fill_req_ready & (fill_req_ready - 1'b1)) == '0);
-      assert ((fill_req_ready & ~(fill_req_valid & waiting_before)) == '0);
+      assert ((fill_req_ready & ~waiting_before) == '0);
+      for (int line = 0; line < NUM_HARD; line++) begin
+        assert (!fill_req_ready[line] || fill_req_valid[line]);
+      end
+      for (int line = NUM_HARD; line < LINES; line++) begin
+        assert (!fill_req_ready[line] || fill_req_valid[line] || seen_valid[line] ||
+                dropped_before[line]);
+      end
 
       // one fill at a time: an answer only when no fill is open or in the cycle of its last
       // word, and every word belongs to the open fill, in order, from the second cycle after
@@ -263,6 +285,8 @@ module kyl_fill_order_formal
       cover (word_missed_before && word && !open_ends);
       cover (idle_waiting && answer);
       cover (open_ends && (waiting_before != '0) && answer);
+      cover ((fill_req_ready[LINES-1:NUM_HARD] & ~fill_req_valid[LINES-1:NUM_HARD]) != '0);
+      cover ((fill_req_ready[LINES-1:NUM_HARD] & dropped_before[LINES-1:NUM_HARD]) != '0);
     end
   end
 
@@ -299,7 +323,7 @@ module kyl_fill_order_formal
                           (u_store.fill_remaining >= 2) &&
                           (u_store.fill_index == PS_INDEX_W'(PS_HDR_BASE)) &&
                           (u_store.fill_core == line_core(answer_line)) &&
-                          (u_store.fill_list_base == (fill_req[answer_line].soft_list ?
+                          (u_store.fill_list_base == (seen_req_before[answer_line].soft_list ?
                               PS_INDEX_W'(PS_SOFT_BASE) : PS_INDEX_W'(PS_HARD_BASE)))));
 
       // the open fill is the one in the pipeline

@@ -11,6 +11,7 @@ module kyl_soft_lines_formal
     input logic                             claim_bank,
     input gen_t                             claim_gen,
     input logic                             claim_host,
+    input logic           [   CONTEXTS-1:0] ctx_free,
     input logic           [   CONTEXTS-1:0] fill_req_ready,
     input logic                             fill_word_valid,
     input kyl_fill_word_t                   fill_word,
@@ -45,6 +46,7 @@ module kyl_soft_lines_formal
       .claim_bank     (claim_bank),
       .claim_gen      (claim_gen),
       .claim_host     (claim_host),
+      .ctx_free       (ctx_free),
       .fill_req_valid (fill_req_valid),
       .fill_req_ready (fill_req_ready),
       .fill_req       (fill_req),
@@ -82,11 +84,16 @@ module kyl_soft_lines_formal
   logic         [CONTEXTS-1:0] hit;
   logic         [CONTEXTS-1:0] miss;
   logic         [CONTEXTS-1:0] tag_dropped;
+  logic         [CONTEXTS-1:0] drop;
+  logic         [CONTEXTS-1:0][1:0] drop_age;
+  logic         [CONTEXTS-1:0] drop_window;
+  logic         [CONTEXTS-1:0] model_idle;
 
   // the fill last answered, from its answer to its last word
   logic                        answer;
   logic         [   CTX_W-1:0] answer_ctx;
   logic                        open;
+  logic                        open_orphan;
   logic         [   CTX_W-1:0] open_ctx;
   logic         [         1:0] open_age;
   logic                        word;
@@ -104,6 +111,12 @@ module kyl_soft_lines_formal
     assign miss[c] = claimed[c] && !hit[c];
     assign tag_dropped[c] = commit_valid && (commit_profile == (miss[c] ? claim_profile :
         tag_profile[c])) && (commit_bank == (miss[c] ? claim_bank : tag_bank[c]));
+
+    // a context freed while its request waits drops it and stays closed for two cycles
+    assign drop[c] = (model[c] == MODEL_WAIT) && ctx_free[c] && !fill_req_ready[c];
+    assign drop_window[c] = (drop_age[c] != 2'd0);
+    assign model_idle[c] = ((model[c] == MODEL_EMPTY) || (model[c] == MODEL_FULL)) &&
+        !drop_window[c];
   end
 
   always_ff @(posedge clk) begin
@@ -114,7 +127,9 @@ module kyl_soft_lines_formal
       tag_bank    <= '0;
       tag_gen     <= '0;
       tag_host    <= '0;
+      drop_age    <= '0;
       open        <= 1'b0;
+      open_orphan <= 1'b0;
       open_ctx    <= '0;
       open_age    <= 2'd2;
     end else begin
@@ -125,17 +140,21 @@ module kyl_soft_lines_formal
           tag_bank[c]    <= claim_bank;
           tag_gen[c]     <= claim_gen;
           tag_host[c]    <= claim_host;
-        end else if (fill_req_ready[c]) begin
+        end else if (fill_req_ready[c] && (model[c] == MODEL_WAIT)) begin
           model[c] <= MODEL_FILL;
-        end else if (open_ends && (open_ctx == CTX_W'(c))) begin
+        end else if (drop[c]) begin
+          model[c] <= MODEL_EMPTY;
+        end else if (open_ends && !open_orphan && (open_ctx == CTX_W'(c))) begin
           model[c] <= MODEL_FULL;
         end
-        tag_live[c] <= (miss[c] || tag_live[c]) && !tag_dropped[c];
+        tag_live[c] <= (miss[c] || tag_live[c]) && !tag_dropped[c] && !drop[c];
+        drop_age[c] <= drop[c] ? 2'd1 : (drop_age[c] == 2'd1) ? 2'd2 : 2'd0;
       end
       if (answer) begin
-        open     <= 1'b1;
-        open_ctx <= answer_ctx;
-        open_age <= 2'd1;
+        open        <= 1'b1;
+        open_orphan <= drop_window[answer_ctx];
+        open_ctx    <= answer_ctx;
+        open_age    <= 2'd1;
       end else begin
         if (open_ends) open <= 1'b0;
         if (open_age != 2'd2) open_age <= open_age + 2'd1;
@@ -143,16 +162,17 @@ module kyl_soft_lines_formal
     end
   end
 
-  // The profile store answers one raised line at a time, a fill of the core only when none is
-  // open or in the cycle of the open fill's last word, and sends the words of a fill from the
-  // second cycle after its answer. The core claims only an idle context.
+  // The profile store answers one line at a time, a raised one or one in its first two cycles
+  // after a drop, a fill of the core only when none is open or in the cycle of the open fill's
+  // last word, and sends the words of a fill from the second cycle after its answer. The core
+  // claims only an idle context.
   always_comb begin
     if (rst_n) begin
       assume ((fill_req_ready & (fill_req_ready - 1'b1)) == '0);
-      assume ((fill_req_ready & ~fill_req_valid) == '0);
+      assume ((fill_req_ready & ~(fill_req_valid | drop_window)) == '0);
       assume (!answer || !open || open_ends);
       assume (!word || (open && (open_age == 2'd2)));
-      assume (!claim || (model[claim_ctx] == MODEL_EMPTY) || (model[claim_ctx] == MODEL_FULL));
+      assume (!claim || model_idle[claim_ctx]);
     end
   end
 
@@ -176,7 +196,7 @@ module kyl_soft_lines_formal
       hdr1_known   <= '0;
       first_known  <= '0;
       second_known <= '0;
-    end else if (word && open) begin
+    end else if (word && open && !open_orphan) begin
       case (fill_word.index)
         PS_INDEX_W'(PS_HDR_BASE): begin
           hdr0_known[open_ctx] <= 1'b1;
@@ -204,17 +224,30 @@ module kyl_soft_lines_formal
   assign {list_write_ctx, list_write_address} = u_cache.u_list.write_address;
   assign list_write_data = u_cache.u_list.write_data;
 
+  logic [CONTEXTS-1:0] line_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_held <= '0;
+    end else begin
+      line_held <= fill_req_valid & ~fill_req_ready & ~ctx_free;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        // a line is raised exactly while its context waits and names the context's tag
+        // a line is raised exactly while its context waits, falls only at its answer or with its
+        // context freed, and names the context's tag
         assert (fill_req_valid[c] == (model[c] == MODEL_WAIT));
+        assert (!line_held[c] || fill_req_valid[c]);
         assert (!fill_req_valid[c] || ((fill_req[c].profile == tag_profile[c]) &&
                 (fill_req[c].bank == tag_bank[c]) && fill_req[c].soft_list &&
                 (fill_req[c].host == tag_host[c])));
 
-        // the state outputs follow the answers and the last words of each context's own fill
-        assert (idle[c] == ((model[c] == MODEL_EMPTY) || (model[c] == MODEL_FULL)));
+        // the state outputs follow the answers, the drops and the last words of each context's
+        // own fill
+        assert (idle[c] == model_idle[c]);
         assert (complete[c] == (model[c] == MODEL_FULL));
 
         assert (!hdr0_known[c] || (header[c].hdr0 == expected_header[c].hdr0));
@@ -223,8 +256,10 @@ module kyl_soft_lines_formal
         assert (!second_known[c] || (head_second[c] == expected_second[c]));
       end
 
-      // the list words of a fill go to the answered context only
-      assert (list_write == (word && open && (fill_word.index >= PS_INDEX_W'(PS_SOFT_BASE))));
+      // the list words of a fill go to the answered context only, those of a dropped request's
+      // fill nowhere
+      assert (list_write == (word && open && !open_orphan &&
+                             (fill_word.index >= PS_INDEX_W'(PS_SOFT_BASE))));
       assert (!list_write || ((list_write_ctx == open_ctx) &&
               (list_write_address == list_offset[LIST_ADDR_W-1:0]) &&
               (list_write_data == fill_word.data[LIST_W-1:0])));
@@ -254,6 +289,8 @@ module kyl_soft_lines_formal
         cover (fill_req_ready[c] && passed_by_host[c]);
       end
       cover (answer && open_ends);
+      cover (drop != '0);
+      cover (open_ends && open_orphan && fill_req_valid[open_ctx]);
       cover ((hit & claimed) != '0);
       cover (open && tag_dropped[open_ctx] && (open_age == 2'd2));
       cover (open_ends && hdr0_known[open_ctx] && hdr1_known[open_ctx] && first_known[open_ctx] &&
@@ -271,11 +308,15 @@ module kyl_soft_lines_formal
         assert (u_cache.tag_bank[c] == tag_bank[c]);
         assert (u_cache.tag_gen[c] == tag_gen[c]);
         assert (u_cache.tag_host[c] == tag_host[c]);
-        assert ((model[c] != MODEL_FILL) || (open && (open_ctx == CTX_W'(c))));
+        assert ((model[c] != MODEL_FILL) || (open && !open_orphan && (open_ctx == CTX_W'(c))));
+        assert (u_cache.dropped_first[c] == (drop_age[c] == 2'd1));
+        assert (u_cache.dropped_second[c] == (drop_age[c] == 2'd2));
+        assert (!drop_window[c] || (model[c] == MODEL_EMPTY));
       end
       assert (u_cache.fill_open == open);
+      assert (!open || (u_cache.fill_orphan == open_orphan));
       assert (!open || (u_cache.fill_ctx == open_ctx));
-      assert (!open || (model[open_ctx] == MODEL_FILL));
+      assert (!open || open_orphan || (model[open_ctx] == MODEL_FILL));
     end
   end
 
