@@ -295,23 +295,23 @@ class FillOrder:
         return found
 
 
-async def fill_order(dut, seed):
-    wall = time.monotonic()
-    bench = SoftBench(dut, seed=seed, max_cycles=300_000, cpl_ready=1.0, sreq_ready=1.0,
+async def cold_scene(dut, seed, max_cycles, epoch):
+    """Bench, the three codes committed cold and the background job that soft core 7 keeps
+    throughout; the returned flag stops its resubmission."""
+    bench = SoftBench(dut, seed=seed, max_cycles=max_cycles, cpl_ready=1.0, sreq_ready=1.0,
                       latency=(1, 4), axis_pause=0.0, axi_pause=0.0, sub_gap=0.0)
     await bench.start()
     production = codes.get_profile("production")
     hard_codes = [empty_code(production, number) for number in HARD_PROFILES]
     profiles = {PRODUCTION: production, HARD_PROFILES[0]: hard_codes[0],
                 HARD_PROFILES[1]: hard_codes[1]}
-    await bench.setup(profiles, epoch=0x6D)
+    await bench.setup(profiles, epoch=epoch)
     # both banks hold the same codes, so a commit alone leaves every cache cold
     for index, code in profiles.items():
         await bench.load_profile(index, code, commit=False)
     await bench.set_sched(masks=IDLE_MASKS)
     trace = PoolTrace(bench)
 
-    # soft core 7 keeps a background job throughout
     other_page = busy_page(bench, production, die=OTHER_DIE)
     others = Traffic(bench, ids=range(100, 128))
     running = [True]
@@ -322,6 +322,12 @@ async def fill_order(dut, seed):
                           start_step=block.STEP_SOFT, iter_budget=OTHER_BUDGET)
     others.on_done.append(submit_other)
     submit_other()
+    return bench, production, hard_codes, trace, running
+
+
+async def fill_order(dut, seed):
+    wall = time.monotonic()
+    bench, production, hard_codes, trace, running = await cold_scene(dut, seed, 300_000, 0x6D)
 
     margin = start_bound(production, CANCEL)
     trials = FillOrder(bench, trace, production, hard_codes)
@@ -723,31 +729,7 @@ class FreedContext(FillOrder):
 
 async def freed_context(dut, seed):
     wall = time.monotonic()
-    bench = SoftBench(dut, seed=seed, max_cycles=200_000, cpl_ready=1.0, sreq_ready=1.0,
-                      latency=(1, 4), axis_pause=0.0, axi_pause=0.0, sub_gap=0.0)
-    await bench.start()
-    production = codes.get_profile("production")
-    hard_codes = [empty_code(production, number) for number in HARD_PROFILES]
-    profiles = {PRODUCTION: production, HARD_PROFILES[0]: hard_codes[0],
-                HARD_PROFILES[1]: hard_codes[1]}
-    await bench.setup(profiles, epoch=0x6E)
-    # both banks hold the same codes, so a commit alone leaves every cache cold
-    for index, code in profiles.items():
-        await bench.load_profile(index, code, commit=False)
-    await bench.set_sched(masks=IDLE_MASKS)
-    trace = PoolTrace(bench)
-
-    # soft core 7 keeps a background job throughout
-    other_page = busy_page(bench, production, die=OTHER_DIE)
-    others = Traffic(bench, ids=range(100, 128))
-    running = [True]
-
-    def submit_other(*_):
-        if running[0]:
-            others.submit(other_page, profile=PRODUCTION, job_class=OTHER_CLASS,
-                          start_step=block.STEP_SOFT, iter_budget=OTHER_BUDGET)
-    others.on_done.append(submit_other)
-    submit_other()
+    bench, production, hard_codes, trace, running = await cold_scene(dut, seed, 200_000, 0x6E)
 
     trials = FreedContext(bench, trace, production, hard_codes)
     plan = [(lead, offset) for _ in range(FREED_ROUNDS) for lead in COMMIT_LEADS
