@@ -16,8 +16,10 @@ and fills travel from the profile store to a context, as messages that can be de
 and overtake one another. Each context requests its fill on its own line, and the store answers the
 waiting requests in any order. One step of the model takes the answer of a fill and all its words,
 so a core takes one fill at a time. The answer changes nothing that another unit reads, so an answer
-taken at the start of its words leaves out no order of the other steps. A message that its receiver
-does not expect in its present state is an error.
+taken at the start of its words leaves out no order of the other steps. A context freed while its
+request waits may drop it in a step of its own, or keep it, which stands for a fill answered before
+the context was freed. A message that its receiver does not expect in its present state is an
+error.
 
 Firmware can at any time submit a free job of either class, write the bank that is not current
 while its reference count is zero, commit the other bank, drain a core, and enable an offline core
@@ -70,8 +72,10 @@ which leaves aborts out (section Limits), and the scheduler testbench and the ab
 #. Each context requests its fill on its own line, also while the other context's fill waits or
    streams. A core takes the words of one fill at a time, those of the fill answered last, because
    fill words name the core and not the context, so the store streams one fill of a core at a
-   time. A context whose fill is outstanding takes no election. A fill that ends in a context that
-   was emptied or dropped meanwhile is discarded.
+   time. A context whose fill is outstanding takes no election. A context freed while its request
+   is unanswered drops the request, and its cache is then empty. A fill answered before the
+   context was freed streams into its cache, and a fill whose tag a commit dropped meanwhile is
+   discarded.
 #. A commit drops the schedule caches tagged with the committed profile and bank only when that
    bank was written since it was last current. A commit back to an unchanged bank drops nothing,
    because that bank can have live jobs, and one of them can be decoding with its cache.
@@ -233,11 +237,11 @@ Results
 -------
 
 Every model and variant was run by ``dv/rumur/run_model.sh``, which ``make model`` calls, on two
-threads of a shared machine at a load of 6 to 7 on its 8 cores. The times are those the checker
+threads of a shared machine at a load of 6 to 8 on its 8 cores. The times are those the checker
 reports, without the few seconds of the C compile. The last ``make model`` run, on the protocol
-model with a fill line per context, passed as a whole in 20 min 47 s, with every variant ending in
+model with a fill line per context, passed as a whole in 22 min 40 s, with every variant ending in
 its counterexample. Each run has a limit of 900 s (``RUMUR_TIMEOUT``), because the protocol model
-and its ``DRAIN_HOLDS_HOST`` variant now take over six minutes each.
+and its ``DRAIN_HOLDS_HOST`` variant now take seven and eight and a half minutes.
 
 .. list-table::
    :header-rows: 1
@@ -248,34 +252,35 @@ and its ``DRAIN_HOLDS_HOST`` variant now take over six minutes each.
      - Time
    * - ``soft_pool``
      - no error, every cover point reached
-     - 6,010,094
-     - 378 s
+     - 6,237,629
+     - 426 s
    * - ``soft_pool`` variants other than ``DRAIN_HOLDS_HOST``
      - counterexample
-     - 46 to 63,089
-     - 1 s or less
+     - 75 to 76,976
+     - 2 s or less
    * - ``soft_pool`` with ``DRAIN_HOLDS_HOST``
      - counterexample (progress, found after the whole state space)
-     - 6,010,094
-     - 437 s
+     - 6,237,629
+     - 508 s
    * - ``soft_pipeline``
      - no error, every cover point reached
      - 21,902
-     - 142 s
+     - 131 s
    * - ``soft_pipeline`` variants other than ``PENDING_AT_FIRST_BEAT``
      - counterexample
-     - 96 to 17,561
-     - 27 s or less
+     - 100 to 20,730
+     - 32 s or less
    * - ``soft_pipeline`` with ``PENDING_AT_FIRST_BEAT``
      - counterexample (progress, found after the whole state space)
      - 23,323
-     - 154 s
+     - 160 s
 
 With one fill per core, the protocol model had 2,274,987 states and took 123 s. A fill line per
 context lets a context be elected and request its fill while the other context's fill is
-outstanding, and the two fills of a core arrive in either order, which gives the larger state
-space. Two new cover points reach both contexts of a core waiting for their fills, and a host
-context's fill waiting beside the fill of a background context of the same core.
+outstanding, the two fills of a core arrive in either order, and a freed context can drop its
+request, which gives the larger state space. Three new cover points reach both contexts of a core
+waiting for their fills, a context freed while its fill request waits, and a host context's fill
+waiting beside the fill of a background context of the same core.
 
 Limits
 ------
@@ -295,8 +300,8 @@ offline without help. The drain cancelled by an enable is left to the top-level 
 
 A form of the protocol model in which the store's answer is a step of its own, so that a core
 streams one fill at a time and gives its words to the context answered last, passed 24,792,986
-states without an error and reached the nine cover points that it had, without the two of fills,
-in 1,658 s on two threads. It is not
+states without an error and reached the nine cover points that it had, without those of fills,
+in 1,658 s on two threads. That run predates the drop of a freed context's request. It is not
 part of ``make model`` for its run time, and the one-step fill keeps every order of the other
 steps, as the section Model says.
 
@@ -329,7 +334,7 @@ Top-level tests
 ---------------
 
 Each counterexample and each race that the models cover is a test of the ``top_drain`` suite,
-except the two cover points of fills, which no test of the table drives yet. Expected values come
+except the three cover points of fills, which no test of the table drives yet. Expected values come
 from the reference model.
 
 .. list-table::

@@ -373,6 +373,19 @@ ruleset c: core_t; x: ctx_t do
       undefine f.bank;
     end;
   end;
+
+  -- A freed context drops a request that is not yet answered, and its cache is then empty. The
+  -- model may also keep the request, which stands for a fill answered before the context was
+  -- freed.
+  rule "fill dropped"
+    fills[c][x].requested & !holds(c, x)
+  ==>
+    fills[c][x].requested := false;
+    undefine fills[c][x].bank;
+    cores[c].ctx[x].cache := K_INVALID;
+    undefine cores[c].ctx[x].tag_bank;
+    cores[c].ctx[x].stale := false;
+  end;
 end;
 
 -- soft cores
@@ -563,6 +576,11 @@ cover "a drain meets a kept background load"
 
 cover "both contexts of a core wait for their fills"
   exists c: core_t do forall x: ctx_t do fills[c][x].requested end end;
+
+cover "a context is freed while its fill request waits"
+  exists c: core_t do exists x: ctx_t do
+    fills[c][x].requested & !holds(c, x)
+  end end;
 
 cover "a host fill waits beside a background fill"
   exists c: core_t do exists x: ctx_t do exists y: ctx_t do
