@@ -285,7 +285,8 @@ module kyl_fill_order_formal
       cover (word_missed_before && word && !open_ends);
       cover (idle_waiting && answer);
       cover (open_ends && (waiting_before != '0) && answer);
-      cover ((fill_req_ready[LINES-1:NUM_HARD] & ~fill_req_valid[LINES-1:NUM_HARD]) != '0);
+      cover ((fill_req_ready[LINES-1:NUM_HARD] & ~fill_req_valid[LINES-1:NUM_HARD] &
+              seen_valid[LINES-1:NUM_HARD]) != '0);
       cover ((fill_req_ready[LINES-1:NUM_HARD] & dropped_before[LINES-1:NUM_HARD]) != '0);
     end
   end
