@@ -116,8 +116,9 @@ idles while a request waits are proved only.
      - 10
    * - ``fill_order``
      - ``kyl_profile_store``
-     - at most one line is answered in a cycle, and only a line that is raised and whose request
-       the store holds in its flops unanswered; a fill is answered only while none is open or in
+     - at most one line is answered in a cycle, and only a line whose request the store holds in
+       its flops unanswered, a hard line only while it is raised and a dropped soft line only in
+       its first two cycles low; a fill is answered only while none is open or in
        the cycle of the open fill's last word, and each of its words comes from the second cycle
        after the answer, names the core of the answered line and carries the next index of the
        header words and the named list; of any three cycles from then to its last word, at most
@@ -129,11 +130,14 @@ idles while a request waits are proved only.
    * - ``soft_fill_lines``
      - ``kyl_soft_cache``
      - each context's line is raised exactly while its cache waits for a fill, from the cycle after
-       the claim of a miss to the answer on that line, whatever the other line does, and names the
-       claimed profile and bank with ``soft_list`` set and ``host`` of the claim; ``idle`` and
-       ``complete`` of each context follow the answer on its own line and the last word of its own
-       fill, and the header flops, the first two list words and the list writes of a fill go to
-       the context answered last, also when the next answer comes with that fill's last word
+       the claim of a miss to its answer or to the cycle in which the context is freed, whatever
+       the other line does, falls only then, and names the claimed profile and bank with
+       ``soft_list`` set and ``host`` of the claim; ``idle`` and ``complete`` of each context
+       follow the answer on its own line, the drop of its request, after which the context is
+       empty and not idle for two cycles, and the last word of its own fill; the header flops,
+       the first two list words and the list writes of a fill go to the context answered last,
+       also when the next answer comes with that fill's last word, and those of the fill of a
+       dropped request go to no context
      - 2
 
 Sizes
@@ -252,13 +256,14 @@ them.
      - samples, firmware writes, window reads and submissions name one of the 4 groups
      - the size of the proof
    * - ``fill_order``
-     - each line holds its request, unchanged, until the cycle of its answer, and table words come
-       at most once in three cycles
+     - each hard line holds its request, unchanged, until the cycle of its answer, and each soft
+       line until its answer or its drop, after which it stays low for another cycle; table words
+       come at most once in three cycles
      - Kyllini-LDPC configuration path, section Fill bus
    * - ``soft_fill_lines``
-     - the store answers only a raised line and one line at a time, answers a fill of the core
-       only while none is open or in the cycle of the open fill's last word, and sends the words
-       of a fill from the second cycle after its answer
+     - the store answers one line at a time, a raised line or one in its first two cycles low
+       after a drop, answers a fill of the core only while none is open or in the cycle of the
+       open fill's last word, and sends the words of a fill from the second cycle after its answer
      - Kyllini-LDPC configuration path, section Fill bus; proved by ``fill_order``
    * - ``soft_fill_lines``
      - the core claims only a context whose cache is idle
@@ -326,7 +331,8 @@ The requests of ``fill_order`` are otherwise free, so the hard lines may also ca
 and ``host``. In the design only lines 6 to 9 carry ``soft_list``, so a host soft request waits for
 the rest of the fill on the bus and at most three other fills. ``soft_fill_lines`` leaves ``dest``,
 ``index``, ``last`` and the data of every word free, so fills of a single word, words beyond the
-list and words for other cores are included. Its claims, commits and list reads are free.
+list and words for other cores are included. Its claims, commits, list reads and ``ctx_free`` are
+free, so a context can be freed in any cycle of its wait, the first included.
 
 The fill order harness follows the fill answered last from its answer to its last word and relates
 it to the fill engine, the read stage and the broadcast registers of the store: the core, the list
@@ -494,9 +500,10 @@ firmware write of its group, and each group passed over by 3 offers before its o
 task reaches submissions in the cycle of a firmware write that changes the shift, in the cycle
 after a firmware write, and in the cycle after a move by the engine.
 
-The fill bus proofs were added with the ten request lines of the profile store, and the full
-``make formal`` of all 13 proofs then ran its 26 tasks, two at a time on the eight-core machine
-under a load of 5 to 6 runnable processes, in 2 min 37 s of wall time. Every task passed, and every
+The fill bus proofs were added with the ten request lines of the profile store and the dropped
+requests of the soft lines, and the full ``make formal`` of all 13 proofs then ran its 26 tasks,
+two at a time on the eight-core machine under a load of 2 to 7 runnable processes, in 2 min 37 s
+of wall time. Every task passed, and every
 prove task ended in a proof by k-induction.
 
 .. list-table::
@@ -506,32 +513,32 @@ prove task ended in a proof by k-induction.
      - Prove task
      - Cover task
    * - ``job_completion``
-     - 25 s
-     - 10 s
+     - 24 s
+     - 9 s
    * - ``bank_references_table``
-     - 36 s
-     - 10 s
+     - 33 s
+     - 7 s
    * - ``bank_references_config``
-     - 13 s
-     - 2 s
+     - 11 s
+     - 1 s
    * - ``soft_switch``
-     - 30 s
-     - 40 s
+     - 29 s
+     - 42 s
    * - ``host_progress``
      - 9 s
      - 0 s
    * - ``soft_pass``
-     - 21 s
-     - 3 s
+     - 20 s
+     - 2 s
    * - ``track_samples``
-     - 7 s
+     - 8 s
      - 1 s
    * - ``track_values``
-     - 24 s
+     - 25 s
      - 2 s
    * - ``track_decisions``
-     - 37 s
-     - 2 s
+     - 40 s
+     - 4 s
    * - ``track_levels``
      - 8 s
      - 2 s
@@ -540,7 +547,7 @@ prove task ended in a proof by k-induction.
      - 1 s
    * - ``fill_order``
      - 4 s
-     - 4 s
+     - 5 s
    * - ``soft_fill_lines``
      - 1 s
      - 1 s
@@ -555,13 +562,15 @@ The cover task of ``fill_order`` reaches a host soft request answered while a re
 granted while it waited, an answer to one line of soft core 6 while both its lines wait with
 ``host`` set, an answer in the cycle of the last word of the fill before, a fill word delayed by a
 table word, a word two cycles after such a delay, an answer to a request that found the store idle,
-and an answer with the last word to a request that waited through that word.
+an answer with the last word to a request that waited through that word, and answers to a
+dropped soft line in its first and in its second cycle low.
 
 The cover task of ``soft_fill_lines`` reaches, on each line, a background context's line raised
 first, passed by the answer of the host context's line and answered after it, an answer in the
 cycle of the open fill's last word, a claim that hits, a commit that drops the tag of a context
-whose fill streams, and the last word of a fill that has written both header words and the first
-two list words.
+whose fill streams, the last word of a fill that has written both header words and the first two
+list words, a dropped request, and the last word of a dropped request's fill while the same context
+waits on its line for the fill of its next load.
 
 The cover task of ``soft_pass`` reaches an ``iteration_done`` exactly at the bound, 23 cycles after
 the start of a pass of two layers of one circulant each, the second reading the column of the
