@@ -124,8 +124,8 @@ idles while a request waits are proved only.
        header words and the named list; of any three cycles from then to its last word, at most
        one has no word, and the store never idles while a request waits; a fill granted while a line with
        ``soft_list`` and ``host`` set is in the flops goes to such a line; from the cycle in which
-       a host soft request reaches the flops to its answer, only lines with ``soft_list`` and
-       ``host`` set are granted, each other line at most once
+       a host soft request reaches the flops to its answer or its drop, only lines with
+       ``soft_list`` and ``host`` set are granted, each other line at most once
      - 2
    * - ``soft_fill_lines``
      - ``kyl_soft_cache``
