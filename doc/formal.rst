@@ -118,11 +118,11 @@ idles while a request waits are proved only.
      - ``kyl_profile_store``
      - at most one line is answered in a cycle, and only a line whose request the store holds in
        its flops unanswered, a hard line only while it is raised and a dropped soft line only in
-       its first two cycles low; a fill is answered only while none is open or in
-       the cycle of the open fill's last word, and each of its words comes from the second cycle
-       after the answer, names the core of the answered line and carries the next index of the
-       header words and the named list; of any three cycles from then to its last word, at most
-       one has no word, and the store never idles while a request waits; a fill granted while a line with
+       its first two cycles low; a fill is answered only while none is open or in the cycle of the
+       open fill's last word, and each of its words comes from the second cycle after the answer,
+       names the core of the answered line and carries the next index of the header words and the
+       named list; of any three cycles from then to its last word, at most one has no word, and
+       the store never idles while a request waits; a fill granted while a line with
        ``soft_list`` and ``host`` set is in the flops goes to such a line; from the cycle in which
        a host soft request reaches the flops to its answer or its drop, only lines with
        ``soft_list`` and ``host`` set are granted, each other line at most once
