@@ -336,11 +336,11 @@ free, so a context can be freed in any cycle of its wait, the first included.
 
 The fill order harness follows the fill answered last from its answer to its last word and relates
 it to the fill engine, the read stage and the broadcast registers of the store: the core, the list
-base, the next index, the last flags, and that a cycle of the engine without a read had a table word
-for the profile RAM in the cycle before. For the count it asserts that the rotation pointer has passed every line served
-while a host soft request waits and has not passed the waiting line. The cache harness keeps each
-context's state and tag as the soft-core document describes them, and relates them to the state,
-tag and open-fill registers of the cache.
+base, the next index, the last flags, and that a cycle of the engine without a read had a table
+word for the profile RAM in the cycle before. For the count it asserts that the rotation pointer
+has passed every line served while a host soft request waits and has not passed the waiting line.
+The cache harness keeps each context's state and tag as the soft-core document describes them, and
+relates them to the state, tag and open-fill registers of the cache.
 
 The pass proof takes the issue stage as it is, with its scoreboard and layer-close rule, and
 replaces the check and update stages by a model of their depths that returns the column of every
