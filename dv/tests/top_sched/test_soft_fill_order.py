@@ -159,13 +159,15 @@ class FillOrder:
         cycles = [o.first_aw_cycle for o in entry.outputs if o.first_aw_cycle is not None]
         return min((c for c in cycles if c > after), default=None)
 
-    async def run(self, number, delay, lead):
+    async def open_trial(self, masks):
+        """Waits for soft core 6 to be idle, commits every profile so that each cache is cold, and
+        submits the held hard jobs and the background job; returns both."""
         bench = self.bench
         core6 = bench.probes.contexts[0]
         await bench.wait_for(lambda: all(c.state == CTX_FREE for c in core6) and
                              self.other_running(), 60_000,
                              "soft core 6 to be idle beside the background job of soft core 7")
-        await bench.set_sched(masks=TRIAL_MASKS)
+        await bench.set_sched(masks=masks)
         for index in (PRODUCTION,) + HARD_PROFILES:
             await bench.write(block.REG_COMMIT, index)
 
@@ -175,6 +177,11 @@ class FillOrder:
         background = self.submit_held(busy_page(bench, self.production, die=BACKGROUND_DIE),
                                       profile=PRODUCTION, job_class=BACKGROUND_CLASS,
                                       start_step=block.STEP_SOFT, iter_budget=BACKGROUND_BUDGET)
+        return hard, background
+
+    async def run(self, number, delay, lead):
+        bench = self.bench
+        hard, background = await self.open_trial(TRIAL_MASKS)
         host = self.submit_held(host_page(bench, self.production, HOST_DIE), profile=PRODUCTION,
                                 job_class=HOST_CLASS, start_step=block.STEP_SOFT,
                                 iter_budget=HOST_BUDGET)
@@ -559,20 +566,7 @@ class FreedContext(FillOrder):
         bench = self.bench
         probes = bench.probes
         trace = self.trace
-        core6 = probes.contexts[0]
-        await bench.wait_for(lambda: all(c.state == CTX_FREE for c in core6) and
-                             self.other_running(), 60_000,
-                             "soft core 6 to be idle beside the background job of soft core 7")
-        await bench.set_sched(masks=FREED_BACKGROUND)
-        for index in (PRODUCTION,) + HARD_PROFILES:
-            await bench.write(block.REG_COMMIT, index)
-
-        hard = [self.submit_held(bench.new_page(self.hard_codes[count % 2], die=die),
-                                 profile=HARD_PROFILES[count % 2], job_class=HARD_CLASS)
-                for count, die in enumerate(HARD_DIES)]
-        background = self.submit_held(busy_page(bench, self.production, die=BACKGROUND_DIE),
-                                      profile=PRODUCTION, job_class=BACKGROUND_CLASS,
-                                      start_step=block.STEP_SOFT, iter_budget=BACKGROUND_BUDGET)
+        hard, background = await self.open_trial(FREED_BACKGROUND)
         first_host, host = (self.submit_held(host_page(bench, self.production, die),
                                              profile=PRODUCTION, job_class=HOST_CLASS,
                                              start_step=block.STEP_SOFT, iter_budget=HOST_BUDGET)
